@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# Build one testbench directory with Verilator and run every line of its runs file.
+# usage: run_unit.sh DIR BUILD_DIR [RUNS_FILE]
+set -u
+dir=$1
+out=$2
+runs=${3:-$dir/runs}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+name=$(basename "$dir")
+top=$(cat "$dir/top")
+known="$root/dv/known_failures.txt"
+jobs=${VERILATOR_JOBS:-4}
+
+mkdir -p "$out"
+if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique \
+    -CFLAGS "-O1" --Mdir "$out/obj" -o "tb_$name" \
+    -I"$root/rtl" -I"$root/dv/common" -I"$dir" \
+    --top-module "$top" -f "$dir/tb.f" >"$out/build.log" 2>&1; then
+  tail -n 40 "$out/build.log"
+  echo "$name: build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+pass=0
+fail=0
+xfail=0
+while read -r run args; do
+  case "$run" in ''|'#'*) continue ;; esac
+  log="$out/$run.log"
+  # shellcheck disable=SC2086
+  (cd "$root" && timeout "${RUN_TIMEOUT:-900}" "$out/obj/tb_$name" +verilator+rand+reset+2 +verilator+seed+7 $args) >"$log" 2>&1
+  rc=$?
+  ok=0
+  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then ok=1; fi
+  is_known=0
+  if [ -f "$known" ] && grep -qx "$name/$run" "$known"; then is_known=1; fi
+  if [ $ok -eq 1 ] && [ $is_known -eq 1 ]; then
+    echo "XPASS $name/$run (listed as a known failure; remove it from the list)"
+    fail=$((fail + 1))
+  elif [ $ok -eq 1 ]; then
+    echo "PASS  $name/$run"
+    pass=$((pass + 1))
+  elif [ $is_known -eq 1 ]; then
+    echo "KNOWN $name/$run (rc $rc, listed in the known-issues list)"
+    xfail=$((xfail + 1))
+  else
+    echo "FAIL  $name/$run (rc $rc, log $log)"
+    tail -n 15 "$log"
+    fail=$((fail + 1))
+  fi
+done <"$runs"
+
+echo "$name: $pass passed, $fail failed, $xfail known failures"
+[ $fail -eq 0 ]

@@ -1,0 +1,53 @@
+module rdm_regs
+  import rdm_pkg::*;
+#(
+  parameter int LANES = GW_LANES,
+  parameter bit HAS_EQ = GW_HAS_EQ,
+  parameter bit HAS_APSK = GW_HAS_APSK,
+  parameter bit HAS_SOFT = GW_HAS_SOFT
+) (
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic                  i_psel,
+  input  logic                  i_penable,
+  input  logic                  i_pwrite,
+  input  logic [APB_ADDR_W-1:0] i_paddr,
+  input  logic [APB_DATA_W-1:0] i_pwdata,
+  input  logic [3:0]            i_pstrb,
+  input  logic [2:0]            i_pprot,
+  output logic [APB_DATA_W-1:0] o_prdata,
+  output logic                  o_pready,
+  output logic                  o_pslverr,
+  output logic                  o_irq,
+  output front_cfg_t            o_front_cfg,
+  output derot_cfg_t            o_derot_cfg,
+  output mfilt_cfg_t            o_mfilt_cfg,
+  output ictl_cfg_t             o_ictl_cfg,
+  output ted_cfg_t              o_ted_cfg,
+  output sync_cfg_t             o_sync_cfg,
+  output frame_cfg_t [1:0]      o_frame_cfg,
+  output logic                  o_bank,
+  output carrier_cfg_t          o_carrier_cfg,
+  output demap_cfg_t            o_demap_cfg,
+  input  front_stat_t           i_front_stat,
+  input  front_evt_t            i_front_evt,
+  input  derot_stat_t           i_derot_stat,
+  input  derot_evt_t            i_derot_evt,
+  input  mfilt_stat_t           i_mfilt_stat,
+  input  mfilt_evt_t            i_mfilt_evt,
+  input  ictl_evt_t             i_ictl_evt,
+  input  ted_stat_t             i_ted_stat,
+  input  ted_evt_t              i_ted_evt,
+  input  sync_stat_t            i_sync_stat,
+  input  sync_evt_t             i_sync_evt,
+  input  carrier_stat_t         i_carrier_stat,
+  input  carrier_evt_t          i_carrier_evt,
+  input  demap_stat_t           i_demap_stat,
+  input  demap_evt_t            i_demap_evt,
+  input  obuf_stat_t            i_obuf_stat,
+  input  obuf_evt_t             i_obuf_evt,
+  input  obuf_stat_t            i_soft_stat,
+  input  obuf_evt_t             i_soft_evt
+);
+
+endmodule

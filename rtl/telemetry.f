@@ -1,0 +1,16 @@
+rtl/rdm_pkg.sv
+rtl/rdm_ram_1p.sv
+rtl/rdm_regs.sv
+rtl/rdm_front.sv
+rtl/rdm_derot.sv
+rtl/rdm_mfilt.sv
+rtl/rdm_ictl.sv
+rtl/rdm_interp.sv
+rtl/rdm_ted.sv
+rtl/rdm_compact.sv
+rtl/rdm_demap_sync.sv
+rtl/rdm_carrier_ff.sv
+rtl/rdm_demap.sv
+rtl/rdm_obuf.sv
+rtl/rdm_top.sv
+rtl/rdm_telemetry.sv

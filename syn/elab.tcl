@@ -1,0 +1,26 @@
+set build [lindex $argv 0]
+set top [lindex $argv 1]
+set files [list]
+set fh [open rtl/$build.f r]
+foreach line [split [read $fh] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && [string index $line 0] ne "#"} {
+    lappend files $line
+  }
+}
+close $fh
+
+yosys read_slang --top $top {*}$files
+yosys hierarchy -check -top $top
+yosys proc
+yosys flatten
+
+# latches, loops, undriven and multiply driven nets
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
+yosys check -assert -noinit
+
+# undriven nets, outputs included
+yosys setundef -undriven -anyseq
+yosys select -assert-none t:\$anyseq
+yosys scc -select
+yosys select -assert-none %
