@@ -8,7 +8,9 @@ TOP_TB := dv/top
 
 VERILATOR_WAIVERS := dv/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-units test-top mutants clean
+LONG_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/runs_long dv/top/*/runs_long))))
+
+.PHONY: all lint lint-verilator lint-slang elab test test-units test-top test-long mutants clean
 .PHONY: $(addprefix test-,$(UNITS))
 
 all: lint elab test
@@ -43,6 +45,11 @@ $(addprefix test-,$(UNITS)): test-%:
 test-top:
 	@set -e; for b in $(BUILDS); do \
 	  dv/scripts/run_unit.sh $(TOP_TB)/$$b $(BUILD)/top/$$b; \
+	done
+
+test-long:
+	@set -e; for d in $(LONG_DIRS); do \
+	  dv/scripts/run_unit.sh $$d $(BUILD)/long/$$(basename $$d) $$d/runs_long; \
 	done
 
 mutants:

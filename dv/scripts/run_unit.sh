@@ -2,10 +2,12 @@
 # Build one testbench directory with Verilator and run every line of its runs file.
 # usage: run_unit.sh DIR BUILD_DIR [RUNS_FILE]
 set -u
-dir=$1
-out=$2
-runs=${3:-$dir/runs}
 root=$(cd "$(dirname "$0")/../.." && pwd)
+dir=$(cd "$1" && pwd)
+mkdir -p "$2"
+out=$(cd "$2" && pwd)
+runs=${3:-$dir/runs}
+cd "$root" || exit 1
 name=$(basename "$dir")
 top=$(cat "$dir/top")
 known="$root/dv/known_failures.txt"
@@ -19,7 +21,7 @@ if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-s
     --top-module "$top" -f "$dir/tb.f" >"$out/build.log" 2>&1; then
   tail -n 40 "$out/build.log"
   echo "$name: build failed"
-  echo "0 passed, 1 failed"
+  echo "$name: 0 passed, 1 failed"
   exit 1
 fi
 
@@ -52,5 +54,6 @@ while read -r run args; do
   fi
 done <"$runs"
 
-echo "$name: $pass passed, $fail failed, $xfail known failures"
+[ $xfail -eq 0 ] || echo "$name: $xfail known failures, listed in the known-issues list"
+echo "$name: $pass passed, $fail failed"
 [ $fail -eq 0 ]

@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# Draw mutant lines for one unit and append them to the table.
+# usage: draw.sh UNIT TEST_DIR COUNT FILE...
+# Half of COUNT (rounded up) is drawn from control lines, the rest from data lines.
+set -eu
+unit=$1
+test=$2
+count=$3
+shift 3
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table="$root/dv/mutants/mutants.tsv"
+seed_file=$(mktemp)
+trap 'rm -f "$seed_file"' EXIT
+# fixed random source, so a draw can be repeated
+yes "rdm-$unit" | head -c 65536 >"$seed_file"
+
+ops=("==:!=" "!=:==" "&&:||" "||:&&" " + : - " " - : + " "1'b1:1'b0" "1'b0:1'b1" " < : <= " " > : >= " " & : | " " | : & " "~:")
+control_re='valid|state|count|cnt|_en\b|lock|ready|last|first|abort|drop|admit|if \(|case|full|empty|ptr|bank|slip|miss|clamp'
+
+candidates=$(mktemp)
+for f in "$@"; do
+  # logic lines before the assertion section, no comments, no declarations
+  awk -v file="$f" '
+    /`ifndef SYNTHESIS/ { stop = 1 }
+    stop { next }
+    /^[ \t]*\/\// { next }
+    /^[ \t]*(input|output|logic|localparam|parameter|typedef|import)/ { next }
+    { print file "\t" NR "\t" $0 }
+  ' "$root/$f"
+done >"$candidates"
+
+pick() {
+  local want=$1 class=$2 filter=$3
+  local n=0
+  while IFS=$'\t' read -r file line text; do
+    [ "$n" -ge "$want" ] && break
+    if grep -q "$file	$line	" "$table" 2>/dev/null; then continue; fi
+    for op in "${ops[@]}"; do
+      old=${op%%:*}
+      new=${op#*:}
+      if [[ "$text" == *"$old"* ]]; then
+        id=$(($(grep -c . "$table") ))
+        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test" >>"$table"
+        n=$((n + 1))
+        break
+      fi
+    done
+  done < <(grep -P "$filter" "$candidates" | shuf --random-source="$seed_file")
+}
+
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
+ctrl=$(((count + 1) / 2))
+pick "$ctrl" control "\t[0-9]+\t.*($control_re)"
+pick "$((count - ctrl))" data "^(?!.*($control_re))"
+rm -f "$candidates"

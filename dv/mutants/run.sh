@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# Apply every mutant of the table to its own copy of the tree and run its catching test.
+# usage: run.sh BUILD_DIR
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=$(mkdir -p "$1" && cd "$1" && pwd)
+table="$root/dv/mutants/mutants.tsv"
+known="$root/dv/known_failures.txt"
+
+if [ ! -f "$table" ]; then
+  echo "mutants: no table"
+  exit 1
+fi
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy="$out/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$copy/"
+  [ -d "$root/sw" ] && cp -r "$root/sw" "$copy/"
+  local text
+  text=$(sed -n "${line}p" "$copy/$file")
+  if [[ "$text" != *"$old"* ]]; then
+    echo "STALE $id $file:$line no longer holds '$old'"
+    return 2
+  fi
+  # first occurrence on the line only
+  OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
+  if VERILATOR_JOBS=1 RUN_TIMEOUT=600 "$copy/dv/scripts/run_unit.sh" "$copy/$test" "$copy/build" >"$copy/run.log" 2>&1; then
+    echo "SURVIVED $id $file:$line '$old' -> '$new' ($test)"
+    return 1
+  fi
+  if grep -q "build failed" "$copy/run.log"; then
+    echo "NOBUILD $id $file:$line"
+    return 3
+  fi
+  echo "KILLED $id $file:$line '$old' -> '$new' ($test)"
+  return 0
+}
+export -f run_one
+export out root
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line class old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_one "$@"' _ >"$out/results.txt"
+
+sort "$out/results.txt"
+killed=$(grep -c '^KILLED' "$out/results.txt")
+failed=0
+while read -r verdict id rest; do
+  case "$verdict" in
+    KILLED) ;;
+    SURVIVED)
+      if [ -f "$known" ] && grep -qx "mutant/$id" "$known"; then
+        echo "known survivor $id (in the known-issues list)"
+      else
+        failed=$((failed + 1))
+      fi ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done <"$out/results.txt"
+echo "mutants: $killed passed, $failed failed"
+[ "$failed" -eq 0 ]
