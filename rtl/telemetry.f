@@ -1,5 +1,6 @@
 rtl/rdm_pkg.sv
 rtl/rdm_ram_1p.sv
+rtl/rdm_regs_counters.sv
 rtl/rdm_regs.sv
 rtl/rdm_front.sv
 rtl/rdm_derot.sv

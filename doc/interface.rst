@@ -1,0 +1,653 @@
+Rouen-DEMOD interface
+=====================
+
+The block has one clock, one synchronous reset, a parallel sample input, an APB4
+slave for control and status, a level interrupt and one AXI4-Stream master for
+LLR beats. The telemetry build has a second AXI4-Stream master that carries the
+same beats as 16-bit soft symbols. The two builds are the top-level modules
+``rdm_gateway`` and ``rdm_telemetry``, both wrappers around ``rdm_top``.
+
+Ports
+-----
+
+Every port is synchronous to ``i_clk``. Widths are named in ``rdm_pkg``.
+
+=====================  =========  ==============  ===========================================
+port                   direction  width           meaning
+=====================  =========  ==============  ===========================================
+``i_clk``              in         1               clock, near 360 MHz
+``i_rst_n``            in         1               synchronous reset, active low
+``i_smp_valid``        in         1               sample vector valid
+``i_smp_re``           in         L x 12          in-phase samples, lane 0 oldest, s12
+``i_smp_im``           in         L x 12          quadrature samples, lane 0 oldest, s12
+``i_psel``             in         1               APB select
+``i_penable``          in         1               APB enable
+``i_pwrite``           in         1               APB write
+``i_paddr``            in         16              APB byte address
+``i_pwdata``           in         32              APB write data
+``i_pstrb``            in         4               APB write byte strobes
+``i_pprot``            in         3               APB protection, ignored
+``o_prdata``           out        32              APB read data
+``o_pready``           out        1               APB ready
+``o_pslverr``          out        1               APB error
+``o_irq``              out        1               interrupt, level, active high
+``o_llr_tvalid``       out        1               LLR stream valid
+``i_llr_tready``       in         1               LLR stream ready
+``o_llr_tdata``        out        256             up to 40 LLRs of 6 bits, LLR 0 in bits 5:0
+``o_llr_tuser``        out        5               {abort, count[3:0]}
+``o_llr_tlast``        out        1               beat holds the last data symbol of a frame
+``o_soft_tvalid``      out        1               soft stream valid (telemetry only)
+``i_soft_tready``      in         1               soft stream ready (telemetry only)
+``o_soft_tdata``       out        256             8 symbols of 16-bit I and Q (telemetry only)
+``o_soft_tuser``       out        5               {abort, count[3:0]} (telemetry only)
+``o_soft_tlast``       out        1               last beat of a frame (telemetry only)
+=====================  =========  ==============  ===========================================
+
+L is 16 in ``rdm_gateway`` and 4 in ``rdm_telemetry``. The gateway has no soft
+stream ports. In the soft stream, symbol s of a beat has I in bits 32s+15:32s and
+Q in bits 32s+31:32s+16.
+
+Sample input
+------------
+
+A vector of L samples is taken on every rising edge of ``i_clk`` at which
+``i_smp_valid`` is high. There is no backpressure, so the source must not hold a
+vector back. Lane 0 is the oldest sample of the vector. Gaps in ``i_smp_valid``
+are allowed and only delay the chain. Samples are ignored while ``i_rst_n`` is
+low.
+
+AXI4-Stream masters
+-------------------
+
+A beat is transferred on a rising edge at which ``tvalid`` and ``tready`` are both
+high. Once ``tvalid`` is high, ``tdata``, ``tuser`` and ``tlast`` stay stable and
+``tvalid`` stays high until the beat is taken. ``tready`` may stay low for up to
+256 beats without loss. Beyond the output buffer whole frames are dropped and
+counted, and a partial frame is never emitted.
+
+A beat carries the data symbols of one word, packed to the low end. ``count`` in
+``tuser[3:0]`` is the number of symbols in the beat (1 to 8), and every symbol
+takes ``LLR_PER_SYM`` (5) LLR positions whatever the modulation, with the unused
+positions of a lower-order modulation set to zero. ``tuser[4]`` is the abort flag.
+It is set on the last beat of a frame that was completed with zero LLRs after the
+input stopped. ``tlast`` is set on the beat that holds the last data symbol of the
+frame.
+
+Interrupt
+---------
+
+``o_irq`` is the OR of the bits of ``IRQ_STATUS`` that are enabled in
+``IRQ_ENABLE``. It is a combinational function of those two registers, so it
+changes on the clock edge that changes either of them, and it stays high until
+software clears the status bits or the enables.
+
+Reset
+-----
+
+``i_rst_n`` is sampled on the rising edge of ``i_clk``. There is one reset for the
+whole block. While it is low:
+
+* ``o_pready`` is low, so no APB transfer completes,
+* ``o_llr_tvalid`` and ``o_soft_tvalid`` are low,
+* input samples are ignored,
+* every register of the map is set to its reset value and both frame banks to
+  the reset frame configuration, with bank 0 active.
+
+``o_pready`` is ``i_rst_n`` AND a ready flag that is set on the first clock edge
+at which ``i_rst_n`` is high. ``o_pready`` is therefore low in every cycle in
+which ``i_rst_n`` is low and in the first cycle after it rises, and high from then
+on. An APB setup phase may take place in that first cycle, and its access phase
+completes with no wait state in the cycle after it. A transfer that is in its
+access phase when reset is asserted is held by the low ``o_pready`` and completes
+after reset against the reset register values, provided the master keeps it on
+the bus.
+
+APB4 slave
+----------
+
+The slave follows APB4 with 32-bit data and a 16-bit byte address. Every access
+has zero wait states, so ``o_pready`` is high in the access phase. ``i_pprot`` is
+ignored.
+
+The register is addressed, and the read data and error are decided, at the clock
+edge that ends the setup phase. A read returns the register value at that edge,
+and ``o_prdata`` and ``o_pslverr`` are driven during the access phase. A write
+takes effect at the clock edge that ends the access phase. The slave samples the
+address and control on every edge at which ``i_psel`` is high, so an access phase
+that is extended by a low ``o_pready`` after reset uses the address that is held
+during it.
+
+Byte strobes are honoured on every register that can be written. A write with
+``i_pstrb`` equal to zero changes nothing (it does not clear a counter, set a
+request bit or clear a status bit) but still completes with the error checks
+below. Where a field has a legal range, the range is checked on the value that the
+register would hold after the write, built from the written bytes and the
+unwritten bytes of the current value.
+
+Access types used in the map:
+
+======  ==============================================================================
+type    behaviour
+======  ==============================================================================
+RO      read only, a write gives PSLVERR and changes nothing
+RW      read and write, unused bits read 0 and ignore writes
+W1C     read, and a write of 1 to a bit clears it
+W1P     write 1 to a bit to request an action, reads return 0
+WC      read, and any write with a strobe bit set clears the whole register
+======  ==============================================================================
+
+Errors
+~~~~~~
+
+A transfer that ends with ``o_pslverr`` high has no effect on any register, and
+its read data is zero. PSLVERR is raised for:
+
+==============================  ===============================================================
+case                            register or range
+==============================  ===============================================================
+unmapped address                any address not listed in the map
+misaligned address              ``i_paddr[1:0]`` not zero, read or write
+write to a read-only register   every RO register and the capture window
+illegal field value             ``FRAME_LEN``, ``FRAME_MODE``, ``DECIM`` (see their tables)
+commit with an illegal step     ``CTRL.COMMIT`` while the shadow ``step`` is outside 1.0 to 2.5
+capture window read             every read of ``CAP_DATA``, because the capture is not built
+==============================  ===============================================================
+
+Shadow set and commit
+---------------------
+
+Every configuration register is written into a shadow set, and a read returns the
+shadow value. The units see only the active set, which is loaded from the whole
+shadow set by a commit. Writing 1 to ``CTRL.COMMIT`` requests a commit, and
+``COMMIT_STATUS.PENDING`` is set on the edge that completes the write. On every
+later edge at which the synchronizer reports no frame lock
+(``i_sync_stat.lock`` low in the cycle before the edge) a pending commit is
+applied: the active outputs take the shadow values, the frame configuration is
+written into the inactive bank of ``o_frame_cfg``, ``o_bank`` is inverted,
+``PENDING`` is cleared, and ``COMMIT_STATUS.DONE`` and ``IRQ_STATUS.COMMIT_DONE``
+are set. With no lock the commit therefore applies one clock after the write.
+
+While the synchronizer is in frame lock a commit stays pending until lock is lost.
+Scheduling the switch one frame ahead across the units upstream of the
+synchronizer, so that a commit can take effect at a frame start in lock, is a
+later addition, and in this release ``PENDING`` can stay set for as long as lock
+holds. ``PENDING`` is the status bit that shows a commit in flight.
+
+The frame configuration is banked. ``o_frame_cfg[o_bank]`` is the active bank, the
+synchronizer samples ``o_bank`` at each frame start, and units downstream of the
+synchronizer select the bank per symbol from the tag. A commit writes only the
+inactive bank, so the bank in use never changes under a frame. The other
+configuration structures are not banked and change on the commit edge.
+
+The following orders are fixed where requests meet:
+
+========================================================  ======================================================================
+requests that meet                                        outcome
+========================================================  ======================================================================
+commit request while a commit is pending                  merged with it, one commit applies, ``DONE`` is cleared
+commit request completing on the applying edge            merged into that commit, ``DONE`` is set
+commit request while ``DONE`` is set                      ``DONE`` is cleared on the edge that completes the request
+shadow write while a commit is pending                    included if it completes before the applying edge
+shadow write completing on the applying edge              not included (the commit copies the value before that edge)
+frame start in the cycle before the applying edge         synchronizer samples the old ``o_bank`` and the old active bank
+lock rising while a commit is pending                     commit stays pending
+two commits without a frame in between                    allowed, but the second overwrites the bank the first left, see below
+========================================================  ======================================================================
+
+Because a frame can still be in the chain after its bank has become inactive,
+software must leave one frame time between two commits. Nothing in this release
+enforces it.
+
+Counters
+--------
+
+Every event field of an ``*_evt_t`` input has a 32-bit counter. A field of type
+``evt_cnt_t`` adds its value (0 to 63) every clock, and a one-bit field adds one
+per clock in which it is high. A counter saturates at 0xFFFFFFFF and never wraps.
+Event inputs are registered once, so an event sampled on edge t is in the counter
+after edge t+1 and is seen by a read whose setup phase ends at edge t+2 or later.
+
+A counter is cleared by any write to it with a strobe bit set (the data is
+ignored), or all counters at once by writing 1 to ``CTRL.CNT_CLEAR``. Let edge c
+be the edge that completes the clearing write. Events sampled on edge c-1 or
+later are kept in the counter, and events sampled on edge c-2 or earlier are
+cleared, so no event is lost by a clear.
+
+Interrupt status
+----------------
+
+Each bit of ``IRQ_STATUS`` is set by its event through the same register stage
+as the counters, so an event sampled on edge t sets the bit on edge t+1. A bit
+stays set until software writes 1 to it. When a W1C write and a new event for the
+same bit meet, the bit stays set, by the same rule as the counters: an event
+sampled on edge c-1 or later, where c completes the write, leaves the bit set. Bits are set whatever ``IRQ_ENABLE``
+holds, and the enable only masks ``o_irq``.
+
+Register map
+------------
+
+Offsets are byte addresses. Reset values are given for both builds where they
+differ. Signed fields are two's complement. Every config field goes to the
+structure named in its table, and its meaning, format and use are specified in
+the unit's chapter of the architecture specification.
+
+======================  ==========  ====================================================
+range                   offset      group
+======================  ==========  ====================================================
+identification          0x0000      ``ID``, ``BUILD``
+control                 0x0008      ``CTRL``, ``COMMIT_STATUS``, ``IRQ_STATUS``, ``IRQ_ENABLE``
+status                  0x0100      lock, estimates, levels
+front end               0x0200      ``front_cfg_t``
+derotator               0x0220      ``derot_cfg_t``
+timing controller       0x0240      ``ictl_cfg_t``, decimation, dropout
+timing detector         0x0260      ``ted_cfg_t``
+matched filter          0x0280      ``mfilt_cfg_t`` gain control
+matched filter taps     0x0300      ``mfilt_cfg_t`` coefficients
+synchronizer            0x0380      ``sync_cfg_t``
+frame format            0x03A0      ``frame_cfg_t``
+carrier recovery        0x03C0      ``carrier_cfg_t``
+demapper                0x03E0      ``demap_cfg_t``
+later units             0x0400      equalizer, tracking PLL, FLL
+capture control         0x0500      ``CAP_CTRL``, ``CAP_STATUS``
+counters                0x1000      one per event field
+capture window          0x8000      ``CAP_DATA``, 4,096 words
+======================  ==========  ====================================================
+
+Identification and control
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  =================  ======  =====================================================
+offset  register           access  reset
+======  =================  ======  =====================================================
+0x0000  ``ID``             RO      0x52444D01
+0x0004  ``BUILD``          RO      0x00000310 (gateway), 0x00000404 (telemetry)
+0x0008  ``CTRL``           W1P     0x00000000
+0x000C  ``COMMIT_STATUS``  RO      0x00000000
+0x0010  ``IRQ_STATUS``     W1C     0x00000000
+0x0014  ``IRQ_ENABLE``     RW      0x00000000
+======  =================  ======  =====================================================
+
+=================  ======  ================  ============================================
+register           bits    field             meaning
+=================  ======  ================  ============================================
+``ID``             31:8    ``NAME``          0x52444D, ASCII "RDM"
+``ID``             7:0     ``REVISION``      register map revision, 1
+``BUILD``          7:0     ``LANES``         L, 16 or 4
+``BUILD``          8       ``HAS_EQ``        equalizer built
+``BUILD``          9       ``HAS_APSK``      16APSK and 32APSK allowed
+``BUILD``          10      ``HAS_SOFT``      soft-symbol stream built
+``CTRL``           0       ``COMMIT``        request a commit
+``CTRL``           1       ``CNT_CLEAR``     clear every counter
+``COMMIT_STATUS``  0       ``PENDING``       a commit is requested and not yet applied
+``COMMIT_STATUS``  1       ``DONE``          the last requested commit has been applied
+``COMMIT_STATUS``  2       ``BANK``          current ``o_bank``
+=================  ======  ================  ============================================
+
+``IRQ_STATUS`` and ``IRQ_ENABLE`` share one layout. The event of each bit is the
+input field named, and the bit is set in any clock in which that field is
+non-zero.
+
+===  ===================  ===========================================================
+bit  name                 set by
+===  ===================  ===========================================================
+0    ``TIMING_LOCK``      ``i_ted_evt.lock_gain``
+1    ``TIMING_LOSS``      ``i_ted_evt.lock_loss``
+2    ``FRAME_LOCK``       ``i_sync_evt.lock_gain``
+3    ``FRAME_LOSS``       ``i_sync_evt.lock_loss``
+4    ``HDR_FAIL``         ``i_sync_evt.hdr_fail``, frame dropped on a failed header
+5    ``HDR_MISMATCH``     ``i_sync_evt.hdr_mismatch``, frame dropped on a header mismatch
+6    ``SLIP``             ``i_sync_evt.slip``
+7    ``SLIP_DROP``        ``i_sync_evt.slip_drop``, frame dropped around a slip
+8    ``OBUF_DROP``        ``i_obuf_evt.frame_drop``, frame dropped at the full LLR buffer
+9    ``OBUF_ABORT``       ``i_obuf_evt.frame_abort``, LLR frame completed with the abort flag
+10   ``SOFT_DROP``        ``i_soft_evt.frame_drop``
+11   ``SOFT_ABORT``       ``i_soft_evt.frame_abort``
+12   ``SATURATION``       any saturation or clamp event (the counters 0 to 10, 21 and 23)
+13   ``COMMIT_DONE``      a commit applied
+14   ``MER_DONE``         ``i_demap_evt.mer_done``
+15   ``UW_MISS``          ``i_sync_evt.uw_miss``
+===  ===================  ===========================================================
+
+Status
+~~~~~~
+
+Every status register is RO. Its value is the unit's status input at the edge
+that ends the setup phase, so it has no reset value of its own. Unused bits read
+0. A signed field narrower than 32 bits is not sign-extended unless stated.
+
+======  ==================  =======  ==================================  =====================================
+offset  register            bits     field                               source
+======  ==================  =======  ==================================  =====================================
+0x0100  ``LOCK``            0        ``TIMING_LOCK``                     ``i_ted_stat.lock``
+0x0100  ``LOCK``            1        ``FRAME_LOCK``                      ``i_sync_stat.lock``
+0x0100  ``LOCK``            5:4      ``SYNC_STATE`` (0 search, 1         ``i_sync_stat.state``
+                                     acquire, 2 lock)
+0x0100  ``LOCK``            11:8     ``FRAME_ID``                        ``i_sync_stat.frame_id``
+0x0104  ``SYNC_HEADER``     11:0     ``LAST_HEADER``                     ``i_sync_stat.last_header``
+0x0108  ``FRONT_DC_EST``    15:0     ``DC_RE``                           ``i_front_stat.dc_re``
+0x0108  ``FRONT_DC_EST``    31:16    ``DC_IM``                           ``i_front_stat.dc_im``
+0x010C  ``FRONT_IQ_EST``    15:0     ``IQ_GAIN``                         ``i_front_stat.iq_gain``
+0x010C  ``FRONT_IQ_EST``    31:16    ``IQ_PHASE``                        ``i_front_stat.iq_phase``
+0x0110  ``FRONT_AGC_EST``   15:0     ``AGC_GAIN``                        ``i_front_stat.agc_gain``
+0x0114  ``DEROT_FREQ_EST``  31:0     ``FREQ``                            ``i_derot_stat.freq``
+0x0118  ``MFILT_GAIN_EST``  15:0     ``GAIN``                            ``i_mfilt_stat.gain``
+0x011C  ``TED_INTEG_LO``    31:0     ``INTEG[31:0]``                     ``i_ted_stat.integ``
+0x0120  ``TED_INTEG_HI``    31:0     ``INTEG[33:32]``, sign-extended     snapshot, see below
+0x0124  ``TED_METRIC``      15:0     ``METRIC``                          ``i_ted_stat.lock_metric``
+0x0128  ``CARRIER_EST``     15:0     ``PHASE``                           ``i_carrier_stat.phase``
+0x0128  ``CARRIER_EST``     31:16    ``AMP``                             ``i_carrier_stat.amp``
+0x012C  ``MER_SIG``         31:0     ``SIG``                             ``i_demap_stat.mer_sig``
+0x0130  ``MER_ERR``         31:0     ``ERR``                             ``i_demap_stat.mer_err``
+0x0134  ``NVAR_EST``        15:0     ``NVAR``                            ``i_demap_stat.nvar``
+0x0138  ``OBUF_LEVEL``      9:0      ``LLR_LEVEL``                       ``i_obuf_stat.level``
+0x0138  ``OBUF_LEVEL``      25:16    ``SOFT_LEVEL``                      ``i_soft_stat.level``
+======  ==================  =======  ==================================  =====================================
+
+A read of ``TED_INTEG_LO`` also copies bits 33:32 of the integrator into a holding
+register, and ``TED_INTEG_HI`` returns the holding register, so reading LO then HI
+gives one consistent 34-bit value. The holding register resets to zero.
+
+Front end
+~~~~~~~~~
+
+All RW, ``front_cfg_t``.
+
+======  ===============  =======  ==================  ============
+offset  register         bits     field               reset
+======  ===============  =======  ==================  ============
+0x0200  ``FRONT_CTRL``   0        ``dc_freeze``       0
+0x0200  ``FRONT_CTRL``   1        ``dc_override``     0
+0x0200  ``FRONT_CTRL``   7:4      ``dc_shift``        8
+0x0200  ``FRONT_CTRL``   8        ``iq_freeze``       0
+0x0200  ``FRONT_CTRL``   9        ``iq_override``     0
+0x0200  ``FRONT_CTRL``   15:12    ``iq_shift``        8
+0x0200  ``FRONT_CTRL``   16       ``agc_freeze``      0
+0x0200  ``FRONT_CTRL``   17       ``agc_override``    0
+0x0200  ``FRONT_CTRL``   23:20    ``agc_shift``       4
+0x0204  ``FRONT_DC``     15:0     ``dc_re``           0
+0x0204  ``FRONT_DC``     31:16    ``dc_im``           0
+0x0208  ``FRONT_IQ``     15:0     ``iq_gain``         0
+0x0208  ``FRONT_IQ``     31:16    ``iq_phase``        0
+0x020C  ``FRONT_AGC``    15:0     ``agc_gain``        0x1000
+0x020C  ``FRONT_AGC``    31:16    ``agc_target``      0x0800
+======  ===============  =======  ==================  ============
+
+Register reset values: ``FRONT_CTRL`` 0x00408080, ``FRONT_DC`` 0, ``FRONT_IQ`` 0,
+``FRONT_AGC`` 0x08001000.
+
+Derotator
+~~~~~~~~~
+
+All RW, ``derot_cfg_t``.
+
+======  ===============  =======  ==================  ============
+offset  register         bits     field               reset
+======  ===============  =======  ==================  ============
+0x0220  ``DEROT_FREQ``   31:0     ``freq``            0
+0x0224  ``DEROT_RAMP``   31:0     ``ramp``            0
+0x0228  ``DEROT_CTRL``   0        ``ramp_en``         0
+0x0228  ``DEROT_CTRL``   1        ``ramp_clear``      0
+======  ===============  =======  ==================  ============
+
+Timing controller, decimation and dropout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ICTL_STEP_LO`` and ``ICTL_STEP_HI`` hold the half-symbol step H of
+``ictl_cfg_t`` as u2.32. The reset value 0x1_33333333 is H = 1.2, that is 2.4
+samples per symbol. The step is checked when a commit is requested, not when it is
+written, because it spans two registers: a commit request while the shadow step is
+below 0x1_00000000 (1.0) or above 0x2_80000000 (2.5) gives PSLVERR and sets no
+commit.
+
+``DECIM`` and ``DROPOUT`` belong to the decimator and the dropout watchdog, which
+are not built in this release. They are plain storage in the shadow set, with no
+active copy and no effect.
+
+======  =================  =======  ==================  ============  =========================
+offset  register           bits     field               reset         check
+======  =================  =======  ==================  ============  =========================
+0x0240  ``ICTL_STEP_LO``   31:0     ``step[31:0]``      0x33333333    at commit
+0x0244  ``ICTL_STEP_HI``   1:0      ``step[33:32]``     1             at commit
+0x0248  ``DECIM``          2:0      ``factor`` k,       0             0 to 5, else PSLVERR
+                                    decimation by 2^k
+0x024C  ``DROPOUT``        23:0     ``clocks`` of low   4096          none
+                                    valid before a
+                                    dropout
+======  =================  =======  ==================  ============  =========================
+
+Timing detector and loop filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All RW, ``ted_cfg_t``.
+
+======  ===================  =======  ==================  ============
+offset  register             bits     field               reset
+======  ===================  =======  ==================  ============
+0x0260  ``TED_KP``           15:0     ``kp_mant``         0x4000
+0x0260  ``TED_KP``           21:16    ``kp_exp``          14
+0x0264  ``TED_KI``           15:0     ``ki_mant``         0x4000
+0x0264  ``TED_KI``           21:16    ``ki_exp``          22
+0x0268  ``TED_COMP``         15:0     ``kdet``            0
+0x0268  ``TED_COMP``         31:16    ``comp_sd``         0
+0x026C  ``TED_CTRL``         0        ``hold``            0
+0x026C  ``TED_CTRL``         1        ``clear``           0
+0x026C  ``TED_CTRL``         7:4      ``lock_win``        10
+0x0270  ``TED_LOCK``         15:0     ``lock_on``         0x3000
+0x0270  ``TED_LOCK``         31:16    ``lock_off``        0x2000
+======  ===================  =======  ==================  ============
+
+Register reset values: ``TED_KP`` 0x000E4000, ``TED_KI`` 0x00164000,
+``TED_COMP`` 0, ``TED_CTRL`` 0x000000A0, ``TED_LOCK`` 0x20003000.
+
+Matched filter
+~~~~~~~~~~~~~~
+
+All RW, ``mfilt_cfg_t``. ``MFILT_COEF_k`` at 0x0300 + 4k, k = 0 to 24, holds
+``coef[k]`` in bits 15:0, where ``coef[24]`` is the centre tap. Every coefficient
+resets to zero, so software must load a root-raised-cosine set before it releases
+``agc_freeze`` of the matched filter.
+
+======  ====================  =======  ==================  ============
+offset  register              bits     field               reset
+======  ====================  =======  ==================  ============
+0x0280  ``MFILT_AGC_CTRL``    0        ``agc_freeze``      0
+0x0280  ``MFILT_AGC_CTRL``    1        ``agc_override``    0
+0x0280  ``MFILT_AGC_CTRL``    7:4      ``agc_shift``       4
+0x0284  ``MFILT_AGC``         15:0     ``agc_gain``        0x1000
+0x0284  ``MFILT_AGC``         31:16    ``agc_target``      0x0800
+0x0300  ``MFILT_COEF_0``      15:0     ``coef[0]``         0
+...     ...                   ...      ...                 0
+0x0360  ``MFILT_COEF_24``     15:0     ``coef[24]``        0
+======  ====================  =======  ==================  ============
+
+Register reset values: ``MFILT_AGC_CTRL`` 0x00000040, ``MFILT_AGC`` 0x08001000.
+
+Synchronizer
+~~~~~~~~~~~~
+
+All RW, ``sync_cfg_t``.
+
+======  ===================  =======  ==================  ============
+offset  register             bits     field               reset
+======  ===================  =======  ==================  ============
+0x0380  ``SYNC_THRESH``      15:0     ``search_thresh``   0x4000
+0x0380  ``SYNC_THRESH``      31:16    ``check_thresh``    0x2000
+0x0384  ``SYNC_CTRL``        3:0      ``miss_limit``      4
+======  ===================  =======  ==================  ============
+
+Frame format
+~~~~~~~~~~~~
+
+All RW, ``frame_cfg_t``, banked as described under the commit. ``uw`` holds the
+unique word, one bit per symbol.
+
+======  ===================  =======  ==================  ============  =================================
+offset  register             bits     field               reset         check
+======  ===================  =======  ==================  ============  =================================
+0x03A0  ``FRAME_UW_LO``      31:0     ``uw[31:0]``        0x1ACFFC1D    none
+0x03A4  ``FRAME_UW_HI``      31:0     ``uw[63:32]``       0             none
+0x03A8  ``FRAME_LEN``        6:0      ``uw_len``          32            16 to 64
+0x03A8  ``FRAME_LEN``        27:16    ``data_len``        2048          1 to 2048
+0x03AC  ``FRAME_MODE``       1:0      ``modulation``      0 (QPSK)      2 and 3 only with ``HAS_APSK``
+0x03AC  ``FRAME_MODE``       8        ``pilot_en``        0             none
+0x03AC  ``FRAME_MODE``       20:16    ``pilot_code``      31            none
+======  ===================  =======  ==================  ============  =================================
+
+A write whose resulting ``FRAME_LEN`` or ``FRAME_MODE`` value fails its check gives
+PSLVERR and leaves the register unchanged. Register reset values: ``FRAME_LEN``
+0x08000020, ``FRAME_MODE`` 0x001F0000.
+
+Carrier recovery
+~~~~~~~~~~~~~~~~
+
+All RW, ``carrier_cfg_t``.
+
+======  ===================  =======  ==================  ============
+offset  register             bits     field               reset
+======  ===================  =======  ==================  ============
+0x03C0  ``CARRIER_CTRL``     0        ``ff_enable``       1
+0x03C0  ``CARRIER_CTRL``     1        ``amp_enable``      1
+0x03C0  ``CARRIER_CTRL``     31:16    ``amp_target``      0x2000
+======  ===================  =======  ==================  ============
+
+Register reset value: ``CARRIER_CTRL`` 0x20000003.
+
+Demapper and MER
+~~~~~~~~~~~~~~~~
+
+All RW, ``demap_cfg_t``. ``DEMAP_RING`` holds the APSK ring ratios used by the
+16APSK and 32APSK demapper.
+
+======  ===================  =======  ==================  ============
+offset  register             bits     field               reset
+======  ===================  =======  ==================  ============
+0x03E0  ``DEMAP_CTRL``       4:0      ``mer_win``         10
+0x03E0  ``DEMAP_CTRL``       8        ``nvar_override``   0
+0x03E0  ``DEMAP_CTRL``       31:16    ``nvar``            0x0100
+0x03E4  ``DEMAP_RING``       15:0     ``ring1``           0x2900
+0x03E4  ``DEMAP_RING``       31:16    ``ring2``           0x4500
+======  ===================  =======  ==================  ============
+
+Register reset values: ``DEMAP_CTRL`` 0x0100000A, ``DEMAP_RING`` 0x45002900.
+
+Later units
+~~~~~~~~~~~
+
+The equalizer, the tracking PLL and the frequency-locked loop are not built in
+this release. Their registers are plain RW storage with no active copy and no
+effect, so software written for the full design can program them now. They are
+present in both builds.
+
+======  ===================  =======  ==================  ============
+offset  register             bits     field               reset
+======  ===================  =======  ==================  ============
+0x0400  ``EQ_CTRL``          0        ``enable``          1
+0x0400  ``EQ_CTRL``          1        ``dd_force``        0
+0x0400  ``EQ_CTRL``          11:8     ``cma_shift``       10
+0x0400  ``EQ_CTRL``          15:12    ``lms_shift``       12
+0x0404  ``EQ_MER_THRESH``    15:0     ``mer_thresh``      0x0C00
+0x0420  ``PLL_CTRL``         0        ``enable``          1
+0x0420  ``PLL_CTRL``         31:16    ``slip_thresh``     0x1000
+0x0424  ``PLL_GAIN``         15:0     ``kp``              0x0100
+0x0424  ``PLL_GAIN``         31:16    ``ki``              0x0004
+0x0440  ``FLL_CTRL``         0        ``enable``          1
+0x0440  ``FLL_CTRL``         1        ``track_en``        1
+0x0444  ``FLL_GAIN``         15:0     ``pull_gain``       0x0400
+0x0444  ``FLL_GAIN``         31:16    ``track_gain``      0x0040
+======  ===================  =======  ==================  ============
+
+Register reset values: ``EQ_CTRL`` 0x0000CA01, ``EQ_MER_THRESH`` 0x00000C00,
+``PLL_CTRL`` 0x10000001, ``PLL_GAIN`` 0x00040100, ``FLL_CTRL`` 0x00000003,
+``FLL_GAIN`` 0x00400400.
+
+Capture
+~~~~~~~
+
+The capture buffer holds 4,096 final soft symbols in one-port RAM. It is not built
+in this release. ``CAP_CTRL`` is plain storage, ``CAP_STATUS`` reads zero, and
+every read of ``CAP_DATA`` gives PSLVERR because no capture is ever available.
+In the full design ``ARM`` starts a capture, at once or at the next frame start
+as ``AT_FRAME`` selects, reads of the window give PSLVERR while it fills, and
+afterwards each read returns one symbol with one wait state.
+
+======  ================  ======  ========  ==================  ======
+offset  register          access  bits      field               reset
+======  ================  ======  ========  ==================  ======
+0x0500  ``CAP_CTRL``      RW      0         ``ARM``             0
+0x0500  ``CAP_CTRL``      RW      1         ``AT_FRAME``        0
+0x0504  ``CAP_STATUS``    RO      0         ``FILLING``         0
+0x0504  ``CAP_STATUS``    RO      1         ``AVAILABLE``       0
+0x8000  ``CAP_DATA_n``    RO      15:0      I of symbol n       --
+0x8000  ``CAP_DATA_n``    RO      31:16     Q of symbol n       --
+======  ================  ======  ========  ==================  ======
+
+``CAP_DATA_n`` is at 0x8000 + 4n, n = 0 to 4095.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Counter n is at 0x1000 + 4n. Every counter is WC and resets to 0.
+
+===  ========================  ===========================
+n    register                  event
+===  ========================  ===========================
+0    ``CNT_FRONT_DC_SAT``      ``i_front_evt.dc_sat``
+1    ``CNT_FRONT_IQ_SAT``      ``i_front_evt.iq_sat``
+2    ``CNT_FRONT_AGC_SAT``     ``i_front_evt.agc_sat``
+3    ``CNT_FRONT_LOOP_SAT``    ``i_front_evt.loop_sat``
+4    ``CNT_DEROT_FREQ_SAT``    ``i_derot_evt.freq_sat``
+5    ``CNT_DEROT_MULT_SAT``    ``i_derot_evt.mult_sat``
+6    ``CNT_MFILT_OUT_SAT``     ``i_mfilt_evt.out_sat``
+7    ``CNT_MFILT_GAIN_SAT``    ``i_mfilt_evt.gain_sat``
+8    ``CNT_MFILT_LOOP_SAT``    ``i_mfilt_evt.loop_sat``
+9    ``CNT_ICTL_CLAMP``        ``i_ictl_evt.clamp``
+10   ``CNT_TED_INT_SAT``       ``i_ted_evt.int_sat``
+11   ``CNT_TED_LOCK_GAIN``     ``i_ted_evt.lock_gain``
+12   ``CNT_TED_LOCK_LOSS``     ``i_ted_evt.lock_loss``
+13   ``CNT_SYNC_FRAME_OK``     ``i_sync_evt.frame_ok``
+14   ``CNT_SYNC_UW_MISS``      ``i_sync_evt.uw_miss``
+15   ``CNT_SYNC_SLIP``         ``i_sync_evt.slip``
+16   ``CNT_SYNC_SLIP_DROP``    ``i_sync_evt.slip_drop``
+17   ``CNT_SYNC_HDR_FAIL``     ``i_sync_evt.hdr_fail``
+18   ``CNT_SYNC_HDR_MISM``     ``i_sync_evt.hdr_mismatch``
+19   ``CNT_SYNC_LOCK_GAIN``    ``i_sync_evt.lock_gain``
+20   ``CNT_SYNC_LOCK_LOSS``    ``i_sync_evt.lock_loss``
+21   ``CNT_CARRIER_ROT_SAT``   ``i_carrier_evt.rot_sat``
+22   ``CNT_CARRIER_REF_MISS``  ``i_carrier_evt.ref_miss``
+23   ``CNT_DEMAP_LLR_SAT``     ``i_demap_evt.llr_sat``
+24   ``CNT_DEMAP_MER_DONE``    ``i_demap_evt.mer_done``
+25   ``CNT_OBUF_FRAME_OUT``    ``i_obuf_evt.frame_out``
+26   ``CNT_OBUF_FRAME_DROP``   ``i_obuf_evt.frame_drop``
+27   ``CNT_OBUF_FRAME_ABORT``  ``i_obuf_evt.frame_abort``
+28   ``CNT_SOFT_FRAME_OUT``    ``i_soft_evt.frame_out``
+29   ``CNT_SOFT_FRAME_DROP``   ``i_soft_evt.frame_drop``
+30   ``CNT_SOFT_FRAME_ABORT``  ``i_soft_evt.frame_abort``
+===  ========================  ===========================
+
+The soft-stream counters stay at zero in the gateway build.
+
+RAM wrapper
+-----------
+
+Every RAM of the block is an ``rdm_ram_1p`` (one port, ``DEPTH`` words of
+``WIDTH`` bits, one clock of read latency). ``o_rdata`` is valid in the cycle
+after a read (``i_en`` high, ``i_we`` low) and must be taken then, because a
+macro does not hold it through later cycles. The read data after a write cycle is
+undefined. In simulation the wrapper is a behavioural array. With ``RDM_ASAP7``
+defined, an array of more than 4,096 bits is built from ASAP7 ``fakeram7`` macros
+and a smaller one stays in flops. The macro is chosen by depth and width:
+
+==================  ===========  =======================  ===================================
+depth               width        macro                    tiling
+==================  ===========  =======================  ===================================
+up to 64            any          ``fakeram7_64x256``      ceil(WIDTH/256) side by side
+65 to 256           up to 32     ``fakeram7_256x32``      one
+65 to 256           33 or 34     ``fakeram7_256x34``      one
+65 to 256           over 34      ``fakeram7_256x256``     ceil(WIDTH/256) side by side
+over 256            up to 39     ``fakeram7_2048x39``     ceil(DEPTH/2048) stacked
+over 256            over 39      ``fakeram7_256x256``     ceil(WIDTH/256) side by side, ceil(DEPTH/256) stacked
+==================  ===========  =======================  ===================================
+
+Stacked macros are selected by the upper address bits, and the read multiplexer
+uses those bits registered with the read, so the latency stays one clock. Unused
+width bits are written as zero and unused depth is never addressed.

@@ -1,0 +1,25 @@
+// simulation model of the ASAP7 macro; the read data is scrambled in every cycle that
+// is not a read, so a user that holds o_rdata past its cycle fails
+module fakeram7_64x256 (
+    output logic [256-1:0] rd_out,
+    input  logic [  6-1:0] addr_in,
+    input  logic           we_in,
+    input  logic [256-1:0] wd_in,
+    input  logic           clk,
+    input  logic           ce_in
+);
+
+  logic [256-1:0] mem[64];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 256'({(256 + 31) / 32{$urandom()}});
+    end
+  end
+
+endmodule
