@@ -6,6 +6,9 @@ rtl/rdm_front.sv
 rtl/rdm_derot.sv
 rtl/rdm_mfilt.sv
 rtl/rdm_ictl.sv
+rtl/rdm_interp_coef_pkg.sv
+rtl/rdm_interp_branch.sv
+rtl/rdm_interp_horner.sv
 rtl/rdm_interp.sv
 rtl/rdm_ted.sv
 rtl/rdm_compact.sv
