@@ -1,7 +1,11 @@
 rtl/rdm_pkg.sv
+rtl/rdm_derot_table_pkg.sv
 rtl/rdm_ram_1p.sv
 rtl/rdm_regs_counters.sv
 rtl/rdm_regs.sv
+rtl/rdm_front_sum.sv
+rtl/rdm_front_acc.sv
+rtl/rdm_front_agc.sv
 rtl/rdm_front.sv
 rtl/rdm_derot.sv
 rtl/rdm_mfilt.sv

@@ -15,6 +15,10 @@ yosys hierarchy -check -top $top
 yosys proc
 yosys flatten
 
+# defaults overridden later in a process leave undefined mux inputs, not undriven nets
+yosys opt_expr -mux_undef
+yosys opt_clean
+
 # latches, loops, undriven and multiply driven nets
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 yosys check -assert -noinit

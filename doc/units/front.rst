@@ -1,0 +1,182 @@
+Front end
+=========
+
+The front end (``rdm_front``) removes the DC offset, corrects IQ gain and
+phase imbalance and applies the wideband AGC, in that order, on every sample
+at the full input rate. It takes at most one vector of L samples per clock,
+has no backpressure and has a fixed latency of 6 clocks. Each of the three
+corrections is driven by a slow loop whose accumulator is updated once per
+valid vector from a statistic summed over the L lanes. Each loop can be frozen
+or overridden by register.
+
+Ports
+-----
+
+=============  =========  =====================================================
+Port           Direction  Use
+=============  =========  =====================================================
+``i_cfg``      in         ``front_cfg_t``, loop controls and override values
+``i_valid``    in         input vector valid
+``i_vec``      in         L input samples, sample 0 oldest
+``o_valid``    out        output vector valid, 6 clocks after ``i_valid``
+``o_vec``      out        L corrected samples
+``o_stat``     out        ``front_stat_t``, the estimates in use
+``o_evt``      out        ``front_evt_t``, saturation counts and pulse
+=============  =========  =====================================================
+
+``o_vec`` is undefined while ``o_valid`` is low.
+
+Notation
+--------
+
+All values are two's-complement integers unless called unsigned. A sample is
+12-bit signed with full scale 2^11, and the input and the output have the
+same scale. ``floor`` rounds toward minus infinity, which is what an
+arithmetic right shift does. ``sat_N(v)`` clamps v to the N-bit signed range
+[-2^(N-1), 2^(N-1) - 1], and a value changed by the clamp is saturated.
+``top(a)`` is bits 31 to 16 of a 32-bit accumulator. A cycle is the one in
+which a value is presented on a port or held by a register, so a vector
+presented on ``i_vec`` in cycle c appears on ``o_vec`` in cycle c + 6.
+``log2 L`` is 4 in the gateway build and 2 in the telemetry build.
+
+Data path
+---------
+
+For each lane, with x the input sample (rails ``x_i`` and ``x_q``) of the
+vector presented in cycle c, the unit computes the following. Every step is
+exact apart from the clamps and the two roundings shown.
+
+=============  ==============================================================  ======  =========
+Step           Formula                                                         Width   Estimate
+=============  ==============================================================  ======  =========
+DC removal     ``u = sat_16(16 x - d)`` on each rail                           16      cycle c
+IQ correction  ``v_i = u_i``                                                   16      cycle c+1
+..             ``v_q = sat_16(u_q + floor((g u_q + p u_i + 2^14) / 2^15))``    16      cycle c+1
+AGC            ``y = sat_12(floor((a v + 2^15) / 2^16))`` on each rail         12      cycle c+4
+=============  ==============================================================  ======  =========
+
+The estimates are d (``dc_re`` for the I rail and ``dc_im`` for the Q rail,
+16-bit signed, full scale 2^15), g (IQ gain deviation, 16-bit signed, so the
+Q-rail gain is 1 + g / 2^15), p (IQ phase term, 16-bit signed, fraction
+2^-15) and a (AGC gain, 16-bit unsigned with 12 fraction bits, so 4,096 is
+unity and the range is 0 to just under 16). Each estimate is ``top`` of its
+accumulator, read in the cycle given in the last column. y is ``o_vec``.
+
+Loops
+-----
+
+Each loop has a 32-bit accumulator with its estimate in the upper 16 bits.
+The accumulator changes at most once per clock, by the first rule that
+applies:
+
+1. While the loop's override bit is set, the accumulator is loaded with the
+   override value in bits 31 to 16 and zero below.
+2. While the loop's freeze bit is set, the accumulator holds.
+3. When the statistic of a valid vector is ready, the accumulator takes
+   ``acc + inc``, clamped to its range. A clamp pulses ``loop_sat``.
+4. Otherwise the accumulator holds.
+
+The statistic of the vector presented in cycle c is ready in cycle c + K - 1,
+the shift is read in that cycle, and the new accumulator value is held from
+cycle c + K. The override and freeze bits act in the cycle in which they are
+seen, and the loaded value is held from the next cycle.
+
+==========  ====================================  ===============================  =============  ===========
+Loop        Statistic over the L lanes            inc                              Range          K
+==========  ====================================  ===============================  =============  ===========
+DC          ``S = sum(u)`` on each rail           ``floor(S 2^(8 - dc_shift))``    signed 32-bit  2 + log2 L
+IQ gain     ``S = sum(abs(v_i) - abs(v_q))``      ``floor(S 2^(8 - iq_shift))``    signed 32-bit  6 + log2 L
+IQ phase    ``S = sum(v_i >= 0 ? -v_q : v_q)``    ``floor(S 2^(8 - iq_shift))``    signed 32-bit  6 + log2 L
+AGC         ``E = L 2^7 T - sum(y_i^2 + y_q^2)``  ``floor(E 2^(-agc_shift))``      0 to 2^32-1    10 + log2 L
+==========  ====================================  ===============================  =============  ===========
+
+The DC loop runs one accumulator per rail (``dc_re`` on u_i, ``dc_im`` on
+u_q) with shared controls. The IQ statistics are taken on v, and the AGC
+statistic on the 12-bit output y with T = ``agc_target``, which is read one
+cycle before the shift (cycle c + K - 2). Counted from the
+output, the AGC accumulator's new value for the vector presented on
+``o_vec`` in cycle c_o is held from cycle c_o + 4 + log2 L. ``agc_target`` is
+the wanted mean power per complex output sample in units of 2^7 LSB^2, so a
+target of 2,048 gives an RMS magnitude of 512 LSB (12 dB below full scale).
+The absolute values are formed at 17 bits, so abs(-32768) is 32,768. All
+statistics and sums are exact, and only the accumulators clamp.
+
+Loop gains
+----------
+
+An integrating loop whose estimate lags its statistic by K clocks stays
+stable while its per-vector gain is below 2 sin(pi / (4K + 2)), which is
+about 0.075 for the AGC at L = 16 (K = 14). The per-vector gain is
+L 2^-(8 + dc_shift) for the DC loop. For the AGC at gain a (as a real
+number) and mean output power P (LSB^2) it is 2 L P 2^-(28 + agc_shift) / a.
+At L = 16, P = 2^18 and unity gain this is 2^-(5 + agc_shift), so every shift
+is stable there, while a target near full scale needs ``agc_shift`` of 2 or
+more. The gain of each IQ loop is about L m 2^-(23 + iq_shift), where m is
+the mean absolute value of a rail of u, so at L = 16 and m = 9,000 (a tone
+of 900 LSB) a shift of 2 gives a time constant of about 230 vectors. The
+IQ statistics are sign-based and noisy, so software should use the
+smallest shift only to acquire and a larger one to track.
+
+Register fields
+---------------
+
+Software writes these fields through the register file. The reset values
+below give a running DC loop, running IQ loops from no correction and an
+AGC that starts at unity gain.
+
+==================  =====  =====================================================  ======
+Field               Width  Meaning                                                Reset
+==================  =====  =====================================================  ======
+``dc_freeze``       1      hold both DC accumulators                              0
+``dc_override``     1      load ``dc_re`` and ``dc_im`` into the accumulators     0
+``dc_shift``        4      DC loop gain shift                                     8
+``dc_re``           16 s   I-rail DC override, full scale 2^15                    0
+``dc_im``           16 s   Q-rail DC override, full scale 2^15                    0
+``iq_freeze``       1      hold both IQ accumulators                              0
+``iq_override``     1      load ``iq_gain`` and ``iq_phase``                      0
+``iq_shift``        4      IQ loop gain shift                                     8
+``iq_gain``         16 s   g override, fraction 2^-15                             0
+``iq_phase``        16 s   p override, fraction 2^-15                             0
+``agc_freeze``      1      hold the AGC accumulator                               0
+``agc_override``    1      load ``agc_gain``                                      0
+``agc_shift``       4      AGC loop gain shift                                    4
+``agc_gain``        16 u   AGC override gain, 4,096 is unity                      4,096
+``agc_target``      16 u   wanted output power, units of 2^7 LSB^2                2,048
+==================  =====  =====================================================  ======
+
+Status and events
+-----------------
+
+=====================  ==========================================================  ======
+Field                  Meaning                                                     Reset
+=====================  ==========================================================  ======
+``o_stat.dc_re``       ``top`` of the I-rail DC accumulator (d of the I rail)      0
+``o_stat.dc_im``       ``top`` of the Q-rail DC accumulator (d of the Q rail)      0
+``o_stat.iq_gain``     ``top`` of the IQ gain accumulator (g)                      0
+``o_stat.iq_phase``    ``top`` of the IQ phase accumulator (p)                     0
+``o_stat.agc_gain``    ``top`` of the AGC accumulator (a)                          4,096
+``o_evt.dc_sat``       samples of a vector whose u clamped on either rail          0
+``o_evt.iq_sat``       samples of a vector whose v_q clamped                       0
+``o_evt.agc_sat``      samples of a vector whose y clamped on either rail          0
+``o_evt.loop_sat``     one-clock pulse, an accumulator clamped                     0
+=====================  ==========================================================  ======
+
+The status fields follow the accumulators with no delay. The accumulators
+reset to zero, except the AGC accumulator, which resets to 2^28 (unity
+gain). For the vector presented in cycle c, ``dc_sat`` is presented in cycle
+c + 2, ``iq_sat`` in cycle c + 5 and ``agc_sat`` in cycle c + 7, and the
+counts are zero in every cycle that carries no vector. A sample counts once
+however many of its rails clamp, so each count is at most L. ``loop_sat`` is
+high in every cycle that holds a value from a clamped update, so a loop
+pinned at its limit pulses once per update, and several loops clamping in
+the same clock give one pulse.
+
+Corner cases
+------------
+
+A vector with gaps before or after it is processed in the same way, because
+the loops advance only on valid vectors and the statistic of each vector
+reaches its accumulator a fixed number of clocks later. Releasing an override
+continues from the override value. Freezing a loop leaves its last correction
+applied. A change of ``agc_target`` or of a shift takes effect at the next
+accumulator update.

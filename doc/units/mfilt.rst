@@ -1,0 +1,135 @@
+Matched filter and in-band gain
+===============================
+
+The matched filter (``rdm_mfilt``) is a 49-tap symmetric FIR with
+programmable coefficients, run on every lane of each vector with its history
+carried across vectors. Each pair of taps that share a coefficient is added
+before the multiply, so a lane and rail need 25 general multiplies. The
+filter is followed by the in-band gain control, a slow loop on the output
+power that holds it at ``agc_target`` whatever part of the wideband power the
+wanted signal is. The unit takes at most one vector of L samples per clock,
+has no backpressure and has a fixed latency of 10 clocks. The frequency tag
+travels with its vector.
+
+Ports
+-----
+
+=============  =========  =====================================================
+Port           Direction  Use
+=============  =========  =====================================================
+``i_cfg``      in         ``mfilt_cfg_t``, coefficients and gain-loop controls
+``i_valid``    in         input vector valid
+``i_vec``      in         L input samples, sample 0 oldest
+``i_freq``     in         frequency tag of the input vector
+``o_valid``    out        output vector valid, 10 clocks after ``i_valid``
+``o_vec``      out        L filtered samples
+``o_freq``     out        ``i_freq`` of the same vector
+``o_stat``     out        ``mfilt_stat_t``, the gain in use
+``o_evt``      out        ``mfilt_evt_t``
+=============  =========  =====================================================
+
+``o_vec`` and ``o_freq`` are undefined while ``o_valid`` is low. Notation is
+as in the front-end section.
+
+Coefficients
+------------
+
+``coef[i]`` is 16-bit signed with 15 fraction bits (32,767 is just under 1).
+The impulse response is h[i] = h[48 - i] = ``coef[i]`` for i = 0 to 24, so
+``coef[24]`` is the centre tap and ``coef[0]`` the outermost pair. The
+coefficients come committed from the register file and are read in cycle
+c + 1 for the vector presented in cycle c, so a vector is filtered with one
+set.
+
+Filter
+------
+
+Number the valid input samples x[n] from the first after reset, with lane l
+of valid vector v at n = vL + l. Samples before the first are zero, so the
+first output vectors after reset see a zero history rather than old data.
+For every n,
+
+``s[n] = sum_{i=0}^{23} coef[i] (x[n - i] + x[n - 48 + i]) + coef[24] x[n - 24]``
+
+is exact on each rail (at most 33 bits signed). The filter output is
+
+``z[n] = sat_16(floor((s[n] + 2^12) / 2^13))``
+
+with 13 fraction bits relative to the input full scale, so z = 2^13 is a
+full-scale sample and the headroom is 12 dB. Output vector v holds lanes
+n = vL to vL + L - 1, and the filter's group delay of 24 samples is part of
+the response, not of the latency. The history advances only on valid
+vectors, so gaps between vectors change nothing.
+
+In-band gain
+------------
+
+The output is ``y = sat_12(floor((g z + 2^13) / 2^14))`` on each rail, where
+g is the gain (16-bit unsigned with 12 fraction bits, 4,096 is unity) read
+in cycle c + 8 for the vector presented in cycle c. y is ``o_vec``.
+
+g is ``top`` of a 32-bit unsigned accumulator that follows the same rules as
+the front end's AGC: override loads ``agc_gain`` into bits 31 to 16, freeze
+holds, and on the statistic of a valid output vector
+
+``E = L 2^7 agc_target - sum(y_i^2 + y_q^2)`` over the L lanes, exact,
+
+``acc = clamp(acc + floor(E 2^(-agc_shift)), 0, 2^32 - 1)``,
+
+with a clamp pulsing ``loop_sat``. For the vector presented on ``o_vec`` in
+cycle c_o, ``agc_target`` is read in cycle c_o + 2 + log2 L, the shift in
+cycle c_o + 3 + log2 L, and the new accumulator value is held from cycle
+c_o + 4 + log2 L (c + 14 + log2 L counted from the input). ``agc_target`` is
+the wanted mean power per complex sample in units of 2^7 LSB^2 of the 12-bit
+output. Override and freeze act in the cycle in which they are seen. The
+accumulator resets to 2^28 (unity gain). The loop gains and the stability
+limit are those of the front end's AGC with the same delay.
+
+Timing
+------
+
+=====================================  =====================================
+Event                                  Cycle, for a vector presented in c
+=====================================  =====================================
+history updated                        c
+coefficients read                      c + 1
+g read                                 c + 8
+``o_evt.out_sat``                      c + 9
+``o_valid``, ``o_vec``, ``o_freq``     c + 10
+``o_evt.gain_sat``                     c + 11
+gain accumulator update held from      c + 14 + log2 L
+=====================================  =====================================
+
+Register fields
+---------------
+
+=================  ======  =====================================================  ======
+Field              Width   Meaning                                                Reset
+=================  ======  =====================================================  ======
+``coef[i]``        16 s    tap i and 48 - i, 15 fraction bits                     0
+``agc_freeze``     1       hold the gain accumulator                              0
+``agc_override``   1       load ``agc_gain``                                      0
+``agc_shift``      4       gain loop shift                                        4
+``agc_gain``       16 u    override gain, 4,096 is unity                          4,096
+``agc_target``     16 u    wanted output power, units of 2^7 LSB^2                2,048
+=================  ======  =====================================================  ======
+
+With all coefficients zero after reset the filter outputs zero, and the gain
+loop then climbs toward its clamp until coefficients are written. Software
+should therefore write the coefficients before it releases ``agc_freeze`` or
+should set it until then.
+
+Status and events
+-----------------
+
+==================  ==============================================================  ======
+Field               Meaning                                                         Reset
+==================  ==============================================================  ======
+``o_stat.gain``     ``top`` of the gain accumulator (g)                             4,096
+``o_evt.out_sat``   samples of a vector whose z clamped on either rail              0
+``o_evt.gain_sat``  samples of a vector whose y clamped on either rail              0
+``o_evt.loop_sat``  one-clock pulse, the gain accumulator clamped                   0
+==================  ==============================================================  ======
+
+The counts are zero in every cycle that carries no vector. A sample counts
+once however many of its rails clamp.

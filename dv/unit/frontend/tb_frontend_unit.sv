@@ -1,0 +1,944 @@
+module tb_frontend_unit
+  import rdm_pkg::*;
+  import tb_frontend_pkg::*;
+#(
+    parameter int LANES = GW_LANES
+) (
+    input logic i_clk
+);
+
+  localparam real TWO_PI = 6.283185307179586;
+
+  logic                    rst_n;
+  int                      errors;
+  int                      notes;
+
+  // front end
+  front_cfg_t              front_cfg;
+  logic                    front_in_valid;
+  cplx_t       [LANES-1:0] front_in_vec;
+  logic                    front_out_valid;
+  cplx_t       [LANES-1:0] front_out_vec;
+  front_stat_t             front_stat;
+  front_evt_t              front_evt;
+
+  rdm_front #(
+      .LANES(LANES)
+  ) u_front (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n),
+      .i_cfg  (front_cfg),
+      .i_valid(front_in_valid),
+      .i_vec  (front_in_vec),
+      .o_valid(front_out_valid),
+      .o_vec  (front_out_vec),
+      .o_stat (front_stat),
+      .o_evt  (front_evt)
+  );
+
+  // derotator
+  derot_cfg_t               derot_cfg;
+  logic signed [FREQ_W-1:0] derot_fll;
+  logic                     derot_in_valid;
+  cplx_t       [ LANES-1:0] derot_in_vec;
+  logic                     derot_out_valid;
+  cplx_t       [ LANES-1:0] derot_out_vec;
+  logic        [FREQ_W-1:0] derot_out_freq;
+  derot_stat_t              derot_stat;
+  derot_evt_t               derot_evt;
+
+  rdm_derot #(
+      .LANES(LANES)
+  ) u_derot (
+      .i_clk     (i_clk),
+      .i_rst_n   (rst_n),
+      .i_cfg     (derot_cfg),
+      .i_fll_freq(derot_fll),
+      .i_valid   (derot_in_valid),
+      .i_vec     (derot_in_vec),
+      .o_valid   (derot_out_valid),
+      .o_vec     (derot_out_vec),
+      .o_freq    (derot_out_freq),
+      .o_stat    (derot_stat),
+      .o_evt     (derot_evt)
+  );
+
+  // matched filter
+  mfilt_cfg_t               mfilt_cfg;
+  logic                     mfilt_in_valid;
+  cplx_t       [ LANES-1:0] mfilt_in_vec;
+  logic        [FREQ_W-1:0] mfilt_in_freq;
+  logic                     mfilt_out_valid;
+  cplx_t       [ LANES-1:0] mfilt_out_vec;
+  logic        [FREQ_W-1:0] mfilt_out_freq;
+  mfilt_stat_t              mfilt_stat;
+  mfilt_evt_t               mfilt_evt;
+
+  rdm_mfilt #(
+      .LANES(LANES)
+  ) u_mfilt (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n),
+      .i_cfg  (mfilt_cfg),
+      .i_valid(mfilt_in_valid),
+      .i_vec  (mfilt_in_vec),
+      .i_freq (mfilt_in_freq),
+      .o_valid(mfilt_out_valid),
+      .o_vec  (mfilt_out_vec),
+      .o_freq (mfilt_out_freq),
+      .o_stat (mfilt_stat),
+      .o_evt  (mfilt_evt)
+  );
+
+  // stimulus controls
+  typedef enum int {
+    GEN_ZERO,
+    GEN_DC_NOISE,
+    GEN_IQ_SKEW,
+    GEN_FULL_SCALE,
+    GEN_I_ONLY,
+    GEN_CONST,
+    GEN_IMPULSE
+  } gen_e;
+
+  gen_e       front_gen;
+  gen_e       derot_gen;
+  gen_e       mfilt_gen;
+  int         valid_percent;
+  int         dc_i;
+  int         dc_q;
+  int         noise_amp;
+  real        skew_gain;
+  real        skew_phase;
+  real        tone_freq;
+  int         const_re;
+  int         const_im;
+  int         impulse_vector;
+  int         impulse_lane;
+  int         impulse_value;
+  int         mfilt_sent;
+
+  // observed results
+  longint     front_sum_re;
+  longint     front_sum_im;
+  longint     front_sum_power;
+  real        front_sum_cross;
+  real        front_sum_re2;
+  real        front_sum_im2;
+  longint     front_samples;
+  longint     mfilt_sum_power;
+  longint     mfilt_samples;
+  int         front_sat_seen  [4];
+  int         derot_sat_seen  [2];
+  int         mfilt_sat_seen  [3];
+  vec_item    derot_seen      [$];
+  vec_item    mfilt_seen      [$];
+
+  front_model fm;
+  derot_model dm;
+  mfilt_model mm;
+  longint     cycle;
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic int clip12(int value);
+    return value > 2047 ? 2047 : (value < -2048 ? -2048 : value);
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $error("L=%0d cycle %0d: %s", LANES, cycle, what);
+  endtask
+
+  // drivers, one vector per clock at most
+  always @(posedge i_clk) begin
+    #1;
+    front_in_valid <= ($urandom % 100) < valid_percent;
+    for (int l = 0; l < LANES; l++) begin
+      int a;
+      int b;
+      case (front_gen)
+        GEN_DC_NOISE: begin
+          front_in_vec[l].re <= SMP_W'(clip12(dc_i + rand_range(-noise_amp, noise_amp)));
+          front_in_vec[l].im <= SMP_W'(clip12(dc_q + rand_range(-noise_amp, noise_amp)));
+        end
+        GEN_IQ_SKEW: begin
+          real angle;
+          angle = TWO_PI * tone_freq * real'(cycle * LANES + l);
+          a = int'(real'(noise_amp) * $cos(angle)) + rand_range(-20, 20);
+          b = int'(real'(noise_amp) * $sin(angle)) + rand_range(-20, 20);
+          front_in_vec[l].re <= SMP_W'(a);
+          front_in_vec[l].im <= SMP_W'(clip12(
+              int'(skew_gain * (real'(b) * $cos(skew_phase) + real'(a) * $sin(skew_phase)))
+          ));
+        end
+        GEN_FULL_SCALE: begin
+          front_in_vec[l].re <= SMP_W'(rand_range(-2048, 2047));
+          front_in_vec[l].im <= SMP_W'(rand_range(-2048, 2047));
+        end
+        GEN_I_ONLY: begin
+          front_in_vec[l].re <= SMP_W'(rand_range(-noise_amp, noise_amp));
+          front_in_vec[l].im <= '0;
+        end
+        default: begin
+          front_in_vec[l] <= '0;
+        end
+      endcase
+    end
+
+    derot_in_valid <= ($urandom % 100) < valid_percent;
+    for (int l = 0; l < LANES; l++) begin
+      case (derot_gen)
+        GEN_CONST: begin
+          derot_in_vec[l].re <= SMP_W'(const_re);
+          derot_in_vec[l].im <= SMP_W'(const_im);
+        end
+        GEN_FULL_SCALE: begin
+          derot_in_vec[l].re <= SMP_W'(rand_range(-2048, 2047));
+          derot_in_vec[l].im <= SMP_W'(rand_range(-2048, 2047));
+        end
+        GEN_DC_NOISE: begin
+          derot_in_vec[l].re <= SMP_W'(rand_range(-noise_amp, noise_amp));
+          derot_in_vec[l].im <= SMP_W'(rand_range(-noise_amp, noise_amp));
+        end
+        default: derot_in_vec[l] <= '0;
+      endcase
+    end
+  end
+
+  // the matched-filter driver counts its vectors to place the impulse
+  always @(posedge i_clk) begin
+    logic valid;
+    #1;
+    valid = ($urandom % 100) < valid_percent && rst_n;
+    mfilt_in_valid <= valid;
+    mfilt_in_freq  <= FREQ_W'($urandom);
+    for (int l = 0; l < LANES; l++) begin
+      case (mfilt_gen)
+        GEN_IMPULSE: begin
+          mfilt_in_vec[l].re <= (mfilt_sent == impulse_vector && l == impulse_lane)
+              ? SMP_W'(impulse_value) : '0;
+          mfilt_in_vec[l].im <= (mfilt_sent == impulse_vector && l == impulse_lane)
+              ? SMP_W'(-impulse_value) : '0;
+        end
+        GEN_FULL_SCALE: begin
+          mfilt_in_vec[l].re <= SMP_W'(rand_range(-2048, 2047));
+          mfilt_in_vec[l].im <= SMP_W'(rand_range(-2048, 2047));
+        end
+        GEN_DC_NOISE: begin
+          mfilt_in_vec[l].re <= SMP_W'(rand_range(-noise_amp, noise_amp));
+          mfilt_in_vec[l].im <= SMP_W'(rand_range(-noise_amp, noise_amp));
+        end
+        default: mfilt_in_vec[l] <= '0;
+      endcase
+    end
+    if (valid) mfilt_sent++;
+  end
+
+  // compare with the models, then let them take this cycle's inputs
+  always @(posedge i_clk) begin
+    cplx_t in_vec[MAX_LANES];
+    #2;
+    cycle++;
+    check_front();
+    check_derot();
+    check_mfilt();
+    if (!rst_n) begin
+      fm.reset();
+      dm.reset();
+      mm.reset();
+    end else begin
+      for (int l = 0; l < MAX_LANES; l++) in_vec[l] = l < LANES ? front_in_vec[l] : '0;
+      fm.step(cycle, front_in_valid, in_vec, front_cfg);
+      for (int l = 0; l < MAX_LANES; l++) in_vec[l] = l < LANES ? derot_in_vec[l] : '0;
+      dm.step(cycle, derot_in_valid, in_vec, derot_cfg, derot_fll);
+      for (int l = 0; l < MAX_LANES; l++) in_vec[l] = l < LANES ? mfilt_in_vec[l] : '0;
+      mm.step(cycle, mfilt_in_valid, in_vec, longint'(mfilt_in_freq), mfilt_cfg);
+      mm.end_cycle(cycle, mfilt_cfg);
+    end
+  end
+
+  task automatic check_front();
+    bit expect_valid;
+    expect_valid = fm.out_due.exists(cycle);
+    if (front_out_valid !== expect_valid)
+      fail($sformatf("front valid %b, model %b", front_out_valid, expect_valid));
+    if (expect_valid && front_out_valid === 1'b1) begin
+      vec_item y;
+      y = fm.out_due[cycle];
+      for (int l = 0; l < LANES; l++) begin
+        if (int'(front_out_vec[l].re) != y.re[l] || int'(front_out_vec[l].im) != y.im[l]) begin
+          fail($sformatf(
+               "front lane %0d (%0d,%0d), model (%0d,%0d)",
+               l,
+               front_out_vec[l].re,
+               front_out_vec[l].im,
+               y.re[l],
+               y.im[l]
+               ));
+        end
+        front_sum_re += front_out_vec[l].re;
+        front_sum_im += front_out_vec[l].im;
+        front_sum_power += int'(front_out_vec[l].re) * front_out_vec[l].re
+            + int'(front_out_vec[l].im) * front_out_vec[l].im;
+        front_sum_cross += real'(front_out_vec[l].re) * real'(front_out_vec[l].im);
+        front_sum_re2 += real'(front_out_vec[l].re) * real'(front_out_vec[l].re);
+        front_sum_im2 += real'(front_out_vec[l].im) * real'(front_out_vec[l].im);
+        front_samples++;
+      end
+    end
+    fm.out_due.delete(cycle);
+    if (int'(front_evt.dc_sat) != fm.evt_at(fm.dc_evt, cycle)) fail("front dc_sat count");
+    if (int'(front_evt.iq_sat) != fm.evt_at(fm.iq_evt, cycle)) fail("front iq_sat count");
+    if (int'(front_evt.agc_sat) != fm.evt_at(fm.agc_evt, cycle)) fail("front agc_sat count");
+    if (front_evt.loop_sat !== fm.loop_sat_now) fail("front loop_sat pulse");
+    fm.dc_evt.delete(cycle);
+    fm.iq_evt.delete(cycle);
+    fm.agc_evt.delete(cycle);
+    front_sat_seen[0] += int'(front_evt.dc_sat);
+    front_sat_seen[1] += int'(front_evt.iq_sat);
+    front_sat_seen[2] += int'(front_evt.agc_sat);
+    front_sat_seen[3] += int'(front_evt.loop_sat);
+    if (longint'(front_stat.dc_re) != fm.dc_re.estimate()) fail("front dc_re status");
+    if (longint'(front_stat.dc_im) != fm.dc_im.estimate()) fail("front dc_im status");
+    if (longint'(front_stat.iq_gain) != fm.iq_gain.estimate()) fail("front iq_gain status");
+    if (longint'(front_stat.iq_phase) != fm.iq_phase.estimate()) fail("front iq_phase status");
+    if (int'(front_stat.agc_gain) != fm.agc.gain()) fail("front agc_gain status");
+  endtask
+
+  task automatic check_derot();
+    bit expect_valid;
+    dm.begin_cycle(cycle);
+    expect_valid = dm.out_due.exists(cycle);
+    if (derot_out_valid !== expect_valid)
+      fail($sformatf("derot valid %b, model %b", derot_out_valid, expect_valid));
+    if (expect_valid && derot_out_valid === 1'b1) begin
+      vec_item y;
+      vec_item seen;
+      y = dm.out_due[cycle];
+      seen = new();
+      for (int l = 0; l < LANES; l++) begin
+        if (int'(derot_out_vec[l].re) != y.re[l] || int'(derot_out_vec[l].im) != y.im[l]) begin
+          fail($sformatf(
+               "derot lane %0d (%0d,%0d), model (%0d,%0d)",
+               l,
+               derot_out_vec[l].re,
+               derot_out_vec[l].im,
+               y.re[l],
+               y.im[l]
+               ));
+        end
+        seen.re[l] = derot_out_vec[l].re;
+        seen.im[l] = derot_out_vec[l].im;
+      end
+      seen.tag = longint'($signed(derot_out_freq));
+      if (seen.tag != y.tag) fail($sformatf("derot freq %0d, model %0d", seen.tag, y.tag));
+      derot_seen.push_back(seen);
+    end
+    dm.out_due.delete(cycle);
+    if (derot_evt.freq_sat !== (dm.freq_sat_due.exists(
+            cycle
+        ) ? dm.freq_sat_due[cycle] : 1'b0)) begin
+      fail("derot freq_sat pulse");
+    end
+    if (int'(derot_evt.mult_sat) != (dm.mult_evt.exists(cycle) ? dm.mult_evt[cycle] : 0)) begin
+      fail("derot mult_sat count");
+    end
+    dm.freq_sat_due.delete(cycle);
+    dm.mult_evt.delete(cycle);
+    derot_sat_seen[0] += int'(derot_evt.freq_sat);
+    derot_sat_seen[1] += int'(derot_evt.mult_sat);
+    if (longint'(derot_stat.freq) != dm.stat_freq) fail("derot freq status");
+  endtask
+
+  task automatic check_mfilt();
+    bit expect_valid;
+    expect_valid = mm.out_due.exists(cycle);
+    if (mfilt_out_valid !== expect_valid)
+      fail($sformatf("mfilt valid %b, model %b", mfilt_out_valid, expect_valid));
+    if (expect_valid && mfilt_out_valid === 1'b1) begin
+      vec_item y;
+      vec_item seen;
+      y = mm.out_due[cycle];
+      seen = new();
+      for (int l = 0; l < LANES; l++) begin
+        if (int'(mfilt_out_vec[l].re) != y.re[l] || int'(mfilt_out_vec[l].im) != y.im[l]) begin
+          fail($sformatf(
+               "mfilt lane %0d (%0d,%0d), model (%0d,%0d)",
+               l,
+               mfilt_out_vec[l].re,
+               mfilt_out_vec[l].im,
+               y.re[l],
+               y.im[l]
+               ));
+        end
+        seen.re[l] = mfilt_out_vec[l].re;
+        seen.im[l] = mfilt_out_vec[l].im;
+        mfilt_sum_power += int'(mfilt_out_vec[l].re) * mfilt_out_vec[l].re
+            + int'(mfilt_out_vec[l].im) * mfilt_out_vec[l].im;
+        mfilt_samples++;
+      end
+      if (longint'(mfilt_out_freq) != y.tag) fail("mfilt frequency tag");
+      mfilt_seen.push_back(seen);
+    end
+    mm.out_due.delete(cycle);
+    if (int'(mfilt_evt.out_sat) != (mm.out_evt.exists(cycle) ? mm.out_evt[cycle] : 0)) begin
+      fail("mfilt out_sat count");
+    end
+    if (int'(mfilt_evt.gain_sat) != (mm.gain_evt.exists(cycle) ? mm.gain_evt[cycle] : 0)) begin
+      fail("mfilt gain_sat count");
+    end
+    if (mfilt_evt.loop_sat !== mm.agc.sat_now) fail("mfilt loop_sat pulse");
+    mm.out_evt.delete(cycle);
+    mm.gain_evt.delete(cycle);
+    mfilt_sat_seen[0] += int'(mfilt_evt.out_sat);
+    mfilt_sat_seen[1] += int'(mfilt_evt.gain_sat);
+    mfilt_sat_seen[2] += int'(mfilt_evt.loop_sat);
+    if (int'(mfilt_stat.gain) != mm.agc.gain()) fail("mfilt gain status");
+  endtask
+
+  // test helpers
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge i_clk);
+    #1;
+  endtask
+
+  task automatic apply_reset();
+    @(posedge i_clk);
+    #1;
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    mfilt_sent = 0;
+  endtask
+
+  task automatic clear_observed();
+    front_sum_re = 0;
+    front_sum_im = 0;
+    front_sum_power = 0;
+    front_sum_cross = 0.0;
+    front_sum_re2 = 0.0;
+    front_sum_im2 = 0.0;
+    front_samples = 0;
+    mfilt_sum_power = 0;
+    mfilt_samples = 0;
+    derot_seen.delete();
+    mfilt_seen.delete();
+  endtask
+
+  task automatic expect_near(string what, real value, real target, real tolerance);
+    if (value > target + tolerance || value < target - tolerance) begin
+      fail($sformatf("%s is %f, expected %f within %f", what, value, target, tolerance));
+    end else begin
+      notes++;
+      $display("L=%0d %s = %f (expected %f within %f)", LANES, what, value, target, tolerance);
+    end
+  endtask
+
+  task automatic set_defaults();
+    front_cfg = '0;
+    front_cfg.dc_shift = 4'd8;
+    front_cfg.iq_shift = 4'd8;
+    front_cfg.agc_shift = 4'd4;
+    front_cfg.agc_gain = 16'd4096;
+    front_cfg.agc_target = 16'd2048;
+    derot_cfg = '0;
+    derot_fll = '0;
+    mfilt_cfg = '0;
+    mfilt_cfg.agc_shift = 4'd4;
+    mfilt_cfg.agc_gain = 16'd4096;
+    mfilt_cfg.agc_target = 16'd2048;
+    front_gen = GEN_ZERO;
+    derot_gen = GEN_ZERO;
+    mfilt_gen = GEN_ZERO;
+    valid_percent = 75;
+    noise_amp = 0;
+    dc_i = 0;
+    dc_q = 0;
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    errors = 0;
+    notes = 0;
+    cycle = 0;
+    mfilt_sent = 0;
+    fm = new(LANES);
+    dm = new(LANES);
+    mm = new(LANES);
+    front_in_valid = 1'b0;
+    derot_in_valid = 1'b0;
+    mfilt_in_valid = 1'b0;
+    front_in_vec = '0;
+    derot_in_vec = '0;
+    mfilt_in_vec = '0;
+    mfilt_in_freq = '0;
+    foreach (front_sat_seen[i]) front_sat_seen[i] = 0;
+    foreach (derot_sat_seen[i]) derot_sat_seen[i] = 0;
+    foreach (mfilt_sat_seen[i]) mfilt_sat_seen[i] = 0;
+    set_defaults();
+    clear_observed();
+  end
+
+  // front end: dc removal, freeze and override
+  task automatic average_dc(int count, output real mean_re, output real mean_im);
+    mean_re = 0.0;
+    mean_im = 0.0;
+    for (int i = 0; i < count; i++) begin
+      wait_cycles(1);
+      mean_re += real'(front_stat.dc_re) / real'(count);
+      mean_im += real'(front_stat.dc_im) / real'(count);
+    end
+  endtask
+
+  task automatic test_front_dc();
+    longint held_re;
+    longint held_im;
+    real    mean_re;
+    real    mean_im;
+    set_defaults();
+    front_cfg.iq_freeze = 1'b1;
+    front_cfg.agc_override = 1'b1;
+    front_cfg.dc_shift = LANES == 16 ? 4'd4 : 4'd2;
+    front_gen = GEN_DC_NOISE;
+    dc_i = 300;
+    dc_q = -200;
+    noise_amp = 50;
+    apply_reset();
+    wait_cycles(3000);
+    average_dc(2000, mean_re, mean_im);
+    expect_near("dc_re after convergence", mean_re, 16.0 * dc_i, 16.0);
+    expect_near("dc_im after convergence", mean_im, 16.0 * dc_q, 16.0);
+    clear_observed();
+    wait_cycles(1000);
+    expect_near("output mean I", real'(front_sum_re) / real'(front_samples), 0.0, 1.0);
+    expect_near("output mean Q", real'(front_sum_im) / real'(front_samples), 0.0, 1.0);
+
+    // freeze holds the estimate while the offset moves
+    front_cfg.dc_freeze = 1'b1;
+    held_re = longint'(front_stat.dc_re);
+    held_im = longint'(front_stat.dc_im);
+    dc_i = -500;
+    dc_q = 700;
+    wait_cycles(20);
+    clear_observed();
+    wait_cycles(1000);
+    if (longint'(front_stat.dc_re) != held_re || longint'(front_stat.dc_im) != held_im) begin
+      fail("dc estimate moved while frozen");
+    end
+    expect_near("frozen output mean I", real'(front_sum_re) / real'(front_samples),
+                real'(dc_i) - real'(held_re) / 16.0, 1.5);
+    expect_near("frozen output mean Q", real'(front_sum_im) / real'(front_samples),
+                real'(dc_q) - real'(held_im) / 16.0, 1.5);
+
+    // override takes effect one clock later and wins over freeze
+    @(posedge i_clk);
+    #1;
+    front_cfg.dc_override = 1'b1;
+    front_cfg.dc_re = 16'sd1234;
+    front_cfg.dc_im = -16'sd4321;
+    @(posedge i_clk);
+    #3;
+    if (front_stat.dc_re != 16'sd1234 || front_stat.dc_im != -16'sd4321) begin
+      fail("dc override not applied one clock later");
+    end
+    wait_cycles(20);
+    clear_observed();
+    wait_cycles(1000);
+    expect_near("override output mean I", real'(front_sum_re) / real'(front_samples),
+                real'(dc_i) - 1234.0 / 16.0, 1.5);
+    expect_near("override output mean Q", real'(front_sum_im) / real'(front_samples),
+                real'(dc_q) + 4321.0 / 16.0, 1.5);
+
+    // released, the loop continues from the override value to the new offset
+    front_cfg.dc_override = 1'b0;
+    front_cfg.dc_freeze   = 1'b0;
+    wait_cycles(3000);
+    average_dc(2000, mean_re, mean_im);
+    expect_near("dc_re after release", mean_re, 16.0 * dc_i, 16.0);
+    expect_near("dc_im after release", mean_im, 16.0 * dc_q, 16.0);
+  endtask
+
+  // front end: iq imbalance correction
+  task automatic test_front_iq();
+    real gain_expected;
+    real phase_expected;
+    real mean_gain;
+    real mean_phase;
+    set_defaults();
+    front_cfg.dc_freeze = 1'b1;
+    front_cfg.agc_override = 1'b1;
+    front_cfg.iq_shift = LANES == 16 ? 4'd2 : 4'd1;
+    front_gen = GEN_IQ_SKEW;
+    tone_freq = 0.2317;
+    noise_amp = 900;
+    skew_gain = 1.1;
+    skew_phase = 5.0 * TWO_PI / 360.0;
+    apply_reset();
+    wait_cycles(6000);
+    gain_expected = (1.0 / (skew_gain * $cos(skew_phase)) - 1.0) * 32768.0;
+    phase_expected = -$sin(skew_phase) / $cos(skew_phase) * 32768.0;
+    mean_gain = 0.0;
+    mean_phase = 0.0;
+    for (int i = 0; i < 2000; i++) begin
+      wait_cycles(1);
+      mean_gain += real'(front_stat.iq_gain) / 2000.0;
+      mean_phase += real'(front_stat.iq_phase) / 2000.0;
+    end
+    expect_near("iq_gain after convergence", mean_gain, gain_expected, 60.0);
+    expect_near("iq_phase after convergence", mean_phase, phase_expected, 60.0);
+    clear_observed();
+    wait_cycles(2000);
+    expect_near("output I/Q power ratio", front_sum_im2 / front_sum_re2, 1.0, 0.01);
+    expect_near("output I/Q correlation", front_sum_cross / front_sum_re2, 0.0, 0.01);
+  endtask
+
+  // front end: agc settles to the target
+  task automatic test_front_agc();
+    longint held;
+    set_defaults();
+    front_cfg.dc_freeze = 1'b1;
+    front_cfg.iq_freeze = 1'b1;
+    front_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
+    front_cfg.agc_target = 16'd2048;
+    front_gen = GEN_DC_NOISE;
+    noise_amp = 1000;
+    apply_reset();
+    wait_cycles(4000);
+    clear_observed();
+    wait_cycles(2000);
+    expect_near("agc output power / target",
+                real'(front_sum_power) / real'(front_samples) / (2048.0 * 128.0), 1.0, 0.03);
+    expect_near("agc gain", real'(front_stat.agc_gain), 4096.0 * $sqrt(
+                2048.0 * 128.0 * 3.0 / (2.0 * 1000.0 * 1001.0)), 60.0);
+    front_cfg.agc_target = 16'd8192;
+    wait_cycles(4000);
+    clear_observed();
+    wait_cycles(2000);
+    expect_near("agc output power / new target",
+                real'(front_sum_power) / real'(front_samples) / (8192.0 * 128.0), 1.0, 0.03);
+    front_cfg.agc_freeze = 1'b1;
+    held = longint'(front_stat.agc_gain);
+    noise_amp = 300;
+    wait_cycles(500);
+    if (longint'(front_stat.agc_gain) != held) fail("agc gain moved while frozen");
+    front_cfg.agc_override = 1'b1;
+    front_cfg.agc_gain = 16'd12345;
+    wait_cycles(2);
+    if (front_stat.agc_gain != 16'd12345) fail("agc override not applied");
+    wait_cycles(50);
+  endtask
+
+  // front end: every saturation site counts
+  task automatic test_front_sat();
+    set_defaults();
+    front_cfg.iq_freeze = 1'b1;
+    front_cfg.agc_override = 1'b1;
+    front_cfg.dc_override = 1'b1;
+    front_cfg.dc_re = -16'sd32768;
+    front_cfg.dc_im = 16'sd32767;
+    front_gen = GEN_FULL_SCALE;
+    apply_reset();
+    wait_cycles(200);
+    front_cfg.dc_override = 1'b0;
+    front_cfg.dc_freeze = 1'b1;
+    front_cfg.iq_override = 1'b1;
+    front_cfg.iq_gain = 16'sd32767;
+    front_cfg.iq_phase = 16'sd20000;
+    wait_cycles(200);
+    front_cfg.iq_gain  = 16'sd0;
+    front_cfg.iq_phase = 16'sd0;
+    front_cfg.agc_gain = 16'd20000;
+    wait_cycles(200);
+
+    // a zero q rail drives the gain loop to its limit, and silence drives the agc to its own
+    front_cfg.iq_override = 1'b0;
+    front_cfg.iq_freeze = 1'b0;
+    front_cfg.iq_shift = 4'd0;
+    front_gen = GEN_I_ONLY;
+    noise_amp = 2000;
+    wait_cycles(600);
+    front_cfg.iq_freeze = 1'b1;
+    front_cfg.agc_override = 1'b0;
+    front_cfg.agc_shift = 4'd0;
+    front_cfg.agc_target = 16'hffff;
+    front_gen = GEN_ZERO;
+    wait_cycles(600);
+    if (front_sat_seen[0] == 0) fail("no dc_sat counted");
+    if (front_sat_seen[1] == 0) fail("no iq_sat counted");
+    if (front_sat_seen[2] == 0) fail("no agc_sat counted");
+    if (front_sat_seen[3] == 0) fail("no loop_sat counted");
+    $display("L=%0d front saturations: dc %0d, iq %0d, agc %0d, loop %0d", LANES,
+             front_sat_seen[0], front_sat_seen[1], front_sat_seen[2], front_sat_seen[3]);
+  endtask
+
+  // derotator against a real-valued rotation of a constant
+  task automatic check_rotation(longint freq_first, longint ramp_step);
+    longint base;
+    longint freq;
+    real    worst;
+    worst = 0.0;
+    base  = 0;
+    freq  = freq_first;
+    if (derot_seen.size() < 100) fail("too few derotator vectors");
+    foreach (derot_seen[v]) begin
+      if (derot_seen[v].tag != freq) begin
+        fail($sformatf("vector %0d tag %0d, expected %0d", v, derot_seen[v].tag, freq));
+      end
+      for (int l = 0; l < LANES; l++) begin
+        longint theta;
+        real    angle;
+        real    want_re;
+        real    want_im;
+        real    err;
+        theta = (base + l * freq) & 64'hffff_ffff;
+        angle = TWO_PI * real'(theta) / 4294967296.0;
+        want_re = real'(const_re) * $cos(angle) + real'(const_im) * $sin(angle);
+        want_im = real'(const_im) * $cos(angle) - real'(const_re) * $sin(angle);
+        err = $sqrt((real'(derot_seen[v].re[l]) - want_re) ** 2
+                    + (real'(derot_seen[v].im[l]) - want_im) ** 2);
+        if (err > worst) worst = err;
+      end
+      base = (base + LANES * freq) & 64'hffff_ffff;
+      freq = freq + ramp_step;
+    end
+    expect_near("worst rotation error in LSB", worst, 0.0, 1.5);
+  endtask
+
+  task automatic test_derot_rotate();
+    set_defaults();
+    derot_gen = GEN_CONST;
+    const_re = 1500;
+    const_im = -700;
+    derot_cfg.freq = 32'sd53024817;
+    derot_fll = -32'sd1234567;
+    apply_reset();
+    clear_observed();
+    wait_cycles(2000);
+    check_rotation(53024817 - 1234567, 0);
+  endtask
+
+  task automatic test_derot_ramp();
+    set_defaults();
+    derot_gen = GEN_CONST;
+    const_re = -1800;
+    const_im = 900;
+    derot_cfg.freq = -32'sd400000000;
+    derot_cfg.ramp = 32'sd913579;
+    derot_cfg.ramp_en = 1'b1;
+    derot_fll = 32'sd777;
+    apply_reset();
+    clear_observed();
+    wait_cycles(2000);
+    check_rotation(-400000000 + 777, 913579);
+
+    // clear restarts the ramp from zero
+    derot_cfg.ramp_clear = 1'b1;
+    derot_cfg.ramp_en = 1'b0;
+    wait_cycles(20);
+    derot_cfg.ramp_clear = 1'b0;
+    wait_cycles(20);
+    if (longint'(derot_stat.freq) != -400000000 + 777) fail("ramp not cleared");
+  endtask
+
+  task automatic test_derot_sat();
+    set_defaults();
+    derot_gen = GEN_FULL_SCALE;
+    derot_cfg.freq = 32'sd2147000000;
+    derot_fll = 32'sd1000000;
+    apply_reset();
+    wait_cycles(300);
+    derot_fll = '0;
+    derot_cfg.freq = -32'sd100000000;
+    derot_cfg.ramp = -32'sd300000000;
+    derot_cfg.ramp_en = 1'b1;
+    wait_cycles(300);
+    if (derot_sat_seen[0] == 0) fail("no freq_sat counted");
+    if (derot_sat_seen[1] == 0) fail("no mult_sat counted");
+    $display("L=%0d derotator saturations: freq %0d, mult %0d", LANES, derot_sat_seen[0],
+             derot_sat_seen[1]);
+  endtask
+
+  // matched filter: impulse response against the coefficients
+  task automatic test_mfilt_impulse();
+    int taps[25];
+    int first;
+    int checked;
+    set_defaults();
+    for (int k = 0; k < 25; k++) begin
+      taps[k] = rand_range(-2000, 2000);
+      mfilt_cfg.coef[k] = COEF_W'(8 * taps[k]);
+    end
+    mfilt_cfg.agc_override = 1'b1;
+    mfilt_cfg.agc_gain = 16'd16384;
+    mfilt_gen = GEN_IMPULSE;
+    impulse_vector = 48 / LANES + 3;
+    impulse_lane = LANES - 3;
+    impulse_value = 1024;
+    apply_reset();
+    clear_observed();
+    wait_cycles(60 + 100 / LANES * 4);
+    first   = impulse_vector * LANES + impulse_lane;
+    checked = 0;
+    if (mfilt_seen.size() * LANES < first + 60) fail("too few matched-filter vectors");
+    foreach (mfilt_seen[v]) begin
+      for (int l = 0; l < LANES; l++) begin
+        int n;
+        int want;
+        n = v * LANES + l - first;
+        want = (n >= 0 && n <= 48) ? taps[n<=24?n : 48-n] : 0;
+        if (mfilt_seen[v].re[l] != want || mfilt_seen[v].im[l] != -want) begin
+          fail($sformatf(
+               "impulse response at %0d is (%0d,%0d), expected (%0d,%0d)",
+               n,
+               mfilt_seen[v].re[l],
+               mfilt_seen[v].im[l],
+               want,
+               -want
+               ));
+        end
+        checked++;
+      end
+    end
+    $display("L=%0d impulse response checked on %0d samples", LANES, checked);
+    mfilt_gen = GEN_ZERO;
+  endtask
+
+  // matched filter: in-band gain settles to the target
+  task automatic test_mfilt_agc();
+    real sum_square;
+    longint held;
+    set_defaults();
+    sum_square = 0.0;
+    for (int k = 0; k < 25; k++) begin
+      real x;
+      real h;
+      x = real'(k - 24) / 3.0;
+      h = (k == 24) ? 1.0 : $sin(3.14159265358979 * x) / (3.14159265358979 * x);
+      h = h * (0.54 + 0.46 * $cos(3.14159265358979 * real'(k - 24) / 25.0)) * 0.33;
+      mfilt_cfg.coef[k] = COEF_W'(int'(h * 32768.0));
+    end
+    mfilt_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
+    mfilt_cfg.agc_target = 16'd2048;
+    mfilt_gen = GEN_DC_NOISE;
+    noise_amp = 600;
+    apply_reset();
+    wait_cycles(4000);
+    clear_observed();
+    wait_cycles(2000);
+    expect_near("in-band output power / target",
+                real'(mfilt_sum_power) / real'(mfilt_samples) / (2048.0 * 128.0), 1.0, 0.03);
+    mfilt_cfg.agc_freeze = 1'b1;
+    held = longint'(mfilt_stat.gain);
+    noise_amp = 100;
+    wait_cycles(500);
+    if (longint'(mfilt_stat.gain) != held) fail("in-band gain moved while frozen");
+    mfilt_cfg.agc_override = 1'b1;
+    mfilt_cfg.agc_gain = 16'd777;
+    wait_cycles(2);
+    if (mfilt_stat.gain != 16'd777) fail("in-band gain override not applied");
+    wait_cycles(50);
+  endtask
+
+  task automatic test_mfilt_sat();
+    set_defaults();
+    for (int k = 0; k < 25; k++) mfilt_cfg.coef[k] = COEF_W'(k[0] ? -30000 : 30000);
+    mfilt_cfg.agc_override = 1'b1;
+    mfilt_cfg.agc_gain = 16'd4096;
+    mfilt_gen = GEN_FULL_SCALE;
+    apply_reset();
+    wait_cycles(300);
+    for (int k = 0; k < 25; k++) mfilt_cfg.coef[k] = COEF_W'(k == 24 ? 8000 : 0);
+    mfilt_cfg.agc_gain = 16'd40000;
+    wait_cycles(300);
+    mfilt_cfg.agc_override = 1'b0;
+    mfilt_cfg.agc_shift = 4'd0;
+    mfilt_cfg.agc_target = 16'hffff;
+    mfilt_gen = GEN_ZERO;
+    wait_cycles(600);
+    if (mfilt_sat_seen[0] == 0) fail("no out_sat counted");
+    if (mfilt_sat_seen[1] == 0) fail("no gain_sat counted");
+    if (mfilt_sat_seen[2] == 0) fail("no loop_sat counted");
+    $display("L=%0d matched-filter saturations: out %0d, gain %0d, loop %0d", LANES,
+             mfilt_sat_seen[0], mfilt_sat_seen[1], mfilt_sat_seen[2]);
+  endtask
+
+  // random configuration, gaps and resets, checked against the models only
+  task automatic test_random(int rounds);
+    set_defaults();
+    apply_reset();
+    for (int r = 0; r < rounds; r++) begin
+      valid_percent = rand_range(20, 100);
+      front_gen = gen_e'(rand_range(0, 4));
+      derot_gen = $urandom % 2 ? GEN_FULL_SCALE : GEN_DC_NOISE;
+      mfilt_gen = $urandom % 2 ? GEN_FULL_SCALE : GEN_DC_NOISE;
+      noise_amp = rand_range(0, 2047);
+      dc_i = rand_range(-1000, 1000);
+      dc_q = rand_range(-1000, 1000);
+      skew_gain = 1.05;
+      skew_phase = 0.05;
+      tone_freq = 0.0371;
+      front_cfg = front_cfg_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+      front_cfg.dc_override = ($urandom % 4) == 0;
+      front_cfg.iq_override = ($urandom % 4) == 0;
+      front_cfg.agc_override = ($urandom % 4) == 0;
+      front_cfg.dc_freeze = ($urandom % 4) == 0;
+      front_cfg.iq_freeze = ($urandom % 4) == 0;
+      front_cfg.agc_freeze = ($urandom % 4) == 0;
+      derot_cfg = derot_cfg_t'({$urandom, $urandom, $urandom});
+      derot_cfg.ramp_clear = ($urandom % 8) == 0;
+      derot_fll = FREQ_W'($urandom);
+      mfilt_cfg = mfilt_cfg_t'({
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      });
+      mfilt_cfg.agc_override = ($urandom % 4) == 0;
+      mfilt_cfg.agc_freeze = ($urandom % 4) == 0;
+      if (($urandom % 6) == 0) begin
+        // reset in mid-traffic
+        rst_n = 1'b0;
+        wait_cycles(rand_range(1, 3));
+        rst_n = 1'b1;
+        mfilt_sent = 0;
+      end
+      wait_cycles(rand_range(1, 120));
+    end
+  endtask
+
+  task automatic run(string name);
+    case (name)
+      "front_dc": test_front_dc();
+      "front_iq": test_front_iq();
+      "front_agc": test_front_agc();
+      "front_sat": test_front_sat();
+      "derot_rotate": test_derot_rotate();
+      "derot_ramp": test_derot_ramp();
+      "derot_sat": test_derot_sat();
+      "mfilt_impulse": test_mfilt_impulse();
+      "mfilt_agc": test_mfilt_agc();
+      "mfilt_sat": test_mfilt_sat();
+      "random": test_random(400);
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+    // drain the pipelines so that every pending model value is compared
+    front_gen = GEN_ZERO;
+    valid_percent = 0;
+    wait_cycles(40);
+  endtask
+
+endmodule

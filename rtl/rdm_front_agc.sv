@@ -1,0 +1,137 @@
+module rdm_front_agc
+  import rdm_pkg::*;
+#(
+    parameter int LANES = GW_LANES
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_override,
+    input  logic              i_freeze,
+    input  logic  [EST_W-1:0] i_load,
+    input  logic  [      3:0] i_shift,
+    input  logic  [EST_W-1:0] i_target,
+    input  logic              i_valid,
+    input  cplx_t [LANES-1:0] i_vec,
+    output logic  [EST_W-1:0] o_gain,
+    output logic              o_sat
+);
+
+  localparam int LOG_LANES = $clog2(LANES);
+  localparam int SQ_W = 2 * SMP_W;
+  localparam int TERMS = 2 * LANES;
+  localparam int POWER_W = SQ_W + LOG_LANES + 1;
+  localparam int TARGET_SHIFT = 7 + LOG_LANES;
+  localparam int ERR_W = POWER_W + 1;
+  localparam int ACC_W = 32;
+  localparam logic [ACC_W-1:0] ACC_RESET = {4'b0001, (ACC_W - 4)'(0)};
+
+  // squares of the output rails
+  logic signed [SQ_W-1:0] square_r       [TERMS];
+  logic                   square_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      square_r[2*l]   <= SQ_W'(i_vec[l].re) * SQ_W'(i_vec[l].re);
+      square_r[2*l+1] <= SQ_W'(i_vec[l].im) * SQ_W'(i_vec[l].im);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      square_valid_r <= 1'b0;
+    end else begin
+      square_valid_r <= i_valid;
+    end
+  end
+
+  // power over the lanes
+  logic                      power_valid;
+  logic signed [POWER_W-1:0] power;
+
+  rdm_front_sum #(
+      .COUNT(TERMS),
+      .IN_W (SQ_W)
+  ) u_power (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(square_valid_r),
+      .i_terms(square_r),
+      .o_valid(power_valid),
+      .o_sum  (power)
+  );
+
+  // error against the target
+  logic signed [ERR_W-1:0] error_r;
+  logic                    error_valid_r;
+  logic signed [ERR_W-1:0] target_power;
+
+  assign target_power = $signed(ERR_W'({i_target, TARGET_SHIFT'(0)}));
+
+  always_ff @(posedge i_clk) begin
+    error_r <= target_power - ERR_W'(power);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_valid_r <= 1'b0;
+    end else begin
+      error_valid_r <= power_valid;
+    end
+  end
+
+  // gain accumulator
+  logic        [ACC_W-1:0] acc_r;
+  logic        [ACC_W-1:0] acc_nxt;
+  logic                    sat_r;
+  logic                    sat_nxt;
+  logic signed [ERR_W-1:0] inc;
+  logic signed [ACC_W+1:0] sum;
+
+  assign inc = error_r >>> i_shift;
+  assign sum = $signed({2'b00, acc_r}) + (ACC_W + 2)'(inc);
+
+  always_comb begin
+    acc_nxt = acc_r;
+    sat_nxt = 1'b0;
+    if (i_override) begin
+      acc_nxt = {i_load, (ACC_W - EST_W)'(0)};
+    end else if (!i_freeze && error_valid_r) begin
+      if (sum[ACC_W+1]) begin
+        acc_nxt = '0;
+        sat_nxt = 1'b1;
+      end else if (sum[ACC_W]) begin
+        acc_nxt = '1;
+        sat_nxt = 1'b1;
+      end else begin
+        acc_nxt = sum[ACC_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_r <= ACC_RESET;
+      sat_r <= 1'b0;
+    end else begin
+      acc_r <= acc_nxt;
+      sat_r <= sat_nxt;
+    end
+  end
+
+  assign o_gain = acc_r[ACC_W-1-:EST_W];
+  assign o_sat  = sat_r;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (ERR_W <= ACC_W)
+    else $fatal(1, "rdm_front_agc error wider than the accumulator");
+  end
+
+  property p_power_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) power_valid |-> power >= 0;
+  endproperty
+  a_power_in_range :
+  assert property (p_power_in_range);
+`endif
+
+endmodule
