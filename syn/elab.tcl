@@ -17,7 +17,6 @@ yosys flatten
 
 # defaults overridden later in a process leave undefined mux inputs, not undriven nets
 yosys opt_expr -mux_undef
-yosys opt_clean
 
 # latches, loops, undriven and multiply driven nets
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
