@@ -18,6 +18,9 @@ rtl/rdm_ted.sv
 rtl/rdm_compact.sv
 rtl/rdm_demap_sync.sv
 rtl/rdm_carrier_ff.sv
+rtl/rdm_demap_recip_pkg.sv
+rtl/rdm_demap_mer.sv
+rtl/rdm_demap_llr.sv
 rtl/rdm_demap.sv
 rtl/rdm_obuf.sv
 rtl/rdm_top.sv

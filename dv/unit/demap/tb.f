@@ -1,0 +1,7 @@
+rtl/rdm_pkg.sv
+rtl/rdm_demap_recip_pkg.sv
+rtl/rdm_demap_mer.sv
+rtl/rdm_demap_llr.sv
+rtl/rdm_demap.sv
+dv/unit/demap/tb_demap_model.sv
+dv/unit/demap/tb_demap.sv

@@ -1,0 +1,278 @@
+module tb_obuf;
+  import rdm_pkg::*;
+  import tb_obuf_model_pkg::*;
+
+  localparam int HEADER_WORDS = 14;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // run options
+  int                       frames_total = 200;
+  int                       beats_min = 1;
+  int                       beats_max = 257;
+  int                       word_rate = 830;
+  int                       ready_rate = 1000;
+  int                       stall_len = 0;
+  int                       stall_period = 0;  // shortest gap between stalls
+  int                       abort_rate = 0;
+  int                       truncate_rate = 0;
+  int                       misdeclare_rate = 0;
+  int                       reset_period = 0;
+  int                       max_cycles = 2000000;
+  int                       seed = 1;
+  bit                       expect_no_drop = 0;
+  bit                       expect_drop = 0;
+
+  // input beat
+  logic                     in_valid;
+  logic       [TDATA_W-1:0] in_data;
+  beat_info_t               in_info;
+
+  // two instances, one per payload width
+  localparam int NDUT = 2;
+  localparam int WIDTHS[NDUT] = '{BEAT_LLRS * LLR_W, WORD_SYMS * 2 * SOFT_W};
+
+  logic       [NDUT-1:0]              tvalid;
+  logic       [NDUT-1:0]              tready;
+  logic       [NDUT-1:0][TDATA_W-1:0] tdata;
+  logic       [NDUT-1:0][TUSER_W-1:0] tuser;
+  logic       [NDUT-1:0]              tlast;
+  obuf_stat_t [NDUT-1:0]              stat;
+  obuf_evt_t  [NDUT-1:0]              evt;
+
+  for (genvar d = 0; d < NDUT; d++) begin : g_dut
+    rdm_obuf #(
+        .DATA_W(WIDTHS[d])
+    ) u_dut (
+        .i_clk   (clk),
+        .i_rst_n (rst_n),
+        .i_valid (in_valid),
+        .i_data  (in_data[WIDTHS[d]-1:0]),
+        .i_info  (in_info),
+        .o_tvalid(tvalid[d]),
+        .i_tready(tready[d]),
+        .o_tdata (tdata[d]),
+        .o_tuser (tuser[d]),
+        .o_tlast (tlast[d]),
+        .o_stat  (stat[d]),
+        .o_evt   (evt[d])
+    );
+
+    // axi4-stream rules on the port
+    a_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid[d] && !tready[d] |=> tvalid[d] && $stable(
+        tdata[d]
+    ) && $stable(
+        tuser[d]
+    ) && $stable(
+        tlast[d]
+    ));
+
+    a_reset_quiet :
+    assert property (@(posedge clk) !rst_n |-> !tvalid[d]);
+  end
+
+  obuf_model model[NDUT];
+
+  // stimulus state
+  int cycle = 0;
+  int frames_sent = 0;
+  int frame_id = 0;
+  int header_left = HEADER_WORDS;
+  int beat_k = 0;
+  int beat_n = 0;
+  int declared = 0;
+  int cut_at = -1;
+  bit stopping = 0;
+  bit restart = 0;
+  int stall_left[NDUT];
+  int gap_left[NDUT];
+  int resets = 0;
+
+  function automatic logic [TDATA_W-1:0] random_data();
+    logic [TDATA_W-1:0] v;
+    for (int w = 0; w < TDATA_W / 32; w++) v[w*32+:32] = $urandom;
+    return v;
+  endfunction
+
+  function automatic int pick(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  task automatic next_frame();
+    frame_id = (frame_id + 1) % (1 << FRAME_ID_W);
+    beat_n   = pick(beats_min, beats_max);
+    beat_k   = 0;
+    cut_at   = -1;
+    declared = beat_n;
+    if (misdeclare_rate > 0 && int'($urandom % 1000) < misdeclare_rate) begin
+      declared = ($urandom % 2) ? beat_n + pick(1, 20) : pick(1, beat_n);
+    end
+    if (truncate_rate > 0 && int'($urandom % 1000) < truncate_rate && beat_n > 1) begin
+      cut_at = pick(1, beat_n - 1);
+    end
+  endtask
+
+  // one clock of input words; a word is a beat once the header words of its frame have passed
+  task automatic drive_input();
+    in_valid = 1'b0;
+    in_info  = '0;
+    in_data  = random_data();
+    if (restart) begin
+      restart = 0;
+      header_left = 0;
+      next_frame();
+    end else if (int'($urandom % 1000) >= word_rate) begin
+      return;
+    end
+    if (header_left > 0) begin
+      header_left--;
+      return;
+    end
+    if (stopping && beat_k == 0) return;
+    in_valid = 1'b1;
+    in_info.first = (beat_k == 0);
+    in_info.beats = (beat_k == 0) ? BEATS_W'(declared) : '0;
+    in_info.last = (beat_k == beat_n - 1);
+    in_info.count = SYM_CNT_W'(pick(1, 8));
+    in_info.frame_id = FRAME_ID_W'(frame_id);
+    in_info.aborted = abort_rate > 0 && int'($urandom % 1000) < abort_rate;
+    beat_k++;
+    if (beat_k == beat_n || beat_k == cut_at) begin
+      frames_sent++;
+      header_left = HEADER_WORDS;
+      next_frame();
+    end
+  endtask
+
+  task automatic drive_ready();
+    for (int d = 0; d < NDUT; d++) begin
+      if (stopping) begin
+        tready[d] = 1'b1;
+      end else if (stall_left[d] > 0) begin
+        stall_left[d]--;
+        tready[d] = 1'b0;
+      end else begin
+        if (stall_period > 0) begin
+          if (gap_left[d] == 0) begin
+            stall_left[d] = stall_len;
+            gap_left[d]   = pick(stall_period, 2 * stall_period);
+          end else begin
+            gap_left[d]--;
+          end
+        end
+        tready[d] = int'($urandom % 1000) < ready_rate;
+      end
+    end
+  endtask
+
+  // scoreboard, sampled before each edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int d = 0; d < NDUT; d++) begin
+      if (!rst_n) begin
+        model[d].reset();
+      end else begin
+        model[d].step(in_valid, in_data, in_info, tvalid[d] && tready[d], tdata[d], tuser[d],
+                      tlast[d], int'(stat[d].level), evt[d].frame_out, evt[d].frame_drop,
+                      evt[d].frame_abort);
+      end
+    end
+    if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  task automatic check_totals();
+    for (int d = 0; d < NDUT; d++) begin
+      if (model[d].queue.size() != 0) begin
+        $fatal(1, "%s: %0d beats never left", model[d].name, model[d].queue.size());
+      end
+      $display("%s: admitted %0d dropped %0d out %0d aborted %0d beats %0d resets %0d",
+               model[d].name, model[d].admitted, model[d].dropped, model[d].frames_out,
+               model[d].frames_aborted, model[d].beats_out, resets);
+      if (expect_no_drop && model[d].dropped != 0) $fatal(1, "%s: frames dropped", model[d].name);
+      if (expect_drop && model[d].dropped == 0) $fatal(1, "%s: no frame dropped", model[d].name);
+      if (model[d].frames_out == 0) $fatal(1, "%s: no frame left the buffer", model[d].name);
+      if (abort_rate > 0 && model[d].frames_aborted == 0) begin
+        $fatal(1, "%s: no aborted frame left the buffer", model[d].name);
+      end
+    end
+  endtask
+
+  initial begin
+    void'($value$plusargs("frames=%d", frames_total));
+    void'($value$plusargs("bmin=%d", beats_min));
+    void'($value$plusargs("bmax=%d", beats_max));
+    void'($value$plusargs("rate=%d", word_rate));
+    void'($value$plusargs("ready=%d", ready_rate));
+    void'($value$plusargs("stall_len=%d", stall_len));
+    void'($value$plusargs("stall_period=%d", stall_period));
+    void'($value$plusargs("abort=%d", abort_rate));
+    void'($value$plusargs("truncate=%d", truncate_rate));
+    void'($value$plusargs("misdeclare=%d", misdeclare_rate));
+    void'($value$plusargs("reset_period=%d", reset_period));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("seed=%d", seed));
+    expect_no_drop = $test$plusargs("expect_no_drop");
+    expect_drop = $test$plusargs("expect_drop");
+    void'($urandom(seed));
+
+    for (int d = 0; d < NDUT; d++) begin
+      model[d] = new($sformatf("obuf%0d", WIDTHS[d]), WIDTHS[d]);
+      stall_left[d] = 0;
+      gap_left[d] = pick(0, stall_period);
+    end
+    in_valid = 1'b0;
+    in_data  = '0;
+    in_info  = '0;
+    tready   = '0;
+    next_frame();
+
+    // reset with traffic on the input
+    repeat (5) begin
+      @(negedge clk);
+      drive_input();
+      drive_ready();
+    end
+    rst_n   = 1'b1;
+    restart = 1;
+
+    while (frames_sent < frames_total) begin
+      @(negedge clk);
+      if (reset_period > 0 && int'($urandom % reset_period) == 0) begin
+        rst_n = 1'b0;
+        resets++;
+        repeat (pick(
+            1, 4
+        )) begin
+          drive_input();
+          drive_ready();
+          @(negedge clk);
+        end
+        rst_n   = 1'b1;
+        restart = 1;
+      end
+      drive_input();
+      drive_ready();
+    end
+
+    // finish the open frame, then drain
+    stopping = 1;
+    for (int c = 0; c < 20000; c++) begin
+      @(negedge clk);
+      drive_input();
+      drive_ready();
+      if (beat_k == 0 && model[0].queue.size() == 0 && model[1].queue.size() == 0
+          && tvalid == '0 && c > 16)
+        break;
+    end
+    repeat (8) @(negedge clk);
+    check_totals();
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
