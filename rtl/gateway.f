@@ -1,4 +1,5 @@
 rtl/rdm_pkg.sv
+rtl/rdm_carrier_pkg.sv
 rtl/rdm_derot_table_pkg.sv
 rtl/rdm_ram_1p.sv
 rtl/rdm_regs_counters.sv
@@ -17,6 +18,11 @@ rtl/rdm_interp.sv
 rtl/rdm_ted.sv
 rtl/rdm_compact.sv
 rtl/rdm_demap_sync.sv
+rtl/rdm_carrier_recip.sv
+rtl/rdm_carrier_slope.sv
+rtl/rdm_carrier_cordic.sv
+rtl/rdm_carrier_tag.sv
+rtl/rdm_carrier_ref.sv
 rtl/rdm_carrier_ff.sv
 rtl/rdm_demap_recip_pkg.sv
 rtl/rdm_demap_mer.sv

@@ -1,0 +1,1232 @@
+module tb_carrier;
+  import rdm_pkg::*;
+
+  localparam int DELAY_WORDS = 160;
+  localparam int OUT_LAT = 27;
+  localparam int MAX_CYCLES = 400000;
+  localparam real PI = 3.14159265358979323846;
+  localparam real CORDIC_GAIN = 1.6467602540312922;
+  localparam real UNITY = 2487.0 / 4096.0 * CORDIC_GAIN;
+
+  // clock and reset
+  logic i_clk;
+  logic i_rst_n;
+  int   cycle;
+
+  initial begin
+    i_clk = 1'b0;
+    forever #1 i_clk = !i_clk;
+  end
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // stimulus
+  carrier_cfg_t                    cfg;
+  frame_cfg_t    [            1:0] frame_cfg;
+  logic                            in_valid;
+  sym_t          [GW_WORD_PTS-1:0] in_pts_gw;
+  sym_t          [TM_WORD_PTS-1:0] in_pts_tm;
+  sym_tag_t      [  WORD_SYMS-1:0] in_tags;
+  logic          [    BEATS_W-1:0] in_beats;
+  logic          [     FREQ_W-1:0] in_freq;
+
+  logic                            gw_valid;
+  sym_t          [GW_WORD_PTS-1:0] gw_pts;
+  sym_tag_t      [  WORD_SYMS-1:0] gw_tags;
+  logic          [    BEATS_W-1:0] gw_beats;
+  carrier_stat_t                   gw_stat;
+  carrier_evt_t                    gw_evt;
+  logic                            tm_valid;
+  sym_t          [TM_WORD_PTS-1:0] tm_pts;
+  sym_tag_t      [  WORD_SYMS-1:0] tm_tags;
+  logic          [    BEATS_W-1:0] tm_beats;
+  carrier_stat_t                   tm_stat;
+  carrier_evt_t                    tm_evt;
+
+  rdm_carrier_ff #(
+      .WORD_PTS(GW_WORD_PTS)
+  ) u_gw (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (cfg),
+      .i_frame_cfg(frame_cfg),
+      .i_valid    (in_valid),
+      .i_pts      (in_pts_gw),
+      .i_freq     (in_freq),
+      .i_tags     (in_tags),
+      .i_beats    (in_beats),
+      .o_valid    (gw_valid),
+      .o_pts      (gw_pts),
+      .o_tags     (gw_tags),
+      .o_beats    (gw_beats),
+      .o_stat     (gw_stat),
+      .o_evt      (gw_evt)
+  );
+
+  rdm_carrier_ff #(
+      .WORD_PTS(TM_WORD_PTS)
+  ) u_tm (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (cfg),
+      .i_frame_cfg(frame_cfg),
+      .i_valid    (in_valid),
+      .i_pts      (in_pts_tm),
+      .i_freq     (in_freq),
+      .i_tags     (in_tags),
+      .i_beats    (in_beats),
+      .o_valid    (tm_valid),
+      .o_pts      (tm_pts),
+      .o_tags     (tm_tags),
+      .o_beats    (tm_beats),
+      .o_stat     (tm_stat),
+      .o_evt      (tm_evt)
+  );
+
+  // seeded generator
+  longint unsigned rng_state = 64'h9e3779b97f4a7c15;
+
+  function automatic longint unsigned rng_next();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state;
+  endfunction
+
+  function automatic real rng_uniform();
+    return (real'(rng_next() >> 11) + 0.5) / 9007199254740992.0;
+  endfunction
+
+  function automatic real rng_gauss();
+    real u1;
+    real u2;
+    u1 = rng_uniform();
+    u2 = rng_uniform();
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic int rng_bit();
+    return int'(rng_next() >> 63);
+  endfunction
+
+  // frame list of the scenario
+  typedef struct {
+    int bank;
+    int gap_before;
+  } frame_t;
+
+  frame_t frames         [$];
+
+  // symbol stream
+  field_e sym_field      [$];
+  bit     sym_sof        [$];
+  bit     sym_eof        [$];
+  int     sym_bank       [$];
+  int     sym_frame      [$];
+  int     sym_fid        [$];
+  real    tx_re          [$];
+  real    tx_im          [$];
+  real    mid_re         [$];
+  real    mid_im         [$];
+  int     frame_start    [$];
+  int     frame_seg_start[$];
+  int     frame_seg_end  [$];
+
+  function automatic void push_sym(field_e field, bit sof, int bank, int frame, real re, real im);
+    sym_field.push_back(field);
+    sym_sof.push_back(sof);
+    sym_eof.push_back(1'b0);
+    sym_bank.push_back(bank);
+    sym_frame.push_back(frame);
+    sym_fid.push_back(frame < 0 ? 0 : frame % 16);
+    tx_re.push_back(re);
+    tx_im.push_back(im);
+  endfunction
+
+  function automatic void push_none(int count);
+    for (int i = 0; i < count; i++) begin
+      push_sym(FLD_NONE, 1'b0, 0, -1, (rng_bit() ? 1.0 : -1.0) / $sqrt(2.0),
+               (rng_bit() ? 1.0 : -1.0) / $sqrt(2.0));
+    end
+  endfunction
+
+  function automatic void build_frame(int index, frame_t fr);
+    frame_cfg_t c;
+    int         pilot_period;
+    int         last_pilot;
+    real        c45;
+    c   = frame_cfg[fr.bank];
+    c45 = 1.0 / $sqrt(2.0);
+    frame_start.push_back(sym_field.size());
+    for (int k = 0; k < int'(c.uw_len) + HDR_SYMS; k++) begin
+      int  b;
+      real sign;
+      real re;
+      real im;
+      if (k < int'(c.uw_len)) begin
+        b = int'(c.uw[k]);
+      end else begin
+        b = rng_bit();
+      end
+      sign = b ? -1.0 : 1.0;
+      re   = sign * c45;
+      im   = sign * c45;
+      if (k % 2 == 1) begin
+        real t;
+        t  = re;
+        re = -im;
+        im = t;
+      end
+      push_sym(k < int'(c.uw_len) ? FLD_UW : FLD_HDR, k == 0, fr.bank, index, re, im);
+    end
+    pilot_period = 32 * (int'(c.pilot_code) + 1);
+    last_pilot   = sym_field.size();
+    frame_seg_start.push_back(sym_field.size());
+    for (int n = 0; n < int'(c.data_len); n++) begin
+      if (c.pilot_en && n > 0 && n % pilot_period == 0) begin
+        for (int p = 0; p < PILOT_SYMS; p++) begin
+          push_sym(FLD_PILOT, 1'b0, fr.bank, index, c45, c45);
+        end
+        last_pilot = sym_field.size();
+      end
+      push_sym(FLD_DATA, 1'b0, fr.bank, index, (rng_bit() ? -c45 : c45), (rng_bit() ? -c45 : c45));
+    end
+    sym_eof[sym_eof.size()-1] = 1'b1;
+    frame_seg_end.push_back(sym_field.size());
+    frame_seg_start[frame_seg_start.size()-1] = last_pilot;
+  endfunction
+
+  // channel
+  real phase0;
+  real freq;
+  real amplitude;
+  real noise_sigma;
+  int rx_re[$];
+  int rx_im[$];
+  int rxm_re[$];
+  int rxm_im[$];
+
+  function automatic int quantize(real value);
+    int q;
+    q = $rtoi(value < 0.0 ? value - 0.5 : value + 0.5);
+    if (q > 32767) q = 32767;
+    if (q < -32768) q = -32768;
+    return q;
+  endfunction
+
+  function automatic void run_channel();
+    int n;
+    n = sym_field.size();
+    for (int k = 0; k < n; k++) begin
+      real th;
+      real mr;
+      real mi;
+      real thm;
+      th = 2.0 * PI * (phase0 + freq * k);
+      rx_re.push_back(
+          quantize(
+          amplitude * (tx_re[k] * $cos(th) - tx_im[k] * $sin(th)) + noise_sigma * rng_gauss()));
+      rx_im.push_back(
+          quantize(
+          amplitude * (tx_re[k] * $sin(th) + tx_im[k] * $cos(th)) + noise_sigma * rng_gauss()));
+      mr  = 0.5 * (tx_re[k] + tx_re[(k+1)%n]);
+      mi  = 0.5 * (tx_im[k] + tx_im[(k+1)%n]);
+      thm = 2.0 * PI * (phase0 + freq * (k + 0.5));
+      rxm_re.push_back(quantize(
+                       amplitude * (mr * $cos(thm) - mi * $sin(thm)) + noise_sigma * rng_gauss()));
+      rxm_im.push_back(quantize(
+                       amplitude * (mr * $sin(thm) + mi * $cos(thm)) + noise_sigma * rng_gauss()));
+    end
+  endfunction
+
+  // reference model from the specification, in double precision
+  real model_theta[$];
+  real model_theta_mid[$];
+  real model_gain[$];
+  bit model_miss[$];
+
+  function automatic real wrap_cycle(real value);
+    real w;
+    w = value - $floor(value + 0.5);
+    return w;
+  endfunction
+
+  function automatic void run_model(bit ff_enable, bit amp_enable, int amp_target);
+    int n;
+    int ends_before[$];
+    real ref_phase[$];
+    real ref_center[$];
+    real ref_back[$];
+    bit ref_back_ok[$];
+    real ref_fwd[$];
+    bit ref_fwd_ok[$];
+    real ref_gain[$];
+    bit ref_uw[$];
+    bit ref_linked[$];
+    longint acc_re;
+    longint acc_im;
+    int kpos;
+    int pidx;
+    bit gap;
+    int count;
+    real step_sum;
+    bit uw_chain;
+    real last_uw_center;
+    real last_theta;
+    real last_theta_mid;
+    real last_gain;
+
+    n              = sym_field.size();
+    acc_re         = 0;
+    acc_im         = 0;
+    kpos           = 0;
+    pidx           = 0;
+    gap            = 1'b1;
+    count          = 0;
+    step_sum       = 0.0;
+    uw_chain       = 1'b0;
+    last_uw_center = 0.0;
+
+    // references
+    for (int k = 0; k < n; k++) begin
+      frame_cfg_t c;
+      bit         is_end;
+      int         len;
+      int         u;
+      int         v;
+      int         zr;
+      int         zi;
+      c = frame_cfg[sym_bank[k]];
+      if (sym_sof[k]) begin
+        kpos   = 0;
+        pidx   = 0;
+        acc_re = 0;
+        acc_im = 0;
+      end
+      ends_before.push_back(count);
+      if (sym_field[k] == FLD_NONE) gap = 1'b1;
+      is_end = 1'b0;
+      len    = 32;
+      if (sym_field[k] == FLD_UW || sym_field[k] == FLD_PILOT) begin
+        u = rx_re[k] + rx_im[k];
+        v = rx_im[k] - rx_re[k];
+        if (sym_field[k] == FLD_UW) begin
+          if (kpos % 2 == 1) begin
+            zr = v;
+            zi = -u;
+          end else begin
+            zr = u;
+            zi = v;
+          end
+          if (c.uw[kpos]) begin
+            zr = -zr;
+            zi = -zi;
+          end
+          len    = int'(c.uw_len);
+          is_end = kpos == len - 1;
+        end else begin
+          zr     = u;
+          zi     = v;
+          is_end = pidx == 31;
+          pidx   = (pidx + 1) % 32;
+        end
+        acc_re += zr;
+        acc_im += zi;
+      end
+      if (is_end) begin
+        real phi;
+        real center;
+        real mag;
+        bit  linked;
+        phi    = $atan2(real'(acc_im), real'(acc_re)) / (2.0 * PI);
+        center = 2.0 * k - len + 1;
+        mag    = $sqrt(real'(acc_re) * real'(acc_re) + real'(acc_im) * real'(acc_im));
+        linked = !gap;
+        ref_phase.push_back(phi);
+        ref_center.push_back(center);
+        ref_uw.push_back(sym_field[k] == FLD_UW);
+        ref_linked.push_back(linked);
+        ref_gain.push_back(amp_enable ? amp_target * $sqrt(2.0) * len / mag : 1.0);
+        ref_fwd.push_back(0.0);
+        ref_fwd_ok.push_back(1'b0);
+        if (count > 0 && linked) begin
+          real d;
+          real s;
+          d = wrap_cycle(phi - ref_phase[count-1]);
+          s = d / (center - ref_center[count-1]);
+          ref_fwd[count-1]    = s;
+          ref_fwd_ok[count-1] = 1'b1;
+          if (sym_field[k] == FLD_UW) begin
+            ref_back.push_back(uw_chain ? (step_sum + d) / (center - last_uw_center) : 0.0);
+            ref_back_ok.push_back(uw_chain);
+            step_sum = 0.0;
+            uw_chain = 1'b1;
+          end else begin
+            ref_back.push_back(s);
+            ref_back_ok.push_back(1'b1);
+            step_sum += d;
+          end
+        end else begin
+          ref_back.push_back(0.0);
+          ref_back_ok.push_back(1'b0);
+          step_sum = 0.0;
+          uw_chain = sym_field[k] == FLD_UW;
+        end
+        if (sym_field[k] == FLD_UW) last_uw_center = center;
+        count++;
+        gap    = 1'b0;
+        acc_re = 0;
+        acc_im = 0;
+      end
+      kpos++;
+    end
+
+    // lines
+    last_theta     = 0.0;
+    last_theta_mid = 0.0;
+    last_gain      = 1.0;
+    for (int k = 0; k < n; k++) begin
+      int  entry;
+      bit  forward;
+      real slope;
+      bit  ok;
+      real t;
+      if (sym_field[k] == FLD_NONE) begin
+        model_theta.push_back(ff_enable ? last_theta : 0.0);
+        model_theta_mid.push_back(ff_enable ? last_theta_mid : 0.0);
+        model_gain.push_back(ff_enable ? last_gain : 1.0);
+        model_miss.push_back(1'b0);
+        continue;
+      end
+      if (sym_field[k] == FLD_UW || sym_field[k] == FLD_PILOT) begin
+        entry = ends_before[k];
+      end else begin
+        entry = ends_before[k] - 1;
+      end
+      forward = (sym_field[k] == FLD_DATA) && frame_cfg[sym_bank[k]].pilot_en;
+      if (entry >= ref_phase.size()) begin
+        $fatal(1, "model: symbol %0d has no reference", k);
+      end
+      ok             = forward ? ref_fwd_ok[entry] : ref_back_ok[entry];
+      slope          = ok ? (forward ? ref_fwd[entry] : ref_back[entry]) : 0.0;
+      t              = 2.0 * k - ref_center[entry];
+      last_theta     = ref_phase[entry] + slope * t;
+      last_theta_mid = ref_phase[entry] + slope * (t + 1.0);
+      last_gain      = ref_gain[entry];
+      model_theta.push_back(ff_enable ? last_theta : 0.0);
+      model_theta_mid.push_back(ff_enable ? last_theta_mid : 0.0);
+      model_gain.push_back(ff_enable ? last_gain : 1.0);
+      model_miss.push_back(!ok && sym_field[k] == FLD_DATA);
+    end
+  endfunction
+
+  // bit-exact model of the specification
+  localparam int ATAN[14] = '{
+      32768,
+      19344,
+      10221,
+      5188,
+      2604,
+      1303,
+      652,
+      326,
+      163,
+      81,
+      41,
+      20,
+      10,
+      5
+  };
+
+  function automatic longint wrap_signed(longint value, int width);
+    longint m;
+    m = value & ((64'sd1 <<< width) - 1);
+    if (m >= (64'sd1 <<< (width - 1))) m -= (64'sd1 <<< width);
+    return m;
+  endfunction
+
+  function automatic int bit_len(longint value);
+    int n;
+    n = 0;
+    for (int b = 0; b < 40; b++) if ((value >> b) & 1) n = b + 1;
+    return n;
+  endfunction
+
+  function automatic void recip(longint value, output longint r2, output int n);
+    longint m;
+    longint r0;
+    longint r1;
+    n  = bit_len(value);
+    m  = ((value <<< 16) >> n) & 16'hffff;
+    r0 = 46261 - ((30840 * m) >> 16);
+    r1 = ((r0 * (32768 - (((m * r0) >> 16) & 16'hffff))) >> 14) & 16'hffff;
+    r2 = ((r1 * (32768 - (((m * r1) >> 16) & 16'hffff))) >> 14) & 16'hffff;
+  endfunction
+
+  function automatic void vectoring(longint re, longint im, output longint phase,
+                                    output longint mag);
+    longint x;
+    longint y;
+    longint z;
+    x = re;
+    y = im;
+    z = 0;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      z = 1 << 17;
+    end
+    for (int i = 0; i < 14; i++) begin
+      longint xn;
+      if (y >= 0) begin
+        xn = x + (y >>> i);
+        y  = y - (x >>> i);
+        z  = z + ATAN[i];
+      end else begin
+        xn = x - (y >>> i);
+        y  = y + (x >>> i);
+        z  = z - ATAN[i];
+      end
+      x = wrap_signed(xn, 27);
+      y = wrap_signed(y, 27);
+      z = z & 18'h3ffff;
+    end
+    phase = ((z + 2) & 18'h3ffff) >> 2;
+    mag   = x;
+  endfunction
+
+  function automatic longint slope(longint delta, longint distance);
+    longint r2;
+    int     n;
+    recip(distance, r2, n);
+    return wrap_signed((delta * r2) >>> (n - 2), 32);
+  endfunction
+
+  function automatic void rotate(longint y_re, longint y_im, longint gain, longint theta,
+                                 output int out_re, output int out_im, output int sats);
+    longint v     [2];
+    longint p     [2];
+    bit     sat   [2];
+    longint alpha;
+    longint q;
+    longint z;
+    longint x;
+    longint y;
+    p[0] = y_re;
+    p[1] = y_im;
+    for (int r = 0; r < 2; r++) begin
+      v[r]   = (p[r] * gain + 2048) >>> 12;
+      sat[r] = 1'b0;
+      if (v[r] > 131071) begin
+        v[r]   = 131071;
+        sat[r] = 1'b1;
+      end
+      if (v[r] < -131072) begin
+        v[r]   = -131072;
+        sat[r] = 1'b1;
+      end
+    end
+    alpha = (-theta) & 16'hffff;
+    q     = ((alpha + 8192) >> 14) & 3;
+    z     = wrap_signed(alpha - q * 16384, 16) * 4;
+    case (q)
+      0: begin
+        x = v[0];
+        y = v[1];
+      end
+      1: begin
+        x = -v[1];
+        y = v[0];
+      end
+      2: begin
+        x = -v[0];
+        y = -v[1];
+      end
+      default: begin
+        x = v[1];
+        y = -v[0];
+      end
+    endcase
+    x = x * 4;
+    y = y * 4;
+    for (int i = 0; i < 14; i++) begin
+      longint xn;
+      if (z >= 0) begin
+        xn = x - (y >>> i);
+        y  = y + (x >>> i);
+        z  = z - ATAN[i];
+      end else begin
+        xn = x + (y >>> i);
+        y  = y - (x >>> i);
+        z  = z + ATAN[i];
+      end
+      x = xn;
+    end
+    p[0] = (x + 2) >>> 2;
+    p[1] = (y + 2) >>> 2;
+    for (int r = 0; r < 2; r++) begin
+      if (p[r] > 32767) begin
+        p[r]   = 32767;
+        sat[r] = 1'b1;
+      end
+      if (p[r] < -32768) begin
+        p[r]   = -32768;
+        sat[r] = 1'b1;
+      end
+    end
+    out_re = int'(p[0]);
+    out_im = int'(p[1]);
+    sats   = int'(sat[0]) + int'(sat[1]);
+  endfunction
+
+  longint exact_theta[$];
+  longint exact_theta_mid[$];
+  longint exact_gain[$];
+  longint exact_stat_phase;
+  longint exact_stat_amp;
+
+  function automatic void run_exact(bit ff_enable, bit amp_enable, longint amp_target);
+    int     n;
+    int     ends_before    [$];
+    longint ref_phase      [$];
+    longint ref_center     [$];
+    longint ref_back       [$];
+    bit     ref_back_ok    [$];
+    longint ref_fwd        [$];
+    bit     ref_fwd_ok     [$];
+    longint ref_gain       [$];
+    longint acc_re;
+    longint acc_im;
+    int     kpos;
+    int     pidx;
+    bit     gap;
+    int     count;
+    longint step_sum;
+    bit     uw_chain;
+    longint last_phase;
+    longint last_center;
+    longint last_uw_center;
+    longint hold_theta;
+    longint hold_theta_mid;
+    longint hold_gain;
+
+    n          = sym_field.size();
+    acc_re     = 0;
+    acc_im     = 0;
+    kpos       = 0;
+    pidx       = 0;
+    gap        = 1'b1;
+    count      = 0;
+    step_sum   = 0;
+    uw_chain   = 1'b0;
+    last_phase = 0;
+    for (int k = 0; k < n; k++) begin
+      frame_cfg_t c;
+      bit         is_end;
+      int         len;
+      longint     u;
+      longint     v;
+      longint     zr;
+      longint     zi;
+      c = frame_cfg[sym_bank[k]];
+      if (sym_sof[k]) begin
+        kpos   = 0;
+        pidx   = 0;
+        acc_re = 0;
+        acc_im = 0;
+      end
+      ends_before.push_back(count);
+      if (sym_field[k] == FLD_NONE) gap = 1'b1;
+      is_end = 1'b0;
+      len    = 32;
+      if (sym_field[k] == FLD_UW || sym_field[k] == FLD_PILOT) begin
+        u  = rx_re[k] + rx_im[k];
+        v  = rx_im[k] - rx_re[k];
+        zr = u;
+        zi = v;
+        if (sym_field[k] == FLD_UW) begin
+          if (kpos % 2 == 1) begin
+            zr = v;
+            zi = -u;
+          end
+          if (c.uw[kpos]) begin
+            zr = -zr;
+            zi = -zi;
+          end
+          len    = int'(c.uw_len);
+          is_end = kpos == len - 1;
+        end else begin
+          is_end = pidx == 31;
+          pidx   = (pidx + 1) % 32;
+        end
+        acc_re += zr;
+        acc_im += zi;
+      end
+      if (is_end) begin
+        longint phase;
+        longint mag;
+        longint center;
+        longint step;
+        longint gain;
+        longint r2;
+        int     nm;
+        bit     linked;
+        vectoring(acc_re, acc_im, phase, mag);
+        center = (2 * k - len + 1) & 16'hffff;
+        linked = !gap;
+        step   = wrap_signed(phase - last_phase, 16);
+        ref_phase.push_back(phase);
+        ref_center.push_back(center);
+        ref_fwd.push_back(0);
+        ref_fwd_ok.push_back(1'b0);
+        if (linked) begin
+          ref_fwd[count-1]    = slope(step, (center - last_center) & 16'hffff);
+          ref_fwd_ok[count-1] = 1'b1;
+        end
+        if (sym_field[k] == FLD_UW) begin
+          ref_back.push_back(slope(step_sum + step, (center - last_uw_center) & 16'hffff));
+          ref_back_ok.push_back(linked && uw_chain);
+          step_sum = 0;
+          uw_chain = 1'b1;
+          last_uw_center = center;
+        end else begin
+          ref_back.push_back(ref_fwd[count-1]);
+          ref_back_ok.push_back(linked);
+          if (linked) begin
+            step_sum += step;
+          end else begin
+            step_sum = 0;
+            uw_chain = 1'b0;
+          end
+        end
+        recip(mag, r2, nm);
+        begin
+          longint q;
+          longint w;
+          longint prod;
+          q    = (len * 23170) >> 6;
+          w    = ((q * r2) >> 14) & 16'hffff;
+          prod = (amp_target * w) & 32'hffffffff;
+          gain = nm >= 4 ? prod >> (nm - 4) : prod << (4 - nm);
+          if (mag == 0 || gain > 65535) gain = 65535;
+        end
+        ref_gain.push_back(gain);
+        begin
+          longint rl;
+          int     nl;
+          longint mant;
+          longint a1;
+          longint a2;
+          int     shift;
+          recip(len, rl, nl);
+          mant  = ((mag <<< 16) >> nm) & 16'hffff;
+          a1    = (mant * rl) >> 14;
+          a2    = (a1 * 28141) >> 16;
+          shift = nm - 16 - nl;
+          exact_stat_amp = shift >= 0 ? a2 << shift : a2 >> (-shift);
+          if (exact_stat_amp > 65535) exact_stat_amp = 65535;
+        end
+        exact_stat_phase = phase;
+        last_phase = phase;
+        last_center = center;
+        count++;
+        gap    = 1'b0;
+        acc_re = 0;
+        acc_im = 0;
+      end
+      kpos = kpos < 127 ? kpos + 1 : 127;
+    end
+
+    hold_theta     = 0;
+    hold_theta_mid = 0;
+    hold_gain      = 2487;
+    for (int k = 0; k < n; k++) begin
+      if (sym_field[k] != FLD_NONE) begin
+        int     entry;
+        bit     forward;
+        bit     ok;
+        longint sigma;
+        longint t;
+        longint ramp;
+        entry   = (sym_field[k] == FLD_UW || sym_field[k] == FLD_PILOT) ? ends_before[k]
+                                                                       : ends_before[k] - 1;
+        forward = (sym_field[k] == FLD_DATA) && frame_cfg[sym_bank[k]].pilot_en;
+        ok = forward ? ref_fwd_ok[entry] : ref_back_ok[entry];
+        sigma = ok ? (forward ? ref_fwd[entry] : ref_back[entry]) : 0;
+        t = wrap_signed(2 * k - ref_center[entry], 16);
+        ramp = (sigma * t + 32768) & 32'hffffffff;
+        hold_theta = (ref_phase[entry] + (ramp >> 16)) & 16'hffff;
+        hold_theta_mid = (ref_phase[entry] + (((ramp + sigma) & 32'hffffffff) >> 16)) & 16'hffff;
+        hold_gain = amp_enable ? ref_gain[entry] : 2487;
+      end
+      exact_theta.push_back(ff_enable ? hold_theta : 0);
+      exact_theta_mid.push_back(ff_enable ? hold_theta_mid : 0);
+      exact_gain.push_back(ff_enable ? hold_gain : 2487);
+    end
+  endfunction
+
+  int exact_errors;
+  int exact_sats[2];
+
+  function automatic void check_exact(string name, int word, int p, int got_re, int got_im,
+                                      int y_re, int y_im, longint theta, longint gain);
+    int want_re;
+    int want_im;
+    int sats;
+    rotate(y_re, y_im, gain, theta, want_re, want_im, sats);
+    exact_sats[name=="gateway"?0 : 1] += sats;
+    if (got_re != want_re || got_im != want_im) begin
+      exact_errors++;
+      if (exact_errors < 20) begin
+        $error("%s word %0d point %0d: got (%0d, %0d), bit-exact model (%0d, %0d)", name, word, p,
+               got_re, got_im, want_re, want_im);
+      end
+    end
+  endfunction
+
+  // words
+  int word_count;
+  int word_beats [$];
+
+  function automatic void build_beats();
+    word_count = (sym_field.size() + WORD_SYMS - 1) / WORD_SYMS;
+    for (int w = 0; w < word_count; w++) word_beats.push_back(0);
+    for (int f = 0; f < frame_start.size(); f++) begin
+      int first;
+      int last;
+      first = -1;
+      last  = -1;
+      for (int k = frame_start[f]; k < frame_seg_end[f]; k++) begin
+        if (sym_field[k] == FLD_DATA) begin
+          if (first < 0) first = k;
+          last = k;
+        end
+      end
+      word_beats[first/WORD_SYMS] = BEATS_W'(last / WORD_SYMS - first / WORD_SYMS + 1);
+    end
+  endfunction
+
+  // checking
+  int    errors;
+  int    checked_words;
+  int    in_cycle[$];
+  int    gw_out_words;
+  int    tm_out_words;
+  int    gw_miss_words;
+  int    tm_miss_words;
+  int    model_miss_words;
+  real   tol_abs;
+  real   tol_rel;
+  real   max_err;
+
+  int sat_low[2];
+  int sat_high[2];
+
+  function automatic void count_sat(int dut, real value);
+    if (value > 32767.5 + 8.0 || value < -32768.5 - 8.0) sat_low[dut]++;
+    if (value > 32767.5 - 8.0 || value < -32768.5 + 8.0) sat_high[dut]++;
+  endfunction
+
+  function automatic void check_point(string name, int word, int p, int got_re, int got_im,
+                                      int y_re, int y_im, real theta, real gain);
+    real er;
+    real ei;
+    real c;
+    real s;
+    real err;
+    real lim;
+    int  dut;
+    dut = name == "gateway" ? 0 : 1;
+    c   = $cos(2.0 * PI * theta);
+    s   = $sin(2.0 * PI * theta);
+    er  = gain * (y_re * c + y_im * s);
+    ei  = gain * (y_im * c - y_re * s);
+    if (checking) begin
+      count_sat(dut, er);
+      count_sat(dut, ei);
+    end
+    if (er > 32767.0) er = 32767.0;
+    if (er < -32768.0) er = -32768.0;
+    if (ei > 32767.0) ei = 32767.0;
+    if (ei < -32768.0) ei = -32768.0;
+    err = $sqrt((got_re - er) * (got_re - er) + (got_im - ei) * (got_im - ei));
+    lim = tol_abs + tol_rel * $sqrt(er * er + ei * ei);
+    if (err > max_err) max_err = err;
+    if (err > lim) begin
+      errors++;
+      if (errors < 20) begin
+        $error("%s word %0d point %0d: got (%0d, %0d), model (%0.1f, %0.1f), error %0.2f", name,
+               word, p, got_re, got_im, er, ei, err);
+      end
+    end
+  endfunction
+
+  // phase error of the data symbols against the channel
+  real seg_err_sum[$];
+  real seg_err_sq[$];
+  int seg_err_count[$];
+  int seg_of_sym[$];
+
+  bit checking;
+  int sat_count[2];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && checking) begin
+      sat_count[0] += int'(gw_evt.rot_sat);
+      sat_count[1] += int'(tm_evt.rot_sat);
+    end
+    if (i_rst_n && checking && gw_valid) begin
+      int w;
+      w = gw_out_words;
+      if (cycle != in_cycle[w+DELAY_WORDS] + OUT_LAT) begin
+        errors++;
+        $error("gateway word %0d left in cycle %0d, expected %0d", w, cycle,
+               in_cycle[w+DELAY_WORDS] + OUT_LAT);
+      end
+      if (gw_beats != BEATS_W'(word_beats[w])) begin
+        errors++;
+        $error("gateway word %0d beats %0d, expected %0d", w, gw_beats, word_beats[w]);
+      end
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        int k;
+        k = w * WORD_SYMS + s;
+        if (gw_tags[s].field != sym_field[k] || gw_tags[s].sof != sym_sof[k]
+            || gw_tags[s].eof != sym_eof[k]) begin
+          errors++;
+          $error("gateway word %0d symbol %0d tag mismatch", w, s);
+        end
+        check_point("gateway", w, 2 * s, gw_pts[2*s].re, gw_pts[2*s].im, rx_re[k], rx_im[k],
+                    model_theta[k], model_gain[k]);
+        check_point("gateway", w, 2 * s + 1, gw_pts[2*s+1].re, gw_pts[2*s+1].im, rxm_re[k],
+                    rxm_im[k], model_theta_mid[k], model_gain[k]);
+        check_exact("gateway", w, 2 * s, gw_pts[2*s].re, gw_pts[2*s].im, rx_re[k], rx_im[k],
+                    exact_theta[k], exact_gain[k]);
+        check_exact("gateway", w, 2 * s + 1, gw_pts[2*s+1].re, gw_pts[2*s+1].im, rxm_re[k],
+                    rxm_im[k], exact_theta_mid[k], exact_gain[k]);
+        if (sym_field[k] == FLD_DATA && seg_of_sym[k] >= 0) begin
+          real pr;
+          real pi_;
+          real e;
+          pr  = gw_pts[2*s].re * tx_re[k] + gw_pts[2*s].im * tx_im[k];
+          pi_ = gw_pts[2*s].im * tx_re[k] - gw_pts[2*s].re * tx_im[k];
+          e   = $atan2(pi_, pr);
+          seg_err_sum[seg_of_sym[k]] += e;
+          seg_err_sq[seg_of_sym[k]] += e * e;
+          seg_err_count[seg_of_sym[k]]++;
+        end
+      end
+      if (gw_evt.ref_miss) gw_miss_words++;
+      gw_out_words++;
+    end
+    if (i_rst_n && checking && tm_valid) begin
+      int w;
+      w = tm_out_words;
+      if (cycle != in_cycle[w+DELAY_WORDS] + OUT_LAT) begin
+        errors++;
+        $error("telemetry word %0d left in cycle %0d", w, cycle);
+      end
+      if (tm_beats != BEATS_W'(word_beats[w]) || tm_tags != gw_tags) begin
+        errors++;
+        $error("telemetry word %0d sideband mismatch", w);
+      end
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        int k;
+        k = w * WORD_SYMS + s;
+        check_point("telemetry", w, s, tm_pts[s].re, tm_pts[s].im, rx_re[k], rx_im[k],
+                    model_theta[k], model_gain[k]);
+        check_exact("telemetry", w, s, tm_pts[s].re, tm_pts[s].im, rx_re[k], rx_im[k],
+                    exact_theta[k], exact_gain[k]);
+      end
+      if (tm_evt.ref_miss) tm_miss_words++;
+      tm_out_words++;
+    end
+  end
+
+  // scenario
+  string scenario;
+  int    valid_percent;
+  bit    ff_enable;
+  bit    amp_enable;
+  int    amp_target;
+  int    check_frames[$];
+  bit    expect_sat;
+  int    reset_words;
+
+  function automatic frame_cfg_t make_cfg(int uw_len, int data_len, bit pilot_en, int pilot_code);
+    frame_cfg_t c;
+    c        = '0;
+    c.uw_len = UW_LEN_W'(uw_len);
+    for (int k = 0; k < UW_MAX; k++) c.uw[k] = 1'(rng_bit());
+    c.data_len   = DATA_LEN_W'(data_len);
+    c.pilot_en   = pilot_en;
+    c.pilot_code = PILOT_CODE_W'(pilot_code);
+    c.modulation = MOD_QPSK;
+    return c;
+  endfunction
+
+  task automatic setup_scenario();
+    valid_percent = 100;
+    ff_enable     = 1'b1;
+    amp_enable    = 1'b0;
+    amp_target    = 8192;
+    phase0        = 0.137;
+    freq          = 1.0e-4;
+    amplitude     = 9000.0;
+    noise_sigma   = 900.0;
+    expect_sat    = 1'b0;
+    reset_words   = 0;
+    case (scenario)
+      "pilots": begin
+        frame_cfg[0]  = make_cfg(32, 700, 1'b1, 3);
+        frame_cfg[1]  = frame_cfg[0];
+        freq          = 2.0e-4;
+        valid_percent = 60;
+        amp_enable    = 1'b1;
+        for (int f = 0; f < 4; f++) frames.push_back('{bank: 0, gap_before: 0});
+        check_frames = '{1, 2};
+      end
+      "dr12": begin
+        frame_cfg[0] = make_cfg(64, 2047, 1'b1, 31);
+        frame_cfg[1] = frame_cfg[0];
+        freq         = 1.5e-4;
+        for (int f = 0; f < 3; f++) frames.push_back('{bank: 0, gap_before: 0});
+        check_frames = '{0, 1};
+      end
+      "no_pilots": begin
+        frame_cfg[0]  = make_cfg(32, 1500, 1'b0, 0);
+        frame_cfg[1]  = frame_cfg[0];
+        freq          = 4.0e-5;
+        noise_sigma   = 600.0;
+        valid_percent = 80;
+        for (int f = 0; f < 4; f++) frames.push_back('{bank: 0, gap_before: 0});
+        check_frames = '{1, 2, 3};
+      end
+      "mixed": begin
+        frame_cfg[0] = make_cfg(16, 500, 1'b1, 1);
+        frame_cfg[1] = make_cfg(48, 1203, 1'b1, 7);
+        valid_percent = 70;
+        amp_enable   = 1'b1;
+        amp_target   = 5000;
+        amplitude    = 6000.0;
+        noise_sigma  = 400.0;
+        frames.push_back('{bank: 0, gap_before: 0});
+        frames.push_back('{bank: 1, gap_before: 0});
+        frames.push_back('{bank: 0, gap_before: 0});
+        frames.push_back('{bank: 1, gap_before: 21});
+        frames.push_back('{bank: 1, gap_before: 0});
+        frames.push_back('{bank: 0, gap_before: 0});
+        check_frames = '{0, 1, 3, 4};
+      end
+      "reset": begin
+        frame_cfg[0]  = make_cfg(24, 400, 1'b1, 4);
+        frame_cfg[1]  = make_cfg(40, 900, 1'b1, 9);
+        valid_percent = 75;
+        reset_words   = 230;
+        frames.push_back('{bank: 0, gap_before: 0});
+        frames.push_back('{bank: 1, gap_before: 0});
+        frames.push_back('{bank: 0, gap_before: 0});
+        check_frames = '{0, 1};
+      end
+      "saturate": begin
+        frame_cfg[0] = make_cfg(32, 600, 1'b1, 5);
+        frame_cfg[1] = frame_cfg[0];
+        amp_enable   = 1'b1;
+        amp_target   = 44000;
+        expect_sat   = 1'b1;
+        for (int f = 0; f < 3; f++) frames.push_back('{bank: 0, gap_before: 0});
+      end
+      "bypass": begin
+        frame_cfg[0] = make_cfg(32, 300, 1'b1, 2);
+        frame_cfg[1] = frame_cfg[0];
+        ff_enable    = 1'b0;
+        valid_percent = 50;
+        for (int f = 0; f < 3; f++) frames.push_back('{bank: 0, gap_before: 5});
+      end
+      default: $fatal(1, "unknown scenario %s", scenario);
+    endcase
+  endtask
+
+  // drive the first count words of the stream, one word per valid clock
+  task automatic drive_words(int count, bit record);
+    for (int w = 0; w < count; w++) begin
+      while (int'(rng_next() % 100) >= valid_percent) begin
+        in_valid <= 1'b0;
+        @(posedge i_clk);
+      end
+      in_valid <= 1'b1;
+      in_beats <= BEATS_W'(word_beats[w]);
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        int k;
+        k = w * WORD_SYMS + s;
+        in_tags[s].field    <= sym_field[k];
+        in_tags[s].sof      <= sym_sof[k];
+        in_tags[s].eof      <= sym_eof[k];
+        in_tags[s].aborted  <= 1'b0;
+        in_tags[s].frame_id <= FRAME_ID_W'(sym_fid[k]);
+        in_tags[s].bank     <= 1'(sym_bank[k]);
+        in_pts_gw[2*s].re   <= 16'(rx_re[k]);
+        in_pts_gw[2*s].im   <= 16'(rx_im[k]);
+        in_pts_gw[2*s+1].re <= 16'(rxm_re[k]);
+        in_pts_gw[2*s+1].im <= 16'(rxm_im[k]);
+        in_pts_tm[s].re     <= 16'(rx_re[k]);
+        in_pts_tm[s].im     <= 16'(rx_im[k]);
+      end
+      in_freq <= 32'(w);
+      // the word is sampled at the end of the next cycle count
+      if (record) in_cycle.push_back(cycle + 1);
+      @(posedge i_clk);
+    end
+  endtask
+
+  // main
+  initial begin
+    int lead;
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "pilots";
+    checking = 1'b0;
+    errors   = 0;
+    max_err  = 0.0;
+    tol_abs  = 6.0;
+    tol_rel  = 2.0e-3;
+    cycle    = 0;
+    in_valid = 1'b0;
+    in_freq  = '0;
+    in_tags  = '0;
+    in_beats = '0;
+    in_pts_gw = '0;
+    in_pts_tm = '0;
+    i_rst_n  = 1'b0;
+    setup_scenario();
+    cfg.ff_enable = ff_enable;
+    cfg.amp_enable = amp_enable;
+    cfg.amp_target = 16'(amp_target);
+
+    lead = 37;
+    push_none(lead);
+    for (int f = 0; f < frames.size(); f++) begin
+      push_none(frames[f].gap_before);
+      build_frame(f, frames[f]);
+    end
+    push_none(DELAY_WORDS * WORD_SYMS + 16);
+    while (sym_field.size() % WORD_SYMS != 0) push_none(1);
+    for (int k = 0; k < sym_field.size(); k++) seg_of_sym.push_back(-1);
+    foreach (check_frames[i]) begin
+      int f;
+      f = check_frames[i];
+      seg_err_sum.push_back(0.0);
+      seg_err_sq.push_back(0.0);
+      seg_err_count.push_back(0);
+      for (int k = frame_seg_start[f]; k < frame_seg_end[f]; k++) seg_of_sym[k] = i;
+    end
+    run_channel();
+    run_model(ff_enable, amp_enable, amp_target);
+    run_exact(ff_enable, amp_enable, amp_target);
+    exact_errors = 0;
+    build_beats();
+    model_miss_words = 0;
+    for (int w = 0; w < word_count - DELAY_WORDS; w++) begin
+      bit miss;
+      miss = 1'b0;
+      for (int s = 0; s < WORD_SYMS; s++) miss |= model_miss[w*WORD_SYMS+s];
+      if (miss) model_miss_words++;
+    end
+
+    repeat (5) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    repeat (3) @(posedge i_clk);
+
+    // traffic that a reset cuts off, then the checked stream from its first word
+    if (reset_words > 0) begin
+      drive_words(reset_words, 1'b0);
+      i_rst_n <= 1'b0;
+      drive_words(7, 1'b0);
+      i_rst_n <= 1'b1;
+    end
+    checking = 1'b1;
+    drive_words(word_count, 1'b1);
+    in_valid <= 1'b0;
+    repeat (OUT_LAT + 10) @(posedge i_clk);
+
+    // summary
+    if (exact_errors != 0) begin
+      errors++;
+      $error("%0d points differ from the bit-exact model", exact_errors);
+    end
+    for (int d = 0; d < 2; d++) begin
+      if (exact_sats[d] != sat_count[d]) begin
+        errors++;
+        $error("build %0d: %0d saturated rails, bit-exact model %0d", d, sat_count[d],
+               exact_sats[d]);
+      end
+    end
+    if (longint'(unsigned'(gw_stat.phase)) != exact_stat_phase
+        || longint'(gw_stat.amp) != exact_stat_amp || gw_stat != tm_stat) begin
+      errors++;
+      $error("status phase %0d amplitude %0d, model %0d and %0d", unsigned'(gw_stat.phase),
+             gw_stat.amp, exact_stat_phase, exact_stat_amp);
+    end
+    if (gw_out_words != word_count - DELAY_WORDS || tm_out_words != word_count - DELAY_WORDS) begin
+      errors++;
+      $error("output words %0d and %0d, expected %0d", gw_out_words, tm_out_words,
+             word_count - DELAY_WORDS);
+    end
+    if (gw_miss_words != model_miss_words || tm_miss_words != model_miss_words) begin
+      errors++;
+      $error("ref_miss words %0d and %0d, model %0d", gw_miss_words, tm_miss_words,
+             model_miss_words);
+    end
+    for (int d = 0; d < 2; d++) begin
+      $display("build %0d: %0d saturated rails, model between %0d and %0d", d, sat_count[d],
+               sat_low[d], sat_high[d]);
+      if (sat_count[d] < sat_low[d] || sat_count[d] > sat_high[d]) begin
+        errors++;
+        $error("saturation count %0d outside %0d to %0d", sat_count[d], sat_low[d], sat_high[d]);
+      end
+    end
+    if (expect_sat && sat_low[0] == 0) begin
+      errors++;
+      $error("the scenario was meant to saturate");
+    end
+    // The limits are four standard deviations of the segment mean, from the per-symbol phase
+    // noise, the shortest reference block and the segment length; extrapolation doubles it.
+    foreach (check_frames[i]) begin
+      real        mean;
+      real        rms;
+      real        symbol_noise;
+      real        spread;
+      real        mean_limit;
+      real        rms_limit;
+      frame_cfg_t c;
+      int         shortest;
+      c            = frame_cfg[frames[check_frames[i]].bank];
+      shortest     = c.pilot_en && int'(c.uw_len) > PILOT_SYMS ? PILOT_SYMS : int'(c.uw_len);
+      symbol_noise = noise_sigma / amplitude;
+      mean         = seg_err_sum[i] / seg_err_count[i];
+      rms          = $sqrt(seg_err_sq[i] / seg_err_count[i]);
+      spread       = symbol_noise * $sqrt(1.0 / shortest + 1.0 / seg_err_count[i]);
+      if (!c.pilot_en) spread = 2.0 * spread;
+      mean_limit = 4.0 * spread;
+      rms_limit  = 1.2 * $sqrt(symbol_noise * symbol_noise + mean_limit * mean_limit);
+      $display(
+          "frame %0d last segment: %0d symbols, phase error mean %0.4f rad (limit %0.4f), rms %0.4f rad (limit %0.4f)",
+          check_frames[i], seg_err_count[i], mean, mean_limit, rms, rms_limit);
+      if (rms > rms_limit || mean > mean_limit || mean < -mean_limit) begin
+        errors++;
+        $error("frame %0d last segment phase error above limit", check_frames[i]);
+      end
+    end
+    $display("scenario %s: %0d words, %0d ref_miss words, largest point error %0.2f", scenario,
+             gw_out_words, gw_miss_words, max_err);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

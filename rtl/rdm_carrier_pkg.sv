@@ -1,0 +1,57 @@
+package rdm_carrier_pkg;
+
+  import rdm_pkg::*;
+
+  // delay line and reference table
+  localparam int DELAY_WORDS = 160;
+  localparam int REF_SLOTS = 32;
+  localparam int SLOT_W = $clog2(REF_SLOTS);
+  localparam int SEQ_W = SLOT_W + 1;
+
+  // formats
+  localparam int POS_W = 16;
+  localparam int Z_W = 18;
+  localparam int SUM_W = 24;
+  localparam int PHASE16_W = 16;
+  localparam int STEP_SUM_W = 22;
+  localparam int SLOPE_W = 32;
+  localparam int GAIN_W = 16;
+  localparam int MAG_W = 27;
+  localparam int BLOCK_LEN_W = $clog2(UW_MAX + 1);
+  localparam int ANGLE_W = 18;
+  localparam int CORDIC_ITERS = 14;
+  localparam int CORDIC_LAT = CORDIC_ITERS + 1;
+  localparam int RECIP_LAT = 9;
+  localparam logic [GAIN_W-1:0] UNITY_GAIN = 16'd2487;
+
+  // slope used by a symbol
+  typedef enum logic [1:0] {
+    LINE_HOLD = 2'd0,
+    LINE_BACK = 2'd1,
+    LINE_FWD  = 2'd2
+  } line_e;
+
+  // one reference block on its way to the table
+  typedef struct packed {
+    logic [SEQ_W-1:0]       seq;
+    logic                   uw;
+    logic                   linked;
+    logic [POS_W-1:0]       center;
+    logic [POS_W-1:0]       distance;
+    logic [POS_W-1:0]       uw_distance;
+    logic [BLOCK_LEN_W-1:0] len;
+  } ref_meta_t;
+
+  // one table entry as the output side reads it
+  typedef struct packed {
+    logic [PHASE16_W-1:0]      phase;
+    logic [POS_W-1:0]          center;
+    logic signed [SLOPE_W-1:0] back;
+    logic                      back_ok;
+    logic signed [SLOPE_W-1:0] fwd;
+    logic                      fwd_ok;
+    logic [GAIN_W-1:0]         gain;
+    logic [SEQ_W-1:0]          seq;
+  } ref_entry_t;
+
+endpackage

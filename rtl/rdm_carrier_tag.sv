@@ -1,0 +1,453 @@
+module rdm_carrier_tag
+  import rdm_pkg::*;
+  import rdm_carrier_pkg::*;
+#(
+    parameter int WORD_PTS = GW_WORD_PTS
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  frame_cfg_t  [          1:0] i_frame_cfg,
+    input  logic                        i_valid,
+    input  sym_t        [ WORD_PTS-1:0] i_pts,
+    input  sym_tag_t    [WORD_SYMS-1:0] i_tags,
+    input  logic        [  BEATS_W-1:0] i_beats,
+    output logic                        o_valid,
+    output sym_t        [ WORD_PTS-1:0] o_pts,
+    output sym_tag_t    [WORD_SYMS-1:0] o_tags,
+    output logic        [  BEATS_W-1:0] o_beats,
+    output line_e       [WORD_SYMS-1:0] o_line,
+    output logic        [WORD_SYMS-1:0] o_upper,
+    output logic        [    SEQ_W-1:0] o_entry,
+    output logic                        o_ref_valid,
+    output logic signed [    SUM_W-1:0] o_ref_re,
+    output logic signed [    SUM_W-1:0] o_ref_im,
+    output ref_meta_t                   o_ref_meta
+);
+
+  localparam int PTS_PER_SYM = WORD_PTS / WORD_SYMS;
+  localparam int KPOS_W = UW_LEN_W;
+  localparam int PIDX_W = 5;
+  localparam int SYM_IDX_W = $clog2(WORD_SYMS);
+  localparam int TREE_W = Z_W + SYM_IDX_W;
+  localparam logic [KPOS_W-1:0] KPOS_ONE = KPOS_W'(1'b1);
+  localparam logic [KPOS_W:0] KPOS_WORD = (KPOS_W + 1)'(WORD_SYMS);
+  localparam logic [POS_W-1:0] POS_WORD = POS_W'(WORD_SYMS);
+  localparam logic [KPOS_W-1:0] UW_LIMIT = KPOS_W'(UW_MAX);
+  localparam logic [BLOCK_LEN_W-1:0] PILOT_LEN = BLOCK_LEN_W'(PILOT_SYMS);
+  localparam logic signed [Z_W-1:0] Z_ZERO = '0;
+
+  // symbol classes
+  logic [WORD_SYMS-1:0]             in_uw;
+  logic [WORD_SYMS-1:0]             in_pilot;
+  logic [WORD_SYMS-1:0]             in_hdr;
+  logic [WORD_SYMS-1:0]             in_data;
+  logic [WORD_SYMS-1:0]             in_none;
+  logic [WORD_SYMS-1:0]             in_sof;
+  logic [WORD_SYMS-1:0]             in_pilot_en;
+  logic [WORD_SYMS-1:0][KPOS_W-1:0] in_uw_len;
+  logic [WORD_SYMS-1:0][UW_MAX-1:0] in_uw_bits;
+
+  always_comb begin
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      in_uw[s]       = i_tags[s].field == FLD_UW;
+      in_pilot[s]    = i_tags[s].field == FLD_PILOT;
+      in_hdr[s]      = i_tags[s].field == FLD_HDR;
+      in_data[s]     = i_tags[s].field == FLD_DATA || i_tags[s].field == FLD_DROP;
+      in_none[s]     = !(in_uw[s] || in_pilot[s] || in_hdr[s] || in_data[s]);
+      in_sof[s]      = i_tags[s].sof;
+      in_pilot_en[s] = i_frame_cfg[i_tags[s].bank].pilot_en;
+      in_uw_len[s]   = i_frame_cfg[i_tags[s].bank].uw_len;
+      in_uw_bits[s]  = i_frame_cfg[i_tags[s].bank].uw;
+    end
+  end
+
+  // frame position and pilot index
+  logic [   KPOS_W-1:0]             kpos_r;
+  logic [   PIDX_W-1:0]             pidx_r;
+  logic [    POS_W-1:0]             pos_r;
+  logic                             sof_any;
+  logic [SYM_IDX_W-1:0]             sof_at;
+  logic [WORD_SYMS-1:0][KPOS_W-1:0] kpos;
+  logic [WORD_SYMS-1:0]             block_end;
+  logic [   PIDX_W-1:0]             pilot_count;
+  logic [   KPOS_W-1:0]             kpos_nxt;
+  logic [   PIDX_W-1:0]             pidx_nxt;
+  logic [     KPOS_W:0]             kpos_word;
+
+  always_comb begin
+    sof_any = 1'b0;
+    sof_at  = '0;
+    for (int s = WORD_SYMS - 1; s >= 0; s--) begin
+      if (in_sof[s]) begin
+        sof_any = 1'b1;
+        sof_at  = SYM_IDX_W'(unsigned'(s));
+      end
+    end
+  end
+
+  always_comb begin
+    logic [PIDX_W-1:0] count;
+    logic [PIDX_W-1:0] pidx;
+    logic [KPOS_W:0] run;
+    logic [SYM_IDX_W-1:0] index;
+    count = '0;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      index = SYM_IDX_W'(unsigned'(s));
+      run   = {1'b0, kpos_r} + (KPOS_W + 1)'(index);
+      if (sof_any && index >= sof_at) begin
+        kpos[s] = KPOS_W'(index - sof_at);
+      end else if (run[KPOS_W]) begin
+        kpos[s] = '1;
+      end else begin
+        kpos[s] = run[KPOS_W-1:0];
+      end
+      pidx = pidx_r + count;
+      count = count + PIDX_W'(in_pilot[s]);
+      block_end[s] = (in_uw[s] && kpos[s] == in_uw_len[s] - KPOS_ONE) || (in_pilot[s] && pidx == '1);
+    end
+    pilot_count = count;
+  end
+
+  assign kpos_word = {1'b0, kpos_r} + KPOS_WORD;
+
+  always_comb begin
+    if (sof_any) begin
+      kpos_nxt = KPOS_W'(KPOS_WORD - (KPOS_W + 1)'(sof_at));
+      pidx_nxt = '0;
+    end else begin
+      kpos_nxt = kpos_word[KPOS_W] ? '1 : kpos_word[KPOS_W-1:0];
+      pidx_nxt = pidx_r + pilot_count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kpos_r <= '0;
+      pidx_r <= '0;
+      pos_r  <= '0;
+    end else if (i_valid) begin
+      kpos_r <= kpos_nxt;
+      pidx_r <= pidx_nxt;
+      pos_r  <= pos_r + POS_WORD;
+    end
+  end
+
+  // known-symbol removal
+  logic signed [Z_W-1:0] z_re[WORD_SYMS];
+  logic signed [Z_W-1:0] z_im[WORD_SYMS];
+
+  always_comb begin
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      logic signed [Z_W-1:0] u;
+      logic signed [Z_W-1:0] v;
+      logic                  flip;
+      u    = Z_W'(i_pts[s*PTS_PER_SYM].re) + Z_W'(i_pts[s*PTS_PER_SYM].im);
+      v    = Z_W'(i_pts[s*PTS_PER_SYM].im) - Z_W'(i_pts[s*PTS_PER_SYM].re);
+      flip = in_uw[s] && kpos[s] < UW_LIMIT && in_uw_bits[s][kpos[s][KPOS_W-2:0]];
+      if (in_uw[s] && kpos[s][0]) begin
+        z_re[s] = flip ? -v : v;
+        z_im[s] = flip ? u : -u;
+      end else begin
+        z_re[s] = flip ? -u : u;
+        z_im[s] = flip ? -v : v;
+      end
+    end
+  end
+
+  // stage 1
+  logic                                         s1_valid_r;
+  sym_t        [ WORD_PTS-1:0]                  s1_pts_r;
+  sym_tag_t    [WORD_SYMS-1:0]                  s1_tags_r;
+  logic        [  BEATS_W-1:0]                  s1_beats_r;
+  logic signed [      Z_W-1:0]                  s1_z_re_r     [WORD_SYMS];
+  logic signed [      Z_W-1:0]                  s1_z_im_r     [WORD_SYMS];
+  logic        [WORD_SYMS-1:0]                  s1_block_r;
+  logic        [WORD_SYMS-1:0]                  s1_uw_r;
+  logic        [WORD_SYMS-1:0]                  s1_none_r;
+  logic        [WORD_SYMS-1:0]                  s1_data_r;
+  logic        [WORD_SYMS-1:0]                  s1_pilot_en_r;
+  logic        [WORD_SYMS-1:0]                  s1_end_r;
+  logic                                         s1_sof_any_r;
+  logic        [SYM_IDX_W-1:0]                  s1_sof_at_r;
+  logic        [    POS_W-1:0]                  s1_pos_r;
+  logic        [WORD_SYMS-1:0][BLOCK_LEN_W-1:0] s1_len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_pts_r      <= i_pts;
+    s1_tags_r     <= i_tags;
+    s1_beats_r    <= i_beats;
+    s1_block_r    <= in_uw | in_pilot;
+    s1_uw_r       <= in_uw;
+    s1_none_r     <= in_none;
+    s1_data_r     <= in_data;
+    s1_pilot_en_r <= in_pilot_en;
+    s1_end_r      <= block_end;
+    s1_sof_any_r  <= sof_any;
+    s1_sof_at_r   <= sof_at;
+    s1_pos_r      <= pos_r;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      s1_z_re_r[s] <= z_re[s];
+      s1_z_im_r[s] <= z_im[s];
+      s1_len_r[s]  <= in_uw[s] ? in_uw_len[s] : PILOT_LEN;
+    end
+  end
+
+  // block end, accumulation masks and lines
+  logic                       end_any;
+  logic  [SYM_IDX_W-1:0]      end_at;
+  logic  [WORD_SYMS-1:0]      close_mask;
+  logic  [WORD_SYMS-1:0]      open_mask;
+  logic  [WORD_SYMS-1:0][1:0] rel;
+  logic  [          1:0]      rel_low;
+  line_e [WORD_SYMS-1:0]      line;
+  logic  [WORD_SYMS-1:0]      upper;
+  logic                       none_before_end;
+  logic                       none_after_end;
+
+  always_comb begin
+    end_any = 1'b0;
+    end_at  = '0;
+    for (int s = WORD_SYMS - 1; s >= 0; s--) begin
+      if (s1_end_r[s]) begin
+        end_any = 1'b1;
+        end_at  = SYM_IDX_W'(unsigned'(s));
+      end
+    end
+  end
+
+  always_comb begin
+    logic                 any_zero;
+    logic                 any_one;
+    logic                 after_end;
+    logic                 after_sof;
+    logic [SYM_IDX_W-1:0] index;
+    none_before_end = 1'b0;
+    none_after_end  = 1'b0;
+    any_zero        = 1'b0;
+    any_one         = 1'b0;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      index = SYM_IDX_W'(unsigned'(s));
+      after_end = end_any && index > end_at;
+      after_sof = s1_sof_any_r && index >= s1_sof_at_r;
+      close_mask[s] = s1_block_r[s] && end_any && !after_end;
+      open_mask[s]  = s1_block_r[s] && (end_any ? after_end : 1'b1)
+                    && (s1_sof_any_r ? after_sof : 1'b1);
+      rel[s] = 2'(s1_block_r[s]) + 2'(after_end);
+      if (s1_none_r[s]) begin
+        line[s] = LINE_HOLD;
+      end else if (s1_data_r[s] && s1_pilot_en_r[s]) begin
+        line[s] = LINE_FWD;
+      end else begin
+        line[s] = LINE_BACK;
+      end
+      if (!s1_none_r[s]) begin
+        any_zero = any_zero || rel[s] == 2'd0;
+        any_one  = any_one || rel[s] == 2'd1;
+      end
+      none_before_end = none_before_end || (s1_none_r[s] && !after_end);
+      none_after_end  = none_after_end || (s1_none_r[s] && after_end);
+    end
+    rel_low = any_zero ? 2'd0 : (any_one ? 2'd1 : 2'd2);
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      upper[s] = !s1_none_r[s] && rel[s] != rel_low;
+    end
+  end
+
+  // reference numbering
+  logic [SEQ_W-1:0] ref_seq_r;
+  logic             gap_r;
+  logic [POS_W-1:0] end_pos;
+  logic [POS_W-1:0] center;
+  logic             end_uw;
+
+  assign end_uw  = s1_uw_r[end_at];
+  assign end_pos = s1_pos_r + POS_W'(end_at);
+  assign center  = POS_W'({end_pos, 1'b1}) - POS_W'(s1_len_r[end_at]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_seq_r <= '0;
+      gap_r     <= 1'b1;
+    end else if (s1_valid_r) begin
+      ref_seq_r <= ref_seq_r + SEQ_W'(end_any);
+      gap_r     <= end_any ? none_after_end : gap_r || (|s1_none_r);
+    end
+  end
+
+
+  // stage 2
+  logic                  s2_valid_r;
+  logic signed [Z_W-1:0] s2_close_re_r[WORD_SYMS];
+  logic signed [Z_W-1:0] s2_close_im_r[WORD_SYMS];
+  logic signed [Z_W-1:0] s2_open_re_r [WORD_SYMS];
+  logic signed [Z_W-1:0] s2_open_im_r [WORD_SYMS];
+  logic                  s2_end_r;
+  logic                  s2_restart_r;
+  ref_meta_t             s2_meta_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_end_r   <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+      s2_end_r   <= s1_valid_r && end_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_pts   <= s1_pts_r;
+    o_tags  <= s1_tags_r;
+    o_beats <= s1_beats_r;
+    o_line  <= line;
+    o_upper <= upper;
+    o_entry <= ref_seq_r - SEQ_W'(1'b1) + SEQ_W'(rel_low);
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      s2_close_re_r[s] <= close_mask[s] ? s1_z_re_r[s] : Z_ZERO;
+      s2_close_im_r[s] <= close_mask[s] ? s1_z_im_r[s] : Z_ZERO;
+      s2_open_re_r[s]  <= open_mask[s] ? s1_z_re_r[s] : Z_ZERO;
+      s2_open_im_r[s]  <= open_mask[s] ? s1_z_im_r[s] : Z_ZERO;
+    end
+    s2_restart_r          <= end_any || s1_sof_any_r;
+    s2_meta_r.seq         <= ref_seq_r;
+    s2_meta_r.uw          <= end_uw;
+    s2_meta_r.linked      <= !(gap_r || none_before_end);
+    s2_meta_r.center      <= center;
+    s2_meta_r.distance    <= '0;
+    s2_meta_r.uw_distance <= '0;
+    s2_meta_r.len         <= s1_len_r[end_at];
+  end
+
+  assign o_valid = s2_valid_r;
+
+  // distances to the previous reference and the previous unique word
+  logic [POS_W-1:0] last_center_r;
+  logic [POS_W-1:0] last_uw_center_r;
+
+  always_ff @(posedge i_clk) begin
+    if (s2_end_r) begin
+      last_center_r <= s2_meta_r.center;
+      if (s2_meta_r.uw) begin
+        last_uw_center_r <= s2_meta_r.center;
+      end
+    end
+  end
+
+  // block sums
+  logic signed [TREE_W-1:0] t3_close_re_r  [4];
+  logic signed [TREE_W-1:0] t3_close_im_r  [4];
+  logic signed [TREE_W-1:0] t3_open_re_r   [4];
+  logic signed [TREE_W-1:0] t3_open_im_r   [4];
+  logic signed [TREE_W-1:0] t4_close_re_r  [2];
+  logic signed [TREE_W-1:0] t4_close_im_r  [2];
+  logic signed [TREE_W-1:0] t4_open_re_r   [2];
+  logic signed [TREE_W-1:0] t4_open_im_r   [2];
+  logic signed [TREE_W-1:0] t5_close_re_r;
+  logic signed [TREE_W-1:0] t5_close_im_r;
+  logic signed [TREE_W-1:0] t5_open_re_r;
+  logic signed [TREE_W-1:0] t5_open_im_r;
+  logic        [       2:0] tree_valid_r;
+  logic        [       2:0] tree_end_r;
+  logic        [       2:0] tree_restart_r;
+  ref_meta_t                tree_meta_r    [3];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tree_valid_r <= '0;
+      tree_end_r   <= '0;
+    end else begin
+      tree_valid_r <= {tree_valid_r[1:0], s2_valid_r};
+      tree_end_r   <= {tree_end_r[1:0], s2_end_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < 4; p++) begin
+      t3_close_re_r[p] <= TREE_W'(s2_close_re_r[2*p]) + TREE_W'(s2_close_re_r[2*p+1]);
+      t3_close_im_r[p] <= TREE_W'(s2_close_im_r[2*p]) + TREE_W'(s2_close_im_r[2*p+1]);
+      t3_open_re_r[p]  <= TREE_W'(s2_open_re_r[2*p]) + TREE_W'(s2_open_re_r[2*p+1]);
+      t3_open_im_r[p]  <= TREE_W'(s2_open_im_r[2*p]) + TREE_W'(s2_open_im_r[2*p+1]);
+    end
+    for (int p = 0; p < 2; p++) begin
+      t4_close_re_r[p] <= t3_close_re_r[2*p] + t3_close_re_r[2*p+1];
+      t4_close_im_r[p] <= t3_close_im_r[2*p] + t3_close_im_r[2*p+1];
+      t4_open_re_r[p]  <= t3_open_re_r[2*p] + t3_open_re_r[2*p+1];
+      t4_open_im_r[p]  <= t3_open_im_r[2*p] + t3_open_im_r[2*p+1];
+    end
+    t5_close_re_r              <= t4_close_re_r[0] + t4_close_re_r[1];
+    t5_close_im_r              <= t4_close_im_r[0] + t4_close_im_r[1];
+    t5_open_re_r               <= t4_open_re_r[0] + t4_open_re_r[1];
+    t5_open_im_r               <= t4_open_im_r[0] + t4_open_im_r[1];
+    tree_restart_r             <= {tree_restart_r[1:0], s2_restart_r};
+    tree_meta_r[0]             <= s2_meta_r;
+    tree_meta_r[0].distance    <= s2_meta_r.center - last_center_r;
+    tree_meta_r[0].uw_distance <= s2_meta_r.center - last_uw_center_r;
+    tree_meta_r[1]             <= tree_meta_r[0];
+    tree_meta_r[2]             <= tree_meta_r[1];
+  end
+
+  // block accumulator
+  logic signed [SUM_W-1:0] acc_re_r;
+  logic signed [SUM_W-1:0] acc_im_r;
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
+
+  assign sum_re = acc_re_r + SUM_W'(t5_close_re_r);
+  assign sum_im = acc_im_r + SUM_W'(t5_close_im_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_re_r    <= '0;
+      acc_im_r    <= '0;
+      o_ref_valid <= 1'b0;
+    end else begin
+      o_ref_valid <= tree_end_r[2];
+      if (tree_valid_r[2]) begin
+        if (tree_restart_r[2]) begin
+          acc_re_r <= SUM_W'(t5_open_re_r);
+          acc_im_r <= SUM_W'(t5_open_im_r);
+        end else begin
+          acc_re_r <= acc_re_r + SUM_W'(t5_open_re_r);
+          acc_im_r <= acc_im_r + SUM_W'(t5_open_im_r);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_ref_re   <= sum_re;
+    o_ref_im   <= sum_im;
+    o_ref_meta <= tree_meta_r[2];
+  end
+
+`ifndef SYNTHESIS
+  // at most one frame start and one block end per word
+  a_one_sof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(in_sof));
+
+  a_one_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> $onehot0(s1_end_r));
+
+  // every symbol of a word reads one of two neighbouring entries
+  function automatic logic entries_adjacent();
+    entries_adjacent = 1'b1;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (!s1_none_r[s] && rel[s] > rel_low + 2'd1) begin
+        entries_adjacent = 1'b0;
+      end
+    end
+  endfunction
+
+  a_two_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> entries_adjacent());
+`endif
+
+endmodule
