@@ -92,14 +92,15 @@ The timing loop is ``rdm_ictl``, ``rdm_interp`` and ``rdm_ted``. It updates once
 per valid vector. Its latencies are fixed in clocks and do not depend on the
 valid pattern, the strobe count or the rate.
 
-===================================================  ======================
-path                                                 clocks
-===================================================  ======================
-controller placement register to interpolant out     ``INTERP_LAT``
-interpolant in to loop correction out                ``TED_LAT``
-loop correction to the next placement register       1
-loop delay D_T                                       ``LOOP_DELAY``
-===================================================  ======================
+=======================================================  ======================
+path                                                     clocks
+=======================================================  ======================
+controller placement register to interpolant out         ``INTERP_LAT`` (10)
+interpolant in to loop correction out                    9
+loop correction to the next placement register           3
+loop delay D_T (``LOOP_DELAY`` = 1 + ``INTERP_LAT`` +
+``TED_LAT``)                                             22
+=======================================================  ======================
 
 The values are constants in ``rdm_pkg``. The loop analysis that depends on them is
 in the detector chapter.

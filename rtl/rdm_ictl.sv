@@ -1,28 +1,372 @@
 module rdm_ictl
   import rdm_pkg::*;
 #(
-  parameter int LANES = GW_LANES,
-  localparam int BASE_W = $clog2(LANES),
-  localparam int COUNT_W = $clog2(LANES + 1)
+    parameter  int LANES   = GW_LANES,
+    localparam int BASE_W  = $clog2(LANES),
+    localparam int COUNT_W = $clog2(LANES + 1)
 ) (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  ictl_cfg_t                           i_cfg,
-  input  logic                                i_valid,
-  input  logic signed [CORR_W-1:0]            i_corr,
-  input  logic                                i_switch,
-  input  logic [STEP_W-1:0]                   i_switch_step,
-  input  logic [31:0]                         i_switch_strobe,
-  output logic                                o_switch_done,
-  output logic                                o_place_valid,
-  output logic [COUNT_W-1:0]                  o_count,
-  output logic                                o_parity,
-  output logic [LANES-1:0][BASE_W-1:0]        o_base,
-  output logic [LANES-1:0][MU_W-1:0]          o_mu,
-  output logic [31:0]                         o_vec_seq,
-  output logic [31:0]                         o_strobe_cnt,
-  output logic signed [CORR_W+BASE_W+5:0]     o_wsum,
-  output ictl_evt_t                           o_evt
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  ictl_cfg_t                                   i_cfg,
+    input  logic                                        i_valid,
+    input  logic signed [       CORR_W-1:0]             i_corr,
+    input  logic                                        i_switch,
+    input  logic        [       STEP_W-1:0]             i_switch_step,
+    input  logic        [             31:0]             i_switch_strobe,
+    output logic                                        o_switch_done,
+    output logic                                        o_place_valid,
+    output logic        [      COUNT_W-1:0]             o_count,
+    output logic                                        o_parity,
+    output logic        [        LANES-1:0][BASE_W-1:0] o_base,
+    output logic        [        LANES-1:0][  MU_W-1:0] o_mu,
+    output logic        [             31:0]             o_vec_seq,
+    output logic        [             31:0]             o_strobe_cnt,
+    output logic signed [CORR_W+BASE_W+5:0]             o_wsum,
+    output ictl_evt_t                                   o_evt
 );
+
+  localparam int TAU_W = BASE_W + FRAC_W;
+  localparam int POS_W = BASE_W + 2 + FRAC_W;
+  localparam int SUM_W = STEP_W + 2;
+  localparam int WIN = LOOP_DELAY - 2;
+  localparam int INC_W = CORR_W + COUNT_W + 1;
+  localparam int WSUM_W = CORR_W + BASE_W + 6;
+  localparam int DIST_W = 32;
+  localparam logic signed [SUM_W-1:0] STEP_MIN = SUM_W'(1) <<< FRAC_W;
+  localparam logic signed [SUM_W-1:0] STEP_MAX = SUM_W'(5) <<< (FRAC_W - 1);
+
+  typedef enum logic [1:0] {
+    SW_IDLE  = 2'd0,
+    SW_LOAD  = 2'd1,
+    SW_ARMED = 2'd2,
+    SW_LIVE  = 2'd3
+  } switch_state_e;
+
+  typedef struct packed {
+    logic              clamped;
+    logic [STEP_W-1:0] step;
+  } step_t;
+
+  function automatic step_t clamp_step(input logic [STEP_W-1:0] step,
+                                       input logic signed [CORR_W-1:0] corr);
+    logic signed [SUM_W-1:0] sum;
+    step_t result;
+    sum = $signed({2'b00, step}) + $signed({{(SUM_W - CORR_W) {corr[CORR_W-1]}}, corr});
+    result.clamped = 1'b1;
+    if (sum < STEP_MIN) begin
+      result.step = STEP_MIN[STEP_W-1:0];
+    end else if (sum > STEP_MAX) begin
+      result.step = STEP_MAX[STEP_W-1:0];
+    end else begin
+      result.step = sum[STEP_W-1:0];
+      result.clamped = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // active step and rate switch request
+  switch_state_e switch_state_r;
+  switch_state_e switch_state_nxt;
+  logic switch_in_r;
+  logic switch_req;
+  logic [STEP_W-1:0] switch_step_r;
+  logic [DIST_W-1:0] switch_target_r;
+  logic override_r;
+  logic override_nxt;
+  logic [STEP_W-1:0] active_step_r;
+  logic [STEP_W-1:0] cfg_step_r;
+  logic [STEP_W-1:0] step_a;
+  logic [1:0] post_r;
+
+  assign switch_req = i_switch && !switch_in_r && (switch_state_r == SW_IDLE);
+  assign step_a = override_r ? active_step_r : i_cfg.step;
+
+  // step pipeline
+  step_t step_a_r;
+  step_t step_b_r;
+  logic [LANES:0][POS_W-1:0] mult_a_r;
+  logic [LANES:0][POS_W-1:0] mult_b_r;
+  logic clamp_a_r;
+  logic clamp_b_r;
+
+  always_ff @(posedge i_clk) begin
+    step_a_r  <= clamp_step(step_a, i_corr);
+    step_b_r  <= clamp_step(switch_step_r, i_corr);
+    clamp_a_r <= step_a_r.clamped;
+    clamp_b_r <= step_b_r.clamped;
+    for (int j = 0; j <= LANES; j++) begin
+      mult_a_r[j] <= POS_W'(step_a_r.step) * POS_W'(unsigned'(j));
+      mult_b_r[j] <= POS_W'(step_b_r.step) * POS_W'(unsigned'(j));
+    end
+    cfg_step_r <= i_cfg.step;
+  end
+
+  // tau recurrence
+  logic [TAU_W-1:0] tau_r;
+  logic parity_r;
+  logic held_r;
+  logic placed_any_r;
+  logic placing;
+  logic empty;
+  logic use_b;
+  logic live;
+  logic signed [DIST_W-1:0] dist_r;
+  logic [COUNT_W-1:0] split;
+  logic [LANES:0][POS_W-1:0] mult_old;
+  logic [POS_W-1:0] split_base;
+  logic [LANES:0][POS_W-1:0] pos;
+  logic [LANES:0] beyond;
+  logic [LANES:0] first;
+  logic [COUNT_W-1:0] count;
+  logic [TAU_W-1:0] tau_next;
+  logic apply;
+
+  // The first vector after reset is placed empty, because the interpolator window
+  // would reach into a previous vector that was never received.
+  assign placing = i_valid && held_r;
+  assign empty = !placed_any_r;
+
+  // The a multiples trail an applied switch by two clocks, so the placements in
+  // those clocks take the b multiples, which already hold the new step.
+  assign use_b = post_r[0] || post_r[1];
+  assign live = switch_state_r == SW_LIVE;
+
+  always_comb begin
+    for (int j = 0; j <= LANES; j++) begin
+      mult_old[j] = use_b ? mult_b_r[j] : mult_a_r[j];
+    end
+  end
+
+  always_comb begin
+    split = COUNT_W'(LANES);
+    if (live) begin
+      if (dist_r < 0) begin
+        split = '0;
+      end else if (dist_r < LANES) begin
+        split = COUNT_W'(unsigned'(dist_r));
+      end
+    end
+  end
+
+  function automatic logic [POS_W-1:0] pick(input logic [LANES:0][POS_W-1:0] multiples,
+                                            input logic [COUNT_W-1:0] index);
+    logic [POS_W-1:0] result;
+    result = '0;
+    for (int k = 0; k <= LANES; k++) begin
+      if (index == COUNT_W'(unsigned'(k))) result = multiples[k];
+    end
+    return result;
+  endfunction
+
+  // offset selection of the two-part prefix
+  assign split_base = pick(mult_old, split);
+
+  always_comb begin
+    for (int j = 0; j <= LANES; j++) begin
+      if (COUNT_W'(unsigned'(j)) <= split) begin
+        pos[j] = POS_W'(tau_r) + mult_old[j];
+      end else begin
+        pos[j] = POS_W'(tau_r) + split_base + pick(mult_b_r, COUNT_W'(unsigned'(j)) - split);
+      end
+      beyond[j] = |pos[j][POS_W-1:TAU_W];
+    end
+  end
+
+  always_comb begin
+    first = '0;
+    for (int j = 1; j <= LANES; j++) begin
+      first[j] = beyond[j] && !beyond[j-1];
+    end
+  end
+
+  always_comb begin
+    count = '0;
+    tau_next = '0;
+    for (int j = 1; j <= LANES; j++) begin
+      count = count | ({COUNT_W{first[j]}} & COUNT_W'(unsigned'(j)));
+      tau_next = tau_next | ({TAU_W{first[j]}} & pos[j][TAU_W-1:0]);
+    end
+  end
+
+  assign apply = live && !empty && (split < count);
+
+  // switch distance
+  logic signed [DIST_W-1:0] dist_source;
+  logic signed [DIST_W-1:0] dist_next;
+  logic signed [DIST_W-1:0] dist_cand[LANES+1];
+
+  assign dist_source = (switch_state_r == SW_LOAD) ? $signed(
+      switch_target_r - o_strobe_cnt - DIST_W'(o_count)
+  ) : dist_r;
+
+  always_comb begin
+    dist_next = dist_source;
+    for (int j = 0; j <= LANES; j++) begin
+      dist_cand[j] = dist_source - j;
+      if (placing && !empty && first[j]) begin
+        dist_next = dist_cand[j];
+      end
+    end
+  end
+
+  always_comb begin
+    switch_state_nxt = switch_state_r;
+    case (switch_state_r)
+      SW_IDLE: begin
+        if (switch_req) switch_state_nxt = SW_LOAD;
+      end
+      SW_LOAD:  switch_state_nxt = SW_ARMED;
+      SW_ARMED: switch_state_nxt = SW_LIVE;
+      SW_LIVE: begin
+        if (placing && apply) switch_state_nxt = SW_IDLE;
+      end
+      default:  switch_state_nxt = SW_IDLE;
+    endcase
+  end
+
+  always_comb begin
+    override_nxt = override_r;
+    if (i_cfg.step != cfg_step_r) override_nxt = 1'b0;
+    if (placing && apply) override_nxt = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      switch_state_r <= SW_IDLE;
+      switch_in_r <= 1'b0;
+      override_r <= 1'b0;
+      post_r <= '0;
+      dist_r <= '0;
+    end else begin
+      switch_state_r <= switch_state_nxt;
+      switch_in_r <= i_switch;
+      override_r <= override_nxt;
+      post_r <= {post_r[0], placing && apply};
+      dist_r <= dist_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (switch_req) begin
+      switch_step_r   <= i_switch_step;
+      switch_target_r <= i_switch_strobe;
+    end
+    if (placing && apply) begin
+      active_step_r <= switch_step_r;
+    end
+  end
+
+  // placement register
+  logic clamp_used;
+
+  assign clamp_used = apply ? (clamp_b_r || ((split != 0) && (use_b ? clamp_b_r : clamp_a_r))) :
+      (use_b ? clamp_b_r : clamp_a_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tau_r <= '0;
+      parity_r <= 1'b0;
+      held_r <= 1'b0;
+      placed_any_r <= 1'b0;
+      o_place_valid <= 1'b0;
+      o_switch_done <= 1'b0;
+      o_evt <= '0;
+      o_count <= '0;
+      o_parity <= 1'b0;
+      o_vec_seq <= '0;
+      o_strobe_cnt <= '0;
+    end else begin
+      o_place_valid <= placing;
+      o_switch_done <= placing && apply;
+      o_evt.clamp   <= placing && !empty && clamp_used;
+      if (i_valid) held_r <= 1'b1;
+      if (placing) begin
+        placed_any_r <= 1'b1;
+        o_parity <= parity_r;
+        o_vec_seq <= empty ? '0 : o_vec_seq + 32'd1;
+        o_strobe_cnt <= o_strobe_cnt + 32'(o_count);
+        if (empty) begin
+          o_count <= '0;
+        end else begin
+          o_count <= count;
+          tau_r <= tau_next;
+          parity_r <= parity_r ^ count[0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (placing) begin
+      for (int j = 0; j < LANES; j++) begin
+        if (!empty && (COUNT_W'(unsigned'(j)) < count)) begin
+          o_base[j] <= pos[j][TAU_W-1:FRAC_W];
+          o_mu[j]   <= pos[j][FRAC_W-1:FRAC_W-MU_W];
+        end else begin
+          o_base[j] <= '0;
+          o_mu[j]   <= '0;
+        end
+      end
+    end
+  end
+
+  // compensator window sum
+  logic signed [ INC_W-1:0] increment;
+  logic signed [ INC_W-1:0] history_r [WIN];
+  logic signed [WSUM_W-1:0] wsum_r;
+
+  assign increment = INC_W'($signed(
+      {1'b0, o_place_valid ? o_count : COUNT_W'(0)}
+  )) * INC_W'(i_corr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < WIN; k++) history_r[k] <= '0;
+      wsum_r <= '0;
+    end else begin
+      history_r[0] <= increment;
+      for (int k = 1; k < WIN; k++) history_r[k] <= history_r[k-1];
+      wsum_r <= wsum_r + WSUM_W'(increment) - WSUM_W'(history_r[WIN-1]);
+    end
+  end
+
+  assign o_wsum = wsum_r;
+
+`ifndef SYNTHESIS
+  function automatic logic signed [WSUM_W-1:0] history_sum();
+    logic signed [WSUM_W-1:0] total;
+    total = '0;
+    for (int k = 0; k < WIN; k++) begin
+      total = total + WSUM_W'(history_r[k]);
+    end
+    return total;
+  endfunction
+
+  localparam logic signed [WSUM_W-1:0] WSUM_BOUND = WSUM_W'(WIN * LANES) <<< (CORR_W - 1);
+
+  a_wsum_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wsum_r <= WSUM_BOUND) && (wsum_r >= -WSUM_BOUND));
+
+  a_wsum_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wsum_r == history_sum());
+
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count <= COUNT_W'(unsigned'(LANES)));
+
+  a_count_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      placing && !empty |-> (count != 0) && !beyond[0]);
+
+  a_step_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (step_a_r.step >= STEP_MIN[STEP_W-1:0]) && (step_a_r.step <= STEP_MAX[STEP_W-1:0]));
+
+  a_done_with_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_switch_done |-> o_place_valid);
+
+  a_place_follows_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_place_valid |-> $past(i_valid));
+`endif
 
 endmodule

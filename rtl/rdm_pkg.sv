@@ -49,7 +49,7 @@ package rdm_pkg;
 
   // fixed pipeline latencies in clocks
   localparam int INTERP_LAT = 10;
-  localparam int TED_LAT = 5;
+  localparam int TED_LAT = 11;
   localparam int LOOP_DELAY = 1 + INTERP_LAT + TED_LAT;
 
   // apb

@@ -1,21 +1,645 @@
 module rdm_ted
   import rdm_pkg::*;
 #(
-  parameter int LANES = GW_LANES,
-  localparam int BASE_W = $clog2(LANES),
-  localparam int COUNT_W = $clog2(LANES + 1)
+    parameter  int LANES   = GW_LANES,
+    localparam int BASE_W  = $clog2(LANES),
+    localparam int COUNT_W = $clog2(LANES + 1)
 ) (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
-  input  ted_cfg_t                        i_cfg,
-  input  logic                            i_valid,
-  input  logic [COUNT_W-1:0]              i_count,
-  input  logic                            i_parity,
-  input  sym_t [LANES-1:0]                i_pts,
-  input  logic signed [CORR_W+BASE_W+5:0] i_wsum,
-  output logic signed [CORR_W-1:0]        o_corr,
-  output ted_stat_t                       o_stat,
-  output ted_evt_t                        o_evt
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  ted_cfg_t                        i_cfg,
+    input  logic                            i_valid,
+    input  logic        [      COUNT_W-1:0] i_count,
+    input  logic                            i_parity,
+    input  sym_t        [        LANES-1:0] i_pts,
+    input  logic signed [CORR_W+BASE_W+5:0] i_wsum,
+    output logic signed [       CORR_W-1:0] o_corr,
+    output ted_stat_t                       o_stat,
+    output ted_evt_t                        o_evt
 );
+
+  localparam int SYMS = LANES / 2;
+  localparam int NUM_W = $clog2(SYMS + 1);
+  localparam int GROUPS = LANES / 4;
+  localparam int DIFF_W = SYM_W + 1;
+  localparam int PROD_W = SYM_W + DIFF_W;
+  localparam int GSUM_W = PROD_W + 3;
+  localparam int ESUM_W = GSUM_W + 2;
+  localparam int AVG_SHIFT = 10;
+  localparam int RECIP_W = 17;
+  localparam int RECIP_SHIFT = 15;
+  localparam int ERR_W = 24;
+  localparam int MANT_W = 16;
+  localparam int GPROD_W = ERR_W + MANT_W + 1;
+  localparam int GAIN_UP = 32;
+  localparam int WIDE_W = GPROD_W + GAIN_UP;
+  localparam int ACC_W = 50;
+  localparam int INT_FRAC = 16;
+  localparam int WSUM_W = CORR_W + BASE_W + 6;
+  localparam int CSUM_W = WSUM_W + 3;
+  localparam int SD_DIGITS = 3;
+  localparam int SQ_W = 2 * SYM_W;
+  localparam int ESQ_W = SQ_W + 3;
+  localparam int EVEC_W = ESQ_W + 2;
+  localparam int LOCK_ACC_W = EVEC_W + 16;
+  localparam int NORM_W = 15;
+  localparam int SHIFT_W = $clog2(LOCK_ACC_W);
+  localparam int RATIO_W = 16;
+  localparam logic [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam logic [COUNT_W-1:0] COUNT_TWO = 2;
+
+  typedef logic [(1<<NUM_W)-1:0][RECIP_W-1:0] recip_table_t;
+
+  function automatic recip_table_t recip_table();
+    recip_table_t entries;
+    entries = '0;
+    for (int n = 1; n <= SYMS; n++) begin
+      entries[n] = RECIP_W'(unsigned'((65536 + n) / (2 * n)));
+    end
+    return entries;
+  endfunction
+
+  localparam recip_table_t RECIP = recip_table();
+
+  localparam logic signed [WIDE_W-1:0] ACC_MAX = (WIDE_W'(1) <<< (ACC_W - 1)) - 1;
+  localparam logic signed [WIDE_W-1:0] ACC_MIN = -(WIDE_W'(1) <<< (ACC_W - 1));
+  localparam logic signed [CSUM_W-1:0] CORR_MAX = (CSUM_W'(1) <<< (CORR_W - 1)) - 1;
+  localparam logic signed [CSUM_W-1:0] CORR_MIN = -(CSUM_W'(1) <<< (CORR_W - 1));
+
+  typedef struct packed {
+    logic                    saturated;
+    logic signed [ACC_W-1:0] value;
+  } acc_t;
+
+  function automatic acc_t sat_acc(input logic signed [WIDE_W-1:0] value);
+    acc_t result;
+    result.saturated = 1'b1;
+    if (value > ACC_MAX) begin
+      result.value = ACC_MAX[ACC_W-1:0];
+    end else if (value < ACC_MIN) begin
+      result.value = ACC_MIN[ACC_W-1:0];
+    end else begin
+      result.value = $signed(value[ACC_W-1:0]);
+      result.saturated = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // symbol operands and carried interpolants
+  sym_t carry_on_r;
+  sym_t carry_mid_r;
+  logic have_on_r;
+  logic [LANES-1:0] in_vec;
+  logic [LANES-1:0] on_time;
+  logic [LANES-1:0] take;
+  sym_t [LANES-1:0] mid_pt;
+  sym_t [LANES-1:0] prev_pt;
+  logic [COUNT_W-1:0] last_idx;
+  logic last_on;
+  logic vec_has_on;
+
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      in_vec[j] = COUNT_W'(unsigned'(j)) < i_count;
+      on_time[j] = in_vec[j] && (j[0] == i_parity);
+      take[j] = on_time[j] && ((j >= 2) || have_on_r);
+      mid_pt[j] = (j >= 1) ? i_pts[(j+LANES-1)%LANES] : carry_mid_r;
+      prev_pt[j] = (j >= 2) ? i_pts[(j+LANES-2)%LANES] : carry_on_r;
+    end
+  end
+
+  assign last_idx = i_count - COUNT_ONE;
+  assign last_on = last_idx[0] == i_parity;
+  assign vec_has_on = (i_count >= COUNT_TWO) || ((i_count == COUNT_ONE) && !i_parity);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      have_on_r <= 1'b0;
+    end else if (i_valid && vec_has_on) begin
+      have_on_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && (i_count != '0)) begin
+      if (last_on) begin
+        carry_on_r <= i_pts[last_idx[BASE_W-1:0]];
+        if (i_count >= COUNT_TWO) carry_mid_r <= i_pts[BASE_W'(last_idx-COUNT_ONE)];
+      end else begin
+        carry_mid_r <= i_pts[last_idx[BASE_W-1:0]];
+        if (i_count >= COUNT_TWO) carry_on_r <= i_pts[BASE_W'(last_idx-COUNT_ONE)];
+      end
+    end
+  end
+
+  // stage 1: operands
+  logic valid1_r;
+  logic [LANES-1:0] take1_r;
+  logic [LANES-1:0] on1_r;
+  logic [LANES-1:0] mid1_r;
+  sym_t [LANES-1:0] mid1_pt_r;
+  sym_t [LANES-1:0] pts1_r;
+  logic signed [DIFF_W-1:0] diff_re1_r[LANES];
+  logic signed [DIFF_W-1:0] diff_im1_r[LANES];
+  logic [NUM_W-1:0] num1;
+
+  always_comb begin
+    num1 = '0;
+    for (int j = 0; j < LANES; j++) num1 = num1 + NUM_W'(take[j]);
+  end
+
+  logic [NUM_W-1:0] num1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid1_r <= 1'b0;
+    end else begin
+      valid1_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    take1_r <= take & {LANES{i_valid}};
+    on1_r   <= on_time & {LANES{i_valid}};
+    mid1_r  <= in_vec & ~on_time & {LANES{i_valid}};
+    num1_r  <= num1;
+    for (int j = 0; j < LANES; j++) begin
+      mid1_pt_r[j] <= mid_pt[j];
+      pts1_r[j] <= i_pts[j];
+      diff_re1_r[j] <= DIFF_W'(prev_pt[j].re) - DIFF_W'(i_pts[j].re);
+      diff_im1_r[j] <= DIFF_W'(prev_pt[j].im) - DIFF_W'(i_pts[j].im);
+    end
+  end
+
+  // stage 2: products
+  logic valid2_r;
+  logic [NUM_W-1:0] num2_r;
+  logic signed [PROD_W-1:0] prod_re2_r[LANES];
+  logic signed [PROD_W-1:0] prod_im2_r[LANES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid2_r <= 1'b0;
+    end else begin
+      valid2_r <= valid1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    num2_r <= num1_r;
+    for (int j = 0; j < LANES; j++) begin
+      if (take1_r[j]) begin
+        prod_re2_r[j] <= PROD_W'(mid1_pt_r[j].re) * PROD_W'(diff_re1_r[j]);
+        prod_im2_r[j] <= PROD_W'(mid1_pt_r[j].im) * PROD_W'(diff_im1_r[j]);
+      end else begin
+        prod_re2_r[j] <= '0;
+        prod_im2_r[j] <= '0;
+      end
+    end
+  end
+
+  // stage 3: partial sums
+  logic valid3_r;
+  logic [NUM_W-1:0] num3_r;
+  logic signed [GSUM_W-1:0] group3_r[GROUPS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid3_r <= 1'b0;
+    end else begin
+      valid3_r <= valid2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    num3_r <= num2_r;
+    for (int g = 0; g < GROUPS; g++) begin
+      group3_r[g] <= GSUM_W'(prod_re2_r[4*g]) + GSUM_W'(prod_im2_r[4*g])
+          + GSUM_W'(prod_re2_r[4*g+1]) + GSUM_W'(prod_im2_r[4*g+1])
+          + GSUM_W'(prod_re2_r[4*g+2]) + GSUM_W'(prod_im2_r[4*g+2])
+          + GSUM_W'(prod_re2_r[4*g+3]) + GSUM_W'(prod_im2_r[4*g+3]);
+    end
+  end
+
+  // stage 4: vector sum
+  logic valid4_r;
+  logic [NUM_W-1:0] num4_r;
+  localparam int SCALED_W = ESUM_W - AVG_SHIFT;
+
+  logic signed [SCALED_W-1:0] scaled4_r;
+  logic signed [  ESUM_W-1:0] esum;
+
+  always_comb begin
+    esum = '0;
+    for (int g = 0; g < GROUPS; g++) esum = esum + ESUM_W'(group3_r[g]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid4_r <= 1'b0;
+    end else begin
+      valid4_r <= valid3_r && (num3_r != '0);
+    end
+  end
+
+  logic signed [SCALED_W-1:0] esum_rounded;
+
+  assign esum_rounded = SCALED_W'((esum + (ESUM_W'(1) <<< (AVG_SHIFT - 1))) >>> AVG_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    num4_r <= num3_r;
+    scaled4_r <= esum_rounded;
+  end
+
+  // stage 5: vector average
+  localparam int AVGP_W = SCALED_W + RECIP_W + 1;
+
+  logic valid5_r;
+  logic signed [ERR_W-1:0] err5_r;
+  logic signed [AVGP_W-1:0] avg_prod;
+
+  assign avg_prod = AVGP_W'(scaled4_r) * AVGP_W'($signed(
+      {1'b0, RECIP[num4_r]}
+  )) + (AVGP_W'(1) <<< (RECIP_SHIFT - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid5_r <= 1'b0;
+    end else begin
+      valid5_r <= valid4_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    err5_r <= ERR_W'(avg_prod >>> RECIP_SHIFT);
+  end
+
+  // stage 6: gain mantissas
+  logic valid6_r;
+  logic signed [GPROD_W-1:0] kp_prod6_r;
+  logic signed [GPROD_W-1:0] ki_prod6_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid6_r <= 1'b0;
+    end else begin
+      valid6_r <= valid5_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kp_prod6_r <= GPROD_W'(err5_r) * GPROD_W'($signed({1'b0, i_cfg.kp_mant}));
+    ki_prod6_r <= GPROD_W'(err5_r) * GPROD_W'($signed({1'b0, i_cfg.ki_mant}));
+  end
+
+  // stage 7: exponent shifts
+  logic valid7_r;
+  acc_t prop7_r;
+  acc_t integ_step7_r;
+  logic signed [WIDE_W-1:0] kp_wide;
+  logic signed [WIDE_W-1:0] ki_wide;
+
+  assign kp_wide = $signed({kp_prod6_r, {GAIN_UP{1'b0}}}) >>> i_cfg.kp_exp;
+  assign ki_wide = $signed({ki_prod6_r, {GAIN_UP{1'b0}}}) >>> i_cfg.ki_exp;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid7_r <= 1'b0;
+    end else begin
+      valid7_r <= valid6_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prop7_r <= sat_acc(kp_wide);
+    integ_step7_r <= sat_acc(ki_wide);
+  end
+
+  // stage 8: proportional value and integrator
+  logic signed [ACC_W-1:0] prop_r;
+  logic signed [ACC_W-1:0] integ_r;
+  acc_t integ_sum;
+  logic update;
+  logic loop_sat_r;
+
+  assign integ_sum = sat_acc(WIDE_W'(integ_r) + WIDE_W'($signed(integ_step7_r.value)));
+  assign update = valid7_r && !i_cfg.hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_cfg.clear) begin
+      prop_r  <= '0;
+      integ_r <= '0;
+    end else if (valid7_r) begin
+      if (i_cfg.hold) begin
+        prop_r <= '0;
+      end else begin
+        prop_r  <= prop7_r.value;
+        integ_r <= integ_sum.value;
+      end
+    end
+  end
+
+  // stage 9: compensated correction
+  logic signed [CSUM_W-1:0] comp_terms;
+  logic signed [CSUM_W-1:0] corr_full;
+  // the low bits are dropped by the floor division into correction units
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ACC_W:0] loop_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    comp_terms = '0;
+    for (int d = 0; d < SD_DIGITS; d++) begin
+      if (i_cfg.comp_sd[5*d+:4] != '0) begin
+        if (i_cfg.comp_sd[5*d+4]) begin
+          comp_terms = comp_terms - CSUM_W'(i_wsum >>> i_cfg.comp_sd[5*d+:4]);
+        end else begin
+          comp_terms = comp_terms + CSUM_W'(i_wsum >>> i_cfg.comp_sd[5*d+:4]);
+        end
+      end
+    end
+  end
+
+  assign loop_sum  = (ACC_W + 1)'(prop_r) + (ACC_W + 1)'(integ_r);
+  assign corr_full = CSUM_W'($signed(loop_sum[ACC_W:INT_FRAC])) - comp_terms;
+
+  logic corr_sat;
+  logic signed [CORR_W-1:0] corr_next;
+
+  always_comb begin
+    corr_sat = 1'b1;
+    if (corr_full > CORR_MAX) begin
+      corr_next = $signed(CORR_MAX[CORR_W-1:0]);
+    end else if (corr_full < CORR_MIN) begin
+      corr_next = $signed(CORR_MIN[CORR_W-1:0]);
+    end else begin
+      corr_next = $signed(corr_full[CORR_W-1:0]);
+      corr_sat  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_corr <= '0;
+      loop_sat_r <= 1'b0;
+    end else begin
+      o_corr <= corr_next;
+      loop_sat_r <= corr_sat
+          || (update && !i_cfg.clear
+              && (prop7_r.saturated || integ_step7_r.saturated || integ_sum.saturated));
+    end
+  end
+
+  // lock detector: energies
+  logic lvalid2_r;
+  logic [LANES-1:0] on2_r;
+  logic [LANES-1:0] mid2_r;
+  logic [LANES-1:0][SQ_W-1:0] energy2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lvalid2_r <= 1'b0;
+    end else begin
+      lvalid2_r <= valid1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    on2_r  <= on1_r;
+    mid2_r <= mid1_r;
+    for (int j = 0; j < LANES; j++) begin
+      energy2_r[j] <= $unsigned(SQ_W'(pts1_r[j].re) * SQ_W'(pts1_r[j].re)) +
+          $unsigned(SQ_W'(pts1_r[j].im) * SQ_W'(pts1_r[j].im));
+    end
+  end
+
+  logic lvalid3_r;
+  logic [GROUPS-1:0][ESQ_W-1:0] on_group3_r;
+  logic [GROUPS-1:0][ESQ_W-1:0] mid_group3_r;
+  logic [GROUPS-1:0][ESQ_W-1:0] on_group;
+  logic [GROUPS-1:0][ESQ_W-1:0] mid_group;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      on_group[g]  = '0;
+      mid_group[g] = '0;
+      for (int k = 0; k < 4; k++) begin
+        if (on2_r[4*g+k]) on_group[g] = on_group[g] + ESQ_W'(energy2_r[4*g+k]);
+        if (mid2_r[4*g+k]) mid_group[g] = mid_group[g] + ESQ_W'(energy2_r[4*g+k]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lvalid3_r <= 1'b0;
+    end else begin
+      lvalid3_r <= lvalid2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    on_group3_r  <= on_group;
+    mid_group3_r <= mid_group;
+  end
+
+  // lock detector: window sums
+  logic lvalid4_r;
+  logic [EVEC_W-1:0] on_energy;
+  logic [EVEC_W-1:0] mid_energy;
+  logic [EVEC_W-1:0] on_energy4_r;
+  logic [EVEC_W-1:0] mid_energy4_r;
+
+  always_comb begin
+    on_energy  = '0;
+    mid_energy = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      on_energy  = on_energy + EVEC_W'(on_group3_r[g]);
+      mid_energy = mid_energy + EVEC_W'(mid_group3_r[g]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lvalid4_r <= 1'b0;
+    end else begin
+      lvalid4_r <= lvalid3_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    on_energy4_r  <= on_energy;
+    mid_energy4_r <= mid_energy;
+  end
+
+  localparam logic signed [LOCK_ACC_W-1:0] ZERO_ACC = '0;
+
+  logic [15:0] win_count_r;
+  logic win_last;
+  logic win_done_r;
+  logic signed [LOCK_ACC_W-1:0] diff_acc_r;
+  logic [LOCK_ACC_W-1:0] sum_acc_r;
+
+  assign win_last = win_count_r >= 16'((32'd1 << i_cfg.lock_win) - 32'd1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_count_r <= '0;
+      win_done_r  <= 1'b0;
+      diff_acc_r  <= '0;
+      sum_acc_r   <= '0;
+    end else begin
+      win_done_r <= lvalid4_r && win_last;
+      if (lvalid4_r) begin
+        win_count_r <= win_last ? '0 : win_count_r + 16'd1;
+        diff_acc_r <= (win_done_r ? ZERO_ACC : diff_acc_r) + $signed(
+            LOCK_ACC_W'(on_energy4_r)
+        ) - $signed(
+            LOCK_ACC_W'(mid_energy4_r)
+        );
+        sum_acc_r <= (win_done_r ? '0 : sum_acc_r) + LOCK_ACC_W'(on_energy4_r)
+            + LOCK_ACC_W'(mid_energy4_r);
+      end else if (win_done_r) begin
+        diff_acc_r <= '0;
+        sum_acc_r  <= '0;
+      end
+    end
+  end
+
+  // lock detector: normalisation and decision
+  logic norm_valid_r;
+  logic [SHIFT_W-1:0] norm_shift;
+  logic [SHIFT_W-1:0] norm_shift_r;
+  logic signed [LOCK_ACC_W-1:0] diff_snap_r;
+  logic [LOCK_ACC_W-1:0] sum_snap_r;
+
+  always_comb begin
+    norm_shift = '0;
+    for (int b = NORM_W; b < LOCK_ACC_W; b++) begin
+      if (sum_acc_r[b]) norm_shift = SHIFT_W'(unsigned'(b - NORM_W + 1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      norm_valid_r <= 1'b0;
+    end else begin
+      norm_valid_r <= win_done_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    norm_shift_r <= norm_shift;
+    diff_snap_r  <= diff_acc_r;
+    sum_snap_r   <= sum_acc_r;
+  end
+
+  logic cmp_valid_r;
+  logic signed [RATIO_W-1:0] metric_r;
+  logic [NORM_W-1:0] sum_norm_r;
+  logic [LOCK_ACC_W-1:0] sum_shifted;
+  logic signed [LOCK_ACC_W-1:0] diff_shifted;
+
+  assign sum_shifted  = sum_snap_r >> norm_shift_r;
+  assign diff_shifted = diff_snap_r >>> norm_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmp_valid_r <= 1'b0;
+      metric_r <= '0;
+    end else begin
+      cmp_valid_r <= norm_valid_r;
+      if (norm_valid_r) metric_r <= $signed(diff_shifted[RATIO_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sum_norm_r <= sum_shifted[NORM_W-1:0];
+  end
+
+  logic dec_valid_r;
+  logic signed [RATIO_W+NORM_W+1:0] metric_up_r;
+  localparam int LEVEL_W = RATIO_W + NORM_W;
+  logic [RATIO_W+NORM_W-1:0] on_level_r;
+  logic [RATIO_W+NORM_W-1:0] off_level_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_valid_r <= 1'b0;
+    end else begin
+      dec_valid_r <= cmp_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    metric_up_r <= (RATIO_W + NORM_W + 2)'(metric_r) <<< 16;
+    on_level_r  <= LEVEL_W'(i_cfg.lock_on) * LEVEL_W'(sum_norm_r);
+    off_level_r <= LEVEL_W'(i_cfg.lock_off) * LEVEL_W'(sum_norm_r);
+  end
+
+  logic lock_r;
+  logic lock_gain_r;
+  logic lock_loss_r;
+  logic lock_rise;
+  logic lock_fall;
+
+  assign lock_rise = dec_valid_r && !lock_r && (metric_up_r >= $signed({2'b00, on_level_r}));
+  assign lock_fall = dec_valid_r && lock_r && (metric_up_r < $signed({2'b00, off_level_r}));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_r <= 1'b0;
+      lock_gain_r <= 1'b0;
+      lock_loss_r <= 1'b0;
+    end else begin
+      lock_gain_r <= lock_rise;
+      lock_loss_r <= lock_fall;
+      if (lock_rise) lock_r <= 1'b1;
+      if (lock_fall) lock_r <= 1'b0;
+    end
+  end
+
+  // kdet is read back by software only; the compensator uses comp_sd
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [15:0] unused_kdet;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_kdet = i_cfg.kdet;
+
+  // status and events
+  always_comb begin
+    o_stat.lock = lock_r;
+    o_stat.integ = $signed(integ_r[ACC_W-1:INT_FRAC]);
+    o_stat.lock_metric = metric_r;
+    o_evt.int_sat = loop_sat_r;
+    o_evt.lock_gain = lock_gain_r;
+    o_evt.lock_loss = lock_loss_r;
+  end
+
+`ifndef SYNTHESIS
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> i_count <= COUNT_W'(unsigned'(LANES)));
+
+  a_num_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid4_r |-> (num4_r != '0) && (num4_r <= NUM_W'(unsigned'(SYMS))));
+
+  a_avg_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid5_r |-> (err5_r < (ERR_W'(1) <<< (ERR_W - 1)) - 1) && (err5_r > -(ERR_W'(1) <<< (ERR_W - 1)) + 1));
+
+  a_lock_norm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      norm_valid_r |-> (sum_shifted < (LOCK_ACC_W'(unsigned'(1)) << NORM_W))
+      && (diff_shifted <= $signed(
+      sum_shifted
+  )) && (diff_shifted >= -$signed(
+      sum_shifted
+  ) - 1));
+
+  a_sd_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cfg.comp_sd[15]);
+`endif
 
 endmodule

@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Timing-loop analysis figures quoted in the detector chapter (NumPy only).
+
+The loop is modelled per clock with one vector per clock (2.4 Gbaud gateway, L = 16).
+"""
+import numpy as np
+
+LANES = 16
+SPS = 2.4
+INTERP_LAT = 10
+TED_STAGES = 9       # rdm_ted i_valid to o_corr
+STEP_STAGES = 2      # rdm_ictl clamp and multiples
+D_T = 1 + INTERP_LAT + TED_STAGES + STEP_STAGES
+INNER = 2            # o_corr -> W -> o_corr
+WIN = D_T - INNER
+ZETA = 2.0
+BL_CORR = 5.5
+AVG_SHIFT = 10
+
+
+def rc(t, beta):
+    t = np.asarray(t, float)
+    den = 1 - (2 * beta * t) ** 2
+    safe = np.abs(den) > 1e-9
+    return np.where(safe, np.sinc(t) * np.cos(np.pi * beta * t) / np.where(safe, den, 1),
+                    np.pi / 4 * np.sinc(1 / (2 * beta)))
+
+
+def gardner_kappa(beta):
+    """Slope per T of the mean Gardner error for unit-energy i.i.d. symbols."""
+    m = np.arange(-400, 401)
+
+    def mean_e(tau):
+        return np.sum(rc(-0.5 + tau - m, beta) * (rc(-1 + tau - m, beta) - rc(tau - m, beta)))
+    return -(mean_e(1e-4) - mean_e(-1e-4)) / 2e-4
+
+
+def pi_gains(blt, syms):
+    b = blt * syms / (1 + BL_CORR * blt * syms)
+    theta = b / (ZETA + 1 / (4 * ZETA))
+    den = 1 + 2 * ZETA * theta + theta ** 2
+    return 4 * ZETA * theta / den, 4 * theta ** 2 / den
+
+
+def open_loop(w, gp, gi, ratio, n_inst):
+    """Loop gain with the true detector gain 'ratio' times the programmed one."""
+    z1 = np.exp(-1j * w)
+    kp, ki = gp / n_inst, gi / n_inst
+    # the detector sees a vector half a vector after the step that placed it
+    plant = n_inst * z1 ** (STEP_STAGES + 1) * (z1 / (1 - z1) + 0.5)
+    ctrl = (kp + ki / (1 - z1)) * z1 ** (INTERP_LAT + TED_STAGES)
+    inner = 1 + kp * n_inst * z1 ** INNER * (1 - z1 ** WIN) / (1 - z1)
+    return ratio * plant * ctrl / inner
+
+
+def char_poly(gp, gi, ratio, n_inst):
+    """Closed-loop characteristic polynomial in x = 1/z, ascending powers."""
+    P = np.polynomial.polynomial
+    kp, ki = gp / n_inst, gi / n_inst
+    one_x = np.array([1.0, -1.0])
+    inner = P.polyadd([1.0], kp * n_inst * P.polymul(np.r_[np.zeros(INNER), 1.0], np.ones(WIN)))
+    lhs = P.polymul(P.polymul(one_x, one_x), inner)
+    # plant n x^3 (x / (1 - x) + 1/2) = n x^3 (1 + x) / (2 (1 - x))
+    rhs = ratio * n_inst * 0.5 * P.polymul(np.r_[np.zeros(D_T - 1), 1.0, 1.0], [kp + ki, -kp])
+    return P.polyadd(lhs, rhs)
+
+
+def dominant_pole(gp, gi, ratio, n_inst):
+    """Largest pole radius and the damping of the slowest oscillatory pole pair."""
+    z = 1 / np.polynomial.polynomial.polyroots(char_poly(gp, gi, ratio, n_inst))
+    osc = z[np.abs(np.angle(z)) > 1e-6]
+    s = np.log(osc[np.argmax(np.abs(osc))])
+    return np.max(np.abs(z)), -s.real / np.abs(s)
+
+
+def margins(gp, gi, ratio, n_inst):
+    w = np.linspace(1e-5, np.pi, 200000)
+    lg = open_loop(w, gp, gi, ratio, n_inst)
+    mag = np.abs(lg)
+    cross = np.where(np.diff(np.sign(mag - 1.0)) != 0)[0]
+    pm = min(180.0 - abs(np.degrees(np.angle(lg[i]))) for i in cross)
+    return pm
+
+
+def noise_bw(gp, gi, ratio, n_inst, syms):
+    w = np.linspace(1e-6, np.pi, 400000)
+    lg = open_loop(w, gp, gi, ratio, n_inst)
+    h = lg / (1 + lg)
+    return np.trapezoid(np.abs(h) ** 2, w) / (2 * np.pi) / syms
+
+
+def main():
+    syms = LANES / SPS
+    n_inst = 2 * syms
+    print(f"D_T {D_T} clocks ({D_T * syms:.0f} symbols), window {WIN} clocks, "
+          f"inner recursion {INNER} clocks ({INNER * syms:.1f} symbols) plus the per-vector hold")
+    for beta in (0.05, 0.10, 0.20, 0.35):
+        print(f"kappa(roll-off {beta:.2f}) = {gardner_kappa(beta):.3f}")
+    for blt in (1e-2, 1e-3, 1e-4):
+        gp, gi = pi_gains(blt, syms)
+        print(f"B_L*T {blt:g}: zeta {ZETA}, g_p {gp:.4g}, g_i {gi:.4g}")
+        for ratio, name in ((1.0, "K exact"), (1 / 1.25, "K 25% high"), (1 / 0.75, "K 25% low"),
+                            (1 / 1.11, "K 11% high"), (1 / 0.89, "K 11% low")):
+            mag, damp = dominant_pole(gp, gi, ratio, n_inst)
+            pm = margins(gp, gi, ratio, n_inst)
+            bl = noise_bw(gp, gi, ratio, n_inst, syms)
+            print(f"  {name:11s}: largest pole radius {mag:.4f}, damping of the slowest complex pair {damp:.2f}, "
+                  f"phase margin {pm:.0f} deg, B_L*T {bl:.4g} ({100 * (bl / blt - 1):+.0f}%)")
+    # static error: the integrator takes the raw detector average, so only the
+    # rounding of e remains; one LSB of e in units of T at Es = 2^24
+    es = 2.0 ** 24
+    k_per_t = gardner_kappa(0.2) * es / 2 ** AVG_SHIFT
+    print(f"200 ppm at 2.4 Gbaud: integrator holds {200e-6 * SPS / 2:.3e} samples per step, "
+          f"static error 0 in the linear model; one LSB of e is {100 / k_per_t:.4f}% of T "
+          f"(roll-off 0.2, Es 2^24)")
+
+
+if __name__ == "__main__":
+    main()
