@@ -98,11 +98,12 @@ path                                                     clocks
 controller placement register to interpolant out         ``INTERP_LAT`` (10)
 interpolant in to loop correction out                    9
 loop correction to the next placement register           3
-loop delay D_T (``LOOP_DELAY`` = 1 + ``INTERP_LAT`` +
-``TED_LAT``)                                             22
+loop delay D_T, ``LOOP_DELAY``                           22
 =======================================================  ======================
 
-The values are constants in ``rdm_pkg``. The loop analysis that depends on them is
+The values are constants in ``rdm_pkg``, where ``LOOP_DELAY`` is
+1 + ``INTERP_LAT`` + ``TED_LAT`` and ``TED_LAT`` (11) covers the detector and the
+controller's step stages. The loop analysis that depends on them is
 in the detector chapter.
 
 Clock and reset
