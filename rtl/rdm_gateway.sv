@@ -26,16 +26,19 @@ module rdm_gateway
   output logic                             o_llr_tlast
 );
 
+  cplx_t [LANES-1:0] smp;
+
+  // this build has no soft-symbol stream
+  /* verilator lint_off UNUSEDSIGNAL */
   logic               soft_tvalid;
   logic [TDATA_W-1:0] soft_tdata;
   logic [TUSER_W-1:0] soft_tuser;
   logic               soft_tlast;
-
-  cplx_t [LANES-1:0] smp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign smp[l].re = i_smp_re[l];
-    assign smp[l].im = i_smp_im[l];
+    assign smp[l].re = signed'(i_smp_re[l]);
+    assign smp[l].im = signed'(i_smp_im[l]);
   end
 
   rdm_top #(

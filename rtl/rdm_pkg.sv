@@ -1,6 +1,7 @@
 package rdm_pkg;
 
-  // build parameter sets
+  // build parameter sets, each build uses one of them
+  /* verilator lint_off UNUSEDPARAM */
   localparam int GW_LANES = 16;
   localparam int TM_LANES = 4;
   localparam bit GW_HAS_EQ = 1'b1;
@@ -9,6 +10,7 @@ package rdm_pkg;
   localparam bit TM_HAS_APSK = 1'b0;
   localparam bit GW_HAS_SOFT = 1'b0;
   localparam bit TM_HAS_SOFT = 1'b1;
+  /* verilator lint_on UNUSEDPARAM */
 
   // sample and symbol widths
   localparam int SMP_W = 12;

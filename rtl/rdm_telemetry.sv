@@ -34,8 +34,8 @@ module rdm_telemetry
   cplx_t [LANES-1:0] smp;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign smp[l].re = i_smp_re[l];
-    assign smp[l].im = i_smp_im[l];
+    assign smp[l].re = signed'(i_smp_re[l]);
+    assign smp[l].im = signed'(i_smp_im[l]);
   end
 
   rdm_top #(

@@ -189,10 +189,14 @@ module rdm_top
   logic                                place_parity;
   logic [LANES-1:0][BASE_W-1:0]        place_base;
   logic [LANES-1:0][MU_W-1:0]          place_mu;
+  logic signed [CORR_W+BASE_W+5:0]     place_wsum;
+
+  // the sequence numbers and the switch acknowledge serve frame-boundary commits, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0]                         place_vec_seq;
   logic [31:0]                         place_strobe_cnt;
-  logic signed [CORR_W+BASE_W+5:0]     place_wsum;
   logic                                switch_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // scheduled rate switches come with frame-boundary commits, which are not built yet
   rdm_ictl #(
@@ -399,6 +403,14 @@ module rdm_top
       .o_evt   (soft_evt)
     );
   end else begin : g_no_soft
+    // no soft-symbol stream in this build, so its ready and data are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                          unused_soft_tready;
+    logic [WORD_SYMS*2*SOFT_W-1:0] unused_soft_data;
+    assign unused_soft_tready = i_soft_tready;
+    assign unused_soft_data = soft_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     assign o_soft_tvalid = 1'b0;
     assign o_soft_tdata  = '0;
     assign o_soft_tuser  = '0;
