@@ -26,7 +26,7 @@ lint-verilator:
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
 	  echo "slang lint $$b"; \
-	  slang -q -Weverything -Wno-unused -f rtl/$$b.f --top $(TOP_$$b); \
+	  slang -q -Weverything -Werror -Wno-unused -f rtl/$$b.f --top $(TOP_$$b); \
 	done
 
 elab:
