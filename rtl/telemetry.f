@@ -1,4 +1,5 @@
 rtl/rdm_pkg.sv
+rtl/rdm_demap_sync_pkg.sv
 rtl/rdm_carrier_pkg.sv
 rtl/rdm_derot_table_pkg.sv
 rtl/rdm_ram_1p.sv
@@ -17,6 +18,14 @@ rtl/rdm_interp_horner.sv
 rtl/rdm_interp.sv
 rtl/rdm_ted.sv
 rtl/rdm_compact.sv
+rtl/rdm_demap_golay.sv
+rtl/rdm_demap_sync_delay.sv
+rtl/rdm_demap_sync_corr.sv
+rtl/rdm_demap_sync_atan.sv
+rtl/rdm_demap_sync_hdr.sv
+rtl/rdm_demap_sync_coh.sv
+rtl/rdm_demap_sync_len.sv
+rtl/rdm_demap_sync_tag.sv
 rtl/rdm_demap_sync.sv
 rtl/rdm_carrier_recip.sv
 rtl/rdm_carrier_slope.sv

@@ -18,6 +18,9 @@ yosys flatten
 # defaults overridden later in a process leave undefined mux inputs, not undriven nets
 yosys opt_expr -mux_undef
 
+# unused wires left by function arguments are not nets of the design
+yosys opt_clean
+
 # latches, loops, undriven and multiply driven nets
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 yosys check -assert -noinit

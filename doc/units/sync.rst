@@ -1,0 +1,447 @@
+Frame synchronizer
+==================
+
+The frame synchronizer (``rdm_demap_sync``) finds the frames defined in the
+frame format document in the word stream of ``rdm_compact``, follows them
+with a flywheel and attaches a ``sym_tag_t`` to every symbol. The words
+themselves pass through a fixed delay of 84 words, so the tags of a symbol
+can depend on decisions that are made up to several hundred symbols after
+the symbol was received.
+
+Every decision is made on one of four views of the same word stream. Each
+view is the input stream delayed by a fixed number of words.
+
+.. list-table:: Views of the word stream
+   :header-rows: 1
+
+   * - View
+     - Delay in words
+     - Work done
+   * - input
+     - 0
+     - differential search correlator
+   * - check tap
+     - 14
+     - coherent unique-word check at the flywheel position
+   * - header tap
+     - 48
+     - unique-word phase reference and header combining
+   * - output
+     - 84
+     - tags and beats
+
+All arithmetic on words advances only on ``i_valid``. The frequency
+estimator, the Golay decoder and the length units are short clocked
+pipelines that run once per frame. Their latency in clocks is never larger
+than the same number of words, and the delays above are sized so that
+every decision reaches the output before the symbols it labels.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``search_thresh``, ``check_thresh`` (both unsigned 0.16), ``miss_limit``
+   * - ``i_frame_cfg[1:0]``
+     - in
+     - committed frame configuration of both banks
+   * - ``i_bank``
+     - in
+     - bank that a new frame takes
+   * - ``i_valid``, ``i_pts``, ``i_freq``
+     - in
+     - words from ``rdm_compact``, at most one per clock
+   * - ``o_valid``, ``o_pts``, ``o_freq``
+     - out
+     - the input word 84 words earlier
+   * - ``o_tags``, ``o_beats``
+     - out
+     - tags of the 8 output symbols and the beat count of the word
+   * - ``o_stat``, ``o_evt``
+     - out
+     - status and one-clock event pulses
+
+Symbol positions and output timing
+----------------------------------
+
+A 16-bit position counter starts at 0 after reset and adds 8 on every input
+word, so lane s of an input word has position pos + s (modulo 2^16). All
+frame starts are kept as such positions. The counter wraps after 8,192
+words, and every comparison of two positions is made on their 16-bit
+difference.
+
+The outputs are registered on the clock of an input word. When input word n
+arrives, the output registers take word n - 84 with its tags, and
+``o_valid`` is asserted in the following clock. ``o_valid`` stays low for
+the first 84 words after reset, while the delay line fills, and no frame is
+searched for during that time. ``o_freq`` is ``i_freq`` of the same word.
+The latency from ``i_valid`` of word n to ``o_valid`` of word n is therefore
+84 words plus one clock, whatever the valid pattern.
+
+The on-time point of lane s is ``i_pts[s * WORD_PTS / 8]`` in both builds.
+Below, y denotes an on-time point as a complex number with 16-bit signed
+rails. M(a, b) is the magnitude estimate max(\|a\|, \|b\|) + floor(min(\|a\|,
+\|b\|) / 2), computed without loss of bits.
+
+Search correlator
+-----------------
+
+For every symbol the differential product
+
+   z_k = y_k * conj(y_(k-1))
+
+is formed with full precision (33-bit rails), shifted right by 16 bits with
+an arithmetic shift (floor) and saturated to 12-bit signed rails (-2,048 to
+2,047). Saturations are not counted. The first product after reset uses an
+undefined previous symbol, which is harmless because the search waits for
+the delay line to fill.
+
+For a candidate start n the correlation is
+
+   C(n) = sum for k = 1 to L - 1 of a_k * r_k(z_(n+k))
+
+where L is ``uw_len``, a_k = (1 - 2 uw[k]) (1 - 2 uw[k-1]), and r_k
+multiplies by -j for odd k and by +j for even k. This is the conjugate of
+the differential unique word d_k = s_k conj(s_(k-1)). The energy is
+
+   E(n) = sum for k = 1 to L - 1 of M(z_(n+k))
+
+C and E are exact 18-bit sums. The peak metric is P(n) = M(C(n)) (18 bits),
+and the candidate passes when
+
+   P(n)[17:2] * 2^16 >= search_thresh * E(n)[17:2]
+
+with an unsigned 16 x 16 product. A noiseless unique word gives P = E, so
+``search_thresh`` is the fraction of the ideal peak (0x8000 is one half).
+
+The 8 candidates of a word are evaluated together once the word that holds
+z_(n+63) has arrived, using the unique word and length of bank ``i_bank``
+at that time. In the search state, the word's candidate with the largest P
+among those that pass starts a frame, with the lowest lane winning a tie.
+C(n) of the chosen candidate is kept for the frequency estimate.
+
+Frequency estimate
+------------------
+
+Frequencies are 16-bit two's complement numbers in turns per symbol (2^16
+is one turn). The synchronizer keeps one estimate w_hat, which is 0 after
+reset. A frame found by the search takes the angle of C at its start as its
+coarse frequency, and w_hat takes the same value. A frame placed by the
+flywheel takes w_hat, as it is when the frame is decided, as its coarse
+frequency. The header engine then refines the estimate from the frame's
+own unique word (see below), and w_hat takes the refined value.
+
+Angles are taken by a pipelined CORDIC in vectoring mode. It first folds
+the vector into the right half plane. When the real part is negative, both
+rails are negated and the angle starts at 0x8000, otherwise it starts at 0. The rails are then held in 21 bits, and 14
+iterations i = 0 to 13 follow. When y >= 0, x += y >>> i, y -= x >>> i (with
+the old x) and the angle increases by A_i, otherwise x -= y >>> i,
+y += x >>> i and the angle decreases by A_i. The angle table A_i is 8192,
+4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, and the
+angle wraps modulo 2^16. The lag-1 angle of C alone is too noisy to carry
+the phase across the header (its standard deviation, estimated from the
+per-symbol phase noise, is about 0.007 turn per symbol at 15 dB with a
+16-symbol unique word), which is why every frame refines it.
+
+Frequency removal and known symbols
+-----------------------------------
+
+The check tap and the header tap contain the same coherent engine. It holds
+up to two pending frames and one active frame. A frame is loaded with its
+start S, its frequency w, its unique word and L, and becomes active in the
+first word whose position is at most 16 symbols before S.
+
+The engine keeps a 16-bit phase F, which is 0 after reset and advances by
+8w on every word (w of the active frame, or of the pending frame in the
+word where it becomes active). Lane s of the word uses phi = F + s * w. The
+rotation is taken from a table T(i) = round(16384 * cos(2 pi i / 256)),
+i = 0 to 64. With a = phi[15:8], q = a[7:6] and i = a[5:0], the cosine and
+sine are (T(i), T(64-i)) for q = 0, (-T(64-i), T(i)) for q = 1,
+(-T(i), -T(64-i)) for q = 2 and (T(64-i), -T(i)) for q = 3. The rotated
+symbol is
+
+   y'_re = sat((y_re * c + y_im * s) >>> 14)
+   y'_im = sat((y_im * c - y_re * s) >>> 14)
+
+where sat limits to -32,767 to 32,767.
+
+For each offset e in (-1, 0, +1) and each symbol with frame index
+kk = position - (S + e) in 0 to L - 1, the term is
+
+   t = (1 - 2 uw[kk]) * (-j)^(kk mod 2) * y'
+
+These terms are summed into C_e (22-bit exact sums), and E = sum of M(y')
+over the window of offset 0. The engine reports, after the window of offset
++1 has ended, the magnitude G_e = M(C_e) (22 bits) and
+
+   pass_e = G_e[21:6] * 2^16 >= check_thresh * E[21:6]
+
+Because the common factor exp(j pi / 4) of the pi/2-BPSK symbols is not
+removed, a noiseless unique word gives C_0 = abs(C_0) exp(j (theta - pi/4)).
+Only magnitudes and the projection below use C_0, so the factor cancels.
+
+Flywheel and unique-word check
+------------------------------
+
+Once a frame has started, the flywheel predicts the next start as the
+start plus the frame length L + 96 + N + 32 * floor((N - 1) / P), with the
+pilot term only when ``pilot_en`` is set. The frame length and the beat
+count are computed without a divider, by a 7-step restoring division of
+floor((N - 1) / 32) by ``pilot_code`` + 1.
+
+The check engine at the check tap is armed with each predicted start p as
+soon as p is known and the engine holds no pending frame. It is armed with
+the current w_hat and with the unique word and length of bank ``i_bank``,
+and ``i_bank`` at that moment is the bank of the predicted frame. The next
+prediction is made from that bank's frame length. Up to four predicted
+frames can be waiting for their check.
+
+Each predicted frame also keeps its target start, which is p corrected by
+every slip decided after it was armed. When its check result arrives, only
+the offsets e with p + e within one symbol of the target are candidates.
+The candidate with the largest G_e is chosen, and the candidate at the
+target wins ties. Then:
+
+.. list-table:: Check outcome
+   :header-rows: 1
+
+   * - Case
+     - Frame
+     - Counters and events
+   * - chosen candidate passes, at the target
+     - starts at the target, decided by its header
+     - miss count cleared
+   * - chosen candidate passes, one symbol off the target
+     - timing slip: starts at p + e and is dropped, and the previous frame
+       is closed with ``aborted`` if it was accepted
+     - ``slip`` and ``slip_drop``, miss count cleared, all later predictions
+       move by the same symbol
+   * - no pass, and the miss count plus one is below the limit
+     - starts at the target, decided by its header
+     - ``uw_miss``, miss count incremented
+   * - no pass, and the miss count plus one reaches the limit
+     - not placed
+     - ``uw_miss``, ``lock_loss`` when in lock, state goes to search
+
+The limit is ``miss_limit``, and a value of 0 acts as 1. When the state
+returns to search, the results of checks that are still outstanding are
+discarded.
+
+States
+------
+
+.. list-table:: State transitions
+   :header-rows: 1
+
+   * - State
+     - Event
+     - Next state
+   * - ``SYNC_SEARCH``
+     - a search peak passes (after the delay line has filled)
+     - ``SYNC_ACQUIRE``
+   * - ``SYNC_ACQUIRE``
+     - header of the found frame decodes and matches
+     - ``SYNC_LOCK`` (``lock_gain``)
+   * - ``SYNC_ACQUIRE``
+     - header of the found frame fails or mismatches
+     - ``SYNC_SEARCH``
+   * - ``SYNC_ACQUIRE`` or ``SYNC_LOCK``
+     - miss limit reached
+     - ``SYNC_SEARCH`` (``lock_loss`` only from lock)
+
+Predicted frames are checked in the acquire state with the same rules as in
+lock. When the acquisition fails, every frame placed after the found frame
+is dropped and the flywheel stops. Reset enters ``SYNC_SEARCH`` with the
+miss count and the frame id at 0. The state register changes one clock
+after its cause.
+
+Header
+------
+
+The header engine at the header tap is loaded with every decided frame,
+its start S and its coarse frequency w. When the unique word ends it takes
+the phase reference r = (C_0,re[21:6], C_0,im[21:6]) and the sum A of the
+offset-0 terms with kk < L/2, truncated the same way. The second half is
+B = r - A (16-bit rails).
+
+The residual frequency follows from the phase step between the halves,
+which are L/2 symbols apart. The cross product
+X = B * conj(A) is formed exactly (33-bit rails), shifted right by 15 bits
+to 18-bit rails, and its angle a is taken by the CORDIC above. With
+R(L) = floor((2^17 + floor(L/2)) / L), the residual in 2^-24 turn per
+symbol is
+
+   u = (a * R(L)) >>> 8     for a frame found by the search
+   u = (a * R(L)) >>> 10    for a flywheel frame whose check passed at the target
+   u = 0                    for a frame that missed its check or slipped
+
+so a frame in lock moves the estimate by a quarter of what it measures, and
+a frame whose unique word was not confirmed leaves it alone. After the
+refinement w_hat = w + (u >>> 8), except when u is forced to 0.
+
+Header symbol m (m = 0 to 95, frame index k = L + m) gives the term
+h = (-j)^(k mod 2) * y'. The 4 terms of code bit j are summed exactly into
+18-bit rails, and g = (g_re[17:2], g_im[17:2]). The code bit is rotated by
+the residual phase between the unique-word centre and its own centre,
+which are d_j = L/2 + 4j + 2 symbols apart. The phase
+psi = ((u * d_j) >>> 8) modulo 2^16 selects a cosine and sine from the table
+above, and
+
+   g'_re = sat((g_re * c + g_im * s) >>> 14)
+   g'_im = sat((g_im * c - g_re * s) >>> 14)
+
+with sat as above. The code bit is
+
+   c[j] = 1 when g'_re * r_re + g'_im * r_im < 0, else 0
+
+Code bits wait 14 words before this rotation so that u is known, and each
+carries the parity of its frame, so the references of two frames can be in
+use at once.
+
+The 24 code bits are decoded algebraically with the matrix B of the frame
+format. With the received bits split into c_lo = c[11:0] and
+c_hi = c[23:12], the syndrome is s = c_hi XOR c_lo B and s2 = sB. The first
+rule that applies gives the error pattern (e_lo, e_hi), which is added to
+the received bits, with e_i the unit vector i and b_i row i of B:
+
+#. weight(s) <= 3 gives (0, s)
+#. weight(s XOR b_i) <= 2 for some i gives (e_i, s XOR b_i), lowest i
+#. weight(s2) <= 3 gives (s2, 0)
+#. weight(s2 XOR b_i) <= 2 for some i gives (s2 XOR b_i, e_i), lowest i
+
+Otherwise the header is not decodable. Every pattern of up to 3 errors is
+corrected, and every pattern of 4 errors is reported as not decodable. The
+decoder has a fixed latency of 4 clocks and accepts one codeword per clock.
+
+The decoded h = c_lo is compared with the configuration of the frame's
+bank (modulation with
+h[1:0], pilot_en with h[2], pilot_code with h[7:3]). The spare bits are not
+compared. A decodable header that matches accepts the frame and pulses
+``frame_ok``. A header that is not decodable pulses ``hdr_fail``, and a
+decodable one that does not match pulses ``hdr_mismatch``. Either drops the
+frame. Headers of frames dropped by a slip or by a failed acquisition make
+no event. ``last_header`` takes every decodable h.
+
+Tags and beats
+--------------
+
+A frame is placed at its start S with its frame id, which counts decided
+frames modulo 16, and its bank. Symbols are tagged by their frame index
+q = position - S as described in the frame format. The frame ends at the
+earlier of S plus its length and the next frame's start, and its last
+symbol carries ``eof``. In the normal case this is the last data symbol.
+When the next frame starts one symbol early, the frame loses its last
+symbol, and the new last symbol is tagged as a data symbol even when it
+would have been a pilot. When the next frame starts one symbol late, the
+symbol between the two frames is ``FLD_NONE``.
+
+Data symbols of an accepted frame are ``FLD_DATA``, and those of a dropped
+frame are ``FLD_DROP``, including the ``eof`` symbol. ``aborted`` is set on
+the ``eof`` symbol when the frame was accepted and the next frame was
+placed by a slip. The output stage then also pulses ``slip_drop`` for the
+aborted frame. The beat count of the frame's bank configuration, computed
+for the lane of its first data symbol, is given on the word of the first
+data symbol when the frame is accepted. A frame shortened by a slip keeps
+the beat count of its full length.
+
+``FLD_NONE`` symbols carry frame id 0 and bank 0.
+
+Status and events
+-----------------
+
+.. list-table:: ``sync_stat_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+     - Reset
+   * - ``state``
+     - search, acquire or lock
+     - search
+   * - ``lock``
+     - state is lock
+     - 0
+   * - ``last_header``
+     - last decodable header
+     - 0
+   * - ``frame_id``
+     - id of the last decided frame
+     - 0
+
+Events are registered one-clock pulses. ``frame_ok``, ``hdr_fail`` and
+``hdr_mismatch`` come one clock after the decoder output. ``uw_miss``,
+``slip``, ``slip_drop``, ``lock_loss`` and ``lock_gain`` come one clock after
+the decision. A second ``slip_drop`` in the same clock is delayed by one
+clock.
+
+Implementation
+--------------
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``rdm_demap_sync``
+     - position counter, state machine, flywheel, frame records, outputs
+   * - ``rdm_demap_sync_corr``
+     - differential products and the 8-offset search correlator
+   * - ``rdm_demap_sync_coh``
+     - frequency removal and the coherent sums at three offsets
+   * - ``rdm_demap_sync_hdr``
+     - residual frequency, header combining and slicing
+   * - ``rdm_demap_sync_atan``
+     - 14-iteration CORDIC, two iterations per stage
+   * - ``rdm_demap_golay``
+     - algebraic Golay decoder, 4 stages
+   * - ``rdm_demap_sync_len``
+     - frame length, pilot period and beat count (restoring division)
+   * - ``rdm_demap_sync_tag``
+     - frame queue and per-symbol tags at the output
+   * - ``rdm_demap_sync_delay``
+     - word delay line in a one-port RAM
+   * - ``rdm_demap_sync_pkg``
+     - rotation table, reciprocal table and shared types
+
+Each delay line stores two words per row of a one-port RAM behind
+``rdm_ram_1p``. The row of a pair is written on the second word of the pair
+and read on the first word of a pair, two words before it is needed, so
+the single port is never asked for two accesses in one word.
+
+.. list-table:: Delay-line RAMs (gateway build)
+   :header-rows: 1
+
+   * - Line
+     - Rows x bits
+   * - check tap, on-time points
+     - 16 x 512
+   * - header tap, on-time points
+     - 32 x 512
+   * - output, all points and frequency
+     - 64 x 1,088 (64 x 576 in the telemetry build)
+   * - code-bit hold in the header engine
+     - 16 x 184
+
+Limitations
+-----------
+
+The check of a predicted frame uses the estimate w_hat held when it is
+armed, which is the estimate of a frame one or more frames earlier.
+
+With a 16-symbol unique word the refinement of a found frame still leaves
+an error of about 0.008 rad per symbol at 15 dB (estimated, not measured),
+so the far end of the header can be 1 rad off and the header of a found
+frame can fail. Longer unique words, and the smoothed estimate in lock,
+make this rare.
+
+A step of the derotator frequency (``i_freq``) is not fed into w_hat, so
+the estimate follows such a step over a few frames.
+
+Two slips decided for the same prediction are not followed, because only
+offsets within one symbol of the target are candidates.

@@ -1,0 +1,154 @@
+module rdm_demap_golay
+  import rdm_pkg::*;
+#(
+    localparam int CODE_W = 2 * HDR_BITS
+) (
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_valid,
+    input  logic [  CODE_W-1:0] i_code,
+    output logic                o_valid,
+    output logic [HDR_BITS-1:0] o_info,
+    output logic                o_ok
+);
+
+  typedef logic [HDR_BITS-1:0] word_t;
+
+  // parity matrix rows, bit i of row j is B[j][i]
+  localparam word_t ROW[HDR_BITS] = '{
+      12'ha3b,
+      12'hd1d,
+      12'he8e,
+      12'hb47,
+      12'hda3,
+      12'hed1,
+      12'hf68,
+      12'hbb4,
+      12'h9da,
+      12'h8ed,
+      12'hc76,
+      12'h7ff
+  };
+
+  function automatic word_t times_b(input word_t value);
+    word_t acc;
+    acc = '0;
+    for (int j = 0; j < HDR_BITS; j++) begin
+      if (value[j]) begin
+        acc = acc ^ ROW[j];
+      end
+    end
+    return acc;
+  endfunction
+
+  function automatic logic weight_le(input word_t value, input int limit);
+    int count;
+    count = 0;
+    for (int i = 0; i < HDR_BITS; i++) begin
+      count += int'(value[i]);
+    end
+    return count <= limit;
+  endfunction
+
+  // valid pipeline
+  logic [3:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[2:0], i_valid};
+    end
+  end
+
+  // syndrome
+  word_t info1_r;
+  word_t synd1_r;
+
+  always_ff @(posedge i_clk) begin
+    info1_r <= i_code[HDR_BITS-1:0];
+    synd1_r <= i_code[CODE_W-1:HDR_BITS] ^ times_b(i_code[HDR_BITS-1:0]);
+  end
+
+  // patterns with at most one information error
+  word_t                info2_r;
+  word_t                back2_r;
+  logic                 low2_r;
+  logic  [HDR_BITS-1:0] near2_r;
+
+  always_ff @(posedge i_clk) begin
+    info2_r <= info1_r;
+    back2_r <= times_b(synd1_r);
+    low2_r  <= weight_le(synd1_r, 3);
+    for (int i = 0; i < HDR_BITS; i++) begin
+      near2_r[i] <= weight_le(synd1_r ^ ROW[i], 2);
+    end
+  end
+
+  // patterns with at most one parity error
+  word_t                info3_r;
+  word_t                back3_r;
+  logic                 low3_r;
+  logic  [HDR_BITS-1:0] near3_r;
+  logic                 back_low3_r;
+  logic  [HDR_BITS-1:0] back_near3_r;
+
+  always_ff @(posedge i_clk) begin
+    info3_r     <= info2_r;
+    back3_r     <= back2_r;
+    low3_r      <= low2_r;
+    near3_r     <= near2_r;
+    back_low3_r <= weight_le(back2_r, 3);
+    for (int i = 0; i < HDR_BITS; i++) begin
+      back_near3_r[i] <= weight_le(back2_r ^ ROW[i], 2);
+    end
+  end
+
+  // correction
+  word_t info_nxt;
+  logic  ok_nxt;
+
+  always_comb begin
+    info_nxt = info3_r;
+    ok_nxt   = 1'b1;
+    if (low3_r) begin
+      info_nxt = info3_r;
+    end else if (|near3_r) begin
+      for (int i = HDR_BITS - 1; i >= 0; i--) begin
+        if (near3_r[i]) begin
+          info_nxt = info3_r ^ (word_t'(1) << i);
+        end
+      end
+    end else if (back_low3_r) begin
+      info_nxt = info3_r ^ back3_r;
+    end else if (|back_near3_r) begin
+      for (int i = HDR_BITS - 1; i >= 0; i--) begin
+        if (back_near3_r[i]) begin
+          info_nxt = info3_r ^ back3_r ^ ROW[i];
+        end
+      end
+    end else begin
+      ok_nxt = 1'b0;
+    end
+  end
+
+  word_t info4_r;
+  logic  ok4_r;
+
+  always_ff @(posedge i_clk) begin
+    info4_r <= info_nxt;
+    ok4_r   <= ok_nxt;
+  end
+
+  assign o_valid = valid_r[3];
+  assign o_info  = info4_r;
+  assign o_ok    = ok4_r;
+
+`ifndef SYNTHESIS
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
+  a_out_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown({o_info, o_ok}));
+`endif
+
+endmodule

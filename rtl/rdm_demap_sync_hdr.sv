@@ -1,0 +1,489 @@
+module rdm_demap_sync_hdr
+  import rdm_pkg::*;
+  import rdm_demap_sync_pkg::*;
+#(
+    parameter  int POS_W  = 16,
+    localparam int ACC_W  = 22,
+    localparam int CODE_W = 2 * HDR_BITS
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_en,
+    input  logic        [   POS_W-1:0] i_pos,
+    input  rail_t                      i_re         [WORD_SYMS],
+    input  rail_t                      i_im         [WORD_SYMS],
+    input  logic        [   POS_W-1:0] i_frame_index[WORD_SYMS],
+    input  logic        [   POS_W-1:0] i_start,
+    input  logic        [UW_LEN_W-1:0] i_len,
+    input  logic signed [        15:0] i_omega,
+    input  logic        [         1:0] i_refine,
+    input  rail_t                      i_term_re    [WORD_SYMS],
+    input  rail_t                      i_term_im    [WORD_SYMS],
+    input  logic                       i_first,
+    input  logic                       i_ref_end,
+    input  logic signed [        15:0] i_ref_re,
+    input  logic signed [        15:0] i_ref_im,
+    output logic                       o_hdr_valid,
+    output logic        [  CODE_W-1:0] o_hdr_code,
+    output logic                       o_omega_valid,
+    output logic signed [        15:0] o_omega
+);
+
+  localparam int PART_W = SYM_W + 3;
+  localparam int HSUM_W = SYM_W + 2;
+  localparam int MULT_W = 16;
+  localparam int SLOT_W = $clog2(CODE_W);
+  localparam int HDR_POS_W = 7;
+  localparam int DIST_W = 7;
+  localparam int RES_W = 24;
+  localparam int ATAN_IN_W = 18;
+  localparam int HOLD = 14;
+  localparam logic signed [PART_W-1:0] PART_ZERO = '0;
+
+  // the header keeps its own frame once the next unique word is near
+  logic [   POS_W-1:0] hdr_start_r;
+  logic [UW_LEN_W-1:0] hdr_len_r;
+  logic                hdr_copy;
+
+  always_comb begin
+    hdr_copy = 1'b0;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (i_frame_index[s] == $unsigned(POS_W'(WORD_SYMS))) begin
+        hdr_copy = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_start_r <= '0;
+      hdr_len_r   <= '0;
+    end else if (i_en && hdr_copy) begin
+      hdr_start_r <= i_start;
+      hdr_len_r   <= i_len;
+    end
+  end
+
+  // first half of the on-time window
+  logic        [WORD_SYMS-1:0] half5_r;
+  logic signed [   PART_W-1:0] half6_re_r  [2];
+  logic signed [   PART_W-1:0] half6_im_r  [2];
+  logic signed [    ACC_W-1:0] half_re_r;
+  logic signed [    ACC_W-1:0] half_im_r;
+  logic signed [    ACC_W-1:0] half_re_nxt;
+  logic signed [    ACC_W-1:0] half_im_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        half5_r[s] <= i_frame_index[s] < POS_W'(i_len[UW_LEN_W-1:1]);
+      end
+      for (int h = 0; h < 2; h++) begin
+        half6_re_r[h] <= (half5_r[4*h] ? PART_W'(i_term_re[4*h]) : PART_ZERO)
+            + (half5_r[4*h+1] ? PART_W'(i_term_re[4*h+1]) : PART_ZERO)
+            + (half5_r[4*h+2] ? PART_W'(i_term_re[4*h+2]) : PART_ZERO)
+            + (half5_r[4*h+3] ? PART_W'(i_term_re[4*h+3]) : PART_ZERO);
+        half6_im_r[h] <= (half5_r[4*h] ? PART_W'(i_term_im[4*h]) : PART_ZERO)
+            + (half5_r[4*h+1] ? PART_W'(i_term_im[4*h+1]) : PART_ZERO)
+            + (half5_r[4*h+2] ? PART_W'(i_term_im[4*h+2]) : PART_ZERO)
+            + (half5_r[4*h+3] ? PART_W'(i_term_im[4*h+3]) : PART_ZERO);
+      end
+    end
+  end
+
+  assign half_re_nxt = (i_first ? ACC_W'(0) : half_re_r)
+      + (ACC_W'(half6_re_r[0]) + ACC_W'(half6_re_r[1]));
+  assign half_im_nxt = (i_first ? ACC_W'(0) : half_im_r)
+      + (ACC_W'(half6_im_r[0]) + ACC_W'(half6_im_r[1]));
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      half_re_r <= half_re_nxt;
+      half_im_r <= half_im_nxt;
+    end
+  end
+
+  // phase references, one set per frame parity
+  logic                       parity_r;
+  logic signed [  MULT_W-1:0] ref_re_r    [2];
+  logic signed [  MULT_W-1:0] ref_im_r    [2];
+  logic signed [  MULT_W-1:0] first_re_r;
+  logic signed [  MULT_W-1:0] first_im_r;
+  logic signed [  MULT_W-1:0] second_re_r;
+  logic signed [  MULT_W-1:0] second_im_r;
+  logic signed [        15:0] coarse_r;
+  logic        [         1:0] refine_r;
+  logic        [UW_LEN_W-1:0] len_r;
+  logic                       snap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parity_r <= 1'b0;
+      snap_r   <= 1'b0;
+    end else begin
+      snap_r <= i_en && i_ref_end;
+      if (i_en && i_ref_end) begin
+        parity_r <= ~parity_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en && i_ref_end) begin
+      ref_re_r[~parity_r] <= i_ref_re;
+      ref_im_r[~parity_r] <= i_ref_im;
+      first_re_r          <= $signed(half_re_nxt[ACC_W-1:ACC_W-MULT_W]);
+      first_im_r          <= $signed(half_im_nxt[ACC_W-1:ACC_W-MULT_W]);
+      second_re_r         <= i_ref_re - $signed(half_re_nxt[ACC_W-1:ACC_W-MULT_W]);
+      second_im_r         <= i_ref_im - $signed(half_im_nxt[ACC_W-1:ACC_W-MULT_W]);
+      coarse_r            <= i_omega;
+      refine_r            <= i_refine;
+      len_r               <= i_len;
+    end
+  end
+
+  // residual frequency from the phase step between the two halves
+  logic                        step_valid_r;
+  logic signed [ 2*MULT_W-1:0] step_rr_r;
+  logic signed [ 2*MULT_W-1:0] step_ii_r;
+  logic signed [ 2*MULT_W-1:0] step_ir_r;
+  logic signed [ 2*MULT_W-1:0] step_ri_r;
+  logic                        cross_valid_r;
+  logic signed [ATAN_IN_W-1:0] cross_re_r;
+  logic signed [ATAN_IN_W-1:0] cross_im_r;
+  logic                        step_angle_valid;
+  logic signed [         15:0] step_angle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_valid_r  <= 1'b0;
+      cross_valid_r <= 1'b0;
+    end else begin
+      step_valid_r  <= snap_r;
+      cross_valid_r <= step_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    step_rr_r <= second_re_r * first_re_r;
+    step_ii_r <= second_im_r * first_im_r;
+    step_ir_r <= second_im_r * first_re_r;
+    step_ri_r <= second_re_r * first_im_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic signed [2*MULT_W:0] cross_re;
+    logic signed [2*MULT_W:0] cross_im;
+    cross_re = (2 * MULT_W + 1)'(step_rr_r) + (2 * MULT_W + 1)'(step_ii_r);
+    cross_im = (2 * MULT_W + 1)'(step_ir_r) - (2 * MULT_W + 1)'(step_ri_r);
+    cross_re_r <= ATAN_IN_W'(cross_re >>> (2 * MULT_W + 1 - ATAN_IN_W));
+    cross_im_r <= ATAN_IN_W'(cross_im >>> (2 * MULT_W + 1 - ATAN_IN_W));
+  end
+
+  rdm_demap_sync_atan #(
+      .IN_W(ATAN_IN_W)
+  ) u_step_atan (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cross_valid_r),
+      .i_re   (cross_re_r),
+      .i_im   (cross_im_r),
+      .o_valid(step_angle_valid),
+      .o_angle(step_angle)
+  );
+
+  // residual in 2^-24 turn per symbol, a quarter of it once in lock
+  logic                    residual_valid_r;
+  logic signed [RES_W-1:0] residual_r        [2];
+  logic                    residual_parity_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      residual_valid_r <= 1'b0;
+    end else begin
+      residual_valid_r <= step_angle_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step_angle_valid) begin
+      logic signed [RES_W+10:0] scaled;
+      scaled = (RES_W + 11)'(step_angle) * (RES_W + 11)'($signed({1'b0, RECIP[len_r]}));
+      residual_parity_r <= parity_r;
+      case (refine_r)
+        REFINE_FULL: residual_r[parity_r] <= RES_W'(scaled >>> 8);
+        REFINE_QUARTER: residual_r[parity_r] <= RES_W'(scaled >>> 10);
+        default: residual_r[parity_r] <= '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_omega_valid <= 1'b0;
+    end else begin
+      o_omega_valid <= residual_valid_r && refine_r != REFINE_NONE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_omega <= coarse_r + $signed(residual_r[residual_parity_r][RES_W-1:8]);
+  end
+
+  // header symbols with the pi/2 rotation removed
+  rail_t                 hdr_re5_r[WORD_SYMS];
+  rail_t                 hdr_im5_r[WORD_SYMS];
+  logic  [WORD_SYMS-1:0] done5_r;
+  logic  [   SLOT_W-1:0] slot5_r  [WORD_SYMS];
+  rail_t                 prev_re_r[        3];
+  rail_t                 prev_im_r[        3];
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        logic [POS_W-1:0] k;
+        logic [POS_W-1:0] m;
+        k = i_pos + $unsigned(POS_W'(s)) - hdr_start_r;
+        m = k - POS_W'(hdr_len_r);
+        if (m < $unsigned(POS_W'(HDR_SYMS))) begin
+          if (k[0]) begin
+            hdr_re5_r[s] <= i_im[s];
+            hdr_im5_r[s] <= -i_re[s];
+          end else begin
+            hdr_re5_r[s] <= i_re[s];
+            hdr_im5_r[s] <= i_im[s];
+          end
+          done5_r[s] <= m[1:0] == 2'd3;
+        end else begin
+          hdr_re5_r[s] <= '0;
+          hdr_im5_r[s] <= '0;
+          done5_r[s]   <= 1'b0;
+        end
+        slot5_r[s] <= m[HDR_POS_W-1:2];
+      end
+      for (int i = 0; i < 3; i++) begin
+        prev_re_r[i] <= hdr_re5_r[WORD_SYMS-3+i];
+        prev_im_r[i] <= hdr_im5_r[WORD_SYMS-3+i];
+      end
+    end
+  end
+
+  // code bits completed in this word, at most two
+  rail_t                    chain_re[WORD_SYMS+3];
+  rail_t                    chain_im[WORD_SYMS+3];
+  logic signed [HSUM_W-1:0] group_re[  WORD_SYMS];
+  logic signed [HSUM_W-1:0] group_im[  WORD_SYMS];
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      chain_re[i] = prev_re_r[i];
+      chain_im[i] = prev_im_r[i];
+    end
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      chain_re[s+3] = hdr_re5_r[s];
+      chain_im[s+3] = hdr_im5_r[s];
+    end
+    for (int e = 0; e < WORD_SYMS; e++) begin
+      group_re[e] = (HSUM_W'(chain_re[e]) + HSUM_W'(chain_re[e+1]))
+          + (HSUM_W'(chain_re[e+2]) + HSUM_W'(chain_re[e+3]));
+      group_im[e] = (HSUM_W'(chain_im[e]) + HSUM_W'(chain_im[e+1]))
+          + (HSUM_W'(chain_im[e+2]) + HSUM_W'(chain_im[e+3]));
+    end
+  end
+
+  logic signed [MULT_W-1:0] bit_re6_r    [2];
+  logic signed [MULT_W-1:0] bit_im6_r    [2];
+  logic        [       1:0] bit_valid6_r;
+  logic        [SLOT_W-1:0] bit_slot6_r  [2];
+  logic        [DIST_W-1:0] bit_span6_r  [2];
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      bit_valid6_r <= '0;
+      for (int b = 0; b < 2; b++) begin
+        bit_re6_r[b]   <= '0;
+        bit_im6_r[b]   <= '0;
+        bit_slot6_r[b] <= '0;
+        bit_span6_r[b] <= '0;
+      end
+      for (int e = WORD_SYMS - 1; e >= 0; e--) begin
+        if (done5_r[e]) begin
+          bit_valid6_r[e/4] <= 1'b1;
+          bit_re6_r[e/4]    <= $signed(group_re[e][HSUM_W-1:HSUM_W-MULT_W]);
+          bit_im6_r[e/4]    <= $signed(group_im[e][HSUM_W-1:HSUM_W-MULT_W]);
+          bit_slot6_r[e/4]  <= slot5_r[e];
+          bit_span6_r[e/4]  <= DIST_W'(hdr_len_r[UW_LEN_W-1:1]) + {slot5_r[e], 2'b10};
+        end
+      end
+    end
+  end
+
+  // hold the code bits until the residual frequency is known
+  typedef struct packed {
+    logic                     valid;
+    logic                     parity;
+    logic [SLOT_W-1:0]        slot;
+    logic [DIST_W-1:0]        span;
+    logic signed [MULT_W-1:0] re;
+    logic signed [MULT_W-1:0] im;
+  } code_bit_t;
+
+  typedef code_bit_t [1:0] code_pair_t;
+  typedef logic [$bits(code_pair_t)-1:0] hold_t;
+
+  code_pair_t bits_in;
+  code_pair_t bits_out;
+  hold_t      hold_out;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bit_in
+    assign bits_in[b] = '{
+            valid: bit_valid6_r[b],
+            parity: i_ref_end ? ~parity_r : parity_r,
+            slot: bit_slot6_r[b],
+            span: bit_span6_r[b],
+            re: bit_re6_r[b],
+            im: bit_im6_r[b]
+        };
+  end
+
+  rdm_demap_sync_delay #(
+      .WIDTH($bits(hold_t)),
+      .DELAY(HOLD)
+  ) u_hold (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en(i_en),
+      .i_data(hold_t'(bits_in)),
+      .o_data(hold_out)
+  );
+
+  assign bits_out = code_pair_t'(hold_out);
+
+  // residual phase of each code bit relative to the unique-word centre
+  code_pair_t       bit1_r;
+  logic       [7:0] turn1_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int b = 0; b < 2; b++) begin
+        logic signed [RES_W+DIST_W:0] phase;
+        phase = (RES_W + DIST_W + 1)'(residual_r[bits_out[b].parity])
+            * (RES_W + DIST_W + 1)'($signed({1'b0, bits_out[b].span}));
+        turn1_r[b] <= $unsigned(8'(phase >>> (RES_W - 8)));
+      end
+      bit1_r <= bits_out;
+    end
+  end
+
+  code_pair_t bit2_r;
+  phasor_t    rotation2_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int b = 0; b < 2; b++) begin
+        rotation2_r[b] <= phasor(turn1_r[b]);
+      end
+      bit2_r <= bit1_r;
+    end
+  end
+
+  code_pair_t               bit3_r;
+  logic signed [PROD_W-1:0] rc3_r  [2];
+  logic signed [PROD_W-1:0] is3_r  [2];
+  logic signed [PROD_W-1:0] ic3_r  [2];
+  logic signed [PROD_W-1:0] rs3_r  [2];
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int b = 0; b < 2; b++) begin
+        rc3_r[b] <= bit2_r[b].re * rotation2_r[b].c;
+        is3_r[b] <= bit2_r[b].im * rotation2_r[b].s;
+        ic3_r[b] <= bit2_r[b].im * rotation2_r[b].c;
+        rs3_r[b] <= bit2_r[b].re * rotation2_r[b].s;
+      end
+      bit3_r <= bit2_r;
+    end
+  end
+
+  code_pair_t bit4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int b = 0; b < 2; b++) begin
+        bit4_r[b].valid  <= bit3_r[b].valid;
+        bit4_r[b].parity <= bit3_r[b].parity;
+        bit4_r[b].slot   <= bit3_r[b].slot;
+        bit4_r[b].span   <= bit3_r[b].span;
+        bit4_r[b].re     <= sat_rail((PROD_W + 1)'(rc3_r[b]) + (PROD_W + 1)'(is3_r[b]));
+        bit4_r[b].im     <= sat_rail((PROD_W + 1)'(ic3_r[b]) - (PROD_W + 1)'(rs3_r[b]));
+      end
+    end
+  end
+
+  // projection on the unique-word phase
+  logic signed [2*MULT_W-1:0] proj_re5_r   [2];
+  logic signed [2*MULT_W-1:0] proj_im5_r   [2];
+  logic        [         1:0] bit_valid5_r;
+  logic        [  SLOT_W-1:0] bit_slot5_r  [2];
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int b = 0; b < 2; b++) begin
+        proj_re5_r[b]   <= bit4_r[b].re * ref_re_r[bit4_r[b].parity];
+        proj_im5_r[b]   <= bit4_r[b].im * ref_im_r[bit4_r[b].parity];
+        bit_valid5_r[b] <= bit4_r[b].valid;
+        bit_slot5_r[b]  <= bit4_r[b].slot;
+      end
+    end
+  end
+
+  logic [       1:0] hard6_r;
+  logic [       1:0] bit_valid6b_r;
+  logic [SLOT_W-1:0] bit_slot6b_r  [2];
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int b = 0; b < 2; b++) begin
+        logic signed [2*MULT_W:0] sum;
+        sum = (2 * MULT_W + 1)'(proj_re5_r[b]) + (2 * MULT_W + 1)'(proj_im5_r[b]);
+        hard6_r[b] <= sum[2*MULT_W];
+      end
+      bit_valid6b_r <= bit_valid5_r;
+      bit_slot6b_r  <= bit_slot5_r;
+    end
+  end
+
+  // codeword assembly
+  logic [CODE_W-1:0] code_r;
+  logic              last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      last_r <= 1'b0;
+      for (int b = 0; b < 2; b++) begin
+        if (bit_valid6b_r[b]) begin
+          code_r[bit_slot6b_r[b]] <= hard6_r[b];
+          if (bit_slot6b_r[b] == $unsigned(SLOT_W'(CODE_W - 1))) begin
+            last_r <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_hdr_valid <= 1'b0;
+    end else begin
+      o_hdr_valid <= i_en && last_r;
+    end
+  end
+
+  assign o_hdr_code = code_r;
+
+`ifndef SYNTHESIS
+  a_hdr_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_valid |=> !o_hdr_valid);
+`endif
+
+endmodule

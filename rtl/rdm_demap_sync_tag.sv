@@ -1,0 +1,236 @@
+module rdm_demap_sync_tag
+  import rdm_pkg::*;
+#(
+    parameter int POS_W = 16,
+    localparam int LEN_W = 14,
+    localparam int PERIOD_W = 11,
+    localparam int DEPTH = 8
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_en,
+    input  logic     [          POS_W-1:0] i_pos,
+    input  logic                           i_push,
+    input  logic     [          POS_W-1:0] i_start,
+    input  logic     [     FRAME_ID_W-1:0] i_id,
+    input  logic                           i_bank,
+    input  logic     [       UW_LEN_W-1:0] i_uw_len,
+    input  logic                           i_pilot_en,
+    input  logic     [       PERIOD_W-1:0] i_period,
+    input  logic     [          LEN_W-1:0] i_length,
+    input  logic     [        BEATS_W-1:0] i_beats,
+    input  logic                           i_slip,
+    input  logic     [(1<<FRAME_ID_W)-1:0] i_done,
+    input  logic     [(1<<FRAME_ID_W)-1:0] i_accept,
+    output sym_tag_t [      WORD_SYMS-1:0] o_tags,
+    output logic     [        BEATS_W-1:0] o_beats,
+    output logic                           o_abort,
+    output logic                           o_late
+);
+
+  typedef struct packed {
+    logic [POS_W-1:0]      start;
+    logic [FRAME_ID_W-1:0] id;
+    logic                  bank;
+    logic [UW_LEN_W-1:0]   uw_len;
+    logic                  pilot_en;
+    logic [PERIOD_W-1:0]   period;
+    logic [LEN_W-1:0]      length;
+    logic [BEATS_W-1:0]    beats;
+  } frame_t;
+
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int INDEX_W = $clog2(DEPTH);
+  localparam logic [POS_W-1:0] HDR_END = POS_W'(HDR_SYMS);
+  localparam logic [POS_W-1:0] BLOCK = POS_W'(PILOT_SYMS);
+
+  // frames waiting for the output
+  frame_t               queue_r       [DEPTH];
+  logic   [  DEPTH-1:0] queue_slip_r;
+  logic   [COUNT_W-1:0] count_r;
+  frame_t               cur_r;
+  logic                 cur_open_r;
+  logic   [  POS_W-1:0] period_base_r;
+
+  logic                 next_valid;
+  frame_t               next;
+  logic   [  POS_W-1:0] next_lead;
+  logic                 start_here;
+  logic   [        2:0] start_lane;
+
+  assign next_valid = count_r != '0;
+  assign next       = queue_r[0];
+  assign next_lead  = next.start - i_pos;
+  assign start_here = next_valid && (next_lead < $unsigned(POS_W'(WORD_SYMS)));
+  assign start_lane = next_lead[2:0];
+
+  // symbols of the current frame before the next start
+  logic [POS_W-1:0] cur_pos;
+  logic [POS_W-1:0] cur_end;
+  logic [POS_W-1:0] data_base;
+  logic             accepted;
+
+  assign cur_pos   = i_pos - cur_r.start;
+  assign data_base = POS_W'(cur_r.uw_len) + HDR_END;
+  assign accepted  = i_accept[cur_r.id];
+
+  always_comb begin
+    cur_end = POS_W'(cur_r.length);
+    if (next_valid && (next.start - cur_r.start) < cur_end) begin
+      cur_end = next.start - cur_r.start;
+    end
+  end
+
+  // per-symbol tags
+  sym_tag_t [WORD_SYMS-1:0] tags;
+  logic     [  BEATS_W-1:0] beats;
+  logic                     abort;
+  logic                     late;
+  logic     [    POS_W-1:0] period_base_nxt;
+  logic     [    POS_W-1:0] ahead;
+
+  always_comb begin
+    beats = '0;
+    abort = 1'b0;
+    late = 1'b0;
+    period_base_nxt = period_base_r;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      logic [POS_W-1:0] q;
+      logic [POS_W-1:0] t;
+      t = '0;
+      tags[s] = '{
+          field: FLD_NONE,
+          sof: 1'b0,
+          eof: 1'b0,
+          aborted: 1'b0,
+          frame_id: '0,
+          bank: 1'b0
+      };
+      q = cur_pos + $unsigned(POS_W'(s));
+      if (start_here && $unsigned(3'(s)) >= start_lane) begin
+        tags[s].field    = FLD_UW;
+        tags[s].sof      = $unsigned(3'(s)) == start_lane;
+        tags[s].frame_id = next.id;
+        tags[s].bank     = next.bank;
+      end else if (cur_open_r && q < cur_end) begin
+        tags[s].frame_id = cur_r.id;
+        tags[s].bank     = cur_r.bank;
+        if (q < POS_W'(cur_r.uw_len)) begin
+          tags[s].field = FLD_UW;
+        end else if (q < data_base) begin
+          tags[s].field = FLD_HDR;
+        end else begin
+          t = q - data_base - period_base_r;
+          if (t >= POS_W'(cur_r.period) + BLOCK) begin
+            t = t - POS_W'(cur_r.period) - BLOCK;
+          end
+          if (cur_r.pilot_en && t >= POS_W'(cur_r.period) && q != cur_end - POS_W'(1'b1)) begin
+            tags[s].field = FLD_PILOT;
+          end else begin
+            tags[s].field = accepted ? FLD_DATA : FLD_DROP;
+            if (!i_done[cur_r.id]) begin
+              late = 1'b1;
+            end
+          end
+          if (q == data_base && accepted) begin
+            beats = cur_r.beats;
+          end
+          if (q == cur_end - POS_W'(1'b1)) begin
+            tags[s].eof     = 1'b1;
+            tags[s].aborted = accepted && next_valid && queue_slip_r[0];
+            abort           = tags[s].aborted;
+          end
+        end
+      end
+    end
+    ahead = cur_pos + $unsigned(POS_W'(WORD_SYMS)) - data_base - period_base_r;
+    if (cur_open_r && cur_pos + $unsigned(
+            POS_W'(WORD_SYMS)
+        ) >= data_base && ahead >= POS_W'(cur_r.period) + BLOCK) begin
+      period_base_nxt = period_base_r + POS_W'(cur_r.period) + BLOCK;
+    end
+  end
+
+  // frame bookkeeping
+  logic closing;
+
+  assign closing = cur_open_r && cur_pos + $unsigned(POS_W'(WORD_SYMS)) >= cur_end;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r    <= '0;
+      cur_open_r <= 1'b0;
+    end else begin
+      logic [COUNT_W-1:0] count;
+      count = count_r;
+      if (i_en && start_here) begin
+        for (int i = 0; i < DEPTH - 1; i++) begin
+          queue_r[i] <= queue_r[i+1];
+          queue_slip_r[i] <= queue_slip_r[i+1];
+        end
+        count = count - COUNT_W'(1'b1);
+        cur_open_r <= 1'b1;
+      end else if (i_en && closing) begin
+        cur_open_r <= 1'b0;
+      end
+      if (i_push) begin
+        queue_slip_r[count[INDEX_W-1:0]] <= i_slip;
+        queue_r[count[INDEX_W-1:0]] <= '{
+            start: i_start,
+            id: i_id,
+            bank: i_bank,
+            uw_len: i_uw_len,
+            pilot_en: i_pilot_en,
+            period: i_period,
+            length: i_length,
+            beats: i_beats
+        };
+        count = count + COUNT_W'(1'b1);
+      end
+      count_r <= count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      period_base_r <= '0;
+    end else if (i_en) begin
+      period_base_r <= start_here ? '0 : period_base_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en && start_here) begin
+      cur_r <= next;
+    end
+  end
+
+  assign o_tags  = tags;
+  assign o_beats = beats;
+  assign o_abort = abort;
+  assign o_late  = late;
+
+`ifndef SYNTHESIS
+  a_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> count_r < $unsigned(
+      COUNT_W'(DEPTH)
+  ) || (i_en && start_here));
+  a_one_start_per_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> $onehot0(
+      {
+        tags[7].sof,
+        tags[6].sof,
+        tags[5].sof,
+        tags[4].sof,
+        tags[3].sof,
+        tags[2].sof,
+        tags[1].sof,
+        tags[0].sof
+      }
+  ));
+  a_frames_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_en && next_valid |-> next_lead < 16'h8000);
+`endif
+
+endmodule
