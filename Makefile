@@ -6,7 +6,6 @@ UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/runs)))
 UNITS := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))
 TOP_TB := dv/top
 
-VERILATOR_WAIVERS := dv/lint/waivers.vlt
 
 LONG_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/runs_long dv/top/*/runs_long))))
 
@@ -17,23 +16,21 @@ all: lint elab test
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@set -e; for b in $(BUILDS); do \
-	  echo "verilator lint $$b"; \
-	  verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f rtl/$$b.f --top-module $(TOP_$$b); \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 
-lint-slang:
-	@set -e; for b in $(BUILDS); do \
-	  echo "slang lint $$b"; \
-	  slang -q -Weverything -Werror -Wno-unused -f rtl/$$b.f --top $(TOP_$$b); \
-	done
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
 
-elab:
-	@set -e; mkdir -p $(BUILD)/elab; for b in $(BUILDS); do \
-	  echo "yosys elab $$b"; \
-	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl -- $$b $(TOP_$$b) || exit 1; \
-	done
+lint-verilator-%:
+	verilator --lint-only -Wall -f rtl/$*.f --top-module $(TOP_$*)
+
+lint-slang-%:
+	slang -q -Weverything -Werror -Wno-unused -f rtl/$*.f --top $(TOP_$*)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- $* $(TOP_$*)
 
 test: test-units test-top
 

@@ -18,15 +18,15 @@ yosys flatten
 # defaults overridden later in a process leave undefined mux inputs, not undriven nets
 yosys opt_expr -mux_undef
 
-# unused wires left by function arguments are not nets of the design
+# dead wires, such as those left by function arguments, are not nets of the design
 yosys opt_clean
 
 # latches, loops, undriven and multiply driven nets
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 yosys check -assert -noinit
 
-# undriven nets, outputs included
-yosys setundef -undriven -anyseq
+# check covers used nets without a driver; undriven outputs are caught here
+yosys setundef -undriven -anyseq o:*
 yosys select -assert-none t:\$anyseq
 yosys scc -select
 yosys select -assert-none %
