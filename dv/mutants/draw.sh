@@ -14,7 +14,7 @@ trap 'rm -f "$seed_file"' EXIT
 # fixed random source, so a draw can be repeated
 yes "rdm-$unit" | head -c 65536 >"$seed_file"
 
-ops=("==:!=" "!=:==" "&&:||" "||:&&" " + : - " " - : + " "1'b1:1'b0" "1'b0:1'b1" " < : <= " " > : >= " " & : | " " | : & " "~:")
+ops=("==:!=" "!=:==" "&&:||" "||:&&" " + : - " " - : + " "1'b1:1'b0" "1'b0:1'b1" " < : <= " " > : >= " " & : | " " | : & " "~:" "!:" ">>>:>>" "[0]:[1]")
 control_re='valid|state|count|cnt|_en\b|lock|ready|last|first|abort|drop|admit|if \(|case|full|empty|ptr|bank|slip|miss|clamp'
 
 candidates=$(mktemp)
@@ -25,6 +25,10 @@ for f in "$@"; do
     stop { next }
     /^[ \t]*\/\// { next }
     /^[ \t]*(input|output|logic|localparam|parameter|typedef|import)/ { next }
+    /^[ \t]*function/ { infunc = 1 }
+    /endfunction/ { infunc = 0; next }
+    infunc { next }
+    /genvar|for \(|begin : g_|\$(error|fatal|warning|info|clog2)/ { next }
     { print file "\t" NR "\t" $0 }
   ' "$root/$f"
 done >"$candidates"
