@@ -26,9 +26,7 @@ module rdm_ted
   localparam int GSUM_W = PROD_W + 3;
   localparam int ESUM_W = GSUM_W + 2;
   localparam int AVG_SHIFT = 10;
-  localparam int RECIP_W = 17;
-  localparam int RECIP_SHIFT = 15;
-  localparam int ERR_W = 24;
+  localparam int ERR_W = ESUM_W - AVG_SHIFT;
   localparam int MANT_W = 16;
   localparam int GPROD_W = ERR_W + MANT_W + 1;
   localparam int GAIN_UP = 32;
@@ -48,19 +46,7 @@ module rdm_ted
   localparam logic [COUNT_W-1:0] COUNT_ONE = 1;
   localparam logic [COUNT_W-1:0] COUNT_TWO = 2;
 
-  typedef logic [(1<<NUM_W)-1:0][RECIP_W-1:0] recip_table_t;
-
-  function automatic recip_table_t recip_table();
-    recip_table_t entries;
-    entries = '0;
-    for (int n = 1; n <= SYMS; n++) begin
-      entries[n] = RECIP_W'(unsigned'((65536 + n) / (2 * n)));
-    end
-    return entries;
-  endfunction
-
-  localparam recip_table_t RECIP = recip_table();
-
+  localparam logic signed [ERR_W-1:0] ERR_MAX = ERR_W'(SYMS) <<< (2 * SYM_W - AVG_SHIFT);
   localparam logic signed [WIDE_W-1:0] ACC_MAX = (WIDE_W'(1) <<< (ACC_W - 1)) - 1;
   localparam logic signed [WIDE_W-1:0] ACC_MIN = -(WIDE_W'(1) <<< (ACC_W - 1));
   localparam logic signed [CSUM_W-1:0] CORR_MAX = (CSUM_W'(1) <<< (CORR_W - 1)) - 1;
@@ -223,11 +209,8 @@ module rdm_ted
 
   // stage 4: vector sum
   logic valid4_r;
-  logic [NUM_W-1:0] num4_r;
-  localparam int SCALED_W = ESUM_W - AVG_SHIFT;
-
-  logic signed [SCALED_W-1:0] scaled4_r;
-  logic signed [  ESUM_W-1:0] esum;
+  logic signed [ESUM_W-1:0] esum;
+  logic signed [ESUM_W-1:0] esum4_r;
 
   always_comb begin
     esum = '0;
@@ -242,25 +225,19 @@ module rdm_ted
     end
   end
 
-  logic signed [SCALED_W-1:0] esum_rounded;
-
-  assign esum_rounded = SCALED_W'((esum + (ESUM_W'(1) <<< (AVG_SHIFT - 1))) >>> AVG_SHIFT);
-
   always_ff @(posedge i_clk) begin
-    num4_r <= num3_r;
-    scaled4_r <= esum_rounded;
+    esum4_r <= esum;
   end
 
-  // stage 5: vector average
-  localparam int AVGP_W = SCALED_W + RECIP_W + 1;
-
+  // stage 5: rounded vector error
+  // the errors are summed, not averaged, so that every symbol carries the same weight whatever
+  // the number of symbols in its vector; a per-vector average folds the detector's self-noise
+  // at the period of the count pattern down into the loop band
   logic valid5_r;
   logic signed [ERR_W-1:0] err5_r;
-  logic signed [AVGP_W-1:0] avg_prod;
+  logic signed [ERR_W-1:0] esum_rounded;
 
-  assign avg_prod = AVGP_W'(scaled4_r) * AVGP_W'($signed(
-      {1'b0, RECIP[num4_r]}
-  )) + (AVGP_W'(1) <<< (RECIP_SHIFT - 1));
+  assign esum_rounded = ERR_W'((esum4_r + (ESUM_W'(1) <<< (AVG_SHIFT - 1))) >>> AVG_SHIFT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,7 +248,7 @@ module rdm_ted
   end
 
   always_ff @(posedge i_clk) begin
-    err5_r <= ERR_W'(avg_prod >>> RECIP_SHIFT);
+    err5_r <= esum_rounded;
   end
 
   // stage 6: gain mantissas
@@ -623,11 +600,11 @@ module rdm_ted
 
   a_num_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid4_r |-> (num4_r != '0) && (num4_r <= NUM_W'(unsigned'(SYMS))));
+      valid3_r |-> num3_r <= NUM_W'(unsigned'(SYMS)));
 
-  a_avg_range :
+  a_err_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid5_r |-> (err5_r < (ERR_W'(1) <<< (ERR_W - 1)) - 1) && (err5_r > -(ERR_W'(1) <<< (ERR_W - 1)) + 1));
+      valid5_r |-> (err5_r <= ERR_MAX) && (err5_r >= -ERR_MAX));
 
   a_lock_norm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

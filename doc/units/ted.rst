@@ -2,7 +2,7 @@ Timing detector and loop filter (rdm_ted)
 =========================================
 
 ``rdm_ted`` closes the timing loop. It forms the Gardner error of every symbol
-completed in a vector, averages the errors of the vector, and runs a PI loop
+completed in a vector, sums the errors of the vector, and runs a PI loop
 filter whose proportional path is delay-compensated (a Smith predictor) with
 the window sum W from ``rdm_ictl``. Its output ``o_corr`` is the loop
 correction c that the controller adds to the programmed step. A timing lock
@@ -57,28 +57,34 @@ mid-symbol interpolants of the vector, where it has them. A vector with
 ``i_count`` = 0 changes nothing. The carried values are cleared only by reset
 (``F`` = 0), not by ``clear``.
 
-Vector average
---------------
+Vector error
+------------
 
 With ``n`` the number of errors taken in the vector (0 to ``LANES`` / 2) and
-``S`` their exact sum,
+``S`` their exact sum, the vector error is
 
-``Q = floor((S + 2^9) / 2^10)`` and ``e = floor((Q * R[n] + 2^14) / 2^15)``,
-with ``R[n] = floor(2^15 / n + 1/2)``.
+``e = floor((S + 2^9) / 2^10)``,
 
-Both steps round half up, so the average carries no rounding bias into the
-integrator. ``e`` is a signed 24-bit value (``|e|`` < 2^23, so it never
-saturates). The table is 32768, 16384, 10923, 8192, 6554, 5461, 4681 and 4096
-for ``n`` = 1 to 8. A vector with ``n`` = 0 produces no update, and the loop
-filter keeps its state.
+which rounds half up, so it carries no rounding bias into the integrator.
+``e`` is signed, with ``|e|`` at most ``(LANES / 2) * 2^22``, and never
+saturates. A vector with ``n`` = 0 produces no update, and the loop filter
+keeps its state.
+
+The errors are summed rather than averaged so that every symbol has the same
+weight. The number of symbols in a vector follows a pattern set by the step
+(1, 2, 2 at sps 2.4 in the telemetry build), and weighting each vector's
+average equally would modulate the detector output at the period of that
+pattern and fold the Gardner self-noise near that frequency into the loop
+band. The gain of ``e`` is therefore ``n K`` per vector, and ``v K`` on
+average, where ``v`` is the number of symbols per vector.
 The Gardner error falls as the instants move late, so with timing error
-``x`` in samples (positive late) the mean of ``e`` is ``-K x`` near lock.
+``x`` in samples (positive late) the mean of ``e`` is ``-n K x`` near lock.
 
 Loop filter
 -----------
 
 The proportional value ``P`` and the integrator ``I`` are signed 50-bit values
-in units of 2^-48 samples per step. For each update with average ``e``:
+in units of 2^-48 samples per step. For each update with vector error ``e``:
 
 - ``a = sat_50(floor(e * kp_mant * 2^32 / 2^kp_exp))``,
 - ``b = sat_50(floor(e * ki_mant * 2^32 / 2^ki_exp))``,
@@ -148,7 +154,7 @@ operands, carried state                1             differences ``p - y``
 products                               2             two 16x17 multiplies each
 partial sums                           3             groups of four lanes
 vector sum and ``n``                   4             up to four partial sums
-average                                5             ``e`` (28x17 multiply)
+vector error                           5             ``e``, rounded ``S``
 gain mantissas                         6             ``e * kp_mant``, ``e * ki_mant``
 exponent shifts                        7             ``a``, ``b``
 integrator                             8             ``P``, ``I``
@@ -176,7 +182,8 @@ times T, 1e-4 to 1e-2), the step H, the lanes L and the detector gain K:
 
 1. ``sps = 2 H``, symbols per vector ``v = L / sps``, instants per vector
    ``n = 2 v``.
-2. ``K`` is the detector gain in units of ``e`` per sample of timing error,
+2. ``K`` is the detector gain of one symbol in units of ``e`` per sample of
+   timing error,
    ``K = kappa * Es / (2^10 * sps)``, where ``Es`` is the mean on-time energy
    ``y.re^2 + y.im^2`` at the interpolator output and ``kappa`` is the slope
    of the Gardner S-curve per symbol period for unit ``Es`` with a
@@ -188,10 +195,10 @@ times T, 1e-4 to 1e-2), the step H, the lanes L and the detector gain K:
    ``g_p = 4 zeta theta / (1 + 2 zeta theta + theta^2)`` and
    ``g_i = 4 theta^2 / (1 + 2 zeta theta + theta^2)``. The factor
    ``1 + 5.5 BLT v`` corrects for the residual delay of the compensated loop.
-4. ``kp = g_p * 2^16 / (K n)``. ``kp_exp`` is the least exponent >= 0 with
+4. ``kp = g_p * 2^16 / (K n v)``. ``kp_exp`` is the least exponent >= 0 with
    ``kp * 2^kp_exp >= 2^15`` and ``kp_mant = round(kp * 2^kp_exp)``, clipped to
    65535. ``ki_mant`` and ``ki_exp`` follow from ``g_i`` the same way.
-5. ``G = kp_mant * 2^(-16 - kp_exp) * K`` and ``comp_sd`` holds the three
+5. ``G = kp_mant * 2^(-16 - kp_exp) * K * v`` and ``comp_sd`` holds the three
    signed powers of two nearest to G, taken greedily from the remainder.
 
 Loop analysis
@@ -204,7 +211,7 @@ detector, the interpolants reach the detector 10 clocks after the placement,
 and the detector and filter take 9, so D_T = 22 clocks (147 symbols at 2.4
 Gbaud). The compensator removes all of it from the proportional path except
 its own recursion of 2 clocks (13.3 symbols) and the per-vector hold of the
-detector average. The integrator sees the full delay, which is why the damping
+vector error. The integrator sees the full delay, which is why the damping
 is 2.
 
 The figures below come from ``scripts/timing_loop.py``, which models the loop
@@ -236,16 +243,17 @@ The 20% bandwidth target therefore relies on the in-band gain control holding
 the detector gain to its stated 11%.
 
 At 200 ppm and 2.4 Gbaud the correction settles at 2.4e-4 samples per step.
-Because the integrator takes the raw detector average, the linear model leaves
+Because the integrator takes the raw vector error, the linear model leaves
 no static timing error. What remains is the rounding of ``e``, whose least
-significant bit is 0.0098% of T for roll-off 0.2 at Es = 2^24, and the
+significant bit is 0.0098% of T divided by the symbols in the vector for
+roll-off 0.2 at Es = 2^24, and the
 integrator's resolution of 2^-48 samples per step. Had the compensator term
 fed the integrator as well, the same offset would leave about 1.9% of T.
 
 Measured results
 ----------------
 
-The closed-loop testbench runs the gateway build (L = 16, sps 2.4, one vector
+The closed-loop testbench runs both builds at sps 2.4 (one vector
 per clock) on a raised-cosine QPSK waveform of roll-off 0.2 with Es = 2^24 at
 the interpolator output and AWGN, and measures the timing error of every
 on-time instant against the channel's true delay. The in-band level is held
@@ -258,19 +266,44 @@ the noise floor of the response tail subtracted.
 Run                                                Result
 =================================================  ==================================
 lock, B_L*T 1e-2, 200 ppm, 20 dB, K 25% high       locked after about 1,100 symbols,
-                                                   rms 1.2% of T, mean 0.017% of T
+                                                   rms 1.1% of T, mean 0.022% of T
 lock, same, K 25% low                              locked after about 730 symbols,
-                                                   rms 2.2% of T, mean 0.010% of T
-mean error, 200 ppm, 20 dB, B_L*T 1e-2             0.002% of T
-mean error, 200 ppm, 20 dB, B_L*T 1e-3             -0.027% of T (rms 0.33% of T)
-measured B_L*T at 1e-2, 20 dB                      0.0098 (-2%)
-measured B_L*T at 1e-2, 6 dB, same registers       0.0114 (+14%)
-measured B_L*T at 1e-2, telemetry (L = 4), 20 dB   0.0092 (-8%)
+                                                   rms 2.1% of T, mean 0.011% of T
+mean error, 200 ppm, 20 dB, B_L*T 1e-2             -0.006% of T
+mean error, 200 ppm, 20 dB, B_L*T 1e-3             -0.029% of T (rms 0.30% of T)
+measured B_L*T at 1e-2, 20 dB                      0.0099 (-1%)
+measured B_L*T at 1e-2, 6 dB, same registers       0.0106 (+6%), 398 steps
+measured B_L*T at 1e-2, telemetry (L = 4), 20 dB   0.0137 (+37%), outside the 20%
+                                                   target
 =================================================  ==================================
 
-Not run: the telemetry build in closed loop apart from the bandwidth run, the
-loop at decimated rates with idle clocks between vectors, the loop at Es/N0
-below 6 dB, and the loop with the real interpolator and matched filter.
+The timing error after lock at B_L*T 1e-3 is measured on every on-time instant
+of 33,000 symbols against the channel's true delay, from clock 40,000 in the
+telemetry build and clock 20,000 in the gateway build, with a noisy and a
+noiseless loop on the same symbols. The target is 1% of T.
+
+=============  =======  ===================  ===================
+Build          Offset   rms at 20 dB         rms without noise
+=============  =======  ===================  ===================
+telemetry      0 ppm    0.54% of T           0.47% of T
+telemetry      100 ppm  0.51% of T           0.45% of T
+telemetry      200 ppm  0.50% of T           0.39% of T
+gateway        0 ppm    0.36% of T           0.19% of T
+gateway        100 ppm  0.27% of T           0.19% of T
+gateway        200 ppm  0.31% of T           0.19% of T
+=============  =======  ===================  ===================
+
+With a per-vector average in place of the sum, the same telemetry runs gave
+0.84%, 1.05% and 1.14% of T, and 0.74% to 1.01% of T without noise. The
+telemetry loop still has about six times the noiseless jitter power of the
+gateway loop at the same B_L*T, and its noise bandwidth at 1e-2 measures 27%
+to 53% above the programmed value, depending on the step period and the
+averaging of the response. A compensator term scaled by the symbols in each
+vector did not change that figure, so the cause is not the compensator.
+
+Not run: the loop at decimated rates with idle clocks between vectors, the
+loop at Es/N0 below 6 dB, and the loop with the real interpolator and matched
+filter.
 
 Testbench
 ---------

@@ -22,6 +22,7 @@ module loop_inst
   real delay0;
   real amplitude;
   real step_size;
+  bit noiseless;
   int step_period;
   longint seed_data;
   longint seed_noise;
@@ -219,6 +220,8 @@ module loop_inst
   real vec_err[MAX_VEC];
   bit vec_has[MAX_VEC];
   real vec_step[MAX_VEC];
+  real vec_sq[MAX_VEC];
+  int vec_on[MAX_VEC];
   longint n_vec;
   longint cyc;
   real sum_err;
@@ -234,10 +237,12 @@ module loop_inst
     real x;
     real e;
     real acc;
+    real sq;
     int n_on;
     longint v;
     v = longint'(place_seq);
     acc = 0.0;
+    sq = 0.0;
     n_on = 0;
     p_valid[0] = 1'b1;
     p_count[0] = place_count;
@@ -252,6 +257,7 @@ module loop_inst
           x = (t - channel_delay(t)) / t_sym;
           e = x - $floor(x + 0.5);
           acc += e;
+          sq += e * e;
           n_on++;
         end
       end else begin
@@ -262,6 +268,8 @@ module loop_inst
       vec_has[v]  = n_on > 0;
       vec_err[v]  = n_on > 0 ? acc / n_on : 0.0;
       vec_step[v] = step_offset;
+      vec_sq[v]   = sq;
+      vec_on[v]   = n_on;
     end
   endtask
 
@@ -271,9 +279,10 @@ module loop_inst
     end
     for (int s = 0; s < RING; s++) noise_tag[s] = -1000000;
     // the in-band gain control is taken as ideal, so the signal level does not depend on the noise
-    sig_amp = amplitude;
+    sig_amp   = amplitude;
     // complex noise variance Es / (Es/N0) at the detector, spread over two rails
     noise_amp = sig_amp * $sqrt(10.0 ** (-esn0_db / 10.0) / 2.0 / (1.0 - rolloff / 4.0));
+    if (noiseless) noise_amp = 0.0;
     t_sym = sps_nominal * (1.0 + ppm);
   endtask
 

@@ -47,8 +47,8 @@ module loop_pair
     den = 1.0 + 2.0 * zeta * theta + theta * theta;
     gp = 4.0 * zeta * theta / den;
     gi = 4.0 * theta * theta / den;
-    kp = gp * 65536.0 / (k_prog * n);
-    ki = gi * 65536.0 / (k_prog * n);
+    kp = gp * 65536.0 / (k_prog * n * v);
+    ki = gi * 65536.0 / (k_prog * n * v);
     e = 0;
     while (kp * (2.0 ** e) < 32768.0 && e < 63) e++;
     cfg.kp_exp = 6'(e);
@@ -59,7 +59,7 @@ module loop_pair
     cfg.ki_exp = 6'(e);
     cfg.ki_mant = 16'(longint'($floor(ki * (2.0 ** e) + 0.5)) > 65535 ? 65535 :
                       longint'($floor(ki * (2.0 ** e) + 0.5)));
-    g = real'(cfg.kp_mant) * (2.0 ** (-16.0 - real'(cfg.kp_exp))) * k_prog;
+    g = real'(cfg.kp_mant) * (2.0 ** (-16.0 - real'(cfg.kp_exp))) * k_prog * v;
     r = g;
     for (int d = 0; d < 3; d++) begin
       mag = r < 0.0 ? -r : r;
@@ -83,7 +83,8 @@ module loop_pair
   endfunction
 
   task automatic setup(input real blt, input real k_err, input real step_size,
-                       input int step_period, input longint seed, input string which);
+                       input int step_period, input longint seed, input string which,
+                       input bit quiet = 1'b0);
     real es_nominal;
     real k_true;
     ted_cfg_t cfg;
@@ -100,6 +101,7 @@ module loop_pair
       u_a.amplitude = 4096.0;
       u_a.step_size = step_size;
       u_a.step_period = step_period;
+      u_a.noiseless = quiet;
       u_a.seed_data = seed;
       u_a.seed_noise = seed * 7 + 3;
       u_a.ted_cfg = cfg;
@@ -114,6 +116,7 @@ module loop_pair
       u_b.amplitude = 4096.0;
       u_b.step_size = step_size;
       u_b.step_period = step_period;
+      u_b.noiseless = quiet;
       u_b.seed_data = seed;
       u_b.seed_noise = seed * 7 + 3;
       u_b.ted_cfg = cfg;
@@ -155,6 +158,22 @@ module loop_pair
       if (m > hi) hi = m;
     end
     swing = hi - lo;
+  endtask
+
+  // rms and mean of the on-time instants against the true symbol times, in units of T
+  task automatic jitter(input real sq[], input real err[], input int on[], input longint v0,
+                        input longint v1, output real mean, output real rms, output longint count);
+    real s, s2;
+    s = 0.0;
+    s2 = 0.0;
+    count = 0;
+    for (longint v = v0; v < v1; v++) begin
+      s += err[v] * on[v];
+      s2 += sq[v];
+      count += on[v];
+    end
+    mean = s / count;
+    rms  = $sqrt(s2 / count);
   endtask
 
   bit failed;
@@ -277,8 +296,39 @@ module loop_pair
         setup(blt_a, 1.0, step_size, step_period, 303, "a");
         setup(blt_b, 1.0, 0.0, 0, 303, "b");
       end
+      "jitter": begin
+        // loop A with noise and loop B noiseless, same symbols and clock offset
+        if (!$value$plusargs("blt=%f", blt_a)) blt_a = 1e-3;
+        if (!$value$plusargs("ppm=%f", ppm)) ppm = 0.0;
+        if (!$value$plusargs("settle=%d", settle)) settle = 40000;
+        if (!$value$plusargs("symbols=%d", measure_syms)) measure_syms = 33000;
+        blt_b = blt_a;
+        ppm = ppm * 1e-6;
+        delay0 = 0.3 * sps;
+        setup(blt_a, 1.0, 0.0, 0, 404, "a");
+        setup(blt_b, 1.0, 0.0, 0, 404, "b", 1'b1);
+      end
       default: $fatal(1, "unknown mode %s", mode);
     endcase
+  endtask
+
+  longint settle;
+  int measure_syms;
+
+  task automatic analyse_jitter();
+    longint v0, v1, n_a, n_b;
+    v0 = settle;
+    v1 = settle + longint'($ceil(measure_syms / syms_per_vec));
+    check(v1 <= nvec, "run too short for the measurement");
+    if (v1 > nvec) v1 = nvec;
+    jitter(u_a.vec_sq, u_a.vec_err, u_a.vec_on, v0, v1, mean_a, rms_a, n_a);
+    jitter(u_b.vec_sq, u_b.vec_err, u_b.vec_on, v0, v1, mean_b, rms_b, n_b);
+    $display(
+        "loop jitter L=%0d, B_L*T %g, %.0f ppm: Es/N0 %.0f dB rms %.4f T mean %.5f T; noiseless rms %.4f T mean %.5f T; %0d symbols from vector %0d",
+        LANES, blt_a, ppm * 1e6, esn0, rms_a, mean_a, rms_b, mean_b, n_a, v0);
+    check(n_a >= measure_syms * 0.99 && n_b >= measure_syms * 0.99, "too few symbols measured");
+    check(rms_a <= 0.01, "rms timing error above 1% of T");
+    check(rms_b <= 0.01, "noiseless rms timing error above 1% of T");
   endtask
 
   task automatic analyse();
@@ -313,7 +363,8 @@ module loop_pair
         check(mean_a < 0.001 && mean_a > -0.001, "mean timing error at 1e-2 not under 0.1% of T");
         check(mean_b < 0.001 && mean_b > -0.001, "mean timing error at 1e-3 not under 0.1% of T");
       end
-      default: analyse_bl();
+      "jitter": analyse_jitter();
+      default:  analyse_bl();
     endcase
   endtask
 

@@ -136,10 +136,6 @@ module ted_env
     return v;
   endfunction
 
-  function automatic longint recip(int n);
-    return (65536 + n) / (2 * n);
-  endfunction
-
   // builds one vector of interpolants and its expected detector values
   task automatic make_vector(longint c);
     int n_inst;
@@ -197,7 +193,7 @@ module ted_env
     if (n_inst % 2 == 1) nco_par = !nco_par;
     err_total += n;
     h_n[slot(c)] = n;
-    h_e[slot(c)] = n > 0 ? ((((s + 512) >>> 10) * recip(n) + 16384) >>> 15) : 0;
+    h_e[slot(c)] = n > 0 ? ((s + 512) >>> 10) : 0;
     h_eon[slot(c)] = on_e;
     h_emid[slot(c)] = mid_e;
   endtask
@@ -358,7 +354,7 @@ module ted_env
     if (stat.lock !== lock_model) fail("o_stat.lock");
 
     // symbol count inside the detector
-    if (u_dut.valid4_r) dut_err_total += longint'(u_dut.num4_r);
+    if (u_dut.valid3_r) dut_err_total += longint'(u_dut.num3_r);
   endtask
 
   initial begin
