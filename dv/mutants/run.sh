@@ -13,7 +13,14 @@ if [ ! -f "$table" ]; then
 fi
 
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local id=$1
+  field() { awk -F'\t' -v id="$id" -v n="$1" '$1 == id { print $n }' "$table"; }
+  local file line old new test
+  file=$(field 3)
+  line=$(field 4)
+  old=$(field 6)
+  new=$(field 7)
+  test=$(field 8)
   local copy="$out/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -39,11 +46,9 @@ run_one() {
   return 0
 }
 export -f run_one
-export out root
+export out root table
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line class old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_one "$@"' _ >"$out/results.txt"
+tail -n +2 "$table" | cut -f1 | xargs -n 1 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_one "$@"' _ >"$out/results.txt"
 
 sort "$out/results.txt"
 killed=$(grep -c '^KILLED' "$out/results.txt")

@@ -1,0 +1,1136 @@
+// included by the top of each build, which declares LANES, BUILD_VALUE, the clock,
+// the reset, the interfaces and the instance u_dut
+
+import rdm_pkg::*;
+import rdm_tb_regs_pkg::*;
+import rdm_tb_pkg::*;
+
+rdm_apb_driver apb;
+rdm_smp_driver smp;
+rdm_axis_sink llr_sink;
+
+string test_name;
+longint unsigned cycle;
+longint unsigned max_cycles;
+bit probes_on;
+bit timing_on;
+bit obuf_check_on;
+int unsigned seed;
+
+// clock and watchdog
+initial begin
+  clk = 1'b0;
+  forever #1 clk = ~clk;
+end
+
+always @(posedge clk) begin
+  cycle <= cycle + 1;
+  if (cycle > max_cycles) begin
+    $display("watchdog: no completion within %0d cycles", max_cycles);
+    $fatal(1, "TEST FAILED (watchdog)");
+  end
+end
+
+// port rules during reset
+property p_reset_quiet;
+  @(posedge clk) !rst_n |-> !u_dut.o_pready && !u_dut.o_llr_tvalid;
+endproperty
+a_reset_quiet :
+assert property (p_reset_quiet)
+else fail("PREADY or tvalid high during reset");
+
+// PREADY stays low in the first cycle after reset rises
+property p_first_cycle_not_ready;
+  @(posedge clk) $rose(
+      rst_n
+  ) |-> !u_dut.o_pready;
+endproperty
+a_first_cycle_not_ready :
+assert property (p_first_cycle_not_ready)
+else fail("PREADY high in the first cycle after reset");
+
+// a pending axi4-stream beat holds
+property p_axis_hold;
+  @(posedge clk) disable iff (!rst_n) llr_if.tvalid && !llr_if.tready |=> llr_if.tvalid && $stable(
+      llr_if.tdata
+  ) && $stable(
+      llr_if.tuser
+  ) && $stable(
+      llr_if.tlast
+  );
+endproperty
+a_axis_hold :
+assert property (p_axis_hold)
+else fail("LLR stream changed a pending beat");
+
+property p_axis_known;
+  @(posedge clk) disable iff (!rst_n) !$isunknown(
+      llr_if.tvalid
+  );
+endproperty
+a_axis_known :
+assert property (p_axis_known)
+else fail("LLR tvalid unknown after reset");
+
+// channel sample index of the first vector taken after reset
+longint first_sample;
+bit first_pending;
+always @(posedge clk) begin
+  if (!rst_n) first_pending <= 1'b1;
+  else if (first_pending && smp_if.valid) begin
+    first_sample  <= smp_if.index;
+    first_pending <= 1'b0;
+  end
+end
+
+// mean on-time energy at the detector input during the timing measurement
+real es_sum;
+longint es_count;
+always @(posedge clk) begin
+  if (timing_on && u_dut.u_top.u_ted.i_valid) begin
+    for (int j = 0; j < LANES; j++) begin
+      if (j < int'(u_dut.u_top.u_ted.i_count) && ((j & 1) ^ int'(u_dut.u_top.u_ted.i_parity)) == 0) begin
+        es_sum += real'(u_dut.u_top.u_ted.i_pts[j].re) ** 2 + real'(u_dut.u_top.u_ted.i_pts[j].im) ** 2;
+        es_count++;
+      end
+    end
+  end
+end
+
+// interpolation instants against the channel's true delay
+longint unsigned place_index;
+always @(posedge clk) begin
+  if (!rst_n) begin
+    place_index <= 0;
+  end else if (probes_on && u_dut.u_top.u_ictl.o_place_valid) begin
+    if (timing_on) begin
+      for (int j = 0; j < LANES; j++) begin
+        if (j < int'(u_dut.u_top.u_ictl.o_count)) begin
+          if (((j & 1) ^ int'(u_dut.u_top.u_ictl.o_parity)) == 0)
+            rdm_dpi_instant(
+                real'(first_sample) + real'(u_dut.u_top.u_ictl.o_vec_seq) * LANES
+                              + real'(u_dut.u_top.u_ictl.o_base[j])
+                              + real'(u_dut.u_top.u_ictl.o_mu[j]) / 65536.0 - 24.0);
+        end
+      end
+    end
+    place_index <= place_index + 1;
+  end
+end
+
+// unit boundaries against the fixed-point models, each fed with the unit's own inputs
+localparam int WORD_PTS_TB = (LANES == GW_LANES) ? GW_WORD_PTS : TM_WORD_PTS;
+rdm_boundary b_front = new("front");
+rdm_boundary b_derot = new("derot");
+rdm_boundary b_mfilt = new("mfilt");
+rdm_boundary b_ictl = new("ictl");
+rdm_boundary b_wsum = new("wsum");
+rdm_boundary b_interp = new("interp");
+rdm_boundary b_ted = new("ted");
+rdm_boundary b_compact = new("compact");
+rdm_boundary b_demap = new("demap");
+rdm_boundary b_obuf = new("obuf");
+bit units_on;
+longint sync_accepted;
+longint sync_dropped;
+int sync_search = 'h9000;
+int sync_check = 'h8000;
+int sync_short;
+
+function automatic bit [383:0] pack_vec(cplx_t [LANES-1:0] v);
+  return 384'(v);
+endfunction
+
+function automatic bit [511:0] pack_pts(sym_t [LANES-1:0] p, int count);
+  bit [511:0] r;
+  r = '0;
+  for (int j = 0; j < LANES; j++) if (j < count) r[32*j+:32] = p[j];
+  return r;
+endfunction
+
+always @(posedge clk) begin
+  if (units_on) begin
+    bit [383:0] vec;
+    bit [511:0] pts;
+    bit [63:0] base, wsum;
+    bit [255:0] mu;
+    int ev, count, parity, freq, vec_seq, strobe_cnt, clamp;
+    longint corr;
+
+    // front end
+    ev = rdm_dpi_front(
+      LANES,
+      int'(rst_n),
+      128'(u_dut.u_top.u_front.i_cfg),
+      int'(u_dut.u_top.u_front.i_valid),
+      pack_vec(
+        u_dut.u_top.u_front.i_vec
+      ),
+      vec
+    );
+    if (rst_n && (ev != 0 || u_dut.u_top.u_front.o_valid))
+      b_front.compare(ev == int'(u_dut.u_top.u_front.o_valid) && (ev == 0 || vec == pack_vec(
+                      u_dut.u_top.u_front.o_vec)), $sformatf(
+                      "cycle %0d valid %0d/%0d vec %h model %h",
+                      cycle,
+                      u_dut.u_top.u_front.o_valid,
+                      ev,
+                      pack_vec(
+                          u_dut.u_top.u_front.o_vec
+                      ),
+                      vec
+                      ));
+
+    // derotator
+    ev = rdm_dpi_derot(
+      LANES,
+      int'(rst_n),
+      128'(u_dut.u_top.u_derot.i_cfg),
+      int'(u_dut.u_top.u_derot.i_fll_freq),
+      int'(u_dut.u_top.u_derot.i_valid),
+      pack_vec(
+        u_dut.u_top.u_derot.i_vec
+      ),
+      vec,
+      freq
+    );
+    if (rst_n && (ev != 0 || u_dut.u_top.u_derot.o_valid))
+      b_derot.compare(ev == int'(u_dut.u_top.u_derot.o_valid) && (ev == 0 || (vec == pack_vec(
+                      u_dut.u_top.u_derot.o_vec) && freq == int'(u_dut.u_top.u_derot.o_freq))),
+                      $sformatf(
+                      "cycle %0d valid %0d/%0d vec %h model %h",
+                      cycle,
+                      u_dut.u_top.u_derot.o_valid,
+                      ev,
+                      pack_vec(
+                          u_dut.u_top.u_derot.o_vec
+                      ),
+                      vec
+                      ));
+
+    // matched filter
+    ev = rdm_dpi_mfilt(
+      LANES,
+      int'(rst_n),
+      448'(u_dut.u_top.u_mfilt.i_cfg),
+      int'(u_dut.u_top.u_mfilt.i_valid),
+      pack_vec(
+        u_dut.u_top.u_mfilt.i_vec
+      ),
+      int'(u_dut.u_top.u_mfilt.i_freq),
+      vec,
+      freq
+    );
+    if (rst_n && (ev != 0 || u_dut.u_top.u_mfilt.o_valid))
+      b_mfilt.compare(ev == int'(u_dut.u_top.u_mfilt.o_valid) && (ev == 0 || (vec == pack_vec(
+                      u_dut.u_top.u_mfilt.o_vec) && freq == int'(u_dut.u_top.u_mfilt.o_freq))),
+                      $sformatf(
+                      "cycle %0d valid %0d/%0d gain %0d/%0d vec %h model %h",
+                      cycle,
+                      u_dut.u_top.u_mfilt.o_valid,
+                      ev,
+                      u_dut.u_top.u_mfilt.o_stat.gain,
+                      rdm_dpi_mfilt_gain(),
+                      pack_vec(
+                          u_dut.u_top.u_mfilt.o_vec
+                      ),
+                      vec
+                      ));
+
+    // interpolation controller and its window sum
+    ev = rdm_dpi_ictl(
+      LANES,
+      LOOP_DELAY - 2,
+      int'(rst_n),
+      64'(u_dut.u_top.u_ictl.i_cfg.step),
+      int'(u_dut.u_top.u_ictl.i_valid),
+      64'(signed'(u_dut.u_top.u_ictl.i_corr)),
+      count,
+      parity,
+      base,
+      mu,
+      vec_seq,
+      strobe_cnt,
+      clamp,
+      wsum
+    );
+    if (rst_n) begin
+      bit ok;
+      ok = ev == int'(u_dut.u_top.u_ictl.o_place_valid);
+      if (ok && ev != 0) begin
+        ok = count == int'(u_dut.u_top.u_ictl.o_count)
+            && parity == int'(u_dut.u_top.u_ictl.o_parity)
+            && base == 64'(u_dut.u_top.u_ictl.o_base) && mu == 256'(u_dut.u_top.u_ictl.o_mu)
+            && vec_seq == int'(u_dut.u_top.u_ictl.o_vec_seq)
+            && strobe_cnt == int'(u_dut.u_top.u_ictl.o_strobe_cnt)
+            && clamp == int'(u_dut.u_top.u_ictl.o_evt.clamp);
+      end
+      if (ev != 0 || u_dut.u_top.u_ictl.o_place_valid)
+        b_ictl.compare(ok, $sformatf(
+                       "cycle %0d seq %0d/%0d count %0d/%0d parity %0d/%0d base %h/%h mu %h/%h",
+                       cycle,
+                       u_dut.u_top.u_ictl.o_vec_seq,
+                       vec_seq,
+                       u_dut.u_top.u_ictl.o_count,
+                       count,
+                       u_dut.u_top.u_ictl.o_parity,
+                       parity,
+                       64'(u_dut.u_top.u_ictl.o_base),
+                       base,
+                       256'(u_dut.u_top.u_ictl.o_mu),
+                       mu
+                       ));
+      b_wsum.compare(wsum == 64'(signed'(u_dut.u_top.u_ictl.o_wsum)), $sformatf(
+                     "cycle %0d wsum %0d model %0d", cycle, u_dut.u_top.u_ictl.o_wsum, signed'(wsum)
+                     ));
+    end
+
+    // interpolator
+    ev = rdm_dpi_interp(
+      LANES,
+      int'(rst_n),
+      int'(u_dut.u_top.u_interp.i_valid),
+      pack_vec(
+        u_dut.u_top.u_interp.i_vec
+      ),
+      int'(u_dut.u_top.u_interp.i_freq),
+      int'(u_dut.u_top.u_interp.i_place_valid),
+      int'(u_dut.u_top.u_interp.i_count),
+      int'(u_dut.u_top.u_interp.i_parity),
+      64'(u_dut.u_top.u_interp.i_base),
+      256'(u_dut.u_top.u_interp.i_mu),
+      count,
+      parity,
+      pts,
+      freq
+    );
+    if (rst_n && (ev != 0 || u_dut.u_top.u_interp.o_valid))
+      b_interp.compare(
+          ev == int'(u_dut.u_top.u_interp.o_valid)
+                         && (ev == 0 || (count == int'(u_dut.u_top.u_interp.o_count)
+                                         && parity == int'(u_dut.u_top.u_interp.o_parity)
+                                         && freq == int'(u_dut.u_top.u_interp.o_freq)
+                                         && pts == pack_pts(
+          u_dut.u_top.u_interp.o_pts, count))), $sformatf(
+          "cycle %0d count %0d/%0d pts %h model %h",
+          cycle,
+          u_dut.u_top.u_interp.o_count,
+          count,
+          pack_pts(
+              u_dut.u_top.u_interp.o_pts, count
+          ),
+          pts
+          ));
+
+    // timing detector and loop filter
+    corr = rdm_dpi_ted(
+      LANES,
+      int'(rst_n),
+      192'(u_dut.u_top.u_ted.i_cfg),
+      int'(u_dut.u_top.u_ted.i_valid),
+      int'(u_dut.u_top.u_ted.i_count),
+      int'(u_dut.u_top.u_ted.i_parity),
+      pack_pts(
+        u_dut.u_top.u_ted.i_pts, int'(u_dut.u_top.u_ted.i_count)
+      ),
+      64'(signed'(u_dut.u_top.u_ted.i_wsum))
+    );
+    if (rst_n)
+      b_ted.compare(corr == longint'(signed'(u_dut.u_top.u_ted.o_corr)), $sformatf(
+                    "cycle %0d corr %0d model %0d", cycle, u_dut.u_top.u_ted.o_corr, corr));
+
+    // compactor
+    ev = rdm_dpi_compact(
+      WORD_PTS_TB,
+      int'(rst_n),
+      int'(u_dut.u_top.u_compact.i_valid),
+      int'(u_dut.u_top.u_compact.i_count),
+      int'(u_dut.u_top.u_compact.i_parity),
+      pack_pts(
+        u_dut.u_top.u_compact.i_pts, int'(u_dut.u_top.u_compact.i_count)
+      ),
+      int'(u_dut.u_top.u_compact.i_freq),
+      pts,
+      freq
+    );
+    if (rst_n && (ev != 0 || u_dut.u_top.u_compact.o_valid))
+      b_compact.compare(
+          ev == int'(u_dut.u_top.u_compact.o_valid)
+                          && (ev == 0 || (pts == 512'(u_dut.u_top.u_compact.o_pts)
+                                          && freq == int'(u_dut.u_top.u_compact.o_freq))),
+          $sformatf(
+          "cycle %0d valid %0d/%0d pts %h model %h",
+          cycle,
+          u_dut.u_top.u_compact.o_valid,
+          ev,
+          512'(u_dut.u_top.u_compact.o_pts),
+          pts
+          ));
+  end
+end
+
+function automatic void report_boundaries();
+  rdm_boundary all[$];
+  if (!units_on) $display("unit boundary models switched off in this run");
+  all = '{
+      b_front,
+      b_derot,
+      b_mfilt,
+      b_ictl,
+      b_wsum,
+      b_interp,
+      b_ted,
+      b_compact,
+      b_sync_delay,
+      b_sync_tags,
+      b_carrier_tags,
+      b_demap,
+      b_obuf
+  };
+  foreach (all[i]) begin
+    all[i].report();
+    if (all[i].mismatches != 0) fail($sformatf("%s boundary differs from its model", all[i].name));
+  end
+  $display("frames cut short by the next frame start at the synchronizer: %0d", sync_short);
+  $display("not compared bit by bit: synchronizer decisions (only the word delay and the tag");
+  $display("structure are checked), carrier feedforward rotation (only tags and beats), the");
+  $display("telemetry soft-symbol buffer, status and event outputs");
+endfunction
+
+// demapper boundary against its model
+typedef struct {
+  longint unsigned due;
+  logic [BEAT_LLRS*LLR_W-1:0] llr;
+  beat_info_t info;
+} dm_beat_t;
+dm_beat_t dm_queue[$];
+longint dm_checked;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    dm_queue.delete();
+    rdm_dpi_dm_reset();
+  end else if (probes_on) begin
+    if (u_dut.u_top.u_demap.i_valid) begin
+      dm_beat_t b;
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        sym_tag_t tag;
+        tag = u_dut.u_top.u_demap.i_tags[s];
+        rdm_dpi_dm_sym(s, int'(u_dut.u_top.u_demap.i_syms[s].re),
+                       int'(u_dut.u_top.u_demap.i_syms[s].im), int'(tag.field), int'(tag.eof),
+                       int'(tag.aborted), int'(tag.frame_id));
+      end
+      if (rdm_dpi_dm_word(
+              int'(u_dut.u_top.u_demap.i_beats),
+              int'(u_dut.u_top.u_demap.i_cfg.mer_win),
+              int'(u_dut.u_top.u_demap.i_cfg.nvar_override),
+              int'(u_dut.u_top.u_demap.i_cfg.nvar)
+          ) != 0) begin
+        b.due = cycle + 15;
+        b.llr = '0;
+        for (int j = 0; j < rdm_dpi_dm_get("count"); j++) begin
+          b.llr[30*j+:6]   = 6'(rdm_dpi_dm_llr(j, 0));
+          b.llr[30*j+6+:6] = 6'(rdm_dpi_dm_llr(j, 1));
+        end
+        b.info.count = SYM_CNT_W'(rdm_dpi_dm_get("count"));
+        b.info.first = 1'(rdm_dpi_dm_get("first"));
+        b.info.last = 1'(rdm_dpi_dm_get("last"));
+        b.info.aborted = 1'(rdm_dpi_dm_get("aborted"));
+        b.info.frame_id = FRAME_ID_W'(rdm_dpi_dm_get("frame_id"));
+        b.info.beats = BEATS_W'(rdm_dpi_dm_get("beats"));
+        dm_queue.push_back(b);
+      end
+    end
+    if (u_dut.u_top.u_demap.o_valid) begin
+      if (dm_queue.size() == 0) begin
+        b_demap.compare(1'b0, $sformatf("cycle %0d beat out with none expected", cycle));
+      end else begin
+        dm_beat_t b;
+        b = dm_queue.pop_front();
+        dm_checked++;
+        b_demap.compare(
+            b.due == cycle && u_dut.u_top.u_demap.o_llr === b.llr
+                          && u_dut.u_top.u_demap.o_info === b.info,
+            $sformatf(
+            "cycle %0d (due %0d) llr %h model %h info %h model %h",
+            cycle,
+            b.due,
+            u_dut.u_top.u_demap.o_llr,
+            b.llr,
+            u_dut.u_top.u_demap.o_info,
+            b.info
+            ));
+      end
+    end
+  end
+end
+
+// frame synchronizer, word delay and tag structure against the frame format
+typedef struct {
+  logic [WORD_PTS_TB*2*SYM_W-1:0] pts;
+  logic [FREQ_W-1:0] freq;
+} word_t;
+word_t sync_words[$];
+int sync_q;
+int sync_len;
+int sync_data_seen;
+int sync_open;
+field_e sync_data_field;
+logic [FRAME_ID_W-1:0] sync_id;
+rdm_boundary b_sync_delay = new("sync-dly");
+rdm_boundary b_sync_tags = new("sync-tag");
+
+function automatic field_e frame_field(frame_cfg_t f, int q, output bit last_data);
+  int n, spacing, pilots, data_q;
+  n = int'(f.data_len);
+  spacing = 32 * (int'(f.pilot_code) + 1);
+  pilots = f.pilot_en ? 32 * ((n - 1) / spacing) : 0;
+  last_data = 1'b0;
+  if (q < int'(f.uw_len)) return FLD_UW;
+  if (q < int'(f.uw_len) + HDR_SYMS) return FLD_HDR;
+  data_q = q - int'(f.uw_len) - HDR_SYMS;
+  last_data = data_q == n + pilots - 1;
+  if (f.pilot_en && (data_q % (spacing + 32)) >= spacing) return FLD_PILOT;
+  return FLD_DATA;
+endfunction
+
+function automatic int expected_beats(frame_cfg_t f, int lane);
+  int n, spacing, blocks, total;
+  n = int'(f.data_len);
+  spacing = 32 * (int'(f.pilot_code) + 1);
+  blocks = f.pilot_en ? (n - 1) / spacing : 0;
+  total = n + 32 * blocks;
+  return (lane + total - 1) / 8 + 1 - blocks * (lane == 0 ? 4 : 3);
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    sync_words.delete();
+    sync_open = 0;
+  end else if (units_on) begin
+    if (u_dut.u_top.u_compact.o_valid) begin
+      word_t w;
+      w.pts  = u_dut.u_top.u_compact.o_pts;
+      w.freq = u_dut.u_top.u_compact.o_freq;
+      sync_words.push_back(w);
+    end
+    if (u_dut.u_top.u_sync.o_valid) begin
+      word_t w;
+      bit first_data_word;
+      int first_lane;
+      if (sync_words.size() == 0) begin
+        b_sync_delay.compare(1'b0, $sformatf("cycle %0d word out with none in", cycle));
+      end else begin
+        w = sync_words.pop_front();
+        b_sync_delay.compare(
+            w.pts == u_dut.u_top.u_sync.o_pts && w.freq == u_dut.u_top.u_sync.o_freq, $sformatf(
+            "cycle %0d word differs from its input", cycle));
+      end
+      first_data_word = 1'b0;
+      first_lane = 0;
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        sym_tag_t tag;
+        frame_cfg_t f;
+        field_e want;
+        bit last_data;
+        tag = u_dut.u_top.u_sync.o_tags[s];
+        if (tag.sof) begin
+          sync_open = 1;
+          sync_q = 0;
+          sync_id = tag.frame_id;
+          sync_data_seen = 0;
+        end
+        if (!sync_open) begin
+          b_sync_tags.compare(tag.field == FLD_NONE && !tag.eof, $sformatf(
+                              "cycle %0d lane %0d field %0d outside a frame", cycle, s, tag.field));
+          continue;
+        end
+        f = u_dut.u_top.u_sync.i_frame_cfg[tag.bank];
+        want = frame_field(f, sync_q, last_data);
+        if (want == FLD_DATA && sync_data_seen == 0) begin
+          sync_data_field = tag.field;
+          if (tag.field == FLD_DATA) sync_accepted++;
+          else sync_dropped++;
+          first_data_word = 1'b1;
+          first_lane = s;
+        end
+        if (want == FLD_DATA) sync_data_seen++;
+        // a frame cut short by the next start ends with eof on a data-type symbol
+        if (tag.eof && !last_data && sync_q >= int'(f.uw_len) + HDR_SYMS
+            && (tag.field == FLD_DATA || tag.field == FLD_DROP)) begin
+          want = tag.field;
+          last_data = 1'b1;
+          sync_short++;
+        end
+        // data symbols are all data or all dropped within one frame
+        b_sync_tags.compare(
+            ((want == FLD_DATA) ? (tag.field == sync_data_field
+                            && (tag.field == FLD_DATA || tag.field == FLD_DROP))
+                            : (tag.field == want)) && tag.frame_id == sync_id
+                            && tag.eof == last_data && tag.sof == (sync_q == 0),
+            $sformatf(
+            "cycle %0d lane %0d q %0d field %0d want %0d eof %0d",
+            cycle,
+            s,
+            sync_q,
+            tag.field,
+            want,
+            tag.eof
+            ));
+        sync_q++;
+        if (last_data) sync_open = 0;
+      end
+      if (first_data_word) begin
+        int want_beats;
+        want_beats = sync_data_field == FLD_DATA ? expected_beats(
+            u_dut.u_top.u_sync.i_frame_cfg[u_dut.u_top.u_sync.o_tags[first_lane].bank],
+                first_lane) : 0;
+        b_sync_tags.compare(
+            int'(u_dut.u_top.u_sync.o_beats) == want_beats, $sformatf(
+            "cycle %0d beats %0d, %0d expected", cycle, u_dut.u_top.u_sync.o_beats, want_beats));
+      end else begin
+        b_sync_tags.compare(u_dut.u_top.u_sync.o_beats == 0, $sformatf(
+                            "cycle %0d beats %0d on a word without a first data symbol",
+                            cycle,
+                            u_dut.u_top.u_sync.o_beats
+                            ));
+      end
+    end
+  end
+end
+
+// carrier feedforward section, tags and beats unchanged and in order
+typedef struct {
+  sym_tag_t [WORD_SYMS-1:0] tags;
+  logic [BEATS_W-1:0] beats;
+} tag_word_t;
+tag_word_t carrier_words[$];
+rdm_boundary b_carrier_tags = new("car-tag");
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    carrier_words.delete();
+  end else if (units_on) begin
+    if (u_dut.u_top.u_carrier_ff.i_valid) begin
+      tag_word_t w;
+      w.tags  = u_dut.u_top.u_carrier_ff.i_tags;
+      w.beats = u_dut.u_top.u_carrier_ff.i_beats;
+      carrier_words.push_back(w);
+    end
+    if (u_dut.u_top.u_carrier_ff.o_valid) begin
+      if (carrier_words.size() == 0) begin
+        b_carrier_tags.compare(1'b0, $sformatf("cycle %0d word out with none in", cycle));
+      end else begin
+        tag_word_t w;
+        w = carrier_words.pop_front();
+        b_carrier_tags.compare(
+            w.tags == u_dut.u_top.u_carrier_ff.o_tags
+                                 && w.beats == u_dut.u_top.u_carrier_ff.o_beats,
+            $sformatf("cycle %0d tags or beats changed", cycle));
+      end
+    end
+  end
+end
+
+// output buffer admission model and port order
+typedef struct {
+  logic [255:0] data;
+  logic [4:0] user;
+  logic last;
+} port_beat_t;
+port_beat_t obuf_queue[$];
+int obuf_used;
+int obuf_slot;
+int obuf_rows_open;
+bit obuf_open;
+logic [FRAME_ID_W-1:0] obuf_open_id;
+int obuf_open_left;
+longint obuf_admitted;
+longint obuf_dropped;
+longint obuf_out_slot;
+longint obuf_checked;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    obuf_queue.delete();
+    obuf_used = 0;
+    obuf_open = 1'b0;
+    obuf_out_slot = 0;
+  end else if (probes_on && obuf_check_on) begin
+    int used_before;
+    used_before = obuf_used;
+
+    // port side
+    if (llr_if.tvalid && llr_if.tready) begin
+      if (obuf_queue.size() == 0) begin
+        b_obuf.compare(1'b0, $sformatf("cycle %0d beat on the port with none stored", cycle));
+      end else begin
+        port_beat_t b;
+        b = obuf_queue.pop_front();
+        obuf_checked++;
+        b_obuf.compare(
+            llr_if.tdata === b.data && llr_if.tuser === b.user && llr_if.tlast === b.last,
+            $sformatf(
+            "cycle %0d port beat user %h last %b, model user %h last %b",
+            cycle,
+            llr_if.tuser,
+            llr_if.tlast,
+            b.user,
+            b.last
+            ));
+        // a row leaves with slot 1 or with a frame's last beat in slot 0
+        if (obuf_out_slot == 1 || b.last) begin
+          obuf_used--;
+          obuf_out_slot = 0;
+        end else begin
+          obuf_out_slot = 1;
+        end
+      end
+    end
+
+    // input side, admission on the used count at the start of the clock
+    if (u_dut.u_top.u_obuf.i_valid) begin
+      beat_info_t info;
+      port_beat_t b;
+      info   = u_dut.u_top.u_obuf.i_info;
+      b.data = 256'(u_dut.u_top.u_obuf.i_data);
+      b.user = {info.aborted & info.last, info.count};
+      b.last = info.last;
+      if (info.first) begin
+        int need;
+        need = (info.beats == 0) ? 1 : (int'(info.beats) + 1) / 2;
+        if (used_before + need <= 256) begin
+          obuf_used += need;
+          obuf_open = 1'b1;
+          obuf_open_id = info.frame_id;
+          obuf_open_left = 2 * need;
+          obuf_admitted++;
+        end else begin
+          obuf_open = 1'b0;
+          obuf_dropped++;
+        end
+      end
+      if (obuf_open && info.frame_id == obuf_open_id && obuf_open_left > 0) begin
+        obuf_queue.push_back(b);
+        obuf_open_left--;
+        if (info.last) obuf_open = 1'b0;
+      end
+    end
+  end
+end
+
+// the telemetry top holds the soft stream to the port rules only
+
+task automatic reset_block(int cycles);
+  rst_n <= 1'b0;
+  repeat (cycles) @(posedge clk);
+  rst_n <= 1'b1;
+endtask
+
+// frame format and loop settings of the run
+int uw_len;
+longint unsigned uw;
+int data_len;
+int pilot_en;
+int pilot_code;
+real esn0_db;
+int unsigned coef[MFILT_COEFS];
+
+// loop registers from b_l*t, as software derives them
+real loop_bnt = 1e-3;
+real rolloff = 0.2;
+
+function automatic void mant_exp(real gain, output int mant, output int exponent);
+  exponent = 0;
+  while (gain * (2.0 ** exponent) < 32768.0 && exponent < 63) exponent++;
+  mant = int'(gain * (2.0 ** exponent) + 0.5);
+  if (mant > 65535) mant = 65535;
+endfunction
+
+function automatic logic [31:0] signed_digits(real g);
+  logic [31:0] sd;
+  real rest;
+  sd   = '0;
+  rest = g;
+  for (int d = 0; d < 3; d++) begin
+    int  shift;
+    real mag;
+    mag = rest < 0 ? -rest : rest;
+    if (mag < 2.0 ** -15.5) break;
+    shift = int'(-$ln(mag) / $ln(2.0) + 0.5);
+    if (shift < 1) shift = 1;
+    if (shift > 15) shift = 15;
+    sd[5*d+:5] = {rest < 0 ? 1'b1 : 1'b0, 4'(shift)};
+    rest = rest - (rest < 0 ? -1.0 : 1.0) * 2.0 ** (-shift);
+  end
+  return sd;
+endfunction
+
+task automatic program_loop();
+  real sps, v, n, es, kappa, k, b, zeta, theta, den, gp, gi, kp, ki;
+  int kp_mant, kp_exp, ki_mant, ki_exp;
+  sps = 2.4;
+  v = real'(LANES) / sps;
+  n = 2.0 * v;
+  // on-time energy from the agc target, 3 fraction bits and the raised-cosine peak
+  es = 2048.0 * 128.0 * 64.0 / (1.0 - rolloff / 4.0);
+  kappa = 0.624;
+  k = kappa * es / (1024.0 * sps);
+  zeta = 2.0;
+  b = loop_bnt * v / (1.0 + 5.5 * loop_bnt * v);
+  theta = b / (zeta + 1.0 / (4.0 * zeta));
+  den = 1.0 + 2.0 * zeta * theta + theta * theta;
+  gp = 4.0 * zeta * theta / den;
+  gi = 4.0 * theta * theta / den;
+  kp = gp * 65536.0 / (k * n);
+  ki = gi * 65536.0 / (k * n);
+  mant_exp(kp, kp_mant, kp_exp);
+  mant_exp(ki, ki_mant, ki_exp);
+  apb.write(REG_TED_KP, {10'h0, 6'(kp_exp), 16'(kp_mant)});
+  apb.write(REG_TED_KI, {10'h0, 6'(ki_exp), 16'(ki_mant)});
+  apb.write(REG_TED_COMP, {
+            signed_digits(real'(kp_mant) * 2.0 ** (-16 - kp_exp) * k) [15:0], 16'(int'(k + 0.5))});
+  $display("loop b_l*t %.1e: K %.1f, kp 0x%04h/%0d, ki 0x%04h/%0d", loop_bnt, k, kp_mant, kp_exp,
+           ki_mant, ki_exp);
+endtask
+
+task automatic program_block();
+  program_loop();
+  apb.write(REG_SYNC_THRESH, {16'(sync_check), 16'(sync_search)});
+  apb.write(REG_FRAME_UW_LO, uw[31:0]);
+  apb.write(REG_FRAME_UW_HI, uw[63:32]);
+  apb.write(REG_FRAME_LEN, {4'h0, 12'(data_len), 9'h0, 7'(uw_len)});
+  apb.write(REG_FRAME_MODE, {11'h0, 5'(pilot_code), 7'h0, 1'(pilot_en), 6'h0, 2'(MOD_QPSK)});
+  for (int k = 0; k < MFILT_COEFS; k++) apb.write(REG_MFILT_COEF_0 + 16'(4 * k), coef[k]);
+  apb.write(REG_CTRL, CTRL_COMMIT);
+  wait_commit();
+endtask
+
+// the commit applies on a later edge while the synchronizer is out of lock
+task automatic wait_commit();
+  logic [31:0] status;
+  for (int i = 0; i < 8; i++) begin
+    apb.read(REG_COMMIT_STATUS, status);
+    if (status[1:0] == 2'b10) return;
+  end
+  fail($sformatf("commit not applied, COMMIT_STATUS 0x%08h", status));
+endtask
+
+task automatic load_coefficients();
+  string path;
+  int fd;
+  if (!$value$plusargs("coef=%s", path)) path = "dv/tests/cases/mfilt_rrc_r20_sps2p4.txt";
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    $fatal(1, "TEST FAILED: coefficient file %s not found", path);
+  end
+  for (int k = 0; k < MFILT_COEFS; k++) begin
+    string line;
+    int n;
+    do begin
+      line = "";
+      n = $fgets(line, fd);
+    end while (n > 0 && (line.len() < 2 || line[0] == "#"));
+    if (n <= 0 || $sscanf(line, "%h", coef[k]) != 1)
+      $fatal(1, "TEST FAILED: coefficient file %s ends before tap %0d", path, k);
+  end
+  $fclose(fd);
+endtask
+
+task automatic wait_frames(int frames, int per_frame_cycles);
+  longint target;
+  longint limit;
+  target = llr_sink.frames + frames;
+  limit  = longint'(frames) * per_frame_cycles + 20000;
+  while (llr_sink.frames < target && limit > 0) begin
+    @(posedge clk);
+    limit--;
+  end
+  if (llr_sink.frames < target) begin
+    logic [31:0] lock;
+    apb.read(REG_LOCK, lock);
+    $display("LOCK register 0x%08h, synchronizer frames %0d accepted, %0d dropped", lock,
+             sync_accepted, sync_dropped);
+  end
+  if (llr_sink.frames < target)
+    fail(
+        $sformatf(
+        "%0d frames expected at the LLR port, %0d seen", frames, llr_sink.frames - (target - frames)
+        ));
+endtask
+
+function automatic int frame_cycles();
+  real symbols_per_clock;
+  symbols_per_clock = real'(LANES) / 2.4;
+  return int'(real'(rdm_dpi_frame_length()) / symbols_per_clock) + 8;
+endfunction
+
+function automatic void check_clean(string what, longint min_frames);
+  longint frames, structure, unmatched, bit_errors, lost;
+  frames = rdm_dpi_sb_get("frames");
+  structure = rdm_dpi_sb_get("structure_errors");
+  unmatched = rdm_dpi_sb_get("unmatched");
+  bit_errors = rdm_dpi_sb_get("bit_errors");
+  lost = rdm_dpi_sb_get("lost");
+  $display("%s: %0d frames, %0d bit errors, %0d lost, %0d structure errors, %0d unmatched", what,
+           frames, bit_errors, lost, structure, unmatched);
+  if (frames < min_frames)
+    fail($sformatf("%s: %0d frames, at least %0d expected", what, frames, min_frames));
+  if (structure != 0 || unmatched != 0 || bit_errors != 0 || lost != 0)
+    fail($sformatf("%s: frames not clean", what));
+endfunction
+
+task automatic read_counter(int n, output logic [31:0] value);
+  apb.read(cnt_addr(n), value);
+endtask
+
+// test 1, access in the first cycle after reset and reset in mid-traffic
+task automatic test_reset();
+  logic [31:0] data;
+  bit err;
+
+  // setup phase and a sample vector in the first cycle after reset
+  rst_n <= 1'b0;
+  repeat (4) @(posedge clk);
+  smp.enable = 1'b1;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  fork
+    apb.access(1'b0, REG_ID, '0, 4'h0, data, err);
+    begin
+      @(posedge clk);
+      if (!smp_if.valid) fail("no sample vector in the first cycle after reset");
+    end
+  join
+  if (err || data !== ID_VALUE)
+    fail($sformatf("ID read in the first cycle after reset: 0x%08h err %0d", data, err));
+  apb.check(REG_BUILD, BUILD_VALUE);
+  program_block();
+
+  wait_frames(6, frame_cycles());
+  check_clean("before reset", 3);
+
+  // reset in mid-traffic, then the block must re-acquire on its own
+  repeat (frame_cycles() / 3) @(posedge clk);
+  reset_block(7);
+  rdm_dpi_sb_cut();
+  fork
+    apb.access(1'b0, REG_ID, '0, 4'h0, data, err);
+  join
+  if (err || data !== ID_VALUE)
+    fail($sformatf("ID read after the mid-traffic reset: 0x%08h err %0d", data, err));
+  program_block();
+  rdm_dpi_sb_clear();
+  wait_frames(6, frame_cycles());
+  check_clean("after reset", 3);
+endtask
+
+// test 2, qpsk at one rate with llr beats against the model
+task automatic test_qpsk();
+  longint frames;
+  wait_frames(3, frame_cycles());
+  rdm_dpi_sb_clear();
+  frames = 8;
+  void'($value$plusargs("frames=%d", frames));
+  wait_frames(int'(frames), frame_cycles());
+  check_clean("qpsk", frames - 1);
+  $display("demapper beats checked against the model: %0d", dm_checked);
+  $display("output buffer beats checked against the model: %0d", obuf_checked);
+  if (dm_checked == 0) fail("no demapper beat checked");
+endtask
+
+// test 3, stalls at the buffer limit and beyond
+task automatic test_backpressure();
+  logic [31:0] drops_before, drops_after;
+  longint lost;
+  wait_frames(3, frame_cycles());
+  rdm_dpi_sb_clear();
+
+  // 256-beat stalls, each drained at full ready before the next one
+  for (int i = 0; i < 6; i++) begin
+    llr_sink.stall(256);
+    repeat (256 + 5 * frame_cycles()) @(posedge clk);
+  end
+
+  // random ready a little above the beat rate of the input
+  llr_sink.ready_percent = 95;
+  repeat (4 * frame_cycles()) @(posedge clk);
+  llr_sink.ready_percent = 100;
+  wait_frames(2, frame_cycles());
+  check_clean("256-beat stalls", 4);
+  read_counter(CNT_OBUF_FRAME_DROP, drops_before);
+  if (drops_before != 0) fail($sformatf("%0d frames dropped with 256-beat stalls", drops_before));
+
+  // a stall far past the buffer drops whole frames and counts them
+  rdm_dpi_sb_clear();
+  llr_sink.stall(6 * frame_cycles());
+  repeat (6 * frame_cycles()) @(posedge clk);
+  wait_frames(4, frame_cycles());
+  read_counter(CNT_OBUF_FRAME_DROP, drops_after);
+  lost = rdm_dpi_sb_get("lost");
+  $display("long stall: %0d frames dropped, %0d frames missing at the port",
+           drops_after - drops_before, lost);
+  if (rdm_dpi_sb_get("structure_errors") != 0 || rdm_dpi_sb_get("unmatched") != 0)
+    fail("partial or damaged frame after a long stall");
+  if (drops_after == drops_before) fail("long stall dropped no frame");
+  if (longint'(drops_after - drops_before) != lost)
+    fail("dropped frames differ from the frames missing at the port");
+endtask
+
+// test 4, rms timing error after lock
+task automatic test_timing();
+  real rms;
+  longint vectors;
+  vectors = 60000;
+  void'($value$plusargs("lock_vectors=%d", vectors));
+  repeat (vectors) @(posedge clk);
+  rdm_dpi_timing_clear();
+  timing_on = 1'b1;
+  vectors   = 30000;
+  void'($value$plusargs("measure_vectors=%d", vectors));
+  repeat (vectors) @(posedge clk);
+  timing_on = 1'b0;
+  rms = rdm_dpi_timing_get("rms");
+  $display("timing error after lock: rms %.5f T, mean %.5f T over %0d symbols (target rms 0.01 T)",
+           rms, rdm_dpi_timing_get("mean"), longint'(rdm_dpi_timing_get("count")));
+  $display("floating-point receiver: rms %.5f T", rdm_dpi_frx_get("timing_rms"));
+  $display("on-time energy at the detector %.4g, %.4g assumed for the loop registers",
+           es_sum / real'(es_count > 0 ? es_count : 1),
+           2048.0 * 128.0 * 64.0 / (1.0 - rolloff / 4.0));
+  if (rdm_dpi_timing_get("count") < 1000) fail("too few interpolation instants measured");
+  else if (rms > 0.01) fail($sformatf("rms timing error %.5f T above 0.01 T", rms));
+endtask
+
+// test 5, qpsk ber against theory
+task automatic test_ber();
+  real points[$];
+  longint symbols;
+  string list;
+  symbols = 20000;
+  void'($value$plusargs("symbols=%d", symbols));
+  if ($value$plusargs("points=%s", list)) begin
+    int start;
+    start = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        points.push_back(list.substr(start, i - 1).atoreal());
+        start = i + 1;
+      end
+    end
+  end else begin
+    points = '{1.0, 2.0, 3.0, 4.0, 5.0, 6.0, 7.0, 8.0};
+  end
+
+  wait_frames(4, frame_cycles());
+  foreach (points[p]) begin
+    real ber, theory, loss;
+    longint bits, bit_errors;
+    rdm_dpi_set_esn0(points[p], 1);
+    wait_frames(3, frame_cycles());
+    rdm_dpi_sb_clear();
+    rdm_dpi_frx_clear();
+    wait_frames(int'((2 * symbols + 2 * data_len - 1) / (2 * data_len)), frame_cycles());
+    bits = rdm_dpi_sb_get("bits");
+    bit_errors = rdm_dpi_sb_get("bit_errors");
+    ber = real'(bit_errors) / real'(bits);
+    theory = rdm_dpi_theory_ber(points[p]);
+    loss = points[p] - rdm_dpi_esn0_for_ber(ber);
+    $display("ber es/n0 %4.1f dB: %0d bits, ber %.4e, theory %.4e, loss %.3f dB", points[p], bits,
+             ber, theory, loss);
+    $display("floating-point receiver at %4.1f dB: ber %.4e, zero llrs %0d", points[p],
+             rdm_dpi_frx_get("ber"), rdm_dpi_sb_get("zero_llrs"));
+    if (rdm_dpi_sb_get("structure_errors") != 0) fail("ber: frame structure errors");
+    if (loss > 0.2 || loss < -0.2)
+      fail($sformatf("ber at %.1f dB is %.3f dB from theory", points[p], loss));
+  end
+endtask
+
+initial begin
+  longint unsigned frames;
+  real ppm;
+  real phase;
+  cycle = 0;
+  rst_n = 1'b0;
+  probes_on = 1'b1;
+  timing_on = 1'b0;
+  obuf_check_on = 1'b1;
+  units_on = !$test$plusargs("no_units");
+  if (!$value$plusargs("test=%s", test_name)) test_name = "qpsk";
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+
+  check_register_map();
+  apb = new(apb_if);
+  smp = new(smp_if, LANES, seed);
+  llr_sink = new(llr_if, "llr", 1'b1, seed + 17);
+  apb.idle();
+  smp.idle();
+
+  // frame format and channel
+  uw_len = 32;
+  uw = 64'h1ACFFC1D;
+  data_len = 2048;
+  pilot_en = 0;
+  pilot_code = 31;
+  void'($value$plusargs("data_len=%d", data_len));
+  void'($value$plusargs("pilot_en=%d", pilot_en));
+  void'($value$plusargs("pilot_code=%d", pilot_code));
+  void'($value$plusargs("bnt=%f", loop_bnt));
+  void'($value$plusargs("sync_search=%h", sync_search));
+  void'($value$plusargs("sync_check=%h", sync_check));
+  rdm_dpi_frame_set("uw_len", uw_len);
+  rdm_dpi_frame_set("uw", longint'(uw));
+  rdm_dpi_frame_set("data_len", data_len);
+  rdm_dpi_frame_set("pilot_en", pilot_en);
+  rdm_dpi_frame_set("pilot_code", pilot_code);
+  rdm_dpi_frame_set("seed", seed);
+  rdm_dpi_chan_set("sps", 2.4);
+  rdm_dpi_chan_set("rolloff", 0.2);
+  rdm_dpi_chan_set("seed", seed);
+  rdm_dpi_chan_set("level", 512.0);
+  esn0_db = 20.0;
+  void'($value$plusargs("esn0=%f", esn0_db));
+  rdm_dpi_chan_set("esn0_db", esn0_db);
+  rdm_dpi_chan_set("noise_en", 1.0);
+  ppm = 0.0;
+  if ($value$plusargs("ppm=%f", ppm)) rdm_dpi_chan_set("ppm", ppm);
+  phase = 0.3;
+  void'($value$plusargs("phase=%f", phase));
+  rdm_dpi_chan_set("phase", phase);
+  rdm_dpi_chan_set("frx", (test_name == "timing" || test_name == "ber") ? 1.0 : 0.0);
+  rdm_dpi_start();
+  load_coefficients();
+
+  fork
+    smp.run();
+    llr_sink.run();
+  join_none
+
+  // the block is configured before the converter starts, except in the reset test
+  if (test_name != "reset") begin
+    reset_block(10);
+    @(posedge clk);
+    if (test_name == "ber") rdm_dpi_set_esn0(10.0, 1);
+    program_block();
+    smp.enable = 1'b1;
+  end
+
+  case (test_name)
+    "reset": test_reset();
+    "qpsk": test_qpsk();
+    "backpressure": test_backpressure();
+    "timing": test_timing();
+    "ber": test_ber();
+    default: fail($sformatf("unknown test %s", test_name));
+  endcase
+
+  report_boundaries();
+  $display("%s: %0d cycles, %0d sample vectors, %0d LLR beats, %0d frames", test_name, cycle,
+           smp.vectors, llr_sink.beats, llr_sink.frames);
+  if (errors == 0) begin
+    $display("TEST PASSED");
+    $finish;
+  end else begin
+    $fatal(1, "TEST FAILED (%0d errors)", errors);
+  end
+end

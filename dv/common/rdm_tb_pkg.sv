@@ -1,0 +1,399 @@
+package rdm_tb_pkg;
+
+  import rdm_tb_regs_pkg::*;
+
+  // channel, frame builder and floating-point receiver
+  import "DPI-C" function void rdm_dpi_chan_set(
+    input string key,
+    input real   value
+  );
+  import "DPI-C" function void rdm_dpi_frame_set(
+    input string  key,
+    input longint value
+  );
+  import "DPI-C" function void rdm_dpi_start();
+  import "DPI-C" function void rdm_dpi_set_esn0(
+    input real esn0_db,
+    input int  noise_en
+  );
+  import "DPI-C" function void rdm_dpi_sample(
+    output int re,
+    output int im
+  );
+  import "DPI-C" function longint rdm_dpi_samples();
+  import "DPI-C" function real rdm_dpi_theory_ber(input real esn0_db);
+  import "DPI-C" function real rdm_dpi_esn0_for_ber(input real ber);
+  import "DPI-C" function longint rdm_dpi_tx_frames();
+  import "DPI-C" function int rdm_dpi_frame_length();
+  import "DPI-C" function real rdm_dpi_frx_get(input string key);
+  import "DPI-C" function void rdm_dpi_frx_clear();
+
+  // llr scoreboard
+  import "DPI-C" function int rdm_dpi_beat(
+    input bit [255:0] tdata,
+    input int count,
+    input int last,
+    input int aborted
+  );
+  import "DPI-C" function void rdm_dpi_sb_clear();
+  import "DPI-C" function longint rdm_dpi_sb_get(input string key);
+  import "DPI-C" function void rdm_dpi_sb_verbose(input int on);
+  import "DPI-C" function void rdm_dpi_sb_cut();
+  import "DPI-C" function int rdm_dpi_reg_offset(input string name);
+
+  // timing error against the channel
+  import "DPI-C" function void rdm_dpi_instant(input real t);
+  import "DPI-C" function void rdm_dpi_timing_clear();
+  import "DPI-C" function real rdm_dpi_timing_get(input string key);
+
+  // demapper model
+  import "DPI-C" function void rdm_dpi_dm_reset();
+  import "DPI-C" function void rdm_dpi_dm_sym(
+    input int s,
+    input int re,
+    input int im,
+    input int field,
+    input int eof,
+    input int aborted,
+    input int frame_id
+  );
+  import "DPI-C" function int rdm_dpi_dm_word(
+    input int beats,
+    input int mer_win,
+    input int nvar_override,
+    input int nvar
+  );
+  import "DPI-C" function int rdm_dpi_dm_llr(
+    input int j,
+    input int b
+  );
+  import "DPI-C" function int rdm_dpi_dm_get(input string key);
+
+  // fixed-point unit models, one call per clock with the unit's inputs
+  import "DPI-C" function int rdm_dpi_front(
+    input int lanes,
+    input int rst_n,
+    input bit [127:0] cfg,
+    input int valid,
+    input bit [383:0] vec,
+    output bit [383:0] out_vec
+  );
+  import "DPI-C" function int rdm_dpi_derot(
+    input int lanes,
+    input int rst_n,
+    input bit [127:0] cfg,
+    input int fll,
+    input int valid,
+    input bit [383:0] vec,
+    output bit [383:0] out_vec,
+    output int out_freq
+  );
+  import "DPI-C" function int rdm_dpi_mfilt(
+    input int lanes,
+    input int rst_n,
+    input bit [447:0] cfg,
+    input int valid,
+    input bit [383:0] vec,
+    input int freq,
+    output bit [383:0] out_vec,
+    output int out_freq
+  );
+  import "DPI-C" function int rdm_dpi_mfilt_gain();
+  import "DPI-C" function int rdm_dpi_ictl(
+    input int lanes,
+    input int win,
+    input int rst_n,
+    input bit [63:0] step,
+    input int valid,
+    input bit [63:0] corr,
+    output int count,
+    output int parity,
+    output bit [63:0] base,
+    output bit [255:0] mu,
+    output int vec_seq,
+    output int strobe_cnt,
+    output int clamp,
+    output bit [63:0] wsum
+  );
+  import "DPI-C" function int rdm_dpi_interp(
+    input int lanes,
+    input int rst_n,
+    input int valid,
+    input bit [383:0] vec,
+    input int freq,
+    input int place_valid,
+    input int count,
+    input int parity,
+    input bit [63:0] base,
+    input bit [255:0] mu,
+    output int out_count,
+    output int out_parity,
+    output bit [511:0] out_pts,
+    output int out_freq
+  );
+  import "DPI-C" function longint rdm_dpi_ted(
+    input int lanes,
+    input int rst_n,
+    input bit [191:0] cfg,
+    input int valid,
+    input int count,
+    input int parity,
+    input bit [511:0] pts,
+    input bit [63:0] wsum
+  );
+  import "DPI-C" function int rdm_dpi_compact(
+    input int word_pts,
+    input int rst_n,
+    input int valid,
+    input int count,
+    input int parity,
+    input bit [511:0] pts,
+    input int freq,
+    output bit [511:0] out_pts,
+    output int out_freq
+  );
+
+  // mismatch bookkeeping per unit boundary
+  class rdm_boundary;
+    string  name;
+    longint checked;
+    longint mismatches;
+
+    function new(string name);
+      this.name = name;
+    endfunction
+
+    function void compare(bit ok, string detail);
+      checked++;
+      if (!ok) begin
+        mismatches++;
+        if (mismatches <= 5) $display("%s: mismatch %0d: %s", name, mismatches, detail);
+      end
+    endfunction
+
+    function void report();
+      $display("boundary %-8s %0d outputs checked, %0d mismatches", name, checked, mismatches);
+    endfunction
+  endclass
+
+  int unsigned errors;
+
+  // the testbench map, written from the interface document, against the software header
+  function automatic void check_register_map();
+    string names[$];
+    logic [15:0] offsets[$];
+    names = '{
+        "ID",
+        "BUILD",
+        "CTRL",
+        "COMMIT_STATUS",
+        "IRQ_STATUS",
+        "IRQ_ENABLE",
+        "LOCK",
+        "TED_KP",
+        "TED_KI",
+        "TED_COMP",
+        "TED_CTRL",
+        "MFILT_COEF_0",
+        "FRAME_UW_LO",
+        "FRAME_UW_HI",
+        "FRAME_LEN",
+        "FRAME_MODE",
+        "CNT_BASE"
+    };
+    offsets = '{
+        REG_ID,
+        REG_BUILD,
+        REG_CTRL,
+        REG_COMMIT_STATUS,
+        REG_IRQ_STATUS,
+        REG_IRQ_ENABLE,
+        REG_LOCK,
+        REG_TED_KP,
+        REG_TED_KI,
+        REG_TED_COMP,
+        REG_TED_CTRL,
+        REG_MFILT_COEF_0,
+        REG_FRAME_UW_LO,
+        REG_FRAME_UW_HI,
+        REG_FRAME_LEN,
+        REG_FRAME_MODE,
+        REG_CNT_BASE
+    };
+    foreach (names[i]) begin
+      int header;
+      header = rdm_dpi_reg_offset(names[i]);
+      if (header != int'(offsets[i]))
+        fail($sformatf(
+             "register %s at 0x%04h, software header has 0x%04h", names[i], offsets[i], header));
+    end
+  endfunction
+
+  // errors are counted and the run ends with a fatal, so every check reports
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR: [%0t] %s", $time, msg);
+  endfunction
+
+  class rdm_apb_driver;
+    virtual rdm_apb_if vif;
+
+    function new(virtual rdm_apb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void idle();
+      vif.psel    = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite  = 1'b0;
+      vif.paddr   = '0;
+      vif.pwdata  = '0;
+      vif.pstrb   = '0;
+      vif.pprot   = '0;
+    endfunction
+
+    // called just after an edge, so the setup phase takes the next cycle
+    task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                           input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+      vif.psel    <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= write;
+      vif.paddr   <= addr;
+      vif.pwdata  <= wdata;
+      vif.pstrb   <= write ? strb : 4'h0;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      do @(posedge vif.clk); while (vif.pready !== 1'b1);
+      rdata = vif.prdata;
+      err   = vif.pslverr;
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+    endtask
+
+    task automatic write(input logic [15:0] addr, input logic [31:0] data);
+      logic [31:0] rdata;
+      bit err;
+      access (1'b1, addr, data, 4'hF, rdata, err);
+      if (err) fail($sformatf("apb write 0x%04h = 0x%08h gave PSLVERR", addr, data));
+    endtask
+
+    task automatic read(input logic [15:0] addr, output logic [31:0] data);
+      bit err;
+      access (1'b0, addr, '0, 4'h0, data, err);
+      if (err) fail($sformatf("apb read 0x%04h gave PSLVERR", addr));
+    endtask
+
+    task automatic check(input logic [15:0] addr, input logic [31:0] expected);
+      logic [31:0] data;
+      read(addr, data);
+      if (data !== expected)
+        fail($sformatf("apb read 0x%04h = 0x%08h, expected 0x%08h", addr, data, expected));
+    endtask
+  endclass
+
+  class rdm_smp_driver;
+    virtual rdm_smp_if vif;
+    int lanes;
+    int gap_percent;
+    bit enable;
+    bit hold_low;
+    longint unsigned vectors;
+    int unsigned seed;
+
+    function new(virtual rdm_smp_if vif, int lanes, int unsigned seed);
+      this.vif = vif;
+      this.lanes = lanes;
+      this.seed = seed;
+      gap_percent = 0;
+      enable = 1'b0;
+      hold_low = 1'b0;
+      vectors = 0;
+    endfunction
+
+    function void idle();
+      vif.valid = 1'b0;
+      vif.re    = '0;
+      vif.im    = '0;
+    endfunction
+
+    task automatic run();
+      forever begin
+        @(posedge vif.clk);
+        if (enable && !hold_low && ($urandom(seed) % 100) >= gap_percent) begin
+          logic [15:0][11:0] re, im;
+          re = '0;
+          im = '0;
+          vif.index <= rdm_dpi_samples();
+          for (int l = 0; l < lanes; l++) begin
+            int r, i;
+            rdm_dpi_sample(r, i);
+            re[l] = 12'(r);
+            im[l] = 12'(i);
+          end
+          vif.valid <= 1'b1;
+          vif.re    <= re;
+          vif.im    <= im;
+          vectors++;
+        end else begin
+          vif.valid <= 1'b0;
+          vif.re    <= 'x;
+          vif.im    <= 'x;
+        end
+        seed = seed * 1103515245 + 12345;
+      end
+    endtask
+  endclass
+
+  // axi4-stream sink with random ready and scheduled long stalls
+  class rdm_axis_sink;
+    virtual rdm_axis_if vif;
+    string name;
+    int ready_percent;
+    int stall_left;
+    bit check_llr;
+    longint beats;
+    longint frames;
+    longint aborts;
+    int unsigned rng;
+
+    function new(virtual rdm_axis_if vif, string name, bit check_llr, int unsigned seed);
+      this.vif = vif;
+      this.name = name;
+      this.check_llr = check_llr;
+      ready_percent = 100;
+      stall_left = 0;
+      beats = 0;
+      frames = 0;
+      aborts = 0;
+      rng = seed;
+    endfunction
+
+    function void stall(int cycles);
+      stall_left = cycles;
+    endfunction
+
+    task automatic run();
+      vif.tready <= 1'b0;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
+          beats++;
+          if (vif.tlast) frames++;
+          if (vif.tlast && vif.tuser[4]) aborts++;
+          if (check_llr)
+            void'(rdm_dpi_beat(
+                vif.tdata, int'(vif.tuser[3:0]), int'(vif.tlast), int'(vif.tuser[4])
+            ));
+        end
+        rng = rng * 1664525 + 1013904223;
+        if (stall_left > 0) begin
+          stall_left--;
+          vif.tready <= 1'b0;
+        end else begin
+          vif.tready <= (rng >> 8) % 100 < ready_percent;
+        end
+      end
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,66 @@
+package rdm_tb_regs_pkg;
+
+  // identification and control
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_BUILD = 16'h0004;
+  localparam logic [15:0] REG_CTRL = 16'h0008;
+  localparam logic [15:0] REG_COMMIT_STATUS = 16'h000C;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0014;
+
+  localparam logic [31:0] CTRL_COMMIT = 32'h1;
+  localparam logic [31:0] CTRL_CNT_CLEAR = 32'h2;
+  localparam logic [31:0] COMMIT_PENDING = 32'h1;
+  localparam logic [31:0] COMMIT_DONE = 32'h2;
+
+  localparam logic [31:0] ID_VALUE = 32'h52444D01;
+  localparam logic [31:0] BUILD_GATEWAY = 32'h00000310;
+  localparam logic [31:0] BUILD_TELEMETRY = 32'h00000404;
+
+  // status
+  localparam logic [15:0] REG_LOCK = 16'h0100;
+  localparam logic [15:0] REG_SYNC_HEADER = 16'h0104;
+  localparam logic [15:0] REG_TED_INTEG_LO = 16'h011C;
+  localparam logic [15:0] REG_TED_INTEG_HI = 16'h0120;
+  localparam logic [15:0] REG_MER_SIG = 16'h012C;
+  localparam logic [15:0] REG_MER_ERR = 16'h0130;
+  localparam logic [15:0] REG_NVAR_EST = 16'h0134;
+  localparam logic [15:0] REG_OBUF_LEVEL = 16'h0138;
+
+  // configuration
+  localparam logic [15:0] REG_FRONT_CTRL = 16'h0200;
+  localparam logic [15:0] REG_FRONT_AGC = 16'h020C;
+  localparam logic [15:0] REG_DEROT_FREQ = 16'h0220;
+  localparam logic [15:0] REG_ICTL_STEP_LO = 16'h0240;
+  localparam logic [15:0] REG_ICTL_STEP_HI = 16'h0244;
+  localparam logic [15:0] REG_TED_KP = 16'h0260;
+  localparam logic [15:0] REG_TED_KI = 16'h0264;
+  localparam logic [15:0] REG_TED_COMP = 16'h0268;
+  localparam logic [15:0] REG_TED_CTRL = 16'h026C;
+  localparam logic [15:0] REG_MFILT_AGC_CTRL = 16'h0280;
+  localparam logic [15:0] REG_MFILT_AGC = 16'h0284;
+  localparam logic [15:0] REG_MFILT_COEF_0 = 16'h0300;
+  localparam logic [15:0] REG_SYNC_THRESH = 16'h0380;
+  localparam logic [15:0] REG_SYNC_CTRL = 16'h0384;
+  localparam logic [15:0] REG_FRAME_UW_LO = 16'h03A0;
+  localparam logic [15:0] REG_FRAME_UW_HI = 16'h03A4;
+  localparam logic [15:0] REG_FRAME_LEN = 16'h03A8;
+  localparam logic [15:0] REG_FRAME_MODE = 16'h03AC;
+  localparam logic [15:0] REG_CARRIER_CTRL = 16'h03C0;
+  localparam logic [15:0] REG_DEMAP_CTRL = 16'h03E0;
+
+  // event counters, counter n at 0x1000 + 4n
+  localparam logic [15:0] REG_CNT_BASE = 16'h1000;
+  localparam int CNT_SYNC_FRAME_OK = 13;
+  localparam int CNT_SYNC_HDR_FAIL = 17;
+  localparam int CNT_OBUF_FRAME_OUT = 25;
+  localparam int CNT_OBUF_FRAME_DROP = 26;
+  localparam int CNT_OBUF_FRAME_ABORT = 27;
+  localparam int CNT_SOFT_FRAME_OUT = 28;
+  localparam int CNT_SOFT_FRAME_DROP = 29;
+
+  function automatic logic [15:0] cnt_addr(int n);
+    return REG_CNT_BASE + 16'(4 * n);
+  endfunction
+
+endpackage

@@ -1,0 +1,216 @@
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "rdm_model.h"
+
+#define PULSE_HALF 24
+#define PULSE_RES 4096
+#define SYM_RING 256
+
+static rdm_chan_cfg_t chan;
+static rdm_frame_cfg_t frame_cfg;
+static rdm_rng_t data_rng;
+static rdm_rng_t noise_rng;
+static double *pulse;
+static double period;
+static double noise_sigma;
+static double allpass_delay;
+static int64_t sample_index;
+static int64_t saturations;
+
+// symbol stream
+static rdm_tx_frame_t *tx_frames;
+static int64_t tx_count;
+static int64_t next_symbol;
+static int64_t frame_symbol;
+static rdm_cpx_t ring[SYM_RING];
+static rdm_cpx_t allpass_x;
+static rdm_cpx_t allpass_y;
+
+double rdm_rrc(double u, double a) {
+  double eps = 1e-9;
+  if (fabs(u) < eps) return 1.0 - a + 4.0 * a / M_PI;
+  if (a > 0 && fabs(fabs(u) - 1.0 / (4.0 * a)) < eps)
+    return a / M_SQRT2 *
+           ((1 + 2 / M_PI) * sin(M_PI / (4 * a)) + (1 - 2 / M_PI) * cos(M_PI / (4 * a)));
+  double num = sin(M_PI * u * (1 - a)) + 4 * a * u * cos(M_PI * u * (1 + a));
+  double den = M_PI * u * (1 - 16 * a * a * u * u);
+  return num / den;
+}
+
+void rdm_chan_defaults(rdm_chan_cfg_t *cfg) {
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->sps = 2.4;
+  cfg->rolloff = 0.2;
+  cfg->delay = 40.0;
+  cfg->esn0_db = 100.0;
+  cfg->level = 512.0;
+  cfg->seed = 1;
+}
+
+static void start_frame(void) {
+  rdm_tx_frame_t *f = &tx_frames[tx_count % RDM_TX_FRAMES];
+  rdm_frame_build(&frame_cfg, &data_rng, f);
+  f->number = tx_count;
+  f->first_symbol = next_symbol;
+  tx_count++;
+  frame_symbol = 0;
+}
+
+static void push_symbol(void) {
+  const rdm_tx_frame_t *f = &tx_frames[(tx_count - 1) % RDM_TX_FRAMES];
+  if (frame_symbol >= f->length) {
+    start_frame();
+    f = &tx_frames[(tx_count - 1) % RDM_TX_FRAMES];
+  }
+  ring[next_symbol % SYM_RING] = f->sym[frame_symbol];
+  frame_symbol++;
+  next_symbol++;
+}
+
+void rdm_chan_init(const rdm_chan_cfg_t *cfg, const rdm_frame_cfg_t *fcfg) {
+  chan = *cfg;
+  frame_cfg = *fcfg;
+  rdm_rng_seed(&data_rng, fcfg->seed);
+  rdm_rng_seed(&noise_rng, cfg->seed ^ 0x5DEECE66Dull);
+
+  // pulse table over +-PULSE_HALF symbols, unit energy per symbol period
+  if (!pulse) pulse = (double *)malloc(sizeof(double) * (2 * PULSE_HALF * PULSE_RES + 2));
+  for (int i = 0; i <= 2 * PULSE_HALF * PULSE_RES + 1; i++)
+    pulse[i] = rdm_rrc((double)i / PULSE_RES - PULSE_HALF, chan.rolloff);
+
+  // a faster transmit clock gives a shorter symbol period in samples
+  period = chan.sps / (1.0 + chan.ppm * 1e-6);
+  noise_sigma = chan.noise_en ? sqrt(period / pow(10.0, chan.esn0_db / 10.0) / 2.0) : 0.0;
+  allpass_delay = chan.allpass != 0.0 ? (1.0 - chan.allpass) / (1.0 + chan.allpass) : 0.0;
+  sample_index = 0;
+  saturations = 0;
+  memset(&allpass_x, 0, sizeof(allpass_x));
+  memset(&allpass_y, 0, sizeof(allpass_y));
+
+  if (!tx_frames) tx_frames = (rdm_tx_frame_t *)malloc(sizeof(rdm_tx_frame_t) * RDM_TX_FRAMES);
+  tx_count = 0;
+  next_symbol = 0;
+  start_frame();
+}
+
+// later frames take the new format from their first symbol on
+void rdm_chan_frame_cfg(const rdm_frame_cfg_t *fcfg) {
+  uint64_t seed = frame_cfg.seed;
+  frame_cfg = *fcfg;
+  frame_cfg.seed = seed;
+}
+
+static double pulse_at(double u) {
+  double x = (u + PULSE_HALF) * PULSE_RES;
+  int i = (int)floor(x);
+  if (i < 0 || i >= 2 * PULSE_HALF * PULSE_RES) return 0.0;
+  double f = x - i;
+  return pulse[i] + f * (pulse[i + 1] - pulse[i]);
+}
+
+// symbol k peaks at delay + k * period before the group delay of the all-pass
+double rdm_chan_symbol_time(int64_t k) { return chan.delay + (double)k * period + allpass_delay; }
+
+double rdm_chan_symbol_period(void) { return period; }
+
+int64_t rdm_chan_saturations(void) { return saturations; }
+
+int64_t rdm_chan_samples(void) { return sample_index; }
+
+int64_t rdm_chan_tx_frames(void) { return tx_count; }
+
+const rdm_tx_frame_t *rdm_chan_tx_frame(int64_t number) {
+  if (number < 0 || number >= tx_count || number < tx_count - RDM_TX_FRAMES + 1) return NULL;
+  return &tx_frames[number % RDM_TX_FRAMES];
+}
+
+static int quantize(double x) {
+  double q = floor(x * chan.level + 0.5);
+  if (q > 2047) {
+    saturations++;
+    return 2047;
+  }
+  if (q < -2048) {
+    saturations++;
+    return -2048;
+  }
+  return (int)q;
+}
+
+void rdm_chan_next(rdm_cpx_t *clean, int *re, int *im) {
+  double t = (double)sample_index;
+  double center = (t - chan.delay) / period;
+  int64_t k_lo = (int64_t)ceil(center - PULSE_HALF);
+  int64_t k_hi = (int64_t)floor(center + PULSE_HALF);
+  if (k_lo < 0) k_lo = 0;
+  while (next_symbol <= k_hi) push_symbol();
+
+  // shaped symbols
+  rdm_cpx_t x = {0.0, 0.0};
+  for (int64_t k = k_lo; k <= k_hi; k++) {
+    double g = pulse_at(center - (double)k);
+    x.re += g * ring[k % SYM_RING].re;
+    x.im += g * ring[k % SYM_RING].im;
+  }
+
+  // group delay, first-order all-pass
+  if (chan.allpass != 0.0) {
+    rdm_cpx_t y;
+    y.re = chan.allpass * x.re + allpass_x.re - chan.allpass * allpass_y.re;
+    y.im = chan.allpass * x.im + allpass_x.im - chan.allpass * allpass_y.im;
+    allpass_x = x;
+    allpass_y = y;
+    x = y;
+  }
+
+  // carrier offset and doppler ramp, in cycles per symbol
+  double cycles = chan.cfo * t / period + 0.5 * chan.cfo_rate * (t / period) * (t / period);
+  double phi = 2.0 * M_PI * (cycles - floor(cycles)) + chan.phase;
+  double c = cos(phi), s = sin(phi);
+  rdm_cpx_t r = {x.re * c - x.im * s, x.re * s + x.im * c};
+  if (clean) *clean = r;
+
+  // awgn
+  r.re += noise_sigma * rdm_rng_gauss(&noise_rng);
+  r.im += noise_sigma * rdm_rng_gauss(&noise_rng);
+
+  // iq gain and phase imbalance on the q rail
+  double g = pow(10.0, chan.iq_gain_db / 20.0);
+  double p = chan.iq_phase_deg * M_PI / 180.0;
+  double q = g * (r.im * cos(p) + r.re * sin(p));
+
+  *re = quantize(r.re);
+  *im = quantize(q);
+  sample_index++;
+}
+
+// field and data bits of symbol k, from the frames still held
+int rdm_chan_symbol_info(int64_t k, int *field, int *bit0, int *bit1) {
+  for (int64_t n = tx_count - 1; n >= 0 && n > tx_count - RDM_TX_FRAMES; n--) {
+    const rdm_tx_frame_t *f = &tx_frames[n % RDM_TX_FRAMES];
+    if (k < f->first_symbol) continue;
+    int pos = (int)(k - f->first_symbol);
+    if (pos >= f->length) return 0;
+    *field = f->field[pos];
+    *bit0 = *bit1 = -1;
+    if (f->field[pos] == RDM_FLD_DATA) {
+      *bit0 = f->sym[pos].re < 0;
+      *bit1 = f->sym[pos].im < 0;
+    }
+    return 1;
+  }
+  return 0;
+}
+
+double rdm_chan_carrier_phase(double t) {
+  double cycles = chan.cfo * t / period + 0.5 * chan.cfo_rate * (t / period) * (t / period);
+  return 2.0 * M_PI * (cycles - floor(cycles)) + chan.phase;
+}
+
+void rdm_chan_set_esn0(double esn0_db, int noise_en) {
+  chan.esn0_db = esn0_db;
+  chan.noise_en = noise_en;
+  noise_sigma = noise_en ? sqrt(period / pow(10.0, esn0_db / 10.0) / 2.0) : 0.0;
+}

@@ -1,0 +1,774 @@
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define MAX_LANES 16
+#define RING 64
+
+typedef __int128 wide_t;
+
+// packed-vector access, bit 0 is the lsb of word 0
+static uint64_t get_bits(const svBitVecVal *v, int lsb, int width) {
+  uint64_t r = 0;
+  for (int i = 0; i < width; i++) r |= (uint64_t)((v[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1u) << i;
+  return r;
+}
+
+static int64_t get_signed(const svBitVecVal *v, int lsb, int width) {
+  uint64_t r = get_bits(v, lsb, width);
+  if (width < 64 && ((r >> (width - 1)) & 1)) r |= ~0ull << width;
+  return (int64_t)r;
+}
+
+static void put_bits(svBitVecVal *v, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int b = lsb + i;
+    if ((value >> i) & 1)
+      v[b / 32] |= 1u << (b % 32);
+    else
+      v[b / 32] &= ~(1u << (b % 32));
+  }
+}
+
+// field i of a packed struct whose widths are listed msb first
+static int64_t field(const svBitVecVal *v, const int *widths, int count, int index, int is_signed) {
+  int lsb = 0;
+  for (int i = count - 1; i > index; i--) lsb += widths[i];
+  return is_signed ? get_signed(v, lsb, widths[index]) : (int64_t)get_bits(v, lsb, widths[index]);
+}
+
+static int64_t floor_shift(int64_t x, int s) { return s >= 0 ? (x >> s) : x * ((int64_t)1 << -s); }
+
+static int64_t sat(int64_t x, int bits) {
+  int64_t hi = ((int64_t)1 << (bits - 1)) - 1, lo = -((int64_t)1 << (bits - 1));
+  return x > hi ? hi : x < lo ? lo : x;
+}
+
+static int64_t clamp64(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo : x > hi ? hi : x; }
+
+static int log2_lanes(int lanes) { return lanes == 16 ? 4 : lanes == 8 ? 3 : lanes == 4 ? 2 : 1; }
+
+// cplx_t vectors, lane l at [24l +: 24] with re above im
+static void get_vec(const svBitVecVal *v, int lanes, int x[][2]) {
+  for (int l = 0; l < lanes; l++) {
+    x[l][0] = (int)get_signed(v, 24 * l + 12, 12);
+    x[l][1] = (int)get_signed(v, 24 * l, 12);
+  }
+}
+
+static void put_vec(svBitVecVal *v, int lanes, int x[][2]) {
+  for (int l = 0; l < lanes; l++) {
+    put_bits(v, 24 * l + 12, 12, (uint64_t)(int64_t)x[l][0]);
+    put_bits(v, 24 * l, 12, (uint64_t)(int64_t)x[l][1]);
+  }
+}
+
+// sym_t points, element j at [32j +: 32] with re above im
+static void put_pts(svBitVecVal *v, int count, int p[][2]) {
+  for (int j = 0; j < count; j++) {
+    put_bits(v, 32 * j + 16, 16, (uint64_t)(int64_t)p[j][0]);
+    put_bits(v, 32 * j, 16, (uint64_t)(int64_t)p[j][1]);
+  }
+}
+
+static void get_pts(const svBitVecVal *v, int count, int p[][2]) {
+  for (int j = 0; j < count; j++) {
+    p[j][0] = (int)get_signed(v, 32 * j + 16, 16);
+    p[j][1] = (int)get_signed(v, 32 * j, 16);
+  }
+}
+
+// front end
+static const int front_widths[15] = {1, 1, 4, 16, 16, 1, 1, 4, 16, 16, 1, 1, 4, 16, 16};
+enum {
+  F_DC_FREEZE, F_DC_OVERRIDE, F_DC_SHIFT, F_DC_RE, F_DC_IM, F_IQ_FREEZE, F_IQ_OVERRIDE,
+  F_IQ_SHIFT, F_IQ_GAIN, F_IQ_PHASE, F_AGC_FREEZE, F_AGC_OVERRIDE, F_AGC_SHIFT, F_AGC_GAIN,
+  F_AGC_TARGET
+};
+
+typedef struct {
+  int valid;
+  int u[MAX_LANES][2];
+  int v[MAX_LANES][2];
+  int y[MAX_LANES][2];
+} front_rec_t;
+
+static struct {
+  int64_t cycle;
+  int64_t dc[2];
+  int64_t gain;
+  int64_t phase;
+  int64_t agc;
+  front_rec_t rec[RING];
+} fe;
+
+static int top16s(int64_t acc) { return (int)(int16_t)(uint16_t)((uint64_t)acc >> 16); }
+
+int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const svBitVecVal *vec,
+                  svBitVecVal *out_vec) {
+  int b = log2_lanes(lanes);
+  int64_t t = fe.cycle;
+  memset(out_vec, 0, 48);
+  if (!rst_n) {
+    memset(&fe, 0, sizeof(fe));
+    fe.agc = (int64_t)1 << 28;
+    fe.cycle = t + 1;
+    return 0;
+  }
+#define CF(i, s) field(cfg, front_widths, 15, i, s)
+  front_rec_t *out = &fe.rec[(t - 6 + RING) % RING];
+  int out_valid = t >= 6 && out->valid;
+  if (out_valid) put_vec(out_vec, lanes, out->y);
+
+  // data path of the vectors in flight
+  front_rec_t *r0 = &fe.rec[t % RING];
+  memset(r0, 0, sizeof(*r0));
+  if (valid) {
+    int x[MAX_LANES][2];
+    get_vec(vec, lanes, x);
+    r0->valid = 1;
+    for (int l = 0; l < lanes; l++)
+      for (int c = 0; c < 2; c++) r0->u[l][c] = (int)sat(16 * x[l][c] - top16s(fe.dc[c]), 16);
+  }
+  front_rec_t *r1 = &fe.rec[(t - 1 + RING) % RING];
+  if (t >= 1 && r1->valid) {
+    int64_t g = top16s(fe.gain), p = top16s(fe.phase);
+    for (int l = 0; l < lanes; l++) {
+      r1->v[l][0] = r1->u[l][0];
+      r1->v[l][1] =
+          (int)sat(r1->u[l][1] + floor_shift(g * r1->u[l][1] + p * r1->u[l][0] + (1 << 14), 15), 16);
+    }
+  }
+  front_rec_t *r4 = &fe.rec[(t - 4 + RING) % RING];
+  if (t >= 4 && r4->valid) {
+    int64_t a = (int64_t)(((uint64_t)fe.agc >> 16) & 0xFFFF);
+    for (int l = 0; l < lanes; l++)
+      for (int c = 0; c < 2; c++) r4->y[l][c] = (int)sat(floor_shift(a * r4->v[l][c] + (1 << 15), 16), 12);
+  }
+
+  // loop accumulators for the next cycle
+  int64_t dc_next[2] = {fe.dc[0], fe.dc[1]}, gain_next = fe.gain, phase_next = fe.phase,
+          agc_next = fe.agc;
+  int64_t lo32 = -((int64_t)1 << 31), hi32 = ((int64_t)1 << 31) - 1;
+  front_rec_t *rd = &fe.rec[(t - (1 + b) + RING) % RING];
+  if (CF(F_DC_OVERRIDE, 0)) {
+    dc_next[0] = CF(F_DC_RE, 1) * 65536;
+    dc_next[1] = CF(F_DC_IM, 1) * 65536;
+  } else if (!CF(F_DC_FREEZE, 0) && t >= 1 + b && rd->valid) {
+    for (int c = 0; c < 2; c++) {
+      int64_t s = 0;
+      for (int l = 0; l < lanes; l++) s += rd->u[l][c];
+      dc_next[c] = clamp64(fe.dc[c] + floor_shift(s, (int)CF(F_DC_SHIFT, 0) - 8), lo32, hi32);
+    }
+  }
+  front_rec_t *ri = &fe.rec[(t - (5 + b) + RING) % RING];
+  if (CF(F_IQ_OVERRIDE, 0)) {
+    gain_next = CF(F_IQ_GAIN, 1) * 65536;
+    phase_next = CF(F_IQ_PHASE, 1) * 65536;
+  } else if (!CF(F_IQ_FREEZE, 0) && t >= 5 + b && ri->valid) {
+    int64_t sg = 0, sp = 0;
+    for (int l = 0; l < lanes; l++) {
+      int vi = ri->v[l][0], vq = ri->v[l][1];
+      sg += llabs(vi) - llabs(vq);
+      sp += vi >= 0 ? -vq : vq;
+    }
+    int shift = (int)CF(F_IQ_SHIFT, 0) - 8;
+    gain_next = clamp64(fe.gain + floor_shift(sg, shift), lo32, hi32);
+    phase_next = clamp64(fe.phase + floor_shift(sp, shift), lo32, hi32);
+  }
+  front_rec_t *ra = &fe.rec[(t - (9 + b) + RING) % RING];
+  if (CF(F_AGC_OVERRIDE, 0)) {
+    agc_next = CF(F_AGC_GAIN, 0) * 65536;
+  } else if (!CF(F_AGC_FREEZE, 0) && t >= 9 + b && ra->valid) {
+    int64_t e = (int64_t)lanes * 128 * CF(F_AGC_TARGET, 0);
+    for (int l = 0; l < lanes; l++)
+      e -= (int64_t)ra->y[l][0] * ra->y[l][0] + (int64_t)ra->y[l][1] * ra->y[l][1];
+    agc_next = clamp64(fe.agc + floor_shift(e, (int)CF(F_AGC_SHIFT, 0)), 0, 0xFFFFFFFFll);
+  }
+#undef CF
+  fe.dc[0] = dc_next[0];
+  fe.dc[1] = dc_next[1];
+  fe.gain = gain_next;
+  fe.phase = phase_next;
+  fe.agc = agc_next;
+  fe.cycle = t + 1;
+  return out_valid;
+}
+
+// derotator
+static const int derot_widths[4] = {32, 32, 1, 1};
+
+typedef struct {
+  int valid;
+  int32_t freq;
+  int y[MAX_LANES][2];
+} derot_rec_t;
+
+static struct {
+  int64_t cycle;
+  int64_t ramp_acc;
+  uint32_t phase;
+  derot_rec_t rec[RING];
+} dr;
+
+static void phasor(uint32_t theta, int64_t *pi, int64_t *pq) {
+  static int table_c[64], table_s[64], ready;
+  if (!ready) {
+    for (int c = 0; c < 64; c++) {
+      table_c[c] = (int)llround(16384.0 * cos(2 * M_PI * (c + 0.5) / 256));
+      table_s[c] = (int)llround(16384.0 * sin(2 * M_PI * (c + 0.5) / 256));
+    }
+    ready = 1;
+  }
+  int q = theta >> 30, c = (theta >> 24) & 63, k = (theta >> 16) & 255;
+  int64_t cq, sq;
+  switch (q) {
+    case 0: cq = table_c[c]; sq = table_s[c]; break;
+    case 1: cq = -table_s[c]; sq = table_c[c]; break;
+    case 2: cq = -table_c[c]; sq = -table_s[c]; break;
+    default: cq = table_s[c]; sq = -table_c[c]; break;
+  }
+  int64_t e = floor_shift(12868 * (int64_t)(k - 128) + 128, 8);
+  *pi = cq - floor_shift(sq * e + (1 << 18), 19);
+  *pq = sq + floor_shift(cq * e + (1 << 18), 19);
+}
+
+int rdm_dpi_derot(int lanes, int rst_n, const svBitVecVal *cfg, int fll, int valid,
+                  const svBitVecVal *vec, svBitVecVal *out_vec, int *out_freq) {
+  int64_t t = dr.cycle;
+  memset(out_vec, 0, 48);
+  *out_freq = 0;
+  if (!rst_n) {
+    memset(&dr, 0, sizeof(dr));
+    dr.cycle = t + 1;
+    return 0;
+  }
+  derot_rec_t *out = &dr.rec[(t - 11 + RING) % RING];
+  int out_valid = t >= 11 && out->valid;
+  if (out_valid) {
+    put_vec(out_vec, lanes, out->y);
+    *out_freq = out->freq;
+  }
+
+  derot_rec_t *r = &dr.rec[t % RING];
+  memset(r, 0, sizeof(*r));
+  int64_t freq = field(cfg, derot_widths, 4, 0, 1), ramp = field(cfg, derot_widths, 4, 1, 1);
+  int ramp_en = (int)field(cfg, derot_widths, 4, 2, 0), ramp_clear = (int)field(cfg, derot_widths, 4, 3, 0);
+  if (valid) {
+    int x[MAX_LANES][2];
+    get_vec(vec, lanes, x);
+    int32_t f = (int32_t)sat(freq + dr.ramp_acc + fll, 32);
+    uint32_t base = dr.phase;
+    dr.phase = base + (uint32_t)lanes * (uint32_t)f;
+    r->valid = 1;
+    r->freq = f;
+    for (int l = 0; l < lanes; l++) {
+      int64_t pi, pq;
+      phasor(base + (uint32_t)l * (uint32_t)f, &pi, &pq);
+      r->y[l][0] = (int)sat(floor_shift(x[l][0] * pi + x[l][1] * pq + (1 << 13), 14), 12);
+      r->y[l][1] = (int)sat(floor_shift(x[l][1] * pi - x[l][0] * pq + (1 << 13), 14), 12);
+    }
+  }
+  if (ramp_clear)
+    dr.ramp_acc = 0;
+  else if (valid && ramp_en)
+    dr.ramp_acc = sat(dr.ramp_acc + ramp, 32);
+  dr.cycle = t + 1;
+  return out_valid;
+}
+
+// matched filter
+// mfilt_cfg_t holds the 25 coefficients above the gain controls
+typedef struct {
+  int valid;
+  int line[2][48 + MAX_LANES];
+  int z[MAX_LANES][2];
+  int y[MAX_LANES][2];
+  uint32_t freq;
+} mfilt_rec_t;
+
+static struct {
+  int64_t cycle;
+  int hist[48][2];
+  int64_t acc;
+  mfilt_rec_t rec[RING];
+} mf;
+
+int rdm_dpi_mfilt(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const svBitVecVal *vec,
+                  int freq, svBitVecVal *out_vec, int *out_freq) {
+  int b = log2_lanes(lanes);
+  int64_t t = mf.cycle;
+  memset(out_vec, 0, 48);
+  *out_freq = 0;
+  if (!rst_n) {
+    memset(&mf, 0, sizeof(mf));
+    mf.acc = (int64_t)1 << 28;
+    mf.cycle = t + 1;
+    return 0;
+  }
+  // gain controls sit below the coefficients
+  int agc_target = (int)get_bits(cfg, 0, 16), agc_gain = (int)get_bits(cfg, 16, 16);
+  int agc_shift = (int)get_bits(cfg, 32, 4), agc_override = (int)get_bits(cfg, 36, 1);
+  int agc_freeze = (int)get_bits(cfg, 37, 1);
+  int64_t coef[25];
+  for (int i = 0; i < 25; i++) coef[i] = get_signed(cfg, 38 + 16 * i, 16);
+
+  mfilt_rec_t *out = &mf.rec[(t - 10 + RING) % RING];
+  int out_valid = t >= 10 && out->valid;
+  if (out_valid) {
+    put_vec(out_vec, lanes, out->y);
+    *out_freq = (int)out->freq;
+  }
+
+  mfilt_rec_t *r = &mf.rec[t % RING];
+  memset(r, 0, sizeof(*r));
+  if (valid) {
+    int x[MAX_LANES][2];
+    get_vec(vec, lanes, x);
+    r->valid = 1;
+    r->freq = (uint32_t)freq;
+    for (int c = 0; c < 2; c++) {
+      int *line = r->line[c];
+      for (int i = 0; i < 48; i++) line[i] = mf.hist[i][c];
+      for (int l = 0; l < lanes; l++) line[48 + l] = x[l][c];
+      for (int i = 0; i < 48; i++) mf.hist[i][c] = line[i + lanes];
+    }
+  }
+
+  // coefficients are read in the cycle in which the vector enters
+  mfilt_rec_t *rz = r;
+  if (rz->valid) {
+    for (int c = 0; c < 2; c++) {
+      const int *line = rz->line[c];
+      for (int l = 0; l < lanes; l++) {
+        // x[n - i] is line[48 + l - i]
+        int64_t s = coef[24] * line[48 + l - 24];
+        for (int i = 0; i < 24; i++) s += coef[i] * (line[48 + l - i] + line[48 + l - 48 + i]);
+        rz->z[l][c] = (int)sat(floor_shift(s + (1 << 12), 13), 16);
+      }
+    }
+  }
+  mfilt_rec_t *rg = &mf.rec[(t - 8 + RING) % RING];
+  if (t >= 8 && rg->valid) {
+    int64_t g = (int64_t)(((uint64_t)mf.acc >> 16) & 0xFFFF);
+    for (int l = 0; l < lanes; l++)
+      for (int c = 0; c < 2; c++) rg->y[l][c] = (int)sat(floor_shift(g * rg->z[l][c] + (1 << 13), 14), 12);
+  }
+
+  int64_t next = mf.acc;
+  mfilt_rec_t *ra = &mf.rec[(t - (13 + b) + RING) % RING];
+  if (agc_override) {
+    next = (int64_t)agc_gain * 65536;
+  } else if (!agc_freeze && t >= 13 + b && ra->valid) {
+    int64_t e = (int64_t)lanes * 128 * agc_target;
+    for (int l = 0; l < lanes; l++)
+      e -= (int64_t)ra->y[l][0] * ra->y[l][0] + (int64_t)ra->y[l][1] * ra->y[l][1];
+    next = clamp64(mf.acc + floor_shift(e, agc_shift), 0, 0xFFFFFFFFll);
+  }
+  mf.acc = next;
+  mf.cycle = t + 1;
+  return out_valid;
+}
+
+int rdm_dpi_mfilt_gain(void) { return (int)(((uint64_t)mf.acc >> 16) & 0xFFFF); }
+
+// interpolation controller
+static struct {
+  int held;
+  int placed_any;
+  uint64_t tau;
+  int par;
+  int64_t s_reg;
+  int k_reg;
+  int64_t m_reg[MAX_LANES + 1];
+  int km_reg;
+  // outputs held in the current cycle
+  int place_valid;
+  int count;
+  int parity;
+  int base[MAX_LANES];
+  int mu[MAX_LANES];
+  uint32_t vec_seq;
+  uint32_t strobe_cnt;
+  int clamp;
+  // window sum
+  int64_t inc_hist[64];
+  int64_t wsum;
+  int64_t cycle;
+} ic;
+
+int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int valid,
+                 const svBitVecVal *corr_v, int *count, int *parity, svBitVecVal *base,
+                 svBitVecVal *mu, int *vec_seq, int *strobe_cnt, int *clamp, svBitVecVal *wsum) {
+  int bits = log2_lanes(lanes);
+  uint64_t step = get_bits(step_v, 0, 34);
+  int64_t corr = get_signed(corr_v, 0, 64);
+  memset(base, 0, 8);
+  memset(mu, 0, 32);
+
+  // outputs of this cycle
+  int out_valid = ic.place_valid;
+  *count = ic.count;
+  *parity = ic.parity;
+  *vec_seq = (int)ic.vec_seq;
+  *strobe_cnt = (int)ic.strobe_cnt;
+  *clamp = ic.clamp;
+  for (int j = 0; j < lanes; j++) {
+    put_bits(base, bits * j, bits, (uint64_t)ic.base[j]);
+    put_bits(mu, 16 * j, 16, (uint64_t)ic.mu[j]);
+  }
+  put_bits(wsum, 0, 64, (uint64_t)ic.wsum);
+
+  // step pipeline runs in every clock, reset or not
+  int64_t m_next[MAX_LANES + 1];
+  for (int j = 0; j <= lanes; j++) m_next[j] = (int64_t)j * ic.s_reg;
+  int km_next = ic.k_reg;
+  int64_t sum = (int64_t)step + corr;
+  int64_t lo = (int64_t)1 << 32, hi = (int64_t)5 << 31;
+  int64_t s_next = clamp64(sum, lo, hi);
+  int k_next = s_next != sum;
+
+  if (!rst_n) {
+    int64_t s = ic.s_reg;
+    int k = ic.k_reg;
+    int64_t m[MAX_LANES + 1];
+    memcpy(m, ic.m_reg, sizeof(m));
+    int km = ic.km_reg;
+    memset(&ic, 0, sizeof(ic));
+    ic.s_reg = s;
+    ic.k_reg = k;
+    memcpy(ic.m_reg, m, sizeof(m));
+    ic.km_reg = km;
+  } else {
+    // window sum of the increments of the placements on the outputs
+    int64_t inc = (ic.place_valid ? ic.count : 0) * corr;
+    int64_t old = ic.inc_hist[(ic.cycle - win + 64 * 1024) % 64];
+    ic.inc_hist[ic.cycle % 64] = inc;
+    ic.wsum += inc - old;
+    ic.cycle++;
+
+    // placement registered at this edge
+    ic.place_valid = 0;
+    if (valid) {
+      if (!ic.held) {
+        ic.held = 1;
+      } else if (!ic.placed_any) {
+        ic.placed_any = 1;
+        ic.place_valid = 1;
+        ic.count = 0;
+        ic.parity = ic.par;
+        ic.vec_seq = 0;
+        ic.strobe_cnt = 0;
+        ic.clamp = 0;
+        for (int j = 0; j < lanes; j++) ic.base[j] = ic.mu[j] = 0;
+      } else {
+        uint64_t limit = (uint64_t)lanes << 32;
+        int n = 0;
+        uint64_t p[MAX_LANES + 1];
+        for (int j = 0; j <= lanes; j++) p[j] = ic.tau + (uint64_t)ic.m_reg[j];
+        for (int j = 1; j <= lanes; j++)
+          if (p[j] >= limit) {
+            n = j;
+            break;
+          }
+        ic.strobe_cnt += ic.count;
+        ic.vec_seq++;
+        ic.place_valid = 1;
+        ic.count = n;
+        ic.parity = ic.par;
+        ic.clamp = ic.km_reg;
+        for (int j = 0; j < lanes; j++) {
+          ic.base[j] = j < n ? (int)(p[j] >> 32) : 0;
+          ic.mu[j] = j < n ? (int)((p[j] >> 16) & 0xFFFF) : 0;
+        }
+        ic.tau = p[n] - limit;
+        ic.par ^= n & 1;
+      }
+    }
+  }
+  memcpy(ic.m_reg, m_next, sizeof(m_next));
+  ic.km_reg = km_next;
+  ic.s_reg = s_next;
+  ic.k_reg = k_next;
+  return out_valid;
+}
+
+// interpolator
+static const int farrow[4][8] = {
+    {0, 0, 0, 16384, 0, 0, 0, 0},
+    {-404, 2730, -11835, -2494, 16417, -5952, 1838, -308},
+    {474, -3476, 17432, -27593, 14016, -237, -795, 185},
+    {-66, 723, -5554, 13684, -14087, 6243, -1070, 127}};
+
+typedef struct {
+  int valid;
+  int count;
+  int parity;
+  uint32_t freq;
+  int pts[MAX_LANES][2];
+} interp_rec_t;
+
+static struct {
+  int64_t cycle;
+  int prev[3][2];
+  int cur[MAX_LANES][2];
+  int next[MAX_LANES][2];
+  uint32_t cur_freq;
+  uint32_t next_freq;
+  interp_rec_t rec[RING];
+} ip;
+
+int rdm_dpi_interp(int lanes, int rst_n, int valid, const svBitVecVal *vec, int freq,
+                   int place_valid, int count, int parity, const svBitVecVal *base,
+                   const svBitVecVal *mu, int *out_count, int *out_parity, svBitVecVal *out_pts,
+                   int *out_freq) {
+  int bits = log2_lanes(lanes);
+  int64_t t = ip.cycle;
+  memset(out_pts, 0, 64);
+  *out_count = *out_parity = *out_freq = 0;
+  if (!rst_n) {
+    for (int i = 0; i < RING; i++) ip.rec[i].valid = 0;
+    ip.cycle = t + 1;
+    return 0;
+  }
+  interp_rec_t *out = &ip.rec[(t - 10 + RING) % RING];
+  int out_valid = t >= 10 && out->valid;
+  if (out_valid) {
+    *out_count = out->count;
+    *out_parity = out->parity;
+    *out_freq = (int)out->freq;
+    put_pts(out_pts, out->count, out->pts);
+  }
+
+  interp_rec_t *r = &ip.rec[t % RING];
+  r->valid = 0;
+  if (place_valid) {
+    int w[MAX_LANES + 7][2];
+    for (int i = 0; i < 3; i++) memcpy(w[i], ip.prev[i], sizeof(w[i]));
+    for (int n = 0; n < lanes; n++) memcpy(w[3 + n], ip.cur[n], sizeof(w[0]));
+    for (int i = 0; i < 4; i++) memcpy(w[lanes + 3 + i], ip.next[i], sizeof(w[0]));
+    r->valid = 1;
+    r->count = count;
+    r->parity = parity;
+    r->freq = ip.cur_freq;
+    for (int j = 0; j < count && j < lanes; j++) {
+      int m = (int)get_bits(base, bits * j, bits);
+      int64_t u = (int64_t)get_bits(mu, 16 * j, 16);
+      for (int c = 0; c < 2; c++) {
+        int64_t br[4];
+        for (int b = 1; b < 4; b++) {
+          br[b] = 1 << 11;
+          for (int k = 0; k < 8; k++) br[b] += (int64_t)farrow[b][k] * w[m + k][c];
+        }
+        br[0] = (int64_t)w[m + 3][c] * 16384 + (1 << 10);
+        int64_t q3 = br[3] >> 12;
+        int64_t q2 = (((q3 * u) >> 4) + br[2]) >> 12;
+        int64_t q1 = (((q2 * u) >> 4) + br[1]) >> 12;
+        r->pts[j][c] = (int)((((q1 * u) >> 4) + br[0]) >> 11);
+      }
+    }
+  }
+
+  // window registers shift on a valid vector
+  if (valid) {
+    int x[MAX_LANES][2];
+    get_vec(vec, lanes, x);
+    for (int i = 0; i < 3; i++) memcpy(ip.prev[i], ip.cur[lanes - 3 + i], sizeof(ip.prev[i]));
+    memcpy(ip.cur, ip.next, sizeof(ip.cur));
+    memcpy(ip.next, x, sizeof(ip.next));
+    ip.cur_freq = ip.next_freq;
+    ip.next_freq = (uint32_t)freq;
+  }
+  ip.cycle = t + 1;
+  return out_valid;
+}
+
+// timing detector
+static const int ted_widths[11] = {16, 6, 16, 6, 16, 16, 1, 1, 4, 16, 16};
+enum { T_KP_MANT, T_KP_EXP, T_KI_MANT, T_KI_EXP, T_KDET, T_COMP_SD, T_HOLD, T_CLEAR, T_LOCK_WIN, T_LOCK_ON, T_LOCK_OFF };
+
+static struct {
+  int64_t cycle;
+  int on[2];
+  int mid[2];
+  int have_on;
+  int upd_valid[RING];
+  int64_t upd_e[RING];
+  wide_t p;
+  wide_t i;
+  int64_t corr;
+} td;
+
+static wide_t sat_wide(wide_t x, int bits) {
+  wide_t hi = ((wide_t)1 << (bits - 1)) - 1, lo = -((wide_t)1 << (bits - 1));
+  return x > hi ? hi : x < lo ? lo : x;
+}
+
+static wide_t floor_shift_wide(wide_t x, int s) { return x >> s; }
+
+int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int valid, int count, int parity,
+                    const svBitVecVal *pts, const svBitVecVal *wsum_v) {
+  int64_t t = td.cycle;
+  int64_t out = td.corr;
+  if (count > lanes) count = lanes;
+  if (!rst_n) {
+    memset(&td, 0, sizeof(td));
+    td.cycle = t + 1;
+    return 0;
+  }
+#define TC(i) field(cfg, ted_widths, 11, i, 0)
+  // errors of the vector, averaged, due at the integrator 8 clocks on
+  td.upd_valid[t % RING] = 0;
+  if (valid && count > 0) {
+    int y[MAX_LANES][2];
+    get_pts(pts, count, y);
+    int64_t s = 0;
+    int n = 0;
+    for (int j = 0; j < count; j++) {
+      if (((j + parity) & 1) != 0) continue;
+      const int *m = j >= 1 ? y[j - 1] : td.mid;
+      const int *p = j >= 2 ? y[j - 2] : td.on;
+      if (j >= 2 || td.have_on) {
+        s += (int64_t)m[0] * (p[0] - y[j][0]) + (int64_t)m[1] * (p[1] - y[j][1]);
+        n++;
+      }
+    }
+    for (int j = 0; j < count; j++) {
+      if (((j + parity) & 1) == 0) {
+        td.on[0] = y[j][0];
+        td.on[1] = y[j][1];
+        td.have_on = 1;
+      } else {
+        td.mid[0] = y[j][0];
+        td.mid[1] = y[j][1];
+      }
+    }
+    if (n > 0) {
+      static const int64_t recip[9] = {0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096};
+      td.upd_valid[t % RING] = 1;
+      int64_t q = (s + (1 << 9)) >> 10;
+      td.upd_e[t % RING] = (q * recip[n] + (1 << 14)) >> 15;
+    }
+  }
+
+  // correction from this cycle's state
+  int64_t w = (int64_t)get_bits(wsum_v, 0, 64);
+  int sd = (int)TC(T_COMP_SD);
+  int64_t d = 0;
+  for (int k = 0; k < 3; k++) {
+    int digit = (sd >> (5 * k)) & 31;
+    int shift = digit & 15;
+    if (shift == 0) continue;
+    int64_t part = w >> shift;
+    d += (digit & 16) ? -part : part;
+  }
+  td.corr = (int64_t)sat_wide(floor_shift_wide(td.p + td.i, 16) - d, 34);
+
+  // integrator update at this edge for the vector of seven clocks ago
+  int64_t due = t - 7;
+  if (TC(T_CLEAR)) {
+    td.p = td.i = 0;
+  } else if (due >= 0 && td.upd_valid[due % RING]) {
+    wide_t e = td.upd_e[due % RING];
+    wide_t a = sat_wide((e * (wide_t)TC(T_KP_MANT) * ((wide_t)1 << 32)) >> TC(T_KP_EXP), 50);
+    wide_t b = sat_wide((e * (wide_t)TC(T_KI_MANT) * ((wide_t)1 << 32)) >> TC(T_KI_EXP), 50);
+    if (TC(T_HOLD)) {
+      td.p = 0;
+    } else {
+      td.p = a;
+      td.i = sat_wide(td.i + b, 50);
+    }
+  }
+#undef TC
+  td.cycle = t + 1;
+  return out;
+}
+
+// compactor
+typedef struct {
+  int valid;
+  int pts[16][2];
+  uint32_t freq;
+} compact_rec_t;
+
+static struct {
+  int64_t cycle;
+  int pending;
+  int pend_pt[2];
+  uint32_t pend_freq;
+  int fill;
+  int buf_on[16][2];
+  int buf_mid[16][2];
+  uint32_t buf_freq[16];
+  compact_rec_t rec[RING];
+} cp;
+
+int rdm_dpi_compact(int word_pts, int rst_n, int valid, int count, int parity,
+                    const svBitVecVal *pts, int freq, svBitVecVal *out_pts, int *out_freq) {
+  int64_t t = cp.cycle;
+  memset(out_pts, 0, 64);
+  *out_freq = 0;
+  if (!rst_n) {
+    memset(&cp, 0, sizeof(cp));
+    cp.cycle = t + 1;
+    return 0;
+  }
+  compact_rec_t *out = &cp.rec[(t - 2 + RING) % RING];
+  int out_valid = t >= 2 && out->valid;
+  if (out_valid) {
+    put_pts(out_pts, word_pts, out->pts);
+    *out_freq = (int)out->freq;
+  }
+
+  compact_rec_t *r = &cp.rec[t % RING];
+  r->valid = 0;
+  if (valid && count > 0) {
+    int y[MAX_LANES][2];
+    get_pts(pts, count, y);
+    for (int j = 0; j < count; j++) {
+      if (((j & 1) ^ parity) == 0) {
+        cp.pending = 1;
+        memcpy(cp.pend_pt, y[j], sizeof(cp.pend_pt));
+        cp.pend_freq = (uint32_t)freq;
+      } else if (cp.pending) {
+        memcpy(cp.buf_on[cp.fill], cp.pend_pt, sizeof(cp.pend_pt));
+        memcpy(cp.buf_mid[cp.fill], y[j], sizeof(cp.pend_pt));
+        cp.buf_freq[cp.fill] = cp.pend_freq;
+        cp.fill++;
+        cp.pending = 0;
+      }
+    }
+    if (cp.fill >= 8) {
+      r->valid = 1;
+      r->freq = cp.buf_freq[0];
+      for (int s = 0; s < 8; s++) {
+        if (word_pts == 16) {
+          memcpy(r->pts[2 * s], cp.buf_on[s], sizeof(r->pts[0]));
+          memcpy(r->pts[2 * s + 1], cp.buf_mid[s], sizeof(r->pts[0]));
+        } else {
+          memcpy(r->pts[s], cp.buf_on[s], sizeof(r->pts[0]));
+        }
+      }
+      for (int s = 8; s < cp.fill; s++) {
+        memcpy(cp.buf_on[s - 8], cp.buf_on[s], sizeof(cp.buf_on[0]));
+        memcpy(cp.buf_mid[s - 8], cp.buf_mid[s], sizeof(cp.buf_mid[0]));
+        cp.buf_freq[s - 8] = cp.buf_freq[s];
+      }
+      cp.fill -= 8;
+    }
+  }
+  cp.cycle = t + 1;
+  return out_valid;
+}
+
+#ifdef __cplusplus
+}
+#endif

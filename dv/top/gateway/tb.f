@@ -1,0 +1,12 @@
+-f rtl/gateway.f
+dv/common/rdm_tb_regs_pkg.sv
+dv/common/rdm_tb_pkg.sv
+dv/common/rdm_tb_if.sv
+dv/top/gateway/rdm_tb_gateway.sv
+dv/model/rdm_dpi.c
+dv/model/rdm_chan.c
+dv/model/rdm_frame.c
+dv/model/rdm_rx_float.c
+dv/model/rdm_demap.c
+dv/model/rdm_units.c
+dv/model/rdm_regmap.c
