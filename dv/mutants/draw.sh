@@ -44,7 +44,11 @@ pick() {
       new=${op#*:}
       if [[ "$text" == *"$old"* ]]; then
         id=$(($(grep -c . "$table") ))
-        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test" >>"$table"
+        trimmed=$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' <<<"$text")
+        mutated=${trimmed/"$old"/"$new"}
+        label="$(xargs <<<"$old") -> $(xargs <<<"$new")"
+        [ -n "$(xargs <<<"$new")" ] || label="$(xargs <<<"$old") -> (removed)"
+        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$class" "$label" "$trimmed" "$mutated" "$test" >>"$table"
         n=$((n + 1))
         break
       fi
@@ -52,7 +56,7 @@ pick() {
   done < <(grep -P "$filter" "$candidates" | shuf --random-source="$seed_file")
 }
 
-[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n' >"$table"
 ctrl=$(((count + 1) / 2))
 pick "$ctrl" control "\t[0-9]+\t.*($control_re)"
 pick "$((count - ctrl))" data "^(?!.*($control_re))"

@@ -18,22 +18,25 @@ run_one() {
   local file line old new test
   file=$(field 3)
   line=$(field 4)
-  old=$(field 6)
-  new=$(field 7)
-  test=$(field 8)
+  old=$(field 7)
+  new=$(field 8)
+  test=$(field 9)
   local copy="$out/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$copy/"
   [ -d "$root/sw" ] && cp -r "$root/sw" "$copy/"
-  local text
-  text=$(sed -n "${line}p" "$copy/$file")
-  if [[ "$text" != *"$old"* ]]; then
-    echo "STALE $id $file:$line no longer holds '$old'"
+  # the recorded line, or the nearest line that still holds the same text
+  line=$(awk -v want="$old" -v rec="$line" '
+    { t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) }
+    t == want { d = NR - rec; if (d < 0) d = -d; if (best == "" || d < bd) { best = NR; bd = d } }
+    END { print best }' "$copy/$file")
+  if [ -z "$line" ]; then
+    echo "STALE $id $file no longer holds: $old"
     return 2
   fi
-  # first occurrence on the line only
-  OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
+  # keep the indentation and replace the text of the line
+  LINE="$line" NEW="$new" perl -i -pe 'if ($. == $ENV{LINE}) { s/^(\s*).*$/$1$ENV{NEW}/ }' "$copy/$file"
   if VERILATOR_JOBS=1 RUN_TIMEOUT=600 "$copy/dv/scripts/run_unit.sh" "$copy/$test" "$copy/build" >"$copy/run.log" 2>&1; then
     echo "SURVIVED $id $file:$line '$old' -> '$new' ($test)"
     return 1
