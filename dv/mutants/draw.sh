@@ -46,8 +46,8 @@ pick() {
         id=$(($(grep -c . "$table") ))
         trimmed=$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' <<<"$text")
         mutated=${trimmed/"$old"/"$new"}
-        label="$(xargs <<<"$old") -> $(xargs <<<"$new")"
-        [ -n "$(xargs <<<"$new")" ] || label="$(xargs <<<"$old") -> (removed)"
+        label="$(sed 's/^ *//; s/ *$//' <<<"$old") -> $(sed 's/^ *//; s/ *$//' <<<"$new")"
+        [ -n "$new" ] || label="$(sed 's/^ *//; s/ *$//' <<<"$old") -> (removed)"
         printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$class" "$label" "$trimmed" "$mutated" "$test" >>"$table"
         n=$((n + 1))
         break
