@@ -1,0 +1,152 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and
+worked from the requirements and the plan alone. A second reading of the plan
+later added the cases R1 to R5. Each row gives the failing case, its severity,
+the fix in the design or the reason for none, and the test or run that covers
+it. A row whose test does not exist yet says so.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR1
+     - QPSK at 6 dB, 1% carrier offset, pilot spacing 1,024. A lag-1 FLL over
+       pilots leaves jitter four times what linear interpolation over 1,056
+       symbols tolerates, so the phase line wraps wrongly and headers fail.
+     - target missed, frames lost
+     - Two-stage FLL (multi-lag over the unique word and header, then
+       reference-to-reference tracking). Words carry the applied derotator
+       frequency. Header combined with the unique word's phase and frequency.
+     - Not built yet (FLL). The header combining is in ``sync/`` runs.
+   * - DR2
+     - 2.4 Gbaud, 200 ppm. With the compensator term in the integrator input
+       the loop settles at a static timing error of 1.9% of T.
+     - target missed
+     - The integrator takes the raw detector average. Only the proportional
+       path is compensated.
+     - ``loop/ppm200`` (mean timing error at 200 ppm, B_L*T 1e-2 and 1e-3).
+   * - DR3
+     - 2.4 Gbaud, B_L*T 1e-2. The compensator's own path takes five clocks and
+       leaves negative phase margin.
+     - loop unstable
+     - The inner recursion closes within two clocks with its gain product as a
+       signed-digit constant (adds only). The loop analysis sets the damping.
+     - ``loop/lock_k25`` (K at plus and minus 25%) and ``loop/bl_20db``.
+   * - DR4
+     - 200 ppm at 2.4 Gbaud. A running compensator phase wraps or saturates
+       within minutes, after which the loop oscillates.
+     - loop unstable after long run
+     - Sliding-window sum of the last D_T increments, bounded by D_T times the
+       largest increment.
+     - ``ictl/wsum_bound_1e7`` in CI and ``wsum_bound_1e8`` in ``make test-long``, both with the bound assertion.
+   * - DR5
+     - Telemetry at sps 4.8. Keeping only the last on-time value across vectors
+       loses the error of 60% of the symbols.
+     - target missed
+     - The detector carries the last on-time and mid-symbol interpolants with
+       their parity, and n counts symbols completed in the vector.
+     - ``ted/symbols`` at sps 2.4, 3.3 and 4.8 in both builds.
+   * - DR6
+     - A commit in frame lock switches upstream units when the synchronizer
+       sees the frame start, hundreds of symbols into the frame.
+     - data corruption
+     - In lock the switch is scheduled from the flywheel one frame ahead.
+     - Not built yet (frame-boundary commit scheduling). Out of lock the commit
+       is immediate (``regs/`` runs).
+   * - DR7
+     - A frame length of 4 mod 8 and a modulation commit loaded per word
+       demaps the previous frame's last symbols in the new modulation.
+     - data corruption
+     - Two configuration banks downstream of the synchronizer, selected per
+       symbol by the bank bit in the tags.
+     - Banks are built. The modulation-commit test waits for the second
+       modulation.
+   * - DR8
+     - Input valid drops in mid-frame. The frame stays open on AXI and is
+       later completed from the new signal.
+     - hang, data corruption
+     - Dropout watchdog, zero-filled completion with the abort flag, stale
+       words discarded by frame tag.
+     - Not built yet (dropout watchdog).
+   * - DR9
+     - QPSK at 1 dB in lock. Differential unique words are missed often
+       enough to lose frames.
+     - target missed, data lost
+     - In lock the flywheel defines the frame and the header accepts it. The
+       unique word is checked coherently and a miss only counts toward loss of
+       lock.
+     - ``sync/miss`` and ``sync/miss_limit1``. The 1 dB BER point with unique words of 16, 32 and 64 symbols is not run yet.
+   * - DR10
+     - At 37.5 Mbaud the wanted signal is a small part of the wideband power,
+       so the detector gain spreads by 15.6 times between 6 and 20 dB.
+     - target missed
+     - In-band gain control at the matched-filter output with counted
+       saturations.
+     - ``loop/bl_20db`` and ``loop/bl_6db`` at 2.4 Gbaud with one register set. The 37.5 Mbaud case waits for the decimator.
+   * - DR11
+     - 32APSK without pilots. Holding the unique-word phase for a whole frame
+       leaves a 16 degree ramp.
+     - data corruption
+     - Without pilots the phase is extrapolated with the slope between
+       successive unique words.
+     - ``carrier/no_pilots`` (phase error, QPSK). The 32APSK MER check waits for the APSK demapper.
+   * - DR12
+     - N 2,047, P 1,024, unique word 64. A delay line of P + 32 lets symbols
+       leave before their right-hand reference exists.
+     - data corruption
+     - Delay line sized to max(P_max + 32, P_max - 1 + 64) + 7 symbols plus the
+       reference pipeline.
+     - ``carrier/dr12`` (phase error of the last data segment, QPSK). The 32APSK MER check waits for the APSK demapper.
+   * - R1
+     - A dropout while frame E is still in the carrier delay line and frame F
+       is being received. E is zero-filled although it arrived whole, and F is
+       left open at the output with its reservation held.
+     - data loss, hang
+     - On dropout, filler words flush the chain, only the frame being received
+       is tagged as aborted, and the output drops it if not admitted or
+       zero-fills it if admitted.
+     - Not built yet (dropout watchdog). The rule is in this specification and
+       the case is in the test plan.
+   * - R2
+     - The signal fades with valid high and the equalizer adapts on noise,
+       then converges two T/2 positions off, shifting every LLR by a symbol
+       under good headers.
+     - data corruption
+     - Adapt only while timing and frame lock hold, reload the centre tap and
+       return to CMA on loss, and check the unique word at its tagged position
+       after convergence.
+     - Not built yet (equalizer).
+   * - R3
+     - A timing slip is found at the next unique word, after the damaged frame
+       has been admitted and has partly streamed out.
+     - data corruption
+     - The synchronizer marks the damaged frame's last data symbol as aborted.
+       The output buffer closes an admitted frame at full length with the abort
+       flag on its last beat and counts it, or drops it if not admitted.
+     - ``sync/slip`` for the tag and ``obuf/abort`` for the closing beat.
+   * - R4
+     - A commit requested shortly before a frame start has already missed the
+       switch points of the units upstream of the controller.
+     - data corruption
+     - A commit in lock targets the first frame start that is at least the
+       synchronizer and upstream latencies ahead, possibly several frames
+       away, and every unit switches for that one target.
+     - Not built yet (frame-boundary commit scheduling). In lock a commit is
+       held pending.
+   * - R5
+     - A rate change at an instant inside a vector. A single-step prefix places
+       two extra instants and breaks the strobe invariant.
+     - data corruption
+     - The switching vector uses a two-part prefix, the old step up to the
+       switching instant and the new step after it.
+     - ``ictl/switch``: H from 1.2 to 1.6 at instant 4 of a vector gives six more instants in that vector, and a switch at a vector's first instant.
