@@ -60,6 +60,39 @@ the carrier recovery, the APSK and 8PSK demappers, the capture buffer, the dropo
 watchdog and the frame-boundary commit scheduling are part of the architecture but
 not of this release. The README lists them.
 
+Rules for parts not yet built
+-----------------------------
+
+The following rules belong to units that are not in this release. They are
+fixed here so that the units built now stay compatible with them.
+
+Dropout
+   Input valid low for longer than a programmed number of clocks is a dropout.
+   The pending vector is discarded, the loops hold their integrators, and filler
+   words are pushed through the chain until it is empty, so that frames already
+   received whole still leave normally. Only the frame being received is tagged
+   as aborted. The output buffer drops it if it was not admitted, and otherwise
+   completes it up to its reserved beat count with zero LLRs, ``tlast`` and the
+   abort flag.
+
+Equalizer adaptation
+   The equalizer adapts only while timing lock and frame lock hold. On the loss
+   of either it reloads the centre-tap start and returns to CMA. After
+   convergence the unique word is checked at its tagged position on the
+   equalizer output, and a mismatch restarts the adaptation, because CMA is blind
+   to a delay of whole T/2 positions.
+
+Rate switch inside a vector
+   A committed rate change takes effect at one instant. The vector that holds it
+   is placed with a two-part prefix, the old step up to the switching instant
+   and the new step after it. This part is built in ``rdm_ictl``.
+
+Timing slip after admission
+   A slip is found at the next unique word, when the damaged frame may already
+   be streaming out. The synchronizer sets ``aborted`` on that frame's last data
+   symbol, and the output buffer closes an admitted frame with the abort flag on
+   its last beat. This part is built.
+
 Number formats
 --------------
 

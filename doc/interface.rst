@@ -173,6 +173,13 @@ synchronizer, so that a commit can take effect at a frame start in lock, is a
 later addition, and in this release ``PENDING`` can stay set for as long as lock
 holds. ``PENDING`` is the status bit that shows a commit in flight.
 
+When the scheduling is added, a commit in lock will target one frame start for
+every unit: the first frame start that lies at least the minimum lead ahead of
+the request, where the lead covers the synchronizer's delay and the fixed
+latencies of every unit upstream of it. The target can be several frames away
+for short frames. A unit that compares for equality would otherwise never switch,
+and one that compares for greater-or-equal would switch inside the new frame.
+
 The frame configuration is banked. ``o_frame_cfg[o_bank]`` is the active bank, the
 synchronizer samples ``o_bank`` at each frame start, and units downstream of the
 synchronizer select the bank per symbol from the tag. A commit writes only the
