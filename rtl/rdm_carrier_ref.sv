@@ -23,7 +23,8 @@ module rdm_carrier_ref
   localparam logic [15:0] SQRT2_Q14 = 16'd23170;
   localparam logic [15:0] AMP_SCALE = 16'd28141;
   localparam logic [ANGLE_W-1:0] ANGLE_HALF_LSB = ANGLE_W'(2'd2);
-  localparam logic [MAG_LEN_W-1:0] GAIN_SHIFT = MAG_LEN_W'(3'd4);
+  localparam logic [MAG_LEN_W-1:0] GAIN_SHIFT = MAG_LEN_W'(3'd3);
+  localparam int UW_FILT_SHIFT = 3;
   localparam logic signed [7:0] AMP_SHIFT_BASE = 8'sd16;
 
   // reference angle and magnitude
@@ -231,6 +232,58 @@ module rdm_carrier_ref
     end
   end
 
+  // unique-word slope filter, difference stage
+  logic                        f1_valid_r;
+  logic                        f1_step_ok_r;
+  logic                        f1_uw_ok_r;
+  logic        [PHASE16_W-1:0] f1_phase_r;
+  logic                        f1_uw_r;
+  logic        [    POS_W-1:0] f1_center_r;
+  logic        [    SEQ_W-1:0] f1_seq_r;
+  logic signed [  SLOPE_W-1:0] f1_step_slope_r;
+  logic signed [  SLOPE_W-1:0] f1_uw_slope_r;
+  logic signed [    SLOPE_W:0] f1_diff_r;
+  logic signed [  SLOPE_W-1:0] uw_filt_r;
+  logic                        uw_filt_ok_r;
+  logic signed [  SLOPE_W-1:0] uw_filt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f1_valid_r <= 1'b0;
+    end else begin
+      f1_valid_r <= sl_valid_r[SLOPE_LAT-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    f1_step_ok_r    <= sl_step_ok_r[SLOPE_LAT-1];
+    f1_uw_ok_r      <= sl_uw_ok_r[SLOPE_LAT-1];
+    f1_phase_r      <= sl_phase_r[SLOPE_LAT-1];
+    f1_uw_r         <= sl_meta_r[SLOPE_LAT-1].uw;
+    f1_center_r     <= sl_meta_r[SLOPE_LAT-1].center;
+    f1_seq_r        <= sl_meta_r[SLOPE_LAT-1].seq;
+    f1_step_slope_r <= step_slope;
+    f1_uw_slope_r   <= uw_slope;
+    f1_diff_r       <= (SLOPE_W + 1)'(uw_slope) - (SLOPE_W + 1)'(uw_filt_r);
+  end
+
+  // the first slope of a chain loads the filter
+  assign uw_filt = uw_filt_ok_r ? uw_filt_r + SLOPE_W'(f1_diff_r >>> UW_FILT_SHIFT) : f1_uw_slope_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      uw_filt_ok_r <= 1'b0;
+    end else if (f1_valid_r && f1_uw_r) begin
+      uw_filt_ok_r <= f1_uw_ok_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (f1_valid_r && f1_uw_r && f1_uw_ok_r) begin
+      uw_filt_r <= uw_filt;
+    end
+  end
+
   // reference table
   logic        [PHASE16_W-1:0] tab_phase_r   [REF_SLOTS];
   logic        [    POS_W-1:0] tab_center_r  [REF_SLOTS];
@@ -247,8 +300,8 @@ module rdm_carrier_ref
   logic        [   SLOT_W-1:0] gain_slot;
   logic        [   GAIN_W-1:0] gain_value;
 
-  assign tab_write     = sl_valid_r[SLOPE_LAT-1];
-  assign tab_slot      = sl_meta_r[SLOPE_LAT-1].seq[SLOT_W-1:0];
+  assign tab_write     = f1_valid_r;
+  assign tab_slot      = f1_seq_r[SLOT_W-1:0];
   assign tab_prev_slot = tab_slot - SLOT_W'(1'b1);
 
   always_ff @(posedge i_clk) begin
@@ -256,19 +309,19 @@ module rdm_carrier_ref
       tab_back_ok_r <= '0;
       tab_fwd_ok_r  <= '0;
     end else if (tab_write) begin
-      tab_back_ok_r[tab_slot]     <= sl_meta_r[SLOPE_LAT-1].uw ? sl_uw_ok_r[SLOPE_LAT-1] : sl_step_ok_r[SLOPE_LAT-1];
-      tab_fwd_ok_r[tab_slot] <= 1'b0;
-      tab_fwd_ok_r[tab_prev_slot] <= sl_step_ok_r[SLOPE_LAT-1];
+      tab_back_ok_r[tab_slot]     <= f1_uw_r ? f1_uw_ok_r : f1_step_ok_r;
+      tab_fwd_ok_r[tab_slot]      <= 1'b0;
+      tab_fwd_ok_r[tab_prev_slot] <= f1_step_ok_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (tab_write) begin
-      tab_phase_r[tab_slot]    <= sl_phase_r[SLOPE_LAT-1];
-      tab_center_r[tab_slot]   <= sl_meta_r[SLOPE_LAT-1].center;
-      tab_back_r[tab_slot]     <= sl_meta_r[SLOPE_LAT-1].uw ? uw_slope : step_slope;
-      tab_seq_r[tab_slot]      <= sl_meta_r[SLOPE_LAT-1].seq;
-      tab_fwd_r[tab_prev_slot] <= step_slope;
+      tab_phase_r[tab_slot]    <= f1_phase_r;
+      tab_center_r[tab_slot]   <= f1_center_r;
+      tab_back_r[tab_slot]     <= f1_uw_r ? uw_filt : f1_step_slope_r;
+      tab_seq_r[tab_slot]      <= f1_seq_r;
+      tab_fwd_r[tab_prev_slot] <= f1_step_slope_r;
     end
     if (gain_write) begin
       tab_gain_r[gain_slot] <= gain_value;
@@ -445,7 +498,7 @@ module rdm_carrier_ref
       o_stat <= '0;
     end else begin
       if (tab_write) begin
-        o_stat.phase <= signed'(sl_phase_r[SLOPE_LAT-1]);
+        o_stat.phase <= signed'(f1_phase_r);
       end
       if (gain_write) begin
         o_stat.amp <= amp_value;
@@ -458,6 +511,11 @@ module rdm_carrier_ref
   a_gain_after_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     gain_write |-> tab_seq_r[gain_slot][SLOT_W-1:0] == gain_slot);
+
+  // the slope filter takes one unique word per two clocks at most
+  a_uw_filt_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (f1_valid_r && f1_uw_r) |-> !(sl_valid_r[SLOPE_LAT-1] && sl_meta_r[SLOPE_LAT-1].uw));
 
   // the step sum cannot overflow between two unique words
   a_step_sum :

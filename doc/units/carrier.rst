@@ -31,7 +31,8 @@ entry).
    * - ``rdm_carrier_tag``
      - tag analysis, known-symbol removal, block sums, line of each symbol
    * - ``rdm_carrier_ref``
-     - vectoring CORDIC, unwrapping, slopes, gains, reference table, status
+     - vectoring CORDIC, unwrapping, slopes, unique-word slope filter, gains,
+       reference table, status
    * - ``rdm_carrier_cordic``
      - CORDIC in vectoring or rotation mode
    * - ``rdm_carrier_recip``
@@ -117,13 +118,12 @@ symbol of the next reference block, which lies at most ``P_max + 63`` = 1,087
 symbols later (a last segment of ``P_max`` = 1,024 data symbols followed by a
 unique word of 64 symbols). A middle segment needs only ``P_max + 31``. With up
 to 7 symbols of word alignment the block end lies at most 136 words after the
-word of that data symbol. The reference reaches the table ``REF_LAT`` = 27
+word of that data symbol. The reference reaches the table ``REF_LAT`` = 28
 clocks after the word that ends its block is on the inputs, and the output
 reads the table 4 clocks after the input of the word that releases it. At the
-top rate of one word per clock this needs ``DELAY_WORDS`` >= 136 + 27 - 4 = 159
-words. The line holds two words per row, so ``DELAY_WORDS`` is rounded up to
-160 (80 rows). At lower word rates more clocks pass per word, so the margin only
-grows.
+top rate of one word per clock this needs ``DELAY_WORDS`` >= 136 + 28 - 4 = 160
+words, which is also a whole number of rows (80). At lower word rates more
+clocks pass per word, so the margin only grows.
 
 Each word accepted goes through 2 clocks of tag analysis before it enters the
 line. A word entering the line at an even index reads the row of two words that
@@ -244,9 +244,24 @@ formed for every reference ``g``:
   the distance from the previous unique word, valid when the two are linked as
   above.
 
+A single unique-word slope carries the phase noise of two short blocks and is
+extrapolated over a whole frame, so the unit filters it across frames. With
+``f`` the filtered slope of the previous unique word, a unique-word reference
+whose ``w_g`` is valid forms
+
+``f_g = (f + ((w_g - f) >>> 3)) mod 2^32`` read as signed
+
+where the difference is exact (33-bit) and ``>>>`` is an arithmetic shift.
+When the filter is empty, ``f_g = w_g``. Either way ``f_g`` then replaces
+``f``. A unique-word reference whose ``w_g`` is not valid empties the filter,
+and so does reset. Pilot references leave it unchanged. A step of the carrier
+frequency settles in the unique-word slope with a time constant of about 8
+frames.
+
 Each table entry holds the anchor ``phi_g`` and ``c_g``, a backward slope and a
 forward slope, each with a valid bit, and a gain. The backward slope of a pilot
-reference is ``s_g`` and of a unique-word reference ``w_g``. The forward slope
+reference is ``s_g`` and of a unique-word reference ``f_g``, valid when
+``w_g`` is valid. The forward slope
 of entry ``g - 1`` is ``s_g``, written when reference ``g`` is formed. Writing
 entry ``g`` clears its forward valid bit. The valid bits reset to 0.
 
@@ -280,8 +295,8 @@ ending symbol itself does not count):
      - the last phase
 
 So data between two references is interpolated between them, and data of a
-frame without pilots is extrapolated from its unique word with the slope
-between the last two unique words. Header and reference symbols follow the line
+frame without pilots is extrapolated from its unique word with the filtered
+unique-word slope. Header and reference symbols follow the line
 that ends at their own reference. When the chosen slope is not valid the slope
 0 is used, so the phase holds at the anchor. The ``ref_miss`` event is set on an
 output word that holds a ``FLD_DATA`` symbol for which this happened. It
@@ -322,13 +337,16 @@ For every reference the unit forms, with the reciprocal ``r2``, ``n`` of ``M``:
 #. ``q = (len 23170) >> 6``, which is ``len sqrt(2) 2^8`` truncated
 #. ``w = (q r2) >> 14``
 #. ``p = amp_target w``
-#. ``G = p >> (n - 4)``, or ``p << (4 - n)`` when ``n < 4``
+#. ``G = p >> (n - 3)``, or ``p << (3 - n)`` when ``n < 3``
 
 ``G`` above 65535, or ``M = 0``, gives 65535 and counts one saturation in
 ``rot_sat`` in the clock of the table write. The vectoring gain ``K`` in ``M``
 cancels the gain of the rotation CORDIC, so a point leaves with
-``|y| amp_target / A``, where ``A = |S| / (sqrt(2) len)`` is the mean amplitude
-of the known symbols. A symbol uses the gain of its entry when ``amp_enable`` is
+``|y| amp_target / (2 A)``, where ``A = |S| / (sqrt(2) len)`` is the mean
+amplitude of the known symbols. ``amp_target`` is therefore the wanted symbol
+magnitude in units of half an output LSB. The reset value 8,192 gives a
+magnitude of 4,096, the unit constellation amplitude of the demapper, and
+the largest value gives the largest magnitude that the 16-bit rails hold. A symbol uses the gain of its entry when ``amp_enable`` is
 1 and ``G_1`` otherwise. ``amp_enable`` and ``ff_enable`` are sampled when the
 word reads the table. ``amp_target`` is sampled 22 clocks after the word that
 ends the block is on the inputs, when the reference angle leaves the CORDIC.
@@ -338,7 +356,7 @@ of ``len`` and ``m``, ``n`` of ``M``: ``a1 = (m r2) >> 14``,
 ``a2 = (a1 28141) >> 16`` (28141 is ``2^16 / (K sqrt(2))``), then ``A = a2``
 shifted left by ``n_M - 16 - n_len`` (right when negative), clamped at 65535.
 The status phase and amplitude reset to 0. The phase changes in the clock after
-a reference reaches the table, and the amplitude 8 clocks later, when its gain
+a reference reaches the table, and the amplitude 7 clocks later, when its gain
 is written.
 
 Rotation and output rounding

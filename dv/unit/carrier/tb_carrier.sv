@@ -280,8 +280,12 @@ module tb_carrier;
     real last_theta;
     real last_theta_mid;
     real last_gain;
+    real filt;
+    bit filt_ok;
 
     n              = sym_field.size();
+    filt           = 0.0;
+    filt_ok        = 1'b0;
     acc_re         = 0;
     acc_im         = 0;
     kpos           = 0;
@@ -351,7 +355,7 @@ module tb_carrier;
         ref_center.push_back(center);
         ref_uw.push_back(sym_field[k] == FLD_UW);
         ref_linked.push_back(linked);
-        ref_gain.push_back(amp_enable ? amp_target * $sqrt(2.0) * len / mag : 1.0);
+        ref_gain.push_back(amp_enable ? amp_target / 2.0 * $sqrt(2.0) * len / mag : 1.0);
         ref_fwd.push_back(0.0);
         ref_fwd_ok.push_back(1'b0);
         if (count > 0 && linked) begin
@@ -362,7 +366,13 @@ module tb_carrier;
           ref_fwd[count-1]    = s;
           ref_fwd_ok[count-1] = 1'b1;
           if (sym_field[k] == FLD_UW) begin
-            ref_back.push_back(uw_chain ? (step_sum + d) / (center - last_uw_center) : 0.0);
+            if (uw_chain) begin
+              real w;
+              w = (step_sum + d) / (center - last_uw_center);
+              filt = filt_ok ? filt + (w - filt) / 8.0 : w;
+            end
+            filt_ok = uw_chain;
+            ref_back.push_back(uw_chain ? filt : 0.0);
             ref_back_ok.push_back(uw_chain);
             step_sum = 0.0;
             uw_chain = 1'b1;
@@ -376,6 +386,7 @@ module tb_carrier;
           ref_back_ok.push_back(1'b0);
           step_sum = 0.0;
           uw_chain = sym_field[k] == FLD_UW;
+          if (sym_field[k] == FLD_UW) filt_ok = 1'b0;
         end
         if (sym_field[k] == FLD_UW) last_uw_center = center;
         count++;
@@ -614,17 +625,21 @@ module tb_carrier;
     longint hold_theta;
     longint hold_theta_mid;
     longint hold_gain;
+    longint exact_filt;
+    bit     exact_filt_ok;
 
-    n          = sym_field.size();
-    acc_re     = 0;
-    acc_im     = 0;
-    kpos       = 0;
-    pidx       = 0;
-    gap        = 1'b1;
-    count      = 0;
-    step_sum   = 0;
-    uw_chain   = 1'b0;
-    last_phase = 0;
+    n             = sym_field.size();
+    exact_filt    = 0;
+    exact_filt_ok = 1'b0;
+    acc_re        = 0;
+    acc_im        = 0;
+    kpos          = 0;
+    pidx          = 0;
+    gap           = 1'b1;
+    count         = 0;
+    step_sum      = 0;
+    uw_chain      = 1'b0;
+    last_phase    = 0;
     for (int k = 0; k < n; k++) begin
       frame_cfg_t c;
       bit         is_end;
@@ -689,7 +704,13 @@ module tb_carrier;
           ref_fwd_ok[count-1] = 1'b1;
         end
         if (sym_field[k] == FLD_UW) begin
-          ref_back.push_back(slope(step_sum + step, (center - last_uw_center) & 16'hffff));
+          longint w;
+          w = slope(step_sum + step, (center - last_uw_center) & 16'hffff);
+          if (linked && uw_chain) begin
+            exact_filt = exact_filt_ok ? wrap_signed(exact_filt + ((w - exact_filt) >>> 3), 32) : w;
+          end
+          exact_filt_ok = linked && uw_chain;
+          ref_back.push_back(exact_filt);
           ref_back_ok.push_back(linked && uw_chain);
           step_sum = 0;
           uw_chain = 1'b1;
@@ -712,7 +733,7 @@ module tb_carrier;
           q    = (len * 23170) >> 6;
           w    = ((q * r2) >> 14) & 16'hffff;
           prod = (amp_target * w) & 32'hffffffff;
-          gain = nm >= 4 ? prod >> (nm - 4) : prod << (4 - nm);
+          gain = nm >= 3 ? prod >> (nm - 3) : prod << (3 - nm);
           if (mag == 0 || gain > 65535) gain = 65535;
         end
         ref_gain.push_back(gain);
@@ -1036,7 +1057,8 @@ module tb_carrier;
         frame_cfg[0] = make_cfg(32, 600, 1'b1, 5);
         frame_cfg[1] = frame_cfg[0];
         amp_enable   = 1'b1;
-        amp_target   = 44000;
+        amp_target   = 65535;
+        noise_sigma  = 3000.0;
         expect_sat   = 1'b1;
         for (int f = 0; f < 3; f++) frames.push_back('{bank: 0, gap_before: 0});
       end
