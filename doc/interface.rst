@@ -517,7 +517,9 @@ offset  register             bits     field               reset
 0x03C0  ``CARRIER_CTRL``     31:16    ``amp_target``      0x2000
 ======  ===================  =======  ==================  ============
 
-Register reset value: ``CARRIER_CTRL`` 0x20000003.
+Register reset value: ``CARRIER_CTRL`` 0x20000003. ``amp_target`` counts in half
+output LSBs, so the reset value 0x2000 gives the output magnitude 4,096 that the
+demapper takes as unit amplitude.
 
 Demapper and MER
 ~~~~~~~~~~~~~~~~
