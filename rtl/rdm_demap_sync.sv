@@ -127,6 +127,7 @@ module rdm_demap_sync
       .POS_W(POS_W)
   ) u_corr (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_en    (i_valid),
       .i_pos   (pos_r),
       .i_y     (ontime),

@@ -61,7 +61,9 @@ module rdm_demap_sync_coh
   // only the header instance refines the frequency
   logic        [         1:0] cur_refine_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                       cur_live_r;
   logic                       apply;
+  logic                       window_end;
   logic signed [   POS_W-1:0] lead;
 
   assign lead  = $signed(queue_r[0].start - i_pos);
@@ -88,6 +90,18 @@ module rdm_demap_sync_coh
         count = count + 2'd1;
       end
       count_r <= count;
+    end
+  end
+
+  // a frame is live from its start until its windows end, so reset and the
+  // position wrap never replay a window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_live_r <= 1'b0;
+    end else if (apply) begin
+      cur_live_r <= 1'b1;
+    end else if (i_en && window_end) begin
+      cur_live_r <= 1'b0;
     end
   end
 
@@ -196,6 +210,29 @@ module rdm_demap_sync_coh
     end
   end
 
+  logic first5;
+  logic c0_end5;
+  logic chk_end5;
+
+  always_comb begin
+    first5   = 1'b0;
+    c0_end5  = 1'b0;
+    chk_end5 = 1'b0;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (frame_index[s] == '1) begin
+        first5 = cur_live_r;
+      end
+      if (frame_index[s] == POS_W'(cur_len_r) - POS_W'(1'b1)) begin
+        c0_end5 = cur_live_r;
+      end
+      if (frame_index[s] == POS_W'(cur_len_r)) begin
+        chk_end5 = cur_live_r;
+      end
+    end
+  end
+
+  assign window_end = chk_end5;
+
   rail_t             term_re5_r [  OFFSETS] [WORD_SYMS];
   rail_t             term_im5_r [  OFFSETS] [WORD_SYMS];
   logic  [SYM_W-1:0] mag5_r     [WORD_SYMS];
@@ -207,10 +244,19 @@ module rdm_demap_sync_coh
   logic              chk_end5_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (!i_rst_n) begin
       first5_r   <= 1'b0;
       c0_end5_r  <= 1'b0;
       chk_end5_r <= 1'b0;
+    end else if (i_en) begin
+      first5_r   <= first5;
+      c0_end5_r  <= c0_end5;
+      chk_end5_r <= chk_end5;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
       for (int d = 0; d < OFFSETS; d++) begin
         for (int s = 0; s < WORD_SYMS; s++) begin
           logic  [POS_W-1:0] k;
@@ -234,15 +280,6 @@ module rdm_demap_sync_coh
           end else begin
             term_re5_r[d][s] <= '0;
             term_im5_r[d][s] <= '0;
-          end
-          if (d == 0 && k == '0) begin
-            first5_r <= 1'b1;
-          end
-          if (d == 1 && k == POS_W'(cur_len_r) - POS_W'(1'b1)) begin
-            c0_end5_r <= 1'b1;
-          end
-          if (d == 2 && k == POS_W'(cur_len_r) - POS_W'(1'b1)) begin
-            chk_end5_r <= 1'b1;
           end
           if (d == 1) begin
             mag5_r[s] <= (k < POS_W'(cur_len_r)) ? mag_sym(re4_r[s], im4_r[s]) : '0;
@@ -277,6 +314,15 @@ module rdm_demap_sync_coh
         part6_mag_r[h] <= (PART_W'(mag5_r[4*h]) + PART_W'(mag5_r[4*h+1]))
             + (PART_W'(mag5_r[4*h+2]) + PART_W'(mag5_r[4*h+3]));
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first6_r   <= 1'b0;
+      c0_end6_r  <= 1'b0;
+      chk_end6_r <= 1'b0;
+    end else if (i_en) begin
       first6_r   <= first5_r;
       c0_end6_r  <= c0_end5_r;
       chk_end6_r <= chk_end5_r;
@@ -389,6 +435,7 @@ module rdm_demap_sync_coh
         .i_re         (re4_r),
         .i_im         (im4_r),
         .i_frame_index(frame_index),
+        .i_live       (cur_live_r),
         .i_start      (cur_start_r),
         .i_len        (cur_len_r),
         .i_omega      (cur_omega_r),

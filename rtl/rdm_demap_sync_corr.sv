@@ -8,6 +8,7 @@ module rdm_demap_sync_corr
     localparam int TAPS  = UW_MAX
 ) (
     input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     input  logic                                   i_en,
     input  logic        [    POS_W-1:0]            i_pos,
     input  sym_t        [WORD_SYMS-1:0]            i_y,
@@ -269,7 +270,7 @@ module rdm_demap_sync_corr
 
 `ifndef SYNTHESIS
   a_uw_len_range :
-  assert property (@(posedge i_clk) i_en && i_uw_len != '0 |-> i_uw_len <= $unsigned(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_uw_len != '0 |-> i_uw_len <= $unsigned(
       UW_LEN_W'(UW_MAX)
   ));
 `endif

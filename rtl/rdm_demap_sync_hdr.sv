@@ -13,6 +13,7 @@ module rdm_demap_sync_hdr
     input  rail_t                      i_re         [WORD_SYMS],
     input  rail_t                      i_im         [WORD_SYMS],
     input  logic        [   POS_W-1:0] i_frame_index[WORD_SYMS],
+    input  logic                       i_live,
     input  logic        [   POS_W-1:0] i_start,
     input  logic        [UW_LEN_W-1:0] i_len,
     input  logic signed [        15:0] i_omega,
@@ -43,12 +44,14 @@ module rdm_demap_sync_hdr
   // the header keeps its own frame once the next unique word is near
   logic [   POS_W-1:0] hdr_start_r;
   logic [UW_LEN_W-1:0] hdr_len_r;
+  logic                hdr_live_r;
   logic                hdr_copy;
+  logic                hdr_end;
 
   always_comb begin
     hdr_copy = 1'b0;
     for (int s = 0; s < WORD_SYMS; s++) begin
-      if (i_frame_index[s] == $unsigned(POS_W'(WORD_SYMS))) begin
+      if (i_live && i_frame_index[s] == $unsigned(POS_W'(WORD_SYMS))) begin
         hdr_copy = 1'b1;
       end
     end
@@ -61,6 +64,17 @@ module rdm_demap_sync_hdr
     end else if (i_en && hdr_copy) begin
       hdr_start_r <= i_start;
       hdr_len_r   <= i_len;
+    end
+  end
+
+  // header symbols are taken only for a copied frame, once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_live_r <= 1'b0;
+    end else if (i_en && hdr_copy) begin
+      hdr_live_r <= 1'b1;
+    end else if (i_en && hdr_end) begin
+      hdr_live_r <= 1'b0;
     end
   end
 
@@ -231,35 +245,52 @@ module rdm_demap_sync_hdr
   end
 
   // header symbols with the pi/2 rotation removed
-  rail_t                 hdr_re5_r[WORD_SYMS];
-  rail_t                 hdr_im5_r[WORD_SYMS];
+  rail_t                 hdr_re5_r   [WORD_SYMS];
+  rail_t                 hdr_im5_r   [WORD_SYMS];
+  logic  [WORD_SYMS-1:0] hdr_in;
   logic  [WORD_SYMS-1:0] done5_r;
-  logic  [   SLOT_W-1:0] slot5_r  [WORD_SYMS];
-  rail_t                 prev_re_r[        3];
-  rail_t                 prev_im_r[        3];
+  logic  [   SLOT_W-1:0] slot5_r     [WORD_SYMS];
+  rail_t                 prev_re_r   [        3];
+  rail_t                 prev_im_r   [        3];
+  logic  [    POS_W-1:0] header_index[WORD_SYMS];
+
+  always_comb begin
+    hdr_end = 1'b0;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      header_index[s] = i_pos + $unsigned(POS_W'(s)) - hdr_start_r - POS_W'(hdr_len_r);
+      hdr_in[s] = hdr_live_r && header_index[s] < $unsigned(POS_W'(HDR_SYMS));
+      if (hdr_live_r && header_index[s] == $unsigned(POS_W'(HDR_SYMS - 1))) begin
+        hdr_end = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done5_r <= '0;
+    end else if (i_en) begin
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        done5_r[s] <= hdr_in[s] && header_index[s][1:0] == 2'd3;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int s = 0; s < WORD_SYMS; s++) begin
-        logic [POS_W-1:0] k;
-        logic [POS_W-1:0] m;
-        k = i_pos + $unsigned(POS_W'(s)) - hdr_start_r;
-        m = k - POS_W'(hdr_len_r);
-        if (m < $unsigned(POS_W'(HDR_SYMS))) begin
-          if (k[0]) begin
+        if (hdr_in[s]) begin
+          if (header_index[s][0] ^ hdr_len_r[0]) begin
             hdr_re5_r[s] <= i_im[s];
             hdr_im5_r[s] <= -i_re[s];
           end else begin
             hdr_re5_r[s] <= i_re[s];
             hdr_im5_r[s] <= i_im[s];
           end
-          done5_r[s] <= m[1:0] == 2'd3;
         end else begin
           hdr_re5_r[s] <= '0;
           hdr_im5_r[s] <= '0;
-          done5_r[s]   <= 1'b0;
         end
-        slot5_r[s] <= m[HDR_POS_W-1:2];
+        slot5_r[s] <= header_index[s][HDR_POS_W-1:2];
       end
       for (int i = 0; i < 3; i++) begin
         prev_re_r[i] <= hdr_re5_r[WORD_SYMS-3+i];
@@ -298,8 +329,17 @@ module rdm_demap_sync_hdr
   logic        [DIST_W-1:0] bit_span6_r  [2];
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (!i_rst_n) begin
       bit_valid6_r <= '0;
+    end else if (i_en) begin
+      for (int b = 0; b < 2; b++) begin
+        bit_valid6_r[b] <= |done5_r[4*b+:4];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
       for (int b = 0; b < 2; b++) begin
         bit_re6_r[b]   <= '0;
         bit_im6_r[b]   <= '0;
@@ -308,11 +348,10 @@ module rdm_demap_sync_hdr
       end
       for (int e = WORD_SYMS - 1; e >= 0; e--) begin
         if (done5_r[e]) begin
-          bit_valid6_r[e/4] <= 1'b1;
-          bit_re6_r[e/4]    <= $signed(group_re[e][HSUM_W-1:HSUM_W-MULT_W]);
-          bit_im6_r[e/4]    <= $signed(group_im[e][HSUM_W-1:HSUM_W-MULT_W]);
-          bit_slot6_r[e/4]  <= slot5_r[e];
-          bit_span6_r[e/4]  <= DIST_W'(hdr_len_r[UW_LEN_W-1:1]) + {slot5_r[e], 2'b10};
+          bit_re6_r[e/4]   <= $signed(group_re[e][HSUM_W-1:HSUM_W-MULT_W]);
+          bit_im6_r[e/4]   <= $signed(group_im[e][HSUM_W-1:HSUM_W-MULT_W]);
+          bit_slot6_r[e/4] <= slot5_r[e];
+          bit_span6_r[e/4] <= DIST_W'(hdr_len_r[UW_LEN_W-1:1]) + {slot5_r[e], 2'b10};
         end
       end
     end
@@ -357,14 +396,36 @@ module rdm_demap_sync_hdr
       .o_data(hold_out)
   );
 
-  assign bits_out = code_pair_t'(hold_out);
+  // the hold line gives stale rows for its first HOLD words after reset
+  logic [$clog2(HOLD+1)-1:0] hold_fill_r;
+  logic                      hold_filled;
+
+  assign hold_filled = hold_fill_r == $unsigned($clog2(HOLD + 1)'(HOLD));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_fill_r <= '0;
+    end else if (i_en && !hold_filled) begin
+      hold_fill_r <= hold_fill_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    bits_out = code_pair_t'(hold_out);
+    for (int b = 0; b < 2; b++) begin
+      bits_out[b].valid = bits_out[b].valid && hold_filled;
+    end
+  end
 
   // residual phase of each code bit relative to the unique-word centre
   code_pair_t       bit1_r;
   logic       [7:0] turn1_r[2];
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (!i_rst_n) begin
+      bit1_r[0].valid <= 1'b0;
+      bit1_r[1].valid <= 1'b0;
+    end else if (i_en) begin
       for (int b = 0; b < 2; b++) begin
         logic signed [RES_W+DIST_W:0] phase;
         phase = (RES_W + DIST_W + 1)'(residual_r[bits_out[b].parity])
@@ -379,7 +440,10 @@ module rdm_demap_sync_hdr
   phasor_t    rotation2_r[2];
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (!i_rst_n) begin
+      bit2_r[0].valid <= 1'b0;
+      bit2_r[1].valid <= 1'b0;
+    end else if (i_en) begin
       for (int b = 0; b < 2; b++) begin
         rotation2_r[b] <= phasor(turn1_r[b]);
       end
@@ -394,7 +458,10 @@ module rdm_demap_sync_hdr
   logic signed [PROD_W-1:0] rs3_r  [2];
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (!i_rst_n) begin
+      bit3_r[0].valid <= 1'b0;
+      bit3_r[1].valid <= 1'b0;
+    end else if (i_en) begin
       for (int b = 0; b < 2; b++) begin
         rc3_r[b] <= bit2_r[b].re * rotation2_r[b].c;
         is3_r[b] <= bit2_r[b].im * rotation2_r[b].s;
@@ -408,7 +475,10 @@ module rdm_demap_sync_hdr
   code_pair_t bit4_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (!i_rst_n) begin
+      bit4_r[0].valid <= 1'b0;
+      bit4_r[1].valid <= 1'b0;
+    end else if (i_en) begin
       for (int b = 0; b < 2; b++) begin
         bit4_r[b].valid  <= bit3_r[b].valid;
         bit4_r[b].parity <= bit3_r[b].parity;
@@ -427,7 +497,9 @@ module rdm_demap_sync_hdr
   logic        [  SLOT_W-1:0] bit_slot5_r  [2];
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (!i_rst_n) begin
+      bit_valid5_r <= '0;
+    end else if (i_en) begin
       for (int b = 0; b < 2; b++) begin
         proj_re5_r[b]   <= bit4_r[b].re * ref_re_r[bit4_r[b].parity];
         proj_im5_r[b]   <= bit4_r[b].im * ref_im_r[bit4_r[b].parity];
@@ -442,7 +514,9 @@ module rdm_demap_sync_hdr
   logic [SLOT_W-1:0] bit_slot6b_r  [2];
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (!i_rst_n) begin
+      bit_valid6b_r <= '0;
+    end else if (i_en) begin
       for (int b = 0; b < 2; b++) begin
         logic signed [2*MULT_W:0] sum;
         sum = (2 * MULT_W + 1)'(proj_re5_r[b]) + (2 * MULT_W + 1)'(proj_im5_r[b]);
@@ -458,7 +532,9 @@ module rdm_demap_sync_hdr
   logic              last_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (!i_rst_n) begin
+      last_r <= 1'b0;
+    end else if (i_en) begin
       last_r <= 1'b0;
       for (int b = 0; b < 2; b++) begin
         if (bit_valid6b_r[b]) begin

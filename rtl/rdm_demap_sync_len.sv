@@ -62,7 +62,8 @@ module rdm_demap_sync_len
     data1_r <= i_data_len;
     uw_len1_r <= i_uw_len;
     lane1_r <= i_lane + i_uw_len[2:0];
-    period1_r <= {{(PERIOD_W - PILOT_CODE_W - 5) {1'b0}}, i_pilot_code + 1'b1, 5'b00000};
+    // pilot_code 31 gives P = 1,024, so the spacing is formed in the full period width
+    period1_r <= (PERIOD_W'(i_pilot_code) + PERIOD_W'(1'b1)) << 5;
   end
 
   // length and beat count

@@ -155,7 +155,11 @@ Frequency removal and known symbols
 The check tap and the header tap contain the same coherent engine. It holds
 up to two pending frames and one active frame. A frame is loaded with its
 start S, its frequency w, its unique word and L, and becomes active in the
-first word whose position is at most 16 symbols before S.
+first word whose position is at most 16 symbols before S. It stays active
+until its window of offset +1 has ended. Reset leaves the engine without an
+active frame, and an engine without one forms no window, reports no check
+result and slices no header, so neither reset nor the wrap of the position
+counter can start a window.
 
 The engine keeps a 16-bit phase F, which is 0 after reset and advances by
 8w on every word (w of the active frame, or of the pending frame in the
@@ -302,7 +306,8 @@ with sat as above. The code bit is
 
 Code bits wait 14 words before this rotation so that u is known, and each
 carries the parity of its frame, so the references of two frames can be in
-use at once.
+use at once. The header of a frame is sliced once, and nothing leaves this
+hold in the first 14 words after reset.
 
 The 24 code bits are decoded algebraically with the matrix B of the frame
 format. With the received bits split into c_lo = c[11:0] and
@@ -444,4 +449,9 @@ A step of the derotator frequency (``i_freq``) is not fed into w_hat, so
 the estimate follows such a step over a few frames.
 
 Two slips decided for the same prediction are not followed, because only
-offsets within one symbol of the target are candidates.
+offsets within one symbol of the target are candidates. The same holds for
+two slips in the same direction on consecutive frames when the second frame
+was armed before the first slip was decided, which is the normal case. Its
+check then covers p - 1 to p + 1 around the uncorrected prediction, while
+the frame starts at p - 2 or p + 2, so the second frame is counted as a
+miss and placed at its target.

@@ -254,6 +254,27 @@ module rdm_demap_sync_frame_check;
         sc.specs[3].slip = -1;
         sc.specs[7].slip = 1;
       end
+      "pilots_p1024": begin
+        sc.fmt = '{uw_len: 32, data_len: 2048, pilot_en: 1'b1, pilot_code: 31, modulation: 0};
+        sc.add_frames(4);
+      end
+      "slip_twice": begin
+        sc.fmt = '{uw_len: 32, data_len: 250, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
+        sc.add_frames(12);
+        sc.specs[3].slip = -1;
+        sc.specs[4].slip = -1;
+        sc.specs[7].slip = 1;
+        sc.specs[8].slip = 1;
+      end
+      "slip_miss": begin
+        sc.fmt = '{uw_len: 32, data_len: 250, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
+        sc.miss_limit = 3;
+        sc.add_frames(12);
+        sc.specs[3].slip   = -1;
+        sc.specs[5].uw_bad = 1'b1;
+        sc.specs[7].slip   = 1;
+        sc.specs[9].uw_bad = 1'b1;
+      end
       "header": begin
         sc.fmt.uw_len = 16;
         sc.add_frames(10);
