@@ -123,8 +123,97 @@ below.
 
 ## Measured results
 
-MEASURED_RESULTS
+Each figure below was printed by the run named, through the make target named.
+Targets are those of the requirements. Nothing has been synthesized, placed or
+timed, so there is no area or clock figure.
+
+| figure | target | measured | make target (run) |
+|---|---|---|---|
+| RMS timing error after lock, QPSK, 20 dB, B_L*T 1e-3, loop testbench with an ideal interpolator, gateway | at most 1% of T | 0.27% to 0.36% of T (0 to 200 ppm) | `make test-loop` (`jit_gw_*`) |
+| same, telemetry | at most 1% of T | 0.50% to 0.54% of T | `make test-loop` (`jit_tm_*`) |
+| mean timing error at 200 ppm, 2.4 Gbaud, B_L*T 1e-2 and 1e-3 | under 0.1% of T | -0.006% and -0.029% of T | `make test-loop` (`ppm200`) |
+| lock at 2.4 Gbaud, B_L*T 1e-2, K off by +25% and -25% | locks, no sustained oscillation | locks in 1,133 and 733 symbols, RMS error after lock 1.13% and 2.09% of T, no oscillation | `make test-loop` (`lock_k25`) |
+| measured B_L*T against 1e-2 programmed, gateway, 20 dB and 6 dB with one register set | within 20% | -0.9% and +6.1% | `make test-loop` (`bl_20db`, `bl_6db`) |
+| measured B_L*T against 1e-2 programmed, telemetry, 20 dB | within 20% | +36.8% (known issue) | `make test-loop` (`bl_tm_20db`) |
+| strobe count over 10^9 samples against samples / 2H | within one symbol | 0.32 symbols | `make test-long` (`ictl/strobe_count_1e9`) |
+| window-sum bound over 10^8 samples at 200 ppm | assertion holds | holds, largest W below 2^29 | `make test-long` (`ictl/wsum_bound_1e8`) |
+| Farrow interpolation error on a raised-cosine QPSK signal at sps 2.4, 3.3, 4.8, fixed-point path | none stated | -67.9, -69.5, -69.7 dB | `make test-interp` (`acc24_*`, `acc33_*`, `acc48_*`) |
+| every symbol yields one detector error at sps 2.4, 3.3, 4.8, both builds | exactly one | exactly one | `make test-ted` (`symbols`) |
+TOP_RESULTS
+
+Not measured in this release: the noiseless 32APSK MER (no APSK demapper or
+equalizer yet), the timing and carrier lock time from 1% carrier offset (no FLL
+yet), and the 37.5 Mbaud cases (no decimator yet).
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a feature not built yet, a failing run, a missed target or a
+weakness found by a test or by reading, with its reason. Failing runs are listed
+in `dv/known_failures.txt` so that they are reported without failing CI.
+
+Not built yet:
+- Decimator (`rdm_decim`). Without it only symbol rates with 2.4 to 4.8 samples
+  per symbol at the full sample rate work, so 37.5 Mbaud and the DR10 case at that
+  rate cannot be run.
+- Frequency-locked loop. The derotator's steering input is tied to zero in
+  `rdm_top`, so there is no carrier frequency pull-in and no lock-time figure.
+- Tracking section of the carrier recovery (decision-directed PLL, cycle-slip
+  detection at the unique word).
+- Equalizer (`rdm_eq`). The gateway passes the on-time points of its T/2 words
+  straight to the demapper.
+- 8PSK, 16APSK and 32APSK demapping. Every data symbol is demapped as QPSK
+  whatever the modulation in its bank, and the APSK ring registers have no effect.
+- Capture buffer. Its APB window answers with PSLVERR.
+- Dropout watchdog (design review DR8 and R1). A frame whose beats stop early
+  keeps the output buffer waiting for it, and later frames are dropped until
+  reset.
+- Frame-boundary commit scheduling (DR6 and R4). In frame lock a commit stays
+  pending until lock is lost, and the rate-switch inputs of `rdm_ictl` are tied
+  off in `rdm_top`.
+- `make pnr`, `make synth`, coverage and formal targets. No clock, area or
+  routing figure exists, and the one-multiply-or-one-add stage budget was checked
+  by reading the RTL only.
+
+Failing runs and missed targets:
+- `loop/bl_tm_20db`: in the telemetry build the measured B_L*T at 1e-2
+  programmed is 37% high against the 20% limit. The equal weighting of detector
+  errors that fixed the telemetry jitter changed this figure, and its cause is
+  not found.
+- `sync/slip_twice`: when two consecutive frames slip the same way, the second
+  frame's check was armed before the first slip was decided, so that frame is
+  counted as a unique-word miss instead of a slip.
+TOP_KNOWN
+
+Weaknesses found by tests or by reading:
+- The detector sums the errors of a vector and the loop gains are scaled by the
+  nominal symbols per vector, instead of dividing by the count through a
+  reciprocal table. Dividing per vector weighted the vectors unequally and raised
+  the telemetry jitter at B_L*T 1e-3 above 1% of T.
+- The `kdet` register is stored but not used by the hardware. The compensator's
+  gain product is the signed-digit field `comp_sd`.
+- At B_L*T 1e-2 the loop analysis gives a bandwidth that moves from -40% to +67%
+  for a detector gain 25% low or high, so the 20% bandwidth target relies on the
+  in-band gain control holding the level closely.
+- Pilot blocks are 32 identical symbols. With a static carrier they have a mean
+  that the front end's DC loop removes from every symbol, which costs BER with
+  pilots on unless software freezes or slows the DC loop after acquisition.
+- Without pilots each frame's phase anchor comes from one unique word, which
+  costs BER at low Es/N0 with short unique words.
+- The noise-variance estimate saturates below about -6 dB and that saturation is
+  not counted.
+- The MER window is limited to 2^3 to 2^16 symbols.
+- The output buffer starts every frame on an even beat slot and can lose one slot
+  per frame. Back-to-back 256-beat stalls can drop frames.
+- The compactor is not flushed on an input gap, so the last symbols before a gap
+  wait for the next ones.
+- The synchronizer samples the bank bit about one frame ahead of the frame start,
+  and two commits within one frame time can overwrite a bank still in use.
+- With a 16-symbol unique word at low Es/N0 the frequency refinement can leave
+  enough error that a found frame's header fails.
+- The matched-filter coefficients that the top-level tests program are a plain
+  truncated RRC with about -29 dB of intersymbol interference at roll-off 0.10,
+  which would limit the 38 dB MER target.
+- The mutant draw gave 19 control and 11 data lines rather than half each,
+  because the draw classifies lines by pattern.
+- slang 11.0 on this machine has no `--strict-driver-checking`, so slang lint runs
+  without it.
