@@ -399,7 +399,7 @@ module tb_frontend_unit
     if (int'(mfilt_stat.gain) != mm.agc.gain()) fail("mfilt gain status");
   endtask
 
-  // test helpers
+  // shared test tasks
   task automatic wait_cycles(int count);
     repeat (count) @(posedge i_clk);
     #1;
