@@ -43,7 +43,7 @@ pick() {
       old=${op%%:*}
       new=${op#*:}
       if [[ "$text" == *"$old"* ]]; then
-        id=$(($(grep -c . "$table") ))
+        id=$(($(grep -c '^M' "$table") + 1))
         trimmed=$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' <<<"$text")
         mutated=${trimmed/"$old"/"$new"}
         label="$(sed 's/^ *//; s/ *$//' <<<"$old") -> $(sed 's/^ *//; s/ *$//' <<<"$new")"
@@ -56,7 +56,7 @@ pick() {
   done < <(grep -P "$filter" "$candidates" | shuf --random-source="$seed_file")
 }
 
-[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n' >"$table"
+[ -f "$table" ] || printf '# Deliberate test bugs. Each row is a one-line fault applied to a copy of the RTL by run.sh, never to the product.\nid\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n' >"$table"
 ctrl=$(((count + 1) / 2))
 pick "$ctrl" control "\t[0-9]+\t.*($control_re)"
 pick "$((count - ctrl))" data "^(?!.*($control_re))"

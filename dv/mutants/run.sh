@@ -6,6 +6,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(mkdir -p "$1" && cd "$1" && pwd)
 table="$root/dv/mutants/mutants.tsv"
 known="$root/dv/known_failures.txt"
+waivers="$root/dv/mutants/waivers.tsv"
 
 if [ ! -f "$table" ]; then
   echo "mutants: no table"
@@ -51,7 +52,7 @@ run_one() {
 export -f run_one
 export out root table
 
-tail -n +2 "$table" | cut -f1 | xargs -n 1 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_one "$@"' _ >"$out/results.txt"
+grep '^M' "$table" | cut -f1 | xargs -n 1 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_one "$@"' _ >"$out/results.txt"
 
 sort "$out/results.txt"
 killed=$(grep -c '^KILLED' "$out/results.txt")
@@ -60,7 +61,9 @@ while read -r verdict id rest; do
   case "$verdict" in
     KILLED) ;;
     SURVIVED)
-      if [ -f "$known" ] && grep -qx "mutant/$id" "$known"; then
+      if [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
+        echo "waived survivor $id: $(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")"
+      elif [ -f "$known" ] && grep -qx "mutant/$id" "$known"; then
         echo "known survivor $id (in the known-issues list)"
       else
         failed=$((failed + 1))
