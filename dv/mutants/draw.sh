@@ -43,7 +43,7 @@ pick() {
       old=${op%%:*}
       new=${op#*:}
       if [[ "$text" == *"$old"* ]]; then
-        id=$(($(grep -c '^M' "$table") + 1))
+        id=$(($(grep '^M' "$table" | cut -f1 | tr -d M | sed 's/^0*//' | sort -n | tail -n 1) + 1))
         trimmed=$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' <<<"$text")
         mutated=${trimmed/"$old"/"$new"}
         label="$(sed 's/^ *//; s/ *$//' <<<"$old") -> $(sed 's/^ *//; s/ *$//' <<<"$new")"
