@@ -782,14 +782,15 @@ task automatic program_loop();
   den = 1.0 + 2.0 * zeta * theta + theta * theta;
   gp = 4.0 * zeta * theta / den;
   gi = 4.0 * theta * theta / den;
-  kp = gp * 65536.0 / (k * n);
-  ki = gi * 65536.0 / (k * n);
+  kp = gp * 65536.0 / (k * n * v);
+  ki = gi * 65536.0 / (k * n * v);
   mant_exp(kp, kp_mant, kp_exp);
   mant_exp(ki, ki_mant, ki_exp);
   apb.write(REG_TED_KP, {10'h0, 6'(kp_exp), 16'(kp_mant)});
   apb.write(REG_TED_KI, {10'h0, 6'(ki_exp), 16'(ki_mant)});
   apb.write(REG_TED_COMP, {
-            signed_digits(real'(kp_mant) * 2.0 ** (-16 - kp_exp) * k) [15:0], 16'(int'(k + 0.5))});
+            signed_digits(real'(kp_mant) * 2.0 ** (-16 - kp_exp) * k * v) [15:0], 16'(int'(k + 0.5))
+            });
   $display("loop b_l*t %.1e: K %.1f, kp 0x%04h/%0d, ki 0x%04h/%0d", loop_bnt, k, kp_mant, kp_exp,
            ki_mant, ki_exp);
 endtask
@@ -1003,6 +1004,7 @@ endtask
 
 // test 5, qpsk ber against theory
 task automatic test_ber();
+  bit no_loss;
   real points[$];
   longint symbols;
   string list;
@@ -1021,17 +1023,41 @@ task automatic test_ber();
     points = '{1.0, 2.0, 3.0, 4.0, 5.0, 6.0, 7.0, 8.0};
   end
 
+  no_loss = $test$plusargs("no_loss");
   wait_frames(4, frame_cycles());
   foreach (points[p]) begin
     real ber, theory, loss;
-    longint bits, bit_errors;
+    longint bits, bit_errors, frames, lost, unmatched;
+    int sync_counters[5] = '{
+        CNT_SYNC_UW_MISS,
+        CNT_SYNC_SLIP,
+        CNT_SYNC_HDR_FAIL,
+        CNT_SYNC_HDR_MISM,
+        CNT_SYNC_LOCK_LOSS
+    };
+    logic [31:0] sync_before[5], sync_after[5];
     rdm_dpi_set_esn0(points[p], 1);
     wait_frames(3, frame_cycles());
     rdm_dpi_sb_clear();
     rdm_dpi_frx_clear();
+    foreach (sync_counters[i]) read_counter(sync_counters[i], sync_before[i]);
     wait_frames(int'((2 * symbols + 2 * data_len - 1) / (2 * data_len)), frame_cycles());
+    foreach (sync_counters[i]) read_counter(sync_counters[i], sync_after[i]);
     bits = rdm_dpi_sb_get("bits");
     bit_errors = rdm_dpi_sb_get("bit_errors");
+    frames = rdm_dpi_sb_get("frames");
+    lost = rdm_dpi_sb_get("lost");
+    unmatched = rdm_dpi_sb_get("unmatched");
+    $display("frames at %4.1f dB, unique word %0d: %0d out, %0d lost, %0d unmatched", points[p],
+             uw_len, frames, lost, unmatched);
+    $display("synchronizer at %4.1f dB: %0d unique-word misses, %0d slips, %0d lock losses",
+             points[p], sync_after[0] - sync_before[0], sync_after[1] - sync_before[1],
+             sync_after[4] - sync_before[4]);
+    $display("headers at %4.1f dB: %0d failed, %0d mismatched", points[p],
+             sync_after[2] - sync_before[2], sync_after[3] - sync_before[3]);
+    if (no_loss && (lost != 0 || unmatched != 0))
+      fail($sformatf(
+           "%0d frames lost and %0d unmatched at %.1f dB in lock", lost, unmatched, points[p]));
     ber = real'(bit_errors) / real'(bits);
     theory = rdm_dpi_theory_ber(points[p]);
     loss = points[p] - rdm_dpi_esn0_for_ber(ber);
@@ -1072,6 +1098,8 @@ initial begin
   data_len = 2048;
   pilot_en = 0;
   pilot_code = 31;
+  void'($value$plusargs("uw_len=%d", uw_len));
+  void'($value$plusargs("uw=%h", uw));
   void'($value$plusargs("data_len=%d", data_len));
   void'($value$plusargs("pilot_en=%d", pilot_en));
   void'($value$plusargs("pilot_code=%d", pilot_code));

@@ -52,7 +52,11 @@ package rdm_tb_regs_pkg;
   // event counters, counter n at 0x1000 + 4n
   localparam logic [15:0] REG_CNT_BASE = 16'h1000;
   localparam int CNT_SYNC_FRAME_OK = 13;
+  localparam int CNT_SYNC_UW_MISS = 14;
+  localparam int CNT_SYNC_SLIP = 15;
   localparam int CNT_SYNC_HDR_FAIL = 17;
+  localparam int CNT_SYNC_HDR_MISM = 18;
+  localparam int CNT_SYNC_LOCK_LOSS = 20;
   localparam int CNT_OBUF_FRAME_OUT = 25;
   localparam int CNT_OBUF_FRAME_DROP = 26;
   localparam int CNT_OBUF_FRAME_ABORT = 27;

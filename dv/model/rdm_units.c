@@ -299,6 +299,7 @@ static struct {
   int64_t cycle;
   int hist[48][2];
   int64_t acc;
+  int last_target;
   mfilt_rec_t rec[RING];
 } mf;
 
@@ -308,14 +309,15 @@ int rdm_dpi_mfilt(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
   int64_t t = mf.cycle;
   memset(out_vec, 0, 48);
   *out_freq = 0;
+  // gain controls sit below the coefficients
+  int agc_target = (int)get_bits(cfg, 0, 16), agc_gain = (int)get_bits(cfg, 16, 16);
   if (!rst_n) {
     memset(&mf, 0, sizeof(mf));
     mf.acc = (int64_t)1 << 28;
+    mf.last_target = agc_target;
     mf.cycle = t + 1;
     return 0;
   }
-  // gain controls sit below the coefficients
-  int agc_target = (int)get_bits(cfg, 0, 16), agc_gain = (int)get_bits(cfg, 16, 16);
   int agc_shift = (int)get_bits(cfg, 32, 4), agc_override = (int)get_bits(cfg, 36, 1);
   int agc_freeze = (int)get_bits(cfg, 37, 1);
   int64_t coef[25];
@@ -343,9 +345,9 @@ int rdm_dpi_mfilt(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
     }
   }
 
-  // coefficients are read in the cycle in which the vector enters
-  mfilt_rec_t *rz = r;
-  if (rz->valid) {
+  // coefficients are read in the cycle after the vector enters
+  mfilt_rec_t *rz = &mf.rec[(t - 1 + RING) % RING];
+  if (t >= 1 && rz->valid) {
     for (int c = 0; c < 2; c++) {
       const int *line = rz->line[c];
       for (int l = 0; l < lanes; l++) {
@@ -368,12 +370,14 @@ int rdm_dpi_mfilt(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
   if (agc_override) {
     next = (int64_t)agc_gain * 65536;
   } else if (!agc_freeze && t >= 13 + b && ra->valid) {
-    int64_t e = (int64_t)lanes * 128 * agc_target;
+    // the target is read one cycle before the shift
+    int64_t e = (int64_t)lanes * 128 * mf.last_target;
     for (int l = 0; l < lanes; l++)
       e -= (int64_t)ra->y[l][0] * ra->y[l][0] + (int64_t)ra->y[l][1] * ra->y[l][1];
     next = clamp64(mf.acc + floor_shift(e, agc_shift), 0, 0xFFFFFFFFll);
   }
   mf.acc = next;
+  mf.last_target = agc_target;
   mf.cycle = t + 1;
   return out_valid;
 }
@@ -625,7 +629,7 @@ int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int valid, int
     return 0;
   }
 #define TC(i) field(cfg, ted_widths, 11, i, 0)
-  // errors of the vector, averaged, due at the integrator 8 clocks on
+  // errors of the vector, summed, due at the integrator 8 clocks on
   td.upd_valid[t % RING] = 0;
   if (valid && count > 0) {
     int y[MAX_LANES][2];
@@ -652,10 +656,8 @@ int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int valid, int
       }
     }
     if (n > 0) {
-      static const int64_t recip[9] = {0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096};
       td.upd_valid[t % RING] = 1;
-      int64_t q = (s + (1 << 9)) >> 10;
-      td.upd_e[t % RING] = (q * recip[n] + (1 << 14)) >> 15;
+      td.upd_e[t % RING] = (s + (1 << 9)) >> 10;
     }
   }
 
