@@ -112,7 +112,7 @@ below.
 | path | contents |
 |---|---|
 | `rtl/` | RTL, one module per file, and the file lists `gateway.f` and `telemetry.f` |
-| `doc/` | specification (`architecture.rst` with the unit chapters), interface and register map (`interface.rst`), design review (`design_review.rst`) |
+| `doc/` | specification (`architecture.rst` with the unit chapters), interface and register map (`interface.rst`), design review (`design_review.rst`), test plan (`test_plan.rst`) |
 | `dv/unit/` | unit testbenches |
 | `dv/top/` | top-level testbenches of both builds |
 | `dv/model/` | C reference model over DPI: channel, frame builder, fixed-point and floating-point receivers |
