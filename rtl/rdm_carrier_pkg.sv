@@ -36,6 +36,7 @@ package rdm_carrier_pkg;
     logic [SEQ_W-1:0]       seq;
     logic                   uw;
     logic                   linked;
+    logic                   in_step;
     logic [POS_W-1:0]       center;
     logic [POS_W-1:0]       distance;
     logic [POS_W-1:0]       uw_distance;

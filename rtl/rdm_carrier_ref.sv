@@ -166,7 +166,7 @@ module rdm_carrier_ref
     r2_step_r          <= STEP_SUM_W'(step);
     r2_uw_step_r       <= step_sum_r + STEP_SUM_W'(step);
     r2_step_ok_r       <= r1_meta_r.linked;
-    r2_uw_ok_r         <= r1_meta_r.linked && uw_chain_r;
+    r2_uw_ok_r         <= r1_meta_r.linked && uw_chain_r && r1_meta_r.in_step;
     r2_phase_r         <= r1_phase_r;
     r2_meta_r          <= r1_meta_r;
     r2_dist_recip_r    <= dist_recip;

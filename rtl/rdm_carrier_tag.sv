@@ -132,6 +132,93 @@ module rdm_carrier_tag
     end
   end
 
+  // frame length and the start it predicts
+  localparam int QUOT_W = DATA_LEN_W - 5;
+  localparam int DIV_W = PILOT_CODE_W + 1;
+  localparam int AGE_W = 4;
+  localparam logic [AGE_W-1:0] AGE_READY = AGE_W'(QUOT_W + 1);
+  localparam logic [POS_W-1:0] HDR_LEN = POS_W'(HDR_SYMS);
+
+  logic                    sof_bank;
+  logic [       POS_W-1:0] sof_pos;
+  logic [       POS_W-1:0] frame_start_r;
+  logic [    UW_LEN_W-1:0] frame_uw_len_r;
+  logic [  DATA_LEN_W-1:0] frame_data_len_r;
+  logic                    frame_pilot_en_r;
+  logic [PILOT_CODE_W-1:0] frame_pilot_code_r;
+  logic                    frame_seen_r;
+  logic [       AGE_W-1:0] frame_age_r;
+  logic                    in_step_r;
+  logic [      QUOT_W-1:0] blocks_dividend;
+  logic [       DIV_W-1:0] blocks_divisor;
+  logic [       DIV_W-1:0] div_rem_r          [QUOT_W];
+  logic [      QUOT_W-1:0] div_quot_r         [QUOT_W];
+  logic [       POS_W-1:0] base_start_r;
+  logic [       POS_W-1:0] next_start_r;
+
+  assign sof_bank = i_tags[sof_at].bank;
+  assign sof_pos  = {pos_r[POS_W-1:SYM_IDX_W], sof_at};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_seen_r <= 1'b0;
+      frame_age_r  <= '0;
+      in_step_r    <= 1'b0;
+    end else if (i_valid && sof_any) begin
+      frame_seen_r <= 1'b1;
+      frame_age_r  <= '0;
+      in_step_r    <= frame_seen_r && frame_age_r == AGE_READY && sof_pos == next_start_r;
+    end else if (frame_age_r != AGE_READY) begin
+      frame_age_r <= frame_age_r + AGE_W'(1'b1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && sof_any) begin
+      frame_start_r      <= sof_pos;
+      frame_uw_len_r     <= i_frame_cfg[sof_bank].uw_len;
+      frame_data_len_r   <= i_frame_cfg[sof_bank].data_len;
+      frame_pilot_en_r   <= i_frame_cfg[sof_bank].pilot_en;
+      frame_pilot_code_r <= i_frame_cfg[sof_bank].pilot_code;
+    end
+  end
+
+  // pilot blocks per frame by restoring division, one quotient bit per clock
+  // The stages read the held frame configuration rather than carrying it, so the result is
+  // only trusted once AGE_READY clocks have passed since the frame start.
+  assign blocks_dividend = QUOT_W'((frame_data_len_r - DATA_LEN_W'(1'b1)) >> 5);
+  assign blocks_divisor  = DIV_W'(frame_pilot_code_r) + DIV_W'(1'b1);
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < QUOT_W; b++) begin
+      logic [DIV_W:0] trial;
+      logic [QUOT_W-1:0] quot;
+      if (b == 0) begin
+        trial = (DIV_W + 1)'(blocks_dividend[QUOT_W-1]);
+        quot  = '0;
+      end else begin
+        trial = {div_rem_r[b-1], blocks_dividend[QUOT_W-1-b]};
+        quot  = div_quot_r[b-1];
+      end
+      if (trial >= {1'b0, blocks_divisor}) begin
+        div_rem_r[b]  <= DIV_W'(trial - {1'b0, blocks_divisor});
+        div_quot_r[b] <= quot | (QUOT_W'(1'b1) << (QUOT_W - 1 - b));
+      end else begin
+        div_rem_r[b]  <= DIV_W'(trial);
+        div_quot_r[b] <= quot;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    base_start_r <= frame_start_r + POS_W'(frame_uw_len_r) + POS_W'(frame_data_len_r) + HDR_LEN;
+    if (frame_pilot_en_r) begin
+      next_start_r <= base_start_r + POS_W'({div_quot_r[QUOT_W-1], 5'd0});
+    end else begin
+      next_start_r <= base_start_r;
+    end
+  end
+
   // known-symbol removal
   logic signed [Z_W-1:0] z_re[WORD_SYMS];
   logic signed [Z_W-1:0] z_im[WORD_SYMS];
@@ -170,6 +257,7 @@ module rdm_carrier_tag
   logic                                         s1_sof_any_r;
   logic        [SYM_IDX_W-1:0]                  s1_sof_at_r;
   logic        [    POS_W-1:0]                  s1_pos_r;
+  logic                                         s1_in_step_r;
   logic        [WORD_SYMS-1:0][BLOCK_LEN_W-1:0] s1_len_r;
 
   always_ff @(posedge i_clk) begin
@@ -193,6 +281,7 @@ module rdm_carrier_tag
     s1_sof_any_r  <= sof_any;
     s1_sof_at_r   <= sof_at;
     s1_pos_r      <= pos_r;
+    s1_in_step_r  <= in_step_r;
     for (int s = 0; s < WORD_SYMS; s++) begin
       s1_z_re_r[s] <= z_re[s];
       s1_z_im_r[s] <= z_im[s];
@@ -320,6 +409,7 @@ module rdm_carrier_tag
     s2_meta_r.seq         <= ref_seq_r;
     s2_meta_r.uw          <= end_uw;
     s2_meta_r.linked      <= !(gap_r || none_before_end);
+    s2_meta_r.in_step     <= s1_in_step_r;
     s2_meta_r.center      <= center;
     s2_meta_r.distance    <= '0;
     s2_meta_r.uw_distance <= '0;
@@ -432,6 +522,10 @@ module rdm_carrier_tag
   // at most one frame start and one block end per word
   a_one_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(in_sof));
+
+  // word positions stay aligned, so a frame start needs no adder
+  a_pos_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pos_r[SYM_IDX_W-1:0] == '0);
 
   a_one_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> $onehot0(s1_end_r));

@@ -140,6 +140,32 @@ any unique word). The pilot index counts ``FLD_PILOT`` symbols modulo 32 and
 restarts at 0 in every word that holds a ``sof``. The configuration of a symbol
 is ``i_frame_cfg[tag.bank]``.
 
+Frame starts
+------------
+
+A symbol tagged ``sof`` starts a frame at its position ``a_s``. Its length
+follows the configuration of the bank in the ``sof`` symbol's tag, sampled
+when that word is accepted:
+
+``L = uw_len + 96 + data_len + B``
+
+where ``B = 32 floor(((data_len - 1) mod 2^12 >> 5) / (pilot_code + 1))``
+when ``pilot_en`` is 1 and 0 otherwise, which is the flywheel's frame length
+for ``data_len`` from 1 to 2,048. The quotient is formed by a restoring
+division of 7 steps, and ``L`` is kept modulo ``2^16``.
+
+A frame is in step when the frame before it started at ``a_p`` with length
+``L_p`` and ``a_s = (a_p + L_p) mod 2^16``. The first frame after reset is not
+in step. A frame that the synchronizer cut short at the next search peak, or
+that lost its last symbol to a timing slip, puts the next frame out of step,
+and so does any frame start that the flywheel did not place. A frame dropped
+for its header keeps its full length, so the frame after it stays in step. A
+``FLD_NONE`` symbol between the two starts does not change the comparison,
+because the chain of references is already broken there. Because every frame
+is at least 113 symbols long, a frame start that comes within 8 clocks of the
+previous one is not in step, and the unit decides it so without waiting for
+the division.
+
 Reference blocks
 ----------------
 
@@ -167,7 +193,8 @@ one reference with:
 - its kind (unique word or pilot), and
 - ``linked``, which is 1 unless a ``FLD_NONE`` symbol came after the previous
   reference's ending symbol and before this one, or this is the first reference
-  after reset.
+  after reset, and
+- for a unique word, whether its frame is in step.
 
 References are numbered ``g`` = 0, 1, 2 and so on in order and kept in a table
 of 32 entries indexed by ``g mod 32``.
@@ -201,10 +228,11 @@ value read as signed. The step from reference ``g - 1`` to ``g`` is
 while the true phase change between two references is under half a cycle.
 
 The unit also keeps ``U``, the sum of the steps since the last unique word, in
-22-bit signed arithmetic (at most 64 steps, so it cannot overflow). For a
-unique-word reference that is linked to the previous unique word through linked
-references, ``D_uw = U + d_g`` is the unwrapped phase change between the two
-unique words. ``U`` restarts at zero after every unique-word reference and at an
+22-bit signed arithmetic (at most 64 steps, so it cannot overflow). A
+unique-word reference is chained to the previous unique word when it and every
+reference between the two are linked and its frame is in step. ``D_uw = U +
+d_g`` is then the unwrapped phase change between the two unique words, which
+are exactly one frame length apart. ``U`` restarts at zero after every unique-word reference and at an
 unlinked reference.
 
 Reciprocal
@@ -241,8 +269,8 @@ formed for every reference ``g``:
 - the step slope ``s_g`` from ``d_g`` over the distance from reference
   ``g - 1``, valid when ``g`` is linked, and
 - for a unique-word reference, the unique-word slope ``w_g`` from ``D_uw`` over
-  the distance from the previous unique word, valid when the two are linked as
-  above.
+  the distance from the previous unique word, valid when the two are chained
+  as above.
 
 A single unique-word slope carries the phase noise of two short blocks and is
 extrapolated over a whole frame, so the unit filters it across frames. With
@@ -256,7 +284,10 @@ When the filter is empty, ``f_g = w_g``. Either way ``f_g`` then replaces
 ``f``. A unique-word reference whose ``w_g`` is not valid empties the filter,
 and so does reset. Pilot references leave it unchanged. A step of the carrier
 frequency settles in the unique-word slope with a time constant of about 8
-frames.
+frames. Only chained unique words enter the filter, so the unique words of
+frames that the synchronizer started at false search peaks before lock never
+reach it, while a frame dropped in lock for its header keeps the chain and the
+filter state.
 
 Each table entry holds the anchor ``phi_g`` and ``c_g``, a backward slope and a
 forward slope, each with a valid bit, and a gain. The backward slope of a pilot
@@ -300,9 +331,9 @@ unique-word slope. Header and reference symbols follow the line
 that ends at their own reference. When the chosen slope is not valid the slope
 0 is used, so the phase holds at the anchor. The ``ref_miss`` event is set on an
 output word that holds a ``FLD_DATA`` symbol for which this happened. It
-happens on the first frame without pilots after reset or after a ``FLD_NONE``
-gap, and on a segment whose right-hand reference never came because the frame
-after it was not tagged.
+happens on the first frame without pilots after reset, after a ``FLD_NONE``
+gap or after a frame start out of step, and on a segment whose right-hand
+reference never came because the frame after it was not tagged.
 
 Interpolation
 -------------
@@ -441,6 +472,13 @@ for extrapolation).
      - an amplitude target that saturates the output rails
    * - ``bypass``
      - ``ff_enable`` low
+   * - ``acquire``
+     - unique word 16, N 2,048, no pilots, 20 dB, static phase, three frames
+       started at false peaks with ``FLD_DROP`` data and cut short by the next
+       start, then accepted frames and one full-length header drop, all without
+       ``FLD_NONE`` between them, the accepted frames measured
+   * - ``acquire_pilots``
+     - as ``acquire`` with P 256
 
 Not covered by these runs: the gain clamp, a zero reference magnitude, a block
 cut short by a gap, and word rates with long idle stretches beyond 50% valid

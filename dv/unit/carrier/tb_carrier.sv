@@ -118,6 +118,9 @@ module tb_carrier;
   typedef struct {
     int bank;
     int gap_before;
+    int length;
+    bit drop;
+    bit fake;
   } frame_t;
 
   frame_t frames         [$];
@@ -168,7 +171,7 @@ module tb_carrier;
       real sign;
       real re;
       real im;
-      if (k < int'(c.uw_len)) begin
+      if (k < int'(c.uw_len) && !fr.fake) begin
         b = int'(c.uw[k]);
       end else begin
         b = rng_bit();
@@ -194,11 +197,36 @@ module tb_carrier;
         end
         last_pilot = sym_field.size();
       end
-      push_sym(FLD_DATA, 1'b0, fr.bank, index, (rng_bit() ? -c45 : c45), (rng_bit() ? -c45 : c45));
+      push_sym(fr.drop ? FLD_DROP : FLD_DATA, 1'b0, fr.bank, index, (rng_bit() ? -c45 : c45),
+               (rng_bit() ? -c45 : c45));
+    end
+    // a frame cut short by the next start loses its tail
+    if (fr.length > 0) begin
+      int start;
+      start = frame_start[frame_start.size()-1];
+      while (sym_field.size() > start + fr.length) begin
+        void'(sym_field.pop_back());
+        void'(sym_sof.pop_back());
+        void'(sym_eof.pop_back());
+        void'(sym_bank.pop_back());
+        void'(sym_frame.pop_back());
+        void'(sym_fid.pop_back());
+        void'(tx_re.pop_back());
+        void'(tx_im.pop_back());
+      end
+      if (last_pilot > sym_field.size()) last_pilot = sym_field.size();
     end
     sym_eof[sym_eof.size()-1] = 1'b1;
     frame_seg_end.push_back(sym_field.size());
     frame_seg_start[frame_seg_start.size()-1] = last_pilot;
+  endfunction
+
+  // flywheel frame length
+  function automatic int frame_length(frame_cfg_t c);
+    int blocks;
+    blocks = 0;
+    if (c.pilot_en) blocks = (((int'(c.data_len) - 1) & 12'hfff) >> 5) / (int'(c.pilot_code) + 1);
+    return (int'(c.uw_len) + HDR_SYMS + int'(c.data_len) + 32 * blocks) & 16'hffff;
   endfunction
 
   // channel
@@ -283,6 +311,15 @@ module tb_carrier;
     real filt;
     bit filt_ok;
 
+    int last_start;
+    int last_length;
+    bit have_start;
+    bit in_step;
+
+    have_start     = 1'b0;
+    in_step        = 1'b0;
+    last_start     = 0;
+    last_length    = 0;
     n              = sym_field.size();
     filt           = 0.0;
     filt_ok        = 1'b0;
@@ -307,10 +344,14 @@ module tb_carrier;
       int         zi;
       c = frame_cfg[sym_bank[k]];
       if (sym_sof[k]) begin
-        kpos   = 0;
-        pidx   = 0;
-        acc_re = 0;
-        acc_im = 0;
+        in_step     = have_start && ((k - last_start) & 16'hffff) == last_length;
+        have_start  = 1'b1;
+        last_start  = k;
+        last_length = frame_length(c);
+        kpos        = 0;
+        pidx        = 0;
+        acc_re      = 0;
+        acc_im      = 0;
       end
       ends_before.push_back(count);
       if (sym_field[k] == FLD_NONE) gap = 1'b1;
@@ -366,14 +407,14 @@ module tb_carrier;
           ref_fwd[count-1]    = s;
           ref_fwd_ok[count-1] = 1'b1;
           if (sym_field[k] == FLD_UW) begin
-            if (uw_chain) begin
+            if (uw_chain && in_step) begin
               real w;
               w = (step_sum + d) / (center - last_uw_center);
               filt = filt_ok ? filt + (w - filt) / 8.0 : w;
             end
-            filt_ok = uw_chain;
-            ref_back.push_back(uw_chain ? filt : 0.0);
-            ref_back_ok.push_back(uw_chain);
+            filt_ok = uw_chain && in_step;
+            ref_back.push_back(filt_ok ? filt : 0.0);
+            ref_back_ok.push_back(filt_ok);
             step_sum = 0.0;
             uw_chain = 1'b1;
           end else begin
@@ -419,7 +460,8 @@ module tb_carrier;
       end else begin
         entry = ends_before[k] - 1;
       end
-      forward = (sym_field[k] == FLD_DATA) && frame_cfg[sym_bank[k]].pilot_en;
+      forward = (sym_field[k] == FLD_DATA || sym_field[k] == FLD_DROP)
+                && frame_cfg[sym_bank[k]].pilot_en;
       if (entry >= ref_phase.size()) begin
         $fatal(1, "model: symbol %0d has no reference", k);
       end
@@ -628,6 +670,15 @@ module tb_carrier;
     longint exact_filt;
     bit     exact_filt_ok;
 
+    int     last_start;
+    int     last_length;
+    bit     have_start;
+    bit     in_step;
+
+    have_start    = 1'b0;
+    in_step       = 1'b0;
+    last_start    = 0;
+    last_length   = 0;
     n             = sym_field.size();
     exact_filt    = 0;
     exact_filt_ok = 1'b0;
@@ -650,10 +701,14 @@ module tb_carrier;
       longint     zi;
       c = frame_cfg[sym_bank[k]];
       if (sym_sof[k]) begin
-        kpos   = 0;
-        pidx   = 0;
-        acc_re = 0;
-        acc_im = 0;
+        in_step     = have_start && ((k - last_start) & 16'hffff) == last_length;
+        have_start  = 1'b1;
+        last_start  = k;
+        last_length = frame_length(c);
+        kpos        = 0;
+        pidx        = 0;
+        acc_re      = 0;
+        acc_im      = 0;
       end
       ends_before.push_back(count);
       if (sym_field[k] == FLD_NONE) gap = 1'b1;
@@ -706,12 +761,12 @@ module tb_carrier;
         if (sym_field[k] == FLD_UW) begin
           longint w;
           w = slope(step_sum + step, (center - last_uw_center) & 16'hffff);
-          if (linked && uw_chain) begin
+          if (linked && uw_chain && in_step) begin
             exact_filt = exact_filt_ok ? wrap_signed(exact_filt + ((w - exact_filt) >>> 3), 32) : w;
           end
-          exact_filt_ok = linked && uw_chain;
+          exact_filt_ok = linked && uw_chain && in_step;
           ref_back.push_back(exact_filt);
-          ref_back_ok.push_back(linked && uw_chain);
+          ref_back_ok.push_back(exact_filt_ok);
           step_sum = 0;
           uw_chain = 1'b1;
           last_uw_center = center;
@@ -776,7 +831,8 @@ module tb_carrier;
         longint ramp;
         entry   = (sym_field[k] == FLD_UW || sym_field[k] == FLD_PILOT) ? ends_before[k]
                                                                        : ends_before[k] - 1;
-        forward = (sym_field[k] == FLD_DATA) && frame_cfg[sym_bank[k]].pilot_en;
+        forward = (sym_field[k] == FLD_DATA || sym_field[k] == FLD_DROP)
+                  && frame_cfg[sym_bank[k]].pilot_en;
         ok = forward ? ref_fwd_ok[entry] : ref_back_ok[entry];
         sigma = ok ? (forward ? ref_fwd[entry] : ref_back[entry]) : 0;
         t = wrap_signed(2 * k - ref_center[entry], 16);
@@ -1008,14 +1064,16 @@ module tb_carrier;
         freq          = 2.0e-4;
         valid_percent = 60;
         amp_enable    = 1'b1;
-        for (int f = 0; f < 4; f++) frames.push_back('{bank: 0, gap_before: 0});
+        for (int f = 0; f < 4; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
         check_frames = '{1, 2};
       end
       "dr12": begin
         frame_cfg[0] = make_cfg(64, 2047, 1'b1, 31);
         frame_cfg[1] = frame_cfg[0];
         freq         = 1.5e-4;
-        for (int f = 0; f < 3; f++) frames.push_back('{bank: 0, gap_before: 0});
+        for (int f = 0; f < 3; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
         check_frames = '{0, 1};
       end
       "no_pilots": begin
@@ -1024,7 +1082,8 @@ module tb_carrier;
         freq          = 4.0e-5;
         noise_sigma   = 600.0;
         valid_percent = 80;
-        for (int f = 0; f < 4; f++) frames.push_back('{bank: 0, gap_before: 0});
+        for (int f = 0; f < 4; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
         check_frames = '{1, 2, 3};
       end
       "mixed": begin
@@ -1035,12 +1094,12 @@ module tb_carrier;
         amp_target   = 5000;
         amplitude    = 6000.0;
         noise_sigma  = 400.0;
-        frames.push_back('{bank: 0, gap_before: 0});
-        frames.push_back('{bank: 1, gap_before: 0});
-        frames.push_back('{bank: 0, gap_before: 0});
-        frames.push_back('{bank: 1, gap_before: 21});
-        frames.push_back('{bank: 1, gap_before: 0});
-        frames.push_back('{bank: 0, gap_before: 0});
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        frames.push_back('{bank: 1, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        frames.push_back('{bank: 1, gap_before: 21, length: 0, drop: 1'b0, fake: 1'b0});
+        frames.push_back('{bank: 1, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
         check_frames = '{0, 1, 3, 4};
       end
       "reset": begin
@@ -1048,9 +1107,9 @@ module tb_carrier;
         frame_cfg[1]  = make_cfg(40, 900, 1'b1, 9);
         valid_percent = 75;
         reset_words   = 230;
-        frames.push_back('{bank: 0, gap_before: 0});
-        frames.push_back('{bank: 1, gap_before: 0});
-        frames.push_back('{bank: 0, gap_before: 0});
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        frames.push_back('{bank: 1, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
         check_frames = '{0, 1};
       end
       "saturate": begin
@@ -1060,14 +1119,36 @@ module tb_carrier;
         amp_target   = 65535;
         noise_sigma  = 3000.0;
         expect_sat   = 1'b1;
-        for (int f = 0; f < 3; f++) frames.push_back('{bank: 0, gap_before: 0});
+        for (int f = 0; f < 3; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
       end
       "bypass": begin
         frame_cfg[0] = make_cfg(32, 300, 1'b1, 2);
         frame_cfg[1] = frame_cfg[0];
         ff_enable    = 1'b0;
         valid_percent = 50;
-        for (int f = 0; f < 3; f++) frames.push_back('{bank: 0, gap_before: 5});
+        for (int f = 0; f < 3; f++)
+        frames.push_back('{bank: 0, gap_before: 5, length: 0, drop: 1'b0, fake: 1'b0});
+      end
+      "acquire", "acquire_pilots": begin
+        // three starts at false peaks, each cut short by the next, ahead of the first frame
+        // that is accepted, and a header drop in lock; no FLD_NONE symbol between any of them
+        frame_cfg[0] = make_cfg(16, 2048, scenario == "acquire_pilots", 7);
+        frame_cfg[1] = frame_cfg[0];
+        phase0       = 0.3 / (2.0 * PI);
+        freq         = 0.0;
+        noise_sigma  = 640.0;
+        frames.push_back('{bank: 0, gap_before: 0, length: 590, drop: 1'b1, fake: 1'b1});
+        frames.push_back('{bank: 0, gap_before: 0, length: 1030, drop: 1'b1, fake: 1'b1});
+        frames.push_back('{bank: 0, gap_before: 0, length: 760, drop: 1'b1, fake: 1'b1});
+        for (int f = 0; f < 2; f++) begin
+          frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        end
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b1, fake: 1'b0});
+        for (int f = 0; f < 2; f++) begin
+          frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        end
+        check_frames = '{3, 4, 6, 7};
       end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
