@@ -473,7 +473,7 @@ module rdm_demap_sync
         decide_info.start = head.target + shift_pos;
         decide_info.bank = head.bank;
         decide_info.slip = best_shift != 0;
-        decide_info.refine = (best_shift == 0) ? 2'd1 : 2'd0;
+        decide_info.refine = (best_shift == 0) ? rdm_demap_sync_pkg::REFINE_LOCK : rdm_demap_sync_pkg::REFINE_NONE;
         if (best_shift != 0) begin
           evt.slip      = 1'b1;
           evt.slip_drop = 1'b1;
@@ -500,7 +500,7 @@ module rdm_demap_sync
       decide             = 1'b1;
       decide_info.start  = corr_pos + POS_W'(search_lane);
       decide_info.search = 1'b1;
-      decide_info.refine = 2'd2;
+      decide_info.refine = rdm_demap_sync_pkg::REFINE_FULL;
       decide_re          = corr_re[search_lane];
       decide_im          = corr_im[search_lane];
       state_nxt          = SYNC_ACQUIRE;

@@ -39,6 +39,9 @@ module rdm_demap_sync_hdr
   localparam int RES_W = 24;
   localparam int ATAN_IN_W = 18;
   localparam int HOLD = 14;
+  localparam int GEAR_MAX = 5;
+  localparam int GEAR_W = 3;
+  localparam logic [3:0] LOCK_SHIFT = 4'd8;
   localparam logic signed [PART_W-1:0] PART_ZERO = '0;
 
   // the header keeps its own frame once the next unique word is near
@@ -206,10 +209,24 @@ module rdm_demap_sync_hdr
       .o_angle(step_angle)
   );
 
-  // residual in 2^-24 turn per symbol, a quarter of it once in lock
-  logic                    residual_valid_r;
-  logic signed [RES_W-1:0] residual_r        [2];
-  logic                    residual_parity_r;
+  // residual in 2^-24 turn per symbol, with a gain that halves on every
+  // confirmed frame in lock down to 2^-GEAR_MAX
+  logic                     residual_valid_r;
+  logic signed [ RES_W-1:0] residual_r        [2];
+  logic                     residual_parity_r;
+  logic        [GEAR_W-1:0] gear_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gear_r <= $unsigned(GEAR_W'(GEAR_MAX));
+    end else if (step_angle_valid) begin
+      if (refine_r == REFINE_FULL) begin
+        gear_r <= $unsigned(GEAR_W'(1));
+      end else if (refine_r == REFINE_LOCK && gear_r != $unsigned(GEAR_W'(GEAR_MAX))) begin
+        gear_r <= gear_r + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -226,7 +243,7 @@ module rdm_demap_sync_hdr
       residual_parity_r <= parity_r;
       case (refine_r)
         REFINE_FULL: residual_r[parity_r] <= RES_W'(scaled >>> 8);
-        REFINE_QUARTER: residual_r[parity_r] <= RES_W'(scaled >>> 10);
+        REFINE_LOCK: residual_r[parity_r] <= RES_W'(scaled >>> (LOCK_SHIFT + 4'(gear_r)));
         default: residual_r[parity_r] <= '0;
       endcase
     end
@@ -241,7 +258,8 @@ module rdm_demap_sync_hdr
   end
 
   always_ff @(posedge i_clk) begin
-    o_omega <= coarse_r + $signed(residual_r[residual_parity_r][RES_W-1:8]);
+    o_omega <= coarse_r + $signed(residual_r[residual_parity_r][RES_W-1:8]) +
+        $signed({15'd0, residual_r[residual_parity_r][7]});
   end
 
   // header symbols with the pi/2 rotation removed

@@ -7,7 +7,7 @@ package rdm_demap_sync_pkg;
   localparam int QUARTER = 64;
   localparam int PROD_W = SYM_W + TRIG_W;
   localparam logic [1:0] REFINE_NONE = 2'd0;
-  localparam logic [1:0] REFINE_QUARTER = 2'd1;
+  localparam logic [1:0] REFINE_LOCK = 2'd1;
   localparam logic [1:0] REFINE_FULL = 2'd2;
 
   typedef logic signed [TRIG_W-1:0] trig_t;

@@ -281,13 +281,32 @@ to 18-bit rails, and its angle a is taken by the CORDIC above. With
 R(L) = floor((2^17 + floor(L/2)) / L), the residual in 2^-24 turn per
 symbol is
 
-   u = (a * R(L)) >>> 8     for a frame found by the search
-   u = (a * R(L)) >>> 10    for a flywheel frame whose check passed at the target
-   u = 0                    for a frame that missed its check or slipped
+   u = (a * R(L)) >>> 8         for a frame found by the search
+   u = (a * R(L)) >>> (8 + g)   for a flywheel frame whose check passed at the target
+   u = 0                        for a frame that missed its check or slipped
 
-so a frame in lock moves the estimate by a quarter of what it measures, and
-a frame whose unique word was not confirmed leaves it alone. After the
-refinement w_hat = w + (u >>> 8), except when u is forced to 0.
+The gain index g is 1 for the first confirmed flywheel frame after a frame
+found by the search, and grows by one with each further confirmed flywheel
+frame up to 5. Frames with u forced to 0 leave it unchanged, and reset sets
+it to 5. In lock the weights of the measurements are therefore 1/2, 1/4,
+1/8, 1/16 and then 1/32 for every later frame, and a frame whose unique word
+was not confirmed leaves the estimate alone. After the refinement
+
+   w_hat = w + ((u >>> 8) + u[7])
+
+which rounds half up, except when u is forced to 0. Without the rounding
+the small updates in lock would pull the estimate down by half a unit per
+frame on average.
+
+The per-frame measurement is noisy at low Es/N0 (its standard deviation is
+about 0.04 rad per symbol with a 16-symbol unique word at 1 dB, estimated
+from the phase noise of the two halves). The decreasing weights make w_hat
+close to the average of the measurements since the frame found by the
+search, and the header is rotated by the same u, which combines w_hat with
+the frame's own measurement in about the ratio of their accuracies. A
+fixed weight of 1/4 would leave w_hat with about 0.38 times the noise of
+one measurement, which is about 1.5 rad at the end of a header behind a
+16-symbol unique word.
 
 Header symbol m (m = 0 to 95, frame index k = L + m) gives the term
 h = (-j)^(k mod 2) * y'. The 4 terms of code bit j are summed exactly into
@@ -445,8 +464,11 @@ so the far end of the header can be 1 rad off and the header of a found
 frame can fail. Longer unique words, and the smoothed estimate in lock,
 make this rare.
 
-A step of the derotator frequency (``i_freq``) is not fed into w_hat, so
-the estimate follows such a step over a few frames.
+A step of the derotator frequency (``i_freq``) is not fed into w_hat. In
+lock the estimate follows a step of the residual frequency with a time
+constant of about 32 frames, and the headers in between are rotated by the
+wrong frequency. A search after a loss of lock starts the weights again at
+the full measurement.
 
 Two slips decided for the same prediction are not followed, because only
 offsets within one symbol of the target are candidates. The same holds for

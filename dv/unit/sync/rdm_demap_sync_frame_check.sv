@@ -175,6 +175,9 @@ module rdm_demap_sync_frame_check;
   end
 
   // event counters of the gateway instance
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
   always @(posedge clk) begin
     if (checking && rst_n) begin
       seen.frame_ok += int'(gw_evt.frame_ok);
@@ -185,6 +188,12 @@ module rdm_demap_sync_frame_check;
       seen.hdr_mismatch += int'(gw_evt.hdr_mismatch);
       seen.lock_gain += int'(gw_evt.lock_gain);
       seen.lock_loss += int'(gw_evt.lock_loss);
+      if (trace && (gw_evt.frame_ok || gw_evt.hdr_fail || gw_evt.hdr_mismatch || gw_evt.uw_miss
+          || gw_evt.slip || gw_evt.lock_gain || gw_evt.lock_loss)) begin
+        $display("%0t events ok %b fail %b mismatch %b miss %b slip %b gain %b loss %b", $time,
+                 gw_evt.frame_ok, gw_evt.hdr_fail, gw_evt.hdr_mismatch, gw_evt.uw_miss,
+                 gw_evt.slip, gw_evt.lock_gain, gw_evt.lock_loss);
+      end
       if (gw_evt !== tm_evt) begin
         $display("builds disagree on events");
         errors++;
@@ -203,6 +212,8 @@ module rdm_demap_sync_frame_check;
   logic [15:0] check_thresh;
 
   task automatic setup(input string test);
+    int unsigned seed;
+    seed = 0;
     sc = new();
     search_thresh = 16'hc000;
     check_thresh = 16'h8000;
@@ -307,9 +318,32 @@ module rdm_demap_sync_frame_check;
         sc.set_snr(12.0);
         sc.add_frames(8);
       end
+      "dr9_uw16", "dr9_uw32", "dr9_uw64": begin
+        int frames;
+        frames = 40;
+        void'($value$plusargs("frames=%d", frames));
+        sc.fmt = '{uw_len: 16, data_len: 1900, pilot_en: 1'b0, pilot_code: 0, modulation: 0};
+        sc.uw  = 64'h0000_0000_0000_eb90;
+        if (test == "dr9_uw32") begin
+          sc.fmt.uw_len = 32;
+          sc.uw = 64'h0000_0000_1acf_fc1d;
+        end else if (test == "dr9_uw64") begin
+          sc.fmt.uw_len = 64;
+          sc.uw = 64'h0347_76c7_2728_95b0;
+        end
+        if ($test$plusargs("uw_fc1d")) sc.uw = 64'h0000_0000_0000_fc1d;
+        search_thresh = 16'h9000;
+        check_thresh  = 16'h8000;
+        sc.set_snr(10.0);
+        sc.late_frame  = 4;
+        sc.steady_lead = 1'b1;
+        sc.late_sigma  = sc.amp / $sqrt(2.0 * (10.0 ** (1.0 / 10.0)));
+        sc.add_frames(4 + frames);
+      end
       default: $fatal(1, "unknown frame test %s", test);
     endcase
-    sc.build(32'hc0ffee + 32'(test.len()));
+    void'($value$plusargs("noise_seed=%d", seed));
+    sc.build(32'hc0ffee + 32'(test.len()) + seed);
   endtask
 
   // words of the scenario, with random gaps

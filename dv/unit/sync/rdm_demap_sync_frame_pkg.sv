@@ -121,6 +121,9 @@ package rdm_demap_sync_frame_pkg;
     real                      phase;
     real                      freq;
     real                      sigma;
+    int                       late_frame;
+    bit                       steady_lead;
+    real                      late_sigma;
 
     // generated stream
     int                       re             [ $];
@@ -147,6 +150,9 @@ package rdm_demap_sync_frame_pkg;
       phase       = 2.0;
       freq        = 0.001;
       sigma       = 0.0;
+      late_frame  = -1;
+      steady_lead = 1'b0;
+      late_sigma  = 0.0;
     endfunction
 
     function void set_snr(real es_n0_db);
@@ -189,6 +195,11 @@ package rdm_demap_sync_frame_pkg;
         real sr;
         real si;
         qpsk(rng, sr, si);
+        // an unmodulated lead-in keeps the search from false peaks on data
+        if (steady_lead) begin
+          sr = 1.0 / $sqrt(2.0);
+          si = 1.0 / $sqrt(2.0);
+        end
         sym_re.push_back(sr);
         sym_im.push_back(si);
       end
@@ -263,11 +274,15 @@ package rdm_demap_sync_frame_pkg;
       // channel
       foreach (sym_re[t]) begin
         real angle;
+        real noise;
         real yr;
         real yi;
+        noise = sigma;
+        // noise steps to its late level at the start of frame late_frame
+        if (late_frame >= 0 && t >= gen_start[late_frame]) noise = late_sigma;
         angle = phase + 2.0 * PI * freq * real'(t);
-        yr = amp * (sym_re[t] * $cos(angle) - sym_im[t] * $sin(angle)) + sigma * rng.gauss();
-        yi = amp * (sym_re[t] * $sin(angle) + sym_im[t] * $cos(angle)) + sigma * rng.gauss();
+        yr = amp * (sym_re[t] * $cos(angle) - sym_im[t] * $sin(angle)) + noise * rng.gauss();
+        yi = amp * (sym_re[t] * $sin(angle) + sym_im[t] * $cos(angle)) + noise * rng.gauss();
         re.push_back(clamp(yr));
         im.push_back(clamp(yi));
       end
