@@ -85,7 +85,7 @@ Findings
      - In lock the flywheel defines the frame and the header accepts it. The
        unique word is checked coherently and a miss only counts toward loss of
        lock.
-     - ``sync/miss`` and ``sync/miss_limit1``. The 1 dB BER point with unique words of 16, 32 and 64 symbols is not run yet.
+     - ``sync/miss``, ``sync/miss_limit1`` and ``sync/dr9_uw*``. At the top level ``dr9_uw16``, ``dr9_uw32`` and ``dr9_uw64`` (40 frames at 1 dB in lock) and their long versions in ``make test-long``.
    * - DR10
      - At 37.5 Mbaud the wanted signal is a small part of the wideband power,
        so the detector gain spreads by 15.6 times between 6 and 20 dB.
