@@ -66,8 +66,9 @@ These work in this release and are exercised by the tests named below.
 - Matched filter: 49-tap symmetric RRC with programmable coefficients and an
   in-band gain loop at its output.
 - Timing recovery: parallel prefix placing up to L instants per vector with a
-  32-bit fraction, exact lane-boundary handling, rate switches at an instant inside
-  a vector by a two-part prefix, 8-tap cubic Farrow interpolators evaluated by
+  32-bit fraction, exact lane-boundary handling, a two-part prefix for a rate
+  switch at an instant inside a vector (tested in the unit, not yet driven by a
+  commit), 8-tap cubic Farrow interpolators evaluated by
   Horner's rule with one multiply per stage, Gardner detector with errors carried
   across vectors, PI loop filter with a delay compensator on the proportional path,
   bounded window sum, lock detector.
