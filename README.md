@@ -143,8 +143,8 @@ timed, so there is no area or clock figure.
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, 100 ppm, against the channel's true delay | at most 1% of T | 0.559% of T (telemetry), 0.391% of T (gateway) | `make test-top` (`timing`) |
 | same at 200 ppm over 600,000 vectors | at most 1% of T | 0.581% of T (telemetry), 0.399% of T (gateway) | `make test-long` (`timing_long`) |
 | uncoded QPSK BER against theory at 2 and 6 dB, 32-symbol unique word | within 0.2 dB | 0.073 and 0.166 dB (telemetry), 0.060 and 0.131 dB (gateway) | `make test-top` (`ber_short`) |
-| uncoded QPSK BER against theory at 1 to 8 dB, 10^6 symbols per point | within 0.2 dB | 0.212 dB at 1 dB, 0.126 to 0.172 dB at 2 to 8 dB (telemetry); 0.207 dB at 1 dB, 0.126 to 0.166 dB (gateway) | `make test-long` (`ber_sweep`) |
-| frames lost in lock at 1 dB, 10^6 symbols, unique word of 64, 32 and 16 symbols | none | 0, 10 and 167 of 489 (telemetry); 0, 10 and 178 (gateway) | `make test-long` (`dr9_uw64_long`, `dr9_long`, `dr9_uw16_long`) |
+| uncoded QPSK BER against theory at 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word | within 0.2 dB | 0.209 dB at 1 dB, 0.129 to 0.172 dB at 2 to 8 dB (telemetry); 0.204 dB at 1 dB, 0.127 to 0.167 dB (gateway) | `make test-long` (`ber_sweep`) |
+| frames lost in lock at 1 dB over 10^6 symbols, unique word of 64, 32 and 16 symbols | none | 0, 0 and 25 (telemetry); 0, 0 and 37 (gateway), of about 489 | `make test-long` (`dr9_uw64_long`, `dr9_long`, `dr9_uw16_long`) |
 | long output stall, whole frames dropped and counted, none partial | drops equal missing frames | 5 dropped, 5 missing (telemetry); 6 and 6 (gateway) | `make test-top` (`backpressure`) |
 
 Not measured in this release: the noiseless 32APSK MER (no APSK demapper or
@@ -189,16 +189,16 @@ Failing runs and missed targets:
   frame's check was armed before the first slip was decided, so that frame is
   counted as a unique-word miss instead of a slip.
 - `telemetry/ber_sweep`, `gateway/ber_sweep`, `telemetry/dr9_long`,
-  `gateway/dr9_long` (outside CI): the BER loss at 1 dB is 0.21 dB against the
-  0.2 dB target, and 10 of 489 frames are lost by their header at 1 dB with a
-  32-symbol unique word (5 at 2 dB).
-- `telemetry/dr9_uw16`, `gateway/dr9_uw16` and the long versions: with a
-  16-symbol unique word about a third of the frames are lost by their header at
-  1 dB in lock, against the design review's DR9 (no frame lost).
-- `telemetry/qpsk_uw16`, `gateway/qpsk_uw16`: after acquisition with a 16-symbol
-  unique word the first accepted frames carry bit errors at 20 dB, because the
-  unique words of frames dropped during acquisition feed the carrier's slope
-  filter.
+  `gateway/dr9_long` (outside CI): with a 32-symbol unique word and no pilots
+  the BER loss at 1 dB is 0.209 dB (telemetry) and 0.204 dB (gateway) against the
+  0.2 dB target. No frame is lost. The phase anchor of each frame comes from its
+  unique word alone.
+- `telemetry/dr9_uw16`, `gateway/dr9_uw16` and the long versions,
+  `sync/dr9_uw16_long`: with a 16-symbol unique word at 1 dB in lock the BER loss
+  is 0.27 to 0.32 dB, and over 10^6 symbols 25 (telemetry) and 37 (gateway) of
+  about 489 frames are lost, against the design review's DR9. The unit run fails
+  on one unique-word miss, which its model does not allow for although a miss
+  loses no frame.
 - Mutant M12 survives: no synchronizer test cancels a frame decision before its
   frame is applied. Mutants M03 and M18 are waived as equivalent, with the
   reasons in `dv/mutants/waivers.tsv`.
