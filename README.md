@@ -141,7 +141,7 @@ timed, so there is no area or clock figure.
 | Farrow interpolation error on a raised-cosine QPSK signal at sps 2.4, 3.3, 4.8, fixed-point path | none stated | -67.9, -69.5, -69.7 dB | `make test-interp` (`acc24_*`, `acc33_*`, `acc48_*`) |
 | every symbol yields one detector error at sps 2.4, 3.3, 4.8, both builds | exactly one | exactly one | `make test-ted` (`symbols`) |
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, 100 ppm, against the channel's true delay | at most 1% of T | 0.559% of T (telemetry), 0.391% of T (gateway) | `make test-top` (`timing`) |
-| same at 200 ppm over 600,000 vectors | at most 1% of T | 0.581% of T (telemetry), 0.399% of T (gateway) | `make test-long` (`timing_long`) |
+| same at 200 ppm, 10^6 symbols (telemetry) and 4 x 10^6 (gateway) | at most 1% of T | 0.581% of T (telemetry), 0.399% of T (gateway) | `make test-long` (`timing_long`) |
 | uncoded QPSK BER against theory at 2 and 6 dB, 32-symbol unique word | within 0.2 dB | 0.073 and 0.166 dB (telemetry), 0.060 and 0.131 dB (gateway) | `make test-top` (`ber_short`) |
 | uncoded QPSK BER against theory at 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word | within 0.2 dB | 0.209 dB at 1 dB, 0.129 to 0.172 dB at 2 to 8 dB (telemetry); 0.204 dB at 1 dB, 0.127 to 0.167 dB (gateway) | `make test-long` (`ber_sweep`) |
 | frames lost in lock at 1 dB over 10^6 symbols, unique word of 64, 32 and 16 symbols | none | 0, 0 and 25 (telemetry); 0, 0 and 37 (gateway), of about 489 | `make test-long` (`dr9_uw64_long`, `dr9_long`, `dr9_uw16_long`) |
