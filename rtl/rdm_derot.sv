@@ -67,13 +67,6 @@ module rdm_derot
     return value > SMP_MAX || value < SMP_MIN;
   endfunction
 
-  function automatic evt_cnt_t count_flags(input logic [LANES-1:0] flags);
-    evt_cnt_t total;
-    total = '0;
-    for (int l = 0; l < LANES; l++) total = total + evt_cnt_t'(flags[l]);
-    return total;
-  endfunction
-
   // sample delay line up to the mixer
   logic  [STAGES-1:0] valid_r;
   cplx_t [ LANES-1:0] sample_r[SAMPLE_DELAY];
@@ -291,7 +284,7 @@ module rdm_derot
       mix_count_r <= '0;
     end else begin
       if (valid_r[STAGES-1]) stat_freq_r <= tag_r[STAGES];
-      mix_count_r <= count_flags(mix_flag_11_r & {LANES{valid_r[STAGES-1]}});
+      mix_count_r <= evt_cnt_t'($countones(mix_flag_11_r & {LANES{valid_r[STAGES-1]}}));
     end
   end
 

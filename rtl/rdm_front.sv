@@ -55,13 +55,6 @@ module rdm_front
     return value > SMP_MAX || value < SMP_MIN;
   endfunction
 
-  function automatic evt_cnt_t count_flags(input logic [LANES-1:0] flags);
-    evt_cnt_t total;
-    total = '0;
-    for (int l = 0; l < LANES; l++) total = total + evt_cnt_t'(flags[l]);
-    return total;
-  endfunction
-
   // loop estimates
   logic signed [EST_W-1:0] dc_re;
   logic signed [EST_W-1:0] dc_im;
@@ -200,9 +193,9 @@ module rdm_front
       valid_4_r   <= valid_3_r;
       valid_5_r   <= valid_4_r;
       valid_6_r   <= valid_5_r;
-      dc_count_r  <= count_flags(dc_flag_1_r & {LANES{valid_1_r}});
-      iq_count_r  <= count_flags(iq_flag_4_r & {LANES{valid_4_r}});
-      agc_count_r <= count_flags(agc_flag_6_r & {LANES{valid_6_r}});
+      dc_count_r  <= evt_cnt_t'($countones(dc_flag_1_r & {LANES{valid_1_r}}));
+      iq_count_r  <= evt_cnt_t'($countones(iq_flag_4_r & {LANES{valid_4_r}}));
+      agc_count_r <= evt_cnt_t'($countones(agc_flag_6_r & {LANES{valid_6_r}}));
     end
   end
 

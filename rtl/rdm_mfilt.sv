@@ -57,13 +57,6 @@ module rdm_mfilt
     return value > SMP_MAX || value < SMP_MIN;
   endfunction
 
-  function automatic evt_cnt_t count_flags(input logic [LANES-1:0] flags);
-    evt_cnt_t total;
-    total = '0;
-    for (int l = 0; l < LANES; l++) total = total + evt_cnt_t'(flags[l]);
-    return total;
-  endfunction
-
   logic [STAGES-1:0] valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -228,8 +221,8 @@ module rdm_mfilt
       mid_count_r <= '0;
       out_count_r <= '0;
     end else begin
-      mid_count_r <= count_flags(mid_flag_8_r & {LANES{valid_r[7]}});
-      out_count_r <= count_flags(out_flag_10_r & {LANES{valid_r[9]}});
+      mid_count_r <= evt_cnt_t'($countones(mid_flag_8_r & {LANES{valid_r[7]}}));
+      out_count_r <= evt_cnt_t'($countones(out_flag_10_r & {LANES{valid_r[9]}}));
     end
   end
 
