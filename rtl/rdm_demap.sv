@@ -211,6 +211,7 @@ module rdm_demap
   assign o_info = info_r;
   assign o_evt.llr_sat = sat_r;
   assign o_evt.mer_done = mer_done;
+  assign o_evt.nvar_sat = 1'b0;
 
 `ifndef SYNTHESIS
   a_count_range :

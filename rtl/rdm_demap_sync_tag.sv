@@ -104,7 +104,9 @@ module rdm_demap_sync_tag
           eof: 1'b0,
           aborted: 1'b0,
           frame_id: '0,
-          bank: 1'b0
+          bank: 1'b0,
+          hdr_known: 1'b0,
+          hdr_bit: 1'b0
       };
       q = cur_pos + $unsigned(POS_W'(s));
       if (start_here && $unsigned(3'(s)) >= start_lane) begin

@@ -101,6 +101,11 @@ module rdm_ictl
     cfg_step_r <= i_cfg.step;
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [15:0] unused_dropout_limit;
+  assign unused_dropout_limit = i_cfg.dropout_limit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // tau recurrence
   logic [TAU_W-1:0] tau_r;
   logic parity_r;

@@ -88,6 +88,8 @@ package rdm_pkg;
     logic                    aborted;
     logic [FRAME_ID_W-1:0]   frame_id;
     logic                    bank;
+    logic                    hdr_known;
+    logic                    hdr_bit;
   } sym_tag_t;
 
   typedef enum logic [1:0] {
@@ -141,6 +143,23 @@ package rdm_pkg;
     logic     loop_sat;
   } front_evt_t;
 
+  // decimator
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int DECIM_STAGES = 5;
+  localparam int EQ_TAPS = 16;
+  localparam int SLICER_LAT = 2;
+  localparam int FLUSH_WORDS = 256;
+  /* verilator lint_on UNUSEDPARAM */
+  localparam int DECIM_SEL_W = 3;
+
+  typedef struct packed {
+    logic [DECIM_SEL_W-1:0] stages;
+  } decim_cfg_t;
+
+  typedef struct packed {
+    evt_cnt_t sat;
+  } decim_evt_t;
+
   // derotator
   typedef struct packed {
     logic signed [FREQ_W-1:0] freq;
@@ -181,6 +200,7 @@ package rdm_pkg;
   // interpolation controller
   typedef struct packed {
     logic [STEP_W-1:0] step;
+    logic [15:0]       dropout_limit;
   } ictl_cfg_t;
 
   typedef struct packed {
@@ -272,6 +292,86 @@ package rdm_pkg;
     logic     ref_miss;
   } carrier_evt_t;
 
+  // carrier recovery, frequency-locked loop
+  typedef struct packed {
+    logic        enable;
+    logic        hold;
+    logic        clear;
+    logic        track_only;
+    logic [4:0]  pull_shift;
+    logic [4:0]  track_shift;
+    logic [15:0] interp_limit;
+  } fll_cfg_t;
+
+  typedef struct packed {
+    logic signed [FREQ_W-1:0] freq;
+    logic                     tracking;
+    logic                     interp_en;
+    logic signed [15:0]       residual;
+  } fll_stat_t;
+
+  typedef struct packed {
+    logic freq_sat;
+    logic est_sat;
+    logic stage_change;
+  } fll_evt_t;
+
+  // carrier recovery, tracking section
+  typedef struct packed {
+    logic        enable;
+    logic        hold;
+    logic [4:0]  kp_shift;
+    logic [4:0]  ki_shift;
+    logic [15:0] slip_limit;
+  } track_cfg_t;
+
+  typedef struct packed {
+    logic signed [15:0] phase;
+    logic signed [15:0] freq;
+    logic signed [15:0] uw_error;
+  } track_stat_t;
+
+  typedef struct packed {
+    logic slip;
+    logic slip_abort;
+    logic int_sat;
+  } track_evt_t;
+
+  // equalizer
+  typedef enum logic [1:0] {
+    EQ_AUTO = 2'd0,
+    EQ_CMA  = 2'd1,
+    EQ_DD   = 2'd2,
+    EQ_OFF  = 2'd3
+  } eq_mode_e;
+
+  localparam int EQ_TAP_SEL_W = 4;
+
+  typedef struct packed {
+    eq_mode_e                  mode;
+    logic                      freeze;
+    logic                      restart;
+    logic [3:0]                cma_shift;
+    logic [3:0]                dd_shift;
+    logic [5:0]                mer_shift;
+    logic [15:0]               cma_radius;
+    logic [EQ_TAP_SEL_W-1:0]   tap_sel;
+  } eq_cfg_t;
+
+  typedef struct packed {
+    logic              dd;
+    logic              adapting;
+    logic              frozen;
+    sym_t              tap;
+  } eq_stat_t;
+
+  typedef struct packed {
+    logic     restart;
+    logic     uw_restart;
+    evt_cnt_t tap_sat;
+    evt_cnt_t acc_sat;
+  } eq_evt_t;
+
   // demapper and mer
   typedef struct packed {
     logic [4:0]  mer_win;
@@ -290,7 +390,36 @@ package rdm_pkg;
   typedef struct packed {
     evt_cnt_t llr_sat;
     logic     mer_done;
+    logic     nvar_sat;
   } demap_evt_t;
+
+  // commit sequencing, one strobe per group of active registers
+  typedef struct packed {
+    logic front;
+    logic decim;
+    logic derot;
+    logic mfilt;
+    logic ted;
+    logic bank;
+    logic other;
+  } commit_apply_t;
+
+  typedef struct packed {
+    logic pending;
+    logic in_flight;
+    logic done;
+  } commit_stat_t;
+
+  typedef struct packed {
+    logic start;
+    logic active;
+  } dropout_t;
+
+  // capture
+  typedef struct packed {
+    logic arm;
+    logic at_frame;
+  } capture_cfg_t;
 
   // output buffer
   typedef struct packed {

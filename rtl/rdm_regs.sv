@@ -673,6 +673,11 @@ module rdm_regs
   assign evt[22] = EVT_W'(i_carrier_evt.ref_miss);
   assign evt[23] = i_demap_evt.llr_sat;
   assign evt[24] = EVT_W'(i_demap_evt.mer_done);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_nvar_sat;
+  assign unused_nvar_sat = i_demap_evt.nvar_sat;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign evt[25] = EVT_W'(i_obuf_evt.frame_out);
   assign evt[26] = EVT_W'(i_obuf_evt.frame_drop);
   assign evt[27] = EVT_W'(i_obuf_evt.frame_abort);

@@ -1071,7 +1071,10 @@ task automatic test_ber();
   end
 endtask
 
+`include "rdm_tb_ctrl.svh"
+
 initial begin
+  bit found;
   longint unsigned frames;
   real ppm;
   real phase;
@@ -1149,7 +1152,10 @@ initial begin
     "backpressure": test_backpressure();
     "timing": test_timing();
     "ber": test_ber();
-    default: fail($sformatf("unknown test %s", test_name));
+    default: begin
+      ctrl_run(test_name, found);
+      if (!found) fail($sformatf("unknown test %s", test_name));
+    end
   endcase
 
   report_boundaries();

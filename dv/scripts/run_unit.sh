@@ -6,7 +6,12 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 dir=$(cd "$1" && pwd)
 mkdir -p "$2"
 out=$(cd "$2" && pwd)
-runs=${3:-$dir/runs}
+runs=${3:-}
+if [ -z "$runs" ]; then
+  # the main list and any extra lists beside it (runs_ctrl and the like)
+  runs="$out/runs.all"
+  cat "$dir/runs" $(ls "$dir"/runs_* 2>/dev/null | grep -v '/runs_long$') >"$runs"
+fi
 cd "$root" || exit 1
 name=$(basename "$dir")
 top=$(cat "$dir/top")

@@ -10,3 +10,4 @@ dv/model/rdm_rx_float.c
 dv/model/rdm_demap.c
 dv/model/rdm_units.c
 dv/model/rdm_regmap.c
+dv/model/rdm_ctrl.c

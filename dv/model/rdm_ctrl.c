@@ -1,0 +1,2 @@
+// decimator model and control-path helpers over DPI
+#include "rdm_model.h"
