@@ -8,6 +8,8 @@ module rdm_derot
     input  logic                     i_rst_n,
     input  derot_cfg_t               i_cfg,
     input  logic signed [FREQ_W-1:0] i_fll_freq,
+    input  logic                     i_rescale,
+    input  logic signed [       3:0] i_rescale_shift,
     input  logic                     i_valid,
     input  cplx_t       [ LANES-1:0] i_vec,
     output logic                     o_valid,
@@ -24,6 +26,8 @@ module rdm_derot
   localparam int SAMPLE_DELAY = 8;
   localparam int TAG_FIRST = 3;
   localparam int SUM_W = FREQ_W + 2;
+  localparam int SHIFT_MAX = 7;
+  localparam int SCALE_W = FREQ_W + SHIFT_MAX + 1;
   localparam int INDEX_W = $clog2(PHASOR_ENTRIES);
   localparam int FINE_W = 8;
   localparam int FINE_LSB = PHASE_W - 2 - INDEX_W - FINE_W;
@@ -57,6 +61,16 @@ module rdm_derot
     return value > FREQ_MAX || value < FREQ_MIN;
   endfunction
 
+  function automatic logic signed [FREQ_W-1:0] clamp_scaled(input logic signed [SCALE_W-1:0] value);
+    if (value > SCALE_W'(FREQ_MAX)) return FREQ_W'(FREQ_MAX);
+    if (value < SCALE_W'(FREQ_MIN)) return FREQ_W'(FREQ_MIN);
+    return FREQ_W'(value);
+  endfunction
+
+  function automatic logic clamps_scaled(input logic signed [SCALE_W-1:0] value);
+    return value > SCALE_W'(FREQ_MAX) || value < SCALE_W'(FREQ_MIN);
+  endfunction
+
   function automatic logic signed [SMP_W-1:0] clamp_smp(input logic signed [SCALED_W-1:0] value);
     if (value > SMP_MAX) return SMP_W'(SMP_MAX);
     if (value < SMP_MIN) return SMP_W'(SMP_MIN);
@@ -85,11 +99,25 @@ module rdm_derot
   end
 
   // ramp accumulator
-  logic signed [FREQ_W-1:0] ramp_r;
-  logic signed [ SUM_W-1:0] ramp_sum;
-  logic                     ramp_sat_1_r;
+  logic signed [ FREQ_W-1:0] ramp_r;
+  logic signed [  SUM_W-1:0] ramp_sum;
+  logic signed [SCALE_W-1:0] ramp_scaled;
+  logic                      ramp_sat_1_r;
 
   assign ramp_sum = SUM_W'(ramp_r) + SUM_W'(i_cfg.ramp);
+
+  // rescale by 2^shift, a right shift rounds half up
+  always_comb begin
+    logic [2:0] left;
+    logic [3:0] right;
+    left  = i_rescale_shift[2:0];
+    right = unsigned'(-i_rescale_shift);
+    if (!i_rescale_shift[3]) begin
+      ramp_scaled = SCALE_W'(ramp_r) <<< left;
+    end else begin
+      ramp_scaled = ((SCALE_W'(ramp_r) >>> (right - 4'd1)) + SCALE_W'(1)) >>> 1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -99,6 +127,9 @@ module rdm_derot
       ramp_sat_1_r <= 1'b0;
       if (i_cfg.ramp_clear) begin
         ramp_r <= '0;
+      end else if (i_rescale) begin
+        ramp_r       <= clamp_scaled(ramp_scaled);
+        ramp_sat_1_r <= clamps_scaled(ramp_scaled);
       end else if (i_valid && i_cfg.ramp_en) begin
         ramp_r       <= clamp_freq(ramp_sum);
         ramp_sat_1_r <= clamps_freq(ramp_sum);
@@ -125,7 +156,7 @@ module rdm_derot
     if (!i_rst_n) begin
       freq_sat_r <= 1'b0;
     end else begin
-      freq_sat_r <= valid_r[0] && (clamps_freq(freq_total) || ramp_sat_1_r);
+      freq_sat_r <= (valid_r[0] && clamps_freq(freq_total)) || ramp_sat_1_r;
     end
   end
 
@@ -304,7 +335,9 @@ module rdm_derot
   end
 
   property p_freq_sat_on_vector;
-    @(posedge i_clk) disable iff (!i_rst_n) freq_sat_r |-> valid_r[1];
+    @(posedge i_clk) disable iff (!i_rst_n) freq_sat_r |-> valid_r[1] || $past(
+        i_rescale, 2
+    );
   endproperty
   a_freq_sat_on_vector :
   assert property (p_freq_sat_on_vector);

@@ -136,6 +136,28 @@ module rdm_top
     .o_evt  (front_evt)
   );
 
+  // decimator
+  decim_cfg_t        decim_cfg;
+  decim_evt_t        decim_evt;
+  logic              decim_valid;
+  cplx_t [LANES-1:0] decim_vec;
+
+  assign decim_cfg = '0;
+
+  rdm_decim #(
+    .LANES(LANES)
+  ) u_decim (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cfg  (decim_cfg),
+    .i_flush(1'b0),
+    .i_valid(front_valid),
+    .i_vec  (front_vec),
+    .o_valid(decim_valid),
+    .o_vec  (decim_vec),
+    .o_evt  (decim_evt)
+  );
+
   // derotator
   logic                     derot_valid;
   cplx_t [LANES-1:0]        derot_vec;
@@ -152,8 +174,10 @@ module rdm_top
     .i_rst_n   (i_rst_n),
     .i_cfg     (derot_cfg),
     .i_fll_freq(fll_freq),
-    .i_valid   (front_valid),
-    .i_vec     (front_vec),
+    .i_rescale (1'b0),
+    .i_rescale_shift(4'sd0),
+    .i_valid   (decim_valid),
+    .i_vec     (decim_vec),
     .o_valid   (derot_valid),
     .o_vec     (derot_vec),
     .o_freq    (derot_freq),

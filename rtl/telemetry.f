@@ -1,4 +1,5 @@
 rtl/rdm_pkg.sv
+rtl/rdm_decim_coef_pkg.sv
 rtl/rdm_demap_sync_pkg.sv
 rtl/rdm_carrier_pkg.sv
 rtl/rdm_derot_table_pkg.sv
@@ -9,6 +10,9 @@ rtl/rdm_front_sum.sv
 rtl/rdm_front_acc.sv
 rtl/rdm_front_agc.sv
 rtl/rdm_front.sv
+rtl/rdm_decim_stage.sv
+rtl/rdm_decim_gearbox.sv
+rtl/rdm_decim.sv
 rtl/rdm_derot.sv
 rtl/rdm_mfilt.sv
 rtl/rdm_ictl.sv

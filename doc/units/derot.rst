@@ -13,19 +13,21 @@ Each output vector carries the frequency that was applied to it.
 Ports
 -----
 
-================  =========  ==================================================
-Port              Direction  Use
-================  =========  ==================================================
-``i_cfg``         in         ``derot_cfg_t``, offset, ramp and ramp controls
-``i_fll_freq``    in         FLL steering, same format as the frequency
-``i_valid``       in         input vector valid
-``i_vec``         in         L input samples, sample 0 oldest
-``o_valid``       out        output vector valid, 11 clocks after ``i_valid``
-``o_vec``         out        L derotated samples, same scale as the input
-``o_freq``        out        frequency F applied to the vector (signed)
-``o_stat``        out        ``derot_stat_t``
-``o_evt``         out        ``derot_evt_t``
-================  =========  ==================================================
+=====================  =========  ==================================================
+Port                   Direction  Use
+=====================  =========  ==================================================
+``i_cfg``              in         ``derot_cfg_t``, offset, ramp and ramp controls
+``i_fll_freq``         in         FLL steering, same format as the frequency
+``i_rescale``          in         one-clock pulse, scales the ramp accumulator
+``i_rescale_shift``    in         signed 4-bit s, the scale is 2^s (s = -8 to 7)
+``i_valid``            in         input vector valid
+``i_vec``              in         L input samples, sample 0 oldest
+``o_valid``            out        output vector valid, 11 clocks after ``i_valid``
+``o_vec``              out        L derotated samples, same scale as the input
+``o_freq``             out        frequency F applied to the vector (signed)
+``o_stat``             out        ``derot_stat_t``
+``o_evt``              out        ``derot_evt_t``
+=====================  =========  ==================================================
 
 ``o_vec`` and ``o_freq`` are undefined while ``o_valid`` is low.
 
@@ -64,11 +66,25 @@ otherwise, on a valid vector with ``ramp_en`` set, R becomes
 next one uses ``ramp``. While ``ramp_en`` is clear R holds its value and
 still adds to the frequency.
 
+R is a frequency per sample, so a change of the sample rate by a change of
+decimation must scale it. In a cycle with ``i_rescale`` high and
+``ramp_clear`` low, R becomes
+
+``sat_32(R 2^s)`` for s >= 0, and ``floor((R + 2^(-s-1)) / 2^(-s))`` for s < 0,
+
+with s = ``i_rescale_shift``, in place of the ramp update of that cycle. A
+vector presented in the same cycle uses the old R, and its ramp update is
+skipped.
+``ramp_clear`` takes precedence over ``i_rescale``. The offset ``freq`` and
+the ramp step are rescaled by software, and the FLL steering by its own
+loop. A decimation by 2^k more gives s = k, a decimation by 2^k less gives
+s = -k.
+
 Phase
 -----
 
 Let Phi be the phase accumulator, reset to zero. For the valid vector with
-frequency F, the ba   se phase B is the value of Phi before the vector, and
+frequency F, the base phase B is the value of Phi before the vector, and
 Phi then becomes ``(Phi + L F) mod 2^32``. The phase of lane l (l = 0 to
 L - 1) is
 
@@ -121,7 +137,7 @@ Timing
 Event                               Cycle, for a vector presented in c
 ==================================  =====================================
 R, ``freq``, ``i_fll_freq`` read     c
-R updated (held from)               c + 1
+R updated or rescaled (held from)   c + 1
 Phi read and updated (held from)     c + 2 and c + 3
 ``o_evt.freq_sat``                  c + 2
 ``o_valid``, ``o_vec``, ``o_freq``  c + 11
@@ -151,9 +167,11 @@ Status and events
 Field               Meaning                                                         Reset
 ==================  ==============================================================  =====
 ``o_stat.freq``     F of the last vector presented on ``o_vec``                     0
-``o_evt.freq_sat``  one-clock pulse, the vector's F or its ramp update clamped       0
+``o_evt.freq_sat``  one-clock pulse, F, the ramp update or a rescale clamped         0
 ``o_evt.mult_sat``  samples of a vector whose y clamped on either rail              0
 ==================  ==============================================================  =====
 
-Both events are zero in every cycle that carries no vector. A sample counts
-once however many of its rails clamp.
+Both events are zero in every cycle that carries no vector, except for a
+``freq_sat`` pulse from a rescale in cycle c, which is presented in cycle
+c + 2 with or without a vector. A sample counts once however many of its
+rails clamp.

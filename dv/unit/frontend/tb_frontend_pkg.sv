@@ -328,7 +328,8 @@ package tb_frontend_pkg;
       p_im = s_q + ((c_q * eps + (1 << 18)) >>> 19);
     endfunction
 
-    function void step(longint t, bit valid, cplx_t vec[MAX_LANES], derot_cfg_t cfg, int fll);
+    function void step(longint t, bit valid, cplx_t vec[MAX_LANES], derot_cfg_t cfg, int fll,
+                       bit rescale, int shift);
       bit     freq_clamped;
       bit     ramp_clamped;
       longint freq;
@@ -338,6 +339,11 @@ package tb_frontend_pkg;
       if (valid) freq = clamp_signed(longint'(cfg.freq) + ramp + longint'(fll), 32, freq_clamped);
       if (cfg.ramp_clear) begin
         ramp = 0;
+      end else if (rescale) begin
+        longint scaled;
+        if (shift >= 0) scaled = ramp <<< shift;
+        else scaled = (ramp + (64'sd1 <<< (-shift - 1))) >>> (-shift);
+        ramp = clamp_signed(scaled, 32, ramp_clamped);
       end else if (valid && cfg.ramp_en) begin
         ramp = clamp_signed(ramp + longint'(cfg.ramp), 32, ramp_clamped);
       end
@@ -370,6 +376,8 @@ package tb_frontend_pkg;
         freq_sat_due[t+2] = freq_clamped | ramp_clamped;
         mult_evt[t+12] = flags;
         stat_due[t+12] = freq;
+      end else if (ramp_clamped) begin
+        freq_sat_due[t+2] = 1'b1;
       end
     endfunction
 

@@ -39,6 +39,8 @@ module tb_frontend_unit
   // derotator
   derot_cfg_t               derot_cfg;
   logic signed [FREQ_W-1:0] derot_fll;
+  logic                     derot_rescale;
+  logic signed [       3:0] derot_shift;
   logic                     derot_in_valid;
   cplx_t       [ LANES-1:0] derot_in_vec;
   logic                     derot_out_valid;
@@ -50,17 +52,19 @@ module tb_frontend_unit
   rdm_derot #(
       .LANES(LANES)
   ) u_derot (
-      .i_clk     (i_clk),
-      .i_rst_n   (rst_n),
-      .i_cfg     (derot_cfg),
-      .i_fll_freq(derot_fll),
-      .i_valid   (derot_in_valid),
-      .i_vec     (derot_in_vec),
-      .o_valid   (derot_out_valid),
-      .o_vec     (derot_out_vec),
-      .o_freq    (derot_out_freq),
-      .o_stat    (derot_stat),
-      .o_evt     (derot_evt)
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (derot_cfg),
+      .i_fll_freq     (derot_fll),
+      .i_rescale      (derot_rescale),
+      .i_rescale_shift(derot_shift),
+      .i_valid        (derot_in_valid),
+      .i_vec          (derot_in_vec),
+      .o_valid        (derot_out_valid),
+      .o_vec          (derot_out_vec),
+      .o_freq         (derot_out_freq),
+      .o_stat         (derot_stat),
+      .o_evt          (derot_evt)
   );
 
   // matched filter
@@ -253,7 +257,8 @@ module tb_frontend_unit
       for (int l = 0; l < MAX_LANES; l++) in_vec[l] = l < LANES ? front_in_vec[l] : '0;
       fm.step(cycle, front_in_valid, in_vec, front_cfg);
       for (int l = 0; l < MAX_LANES; l++) in_vec[l] = l < LANES ? derot_in_vec[l] : '0;
-      dm.step(cycle, derot_in_valid, in_vec, derot_cfg, derot_fll);
+      dm.step(cycle, derot_in_valid, in_vec, derot_cfg, derot_fll, derot_rescale,
+              int'(derot_shift));
       for (int l = 0; l < MAX_LANES; l++) in_vec[l] = l < LANES ? mfilt_in_vec[l] : '0;
       mm.step(cycle, mfilt_in_valid, in_vec, longint'(mfilt_in_freq), mfilt_cfg);
       mm.end_cycle(cycle, mfilt_cfg);
@@ -446,6 +451,8 @@ module tb_frontend_unit
     front_cfg.agc_target = 16'd2048;
     derot_cfg = '0;
     derot_fll = '0;
+    derot_rescale = 1'b0;
+    derot_shift = '0;
     mfilt_cfg = '0;
     mfilt_cfg.agc_shift = 4'd4;
     mfilt_cfg.agc_gain = 16'd4096;
@@ -761,6 +768,70 @@ module tb_frontend_unit
              derot_sat_seen[1]);
   endtask
 
+  // rescale of the ramp accumulator on a change of decimation
+  task automatic rescale(int shift);
+    derot_shift   = 4'(shift);
+    derot_rescale = 1'b1;
+    wait_cycles(1);
+    derot_rescale = 1'b0;
+  endtask
+
+  task automatic test_derot_rescale();
+    longint ramp_before;
+    longint ramp_after;
+    longint want;
+    set_defaults();
+    derot_gen = GEN_DC_NOISE;
+    noise_amp = 1500;
+    derot_cfg.ramp = 32'sd7654321;
+    derot_cfg.ramp_en = 1'b1;
+    apply_reset();
+    wait_cycles(200);
+
+    // directed: with only the ramp in F, the status shows R
+    for (int shift = -8; shift <= 7; shift++) begin
+      derot_cfg.ramp_en = 1'b0;
+      wait_cycles(30);
+      ramp_before = longint'(derot_stat.freq);
+      rescale(shift);
+      wait_cycles(30);
+      ramp_after = longint'(derot_stat.freq);
+      if (shift >= 0) want = ramp_before <<< shift;
+      else want = (ramp_before + (64'sd1 <<< (-shift - 1))) >>> (-shift);
+      if (want > 64'sd2147483647) want = 64'sd2147483647;
+      if (want < -64'sd2147483648) want = -64'sd2147483648;
+      if (ramp_after != want) begin
+        fail($sformatf(
+             "rescale by 2^%0d: R %0d, expected %0d from %0d", shift, ramp_after, want, ramp_before
+             ));
+      end else begin
+        notes++;
+      end
+      derot_cfg.ramp = (shift % 2 == 0) ? -32'sd3456789 : 32'sd2345678;
+      derot_cfg.ramp_en = 1'b1;
+      wait_cycles(40);
+    end
+
+    // random rescales against the model, some of them saturating or meeting a clear
+    valid_percent = 60;
+    derot_sat_seen[0] = 0;
+    for (int i = 0; i < 60; i++) begin
+      derot_cfg.ramp = 32'($urandom_range(0, 40000000)) - 32'sd20000000;
+      derot_cfg.freq = 32'($urandom_range(0, 2000000000)) - 32'sd1000000000;
+      derot_fll = 32'($urandom_range(0, 2000000)) - 32'sd1000000;
+      derot_cfg.ramp_clear = ($urandom_range(0, 9) == 0);
+      wait_cycles($urandom_range(1, 30));
+      rescale($urandom_range(0, 8) - 3);
+      derot_cfg.ramp_clear = 1'b0;
+    end
+    derot_cfg.freq = '0;
+    derot_cfg.ramp = 32'sd100000000;
+    wait_cycles(50);
+    rescale(5);
+    wait_cycles(20);
+    if (derot_sat_seen[0] == 0) fail("no freq_sat counted for a rescale");
+  endtask
+
   // matched filter: impulse response against the coefficients
   task automatic test_mfilt_impulse();
     int taps[25];
@@ -929,6 +1000,7 @@ module tb_frontend_unit
       "derot_rotate": test_derot_rotate();
       "derot_ramp": test_derot_ramp();
       "derot_sat": test_derot_sat();
+      "derot_rescale": test_derot_rescale();
       "mfilt_impulse": test_mfilt_impulse();
       "mfilt_agc": test_mfilt_agc();
       "mfilt_sat": test_mfilt_sat();
