@@ -9,7 +9,7 @@ TOP_TB := dv/top
 
 LONG_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/runs_long dv/top/*/runs_long))))
 
-.PHONY: all lint lint-verilator lint-slang elab test test-units test-top test-long mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test test-units test-top test-long mutants synth clean
 .PHONY: $(addprefix test-,$(UNITS))
 
 all: lint elab test
@@ -48,6 +48,11 @@ test-long:
 	@set -e; for d in $(LONG_DIRS); do \
 	  dv/scripts/run_unit.sh $$d $(BUILD)/long/$$(basename $$d) $$d/runs_long; \
 	done
+
+synth: $(addprefix synth-,$(BUILDS))
+
+synth-%:
+	syn/synth.sh $* $(BUILD)/synth/$*
 
 mutants:
 	@dv/mutants/run.sh $(BUILD)/mutants

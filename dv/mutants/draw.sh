@@ -29,6 +29,8 @@ for f in "$@"; do
     /endfunction/ { infunc = 0; next }
     infunc { next }
     /genvar|for \(|begin : g_|\$(error|fatal|warning|info|clog2)/ { next }
+    # reset conditions are skipped: inverting a reset is caught by any test and says nothing of the testbench
+    /rst_n/ { next }
     { print file "\t" NR "\t" $0 }
   ' "$root/$f"
 done >"$candidates"
