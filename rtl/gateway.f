@@ -1,4 +1,6 @@
 rtl/rdm_pkg.sv
+rtl/rdm_demap_apsk_pkg.sv
+rtl/rdm_carrier_track_pkg.sv
 rtl/rdm_decim_coef_pkg.sv
 rtl/rdm_demap_sync_pkg.sv
 rtl/rdm_carrier_pkg.sv
@@ -38,6 +40,12 @@ rtl/rdm_carrier_tag.sv
 rtl/rdm_carrier_ref.sv
 rtl/rdm_carrier_ff.sv
 rtl/rdm_demap_recip_pkg.sv
+rtl/rdm_slicer.sv
+rtl/rdm_demap_metric.sv
+rtl/rdm_carrier_track_rot.sv
+rtl/rdm_carrier_track_uw.sv
+rtl/rdm_carrier_track_atan.sv
+rtl/rdm_carrier_track.sv
 rtl/rdm_demap_mer.sv
 rtl/rdm_demap_llr.sv
 rtl/rdm_demap.sv

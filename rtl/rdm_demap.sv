@@ -1,7 +1,9 @@
 module rdm_demap
   import rdm_pkg::*;
   import rdm_demap_recip_pkg::*;
-(
+#(
+    parameter bit HAS_APSK = 1'b1
+) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  demap_cfg_t                           i_cfg,
@@ -25,28 +27,29 @@ module rdm_demap
   localparam int SOFT_SLOT_W = 2 * SOFT_W;
   localparam logic [SYM_CNT_W-1:0] MAX_COUNT = SYM_CNT_W'(WORD_SYMS);
 
-  // clocks from i_valid to the multiply, and to the beat
-  localparam int MUL_STAGE = 11;
-  localparam int LLR_STAGES = 3;
-  localparam int DEMAP_LAT = MUL_STAGE + LLR_STAGES + 1;
+  // clocks from i_valid to the mer estimator, the llr pipeline and the beat
+  localparam int MER_STAGE = 1 + SLICER_LAT;
+  localparam int LLR_STAGE = 7;
+  localparam int LLR_STAGES = 9;
+  localparam int DEMAP_LAT = LLR_STAGE + LLR_STAGES + 1;
 
-  // the modulation bank, the ring ratios and the tags below select the apsk demappers, which are
-  // not built yet, so every data symbol is demapped as qpsk
+  // only the field, the frame end and the frame id of a tag matter here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
+  logic unused_tags;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    unused_inputs = ^{i_frame_cfg, i_cfg.ring1, i_cfg.ring2};
+    unused_tags = 1'b0;
     for (int s = 0; s < WORD_SYMS; s++) begin
-      unused_inputs = unused_inputs ^ i_tags[s].sof ^ i_tags[s].bank;
+      unused_tags = unused_tags ^ i_tags[s].sof ^ i_tags[s].hdr_known ^ i_tags[s].hdr_bit;
     end
   end
 
-  // input register
+  // input register, with each symbol's modulation from its own bank
   logic                     valid_r0;
   sym_t     [WORD_SYMS-1:0] syms_r0;
   sym_tag_t [WORD_SYMS-1:0] tags_r0;
+  mod_e     [WORD_SYMS-1:0] mods_r0;
   logic     [  BEATS_W-1:0] beats_r0;
 
   always_ff @(posedge i_clk) begin
@@ -61,6 +64,10 @@ module rdm_demap
     syms_r0  <= i_syms;
     tags_r0  <= i_tags;
     beats_r0 <= i_beats;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      mods_r0[s] <= i_frame_cfg[i_tags[s].bank].modulation;
+      if (!HAS_APSK && i_frame_cfg[i_tags[s].bank].modulation[1]) mods_r0[s] <= MOD_QPSK;
+    end
   end
 
   // data symbols and their places in the beat
@@ -104,30 +111,53 @@ module rdm_demap
   localparam int SIDE_STAGES = DEMAP_LAT - 2;
 
   logic  [SIDE_STAGES-1:0] beat_pipe_r;
-  side_t                   side_pipe_r [SIDE_STAGES];
-  sym_t  [  WORD_SYMS-1:0] sym_pipe_r  [SIDE_STAGES];
+  logic  [SIDE_STAGES-1:0] valid_pipe_r;
+  side_t                   side_pipe_r  [SIDE_STAGES];
+  sym_t  [  WORD_SYMS-1:0] sym_pipe_r   [SIDE_STAGES];
+  mod_e  [  WORD_SYMS-1:0] mod_pipe_r   [SIDE_STAGES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_pipe_r <= '0;
+      beat_pipe_r  <= '0;
+      valid_pipe_r <= '0;
     end else begin
-      beat_pipe_r <= {beat_pipe_r[SIDE_STAGES-2:0], valid_r0 & (data_mask != '0)};
+      beat_pipe_r  <= {beat_pipe_r[SIDE_STAGES-2:0], valid_r0 & (data_mask != '0)};
+      valid_pipe_r <= {valid_pipe_r[SIDE_STAGES-2:0], valid_r0};
     end
   end
 
   always_ff @(posedge i_clk) begin
     side_pipe_r[0] <= side;
     sym_pipe_r[0]  <= syms_r0;
+    mod_pipe_r[0]  <= mods_r0;
     for (int k = 1; k < SIDE_STAGES; k++) begin
       side_pipe_r[k] <= side_pipe_r[k-1];
       sym_pipe_r[k]  <= sym_pipe_r[k-1];
+      mod_pipe_r[k]  <= mod_pipe_r[k-1];
     end
+  end
+
+  // hard decisions for the mer estimator
+  sym_t [WORD_SYMS-1:0] decs;
+
+  for (genvar s = 0; s < WORD_SYMS; s++) begin : g_slicer
+    rdm_slicer #(
+        .HAS_APSK(HAS_APSK)
+    ) u_slicer (
+        .i_clk  (i_clk),
+        .i_sym  (syms_r0[s]),
+        .i_mod  (mods_r0[s]),
+        .i_ring1(i_cfg.ring1),
+        .i_ring2(i_cfg.ring2),
+        .o_dec  (decs[s])
+    );
   end
 
   // mer estimator and noise reciprocal
   logic [RECIP_W-1:0] recip;
   logic [SHIFT_W-1:0] recip_shift;
   logic               mer_done;
+  logic               nvar_sat;
 
   rdm_demap_mer u_mer (
       .i_clk          (i_clk),
@@ -135,22 +165,29 @@ module rdm_demap
       .i_mer_win      (i_cfg.mer_win),
       .i_nvar_override(i_cfg.nvar_override),
       .i_nvar         (i_cfg.nvar),
-      .i_valid        (valid_r0),
-      .i_syms         (syms_r0),
-      .i_data         (data_mask),
+      .i_valid        (valid_pipe_r[MER_STAGE-2]),
+      .i_syms         (sym_pipe_r[MER_STAGE-2]),
+      .i_decs         (decs),
+      .i_data         (side_pipe_r[MER_STAGE-2].data),
       .o_recip        (recip),
       .o_shift        (recip_shift),
       .o_stat         (o_stat),
-      .o_done         (mer_done)
+      .o_done         (mer_done),
+      .o_nvar_sat     (nvar_sat)
   );
 
   // llrs
   logic [WORD_SYMS-1:0][     SLOT_W-1:0] llr;
   logic [WORD_SYMS-1:0][LLR_PER_SYM-1:0] llr_sat;
 
-  rdm_demap_llr u_llr (
+  rdm_demap_llr #(
+      .HAS_APSK(HAS_APSK)
+  ) u_llr (
       .i_clk  (i_clk),
-      .i_syms (sym_pipe_r[MUL_STAGE-2]),
+      .i_ring1(i_cfg.ring1),
+      .i_ring2(i_cfg.ring2),
+      .i_syms (sym_pipe_r[LLR_STAGE-2]),
+      .i_mods (mod_pipe_r[LLR_STAGE-2]),
       .i_recip(recip),
       .i_shift(recip_shift),
       .o_llr  (llr),
@@ -211,7 +248,7 @@ module rdm_demap
   assign o_info = info_r;
   assign o_evt.llr_sat = sat_r;
   assign o_evt.mer_done = mer_done;
-  assign o_evt.nvar_sat = 1'b0;
+  assign o_evt.nvar_sat = nvar_sat;
 
 `ifndef SYNTHESIS
   a_count_range :

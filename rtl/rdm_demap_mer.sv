@@ -11,11 +11,13 @@ module rdm_demap_mer
     input  logic        [         15:0] i_nvar,
     input  logic                        i_valid,
     input  sym_t        [WORD_SYMS-1:0] i_syms,
+    input  sym_t        [WORD_SYMS-1:0] i_decs,
     input  logic        [WORD_SYMS-1:0] i_data,
     output logic        [  RECIP_W-1:0] o_recip,
     output logic        [  SHIFT_W-1:0] o_shift,
     output demap_stat_t                 o_stat,
-    output logic                        o_done
+    output logic                        o_done,
+    output logic                        o_nvar_sat
 );
 
   localparam int WIN_MIN = 3;
@@ -23,11 +25,11 @@ module rdm_demap_mer
   localparam int WIN_W = 5;
   localparam int WIN_CNT_W = WIN_MAX + 1;
   localparam int RANK_W = $clog2(WORD_SYMS + 1);
-  localparam int ERR_W = SYM_W;
+  localparam int ERR_W = SYM_W + 1;
   localparam int SQ_W = 2 * ERR_W - 2;
   localparam int POW_W = SQ_W + 1;
   localparam int SUM_W = POW_W + $clog2(WORD_SYMS);
-  localparam int PART_W = 24;
+  localparam int PART_W = 25;
   localparam int ACC_W = 2 * PART_W;
   localparam int NVAR_W = 16;
   localparam logic [WIN_W-1:0] NVAR_SHIFT = WIN_W'(10);
@@ -35,8 +37,6 @@ module rdm_demap_mer
   localparam logic [WIN_CNT_W-1:0] WIN_ONE = WIN_CNT_W'(1);
   localparam int NVAR_RESET = 1 << 14;
   localparam int NSUM = 4;
-  localparam logic signed [ERR_W-1:0] QPSK_AMP = 16'sd2896;
-  localparam logic [POW_W-1:0] QPSK_POWER = POW_W'(2 * 2896 * 2896);
   localparam logic [WIN_W-1:0] WIN_LO = WIN_W'(WIN_MIN);
   localparam logic [WIN_W-1:0] WIN_HI = WIN_W'(WIN_MAX);
 
@@ -96,25 +96,31 @@ module rdm_demap_mer
   // stage 1: errors against the hard decisions and window membership
   logic signed [ERR_W-1:0] err_re_r [WORD_SYMS];
   logic signed [ERR_W-1:0] err_im_r [WORD_SYMS];
+  logic signed [ERR_W-1:0] dec_re_r [WORD_SYMS];
+  logic signed [ERR_W-1:0] dec_im_r [WORD_SYMS];
   logic [WORD_SYMS-1:0]    cur_r1;
   logic [WORD_SYMS-1:0]    nxt_r1;
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < WORD_SYMS; s++) begin
-      err_re_r[s] <= i_syms[s].re[SYM_W-1] ? i_syms[s].re + QPSK_AMP : i_syms[s].re - QPSK_AMP;
-      err_im_r[s] <= i_syms[s].im[SYM_W-1] ? i_syms[s].im + QPSK_AMP : i_syms[s].im - QPSK_AMP;
+      err_re_r[s] <= ERR_W'(i_syms[s].re) - ERR_W'(i_decs[s].re);
+      err_im_r[s] <= ERR_W'(i_syms[s].im) - ERR_W'(i_decs[s].im);
+      dec_re_r[s] <= ERR_W'(i_decs[s].re);
+      dec_im_r[s] <= ERR_W'(i_decs[s].im);
       cur_r1[s]   <= i_valid & i_data[s] & (~close | (rank[s] < win_left));
       nxt_r1[s]   <= i_valid & i_data[s] & close & (rank[s] >= win_left);
     end
   end
 
   // stage 2: squares
-  logic [     SQ_W-1:0] sq_re_r[WORD_SYMS];
-  logic [     SQ_W-1:0] sq_im_r[WORD_SYMS];
+  logic [     SQ_W-1:0] sq_re_r [WORD_SYMS];
+  logic [     SQ_W-1:0] sq_im_r [WORD_SYMS];
+  logic [     SQ_W-1:0] dsq_re_r[WORD_SYMS];
+  logic [     SQ_W-1:0] dsq_im_r[WORD_SYMS];
   logic [WORD_SYMS-1:0] cur_r2;
   logic [WORD_SYMS-1:0] nxt_r2;
 
-  // the error magnitude is at most 29,872, so its square fits SQ_W bits
+  // the error magnitude is at most 45,056, so its square fits SQ_W bits
   function automatic logic [SQ_W-1:0] square(input logic signed [ERR_W-1:0] value);
     /* verilator lint_off UNUSEDSIGNAL */
     // the top two bits of the square are always zero
@@ -126,8 +132,10 @@ module rdm_demap_mer
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < WORD_SYMS; s++) begin
-      sq_re_r[s] <= square(err_re_r[s]);
-      sq_im_r[s] <= square(err_im_r[s]);
+      sq_re_r[s]  <= square(err_re_r[s]);
+      sq_im_r[s]  <= square(err_im_r[s]);
+      dsq_re_r[s] <= square(dec_re_r[s]);
+      dsq_im_r[s] <= square(dec_im_r[s]);
     end
     cur_r2 <= cur_r1;
     nxt_r2 <= nxt_r1;
@@ -140,8 +148,8 @@ module rdm_demap_mer
     for (int s = 0; s < WORD_SYMS; s++) begin
       pow_r[ERR_CUR][s] <= cur_r2[s] ? POW_W'(sq_re_r[s]) + POW_W'(sq_im_r[s]) : '0;
       pow_r[ERR_NXT][s] <= nxt_r2[s] ? POW_W'(sq_re_r[s]) + POW_W'(sq_im_r[s]) : '0;
-      pow_r[SIG_CUR][s] <= cur_r2[s] ? QPSK_POWER : '0;
-      pow_r[SIG_NXT][s] <= nxt_r2[s] ? QPSK_POWER : '0;
+      pow_r[SIG_CUR][s] <= cur_r2[s] ? POW_W'(dsq_re_r[s]) + POW_W'(dsq_im_r[s]) : '0;
+      pow_r[SIG_NXT][s] <= nxt_r2[s] ? POW_W'(dsq_re_r[s]) + POW_W'(dsq_im_r[s]) : '0;
     end
   end
 
@@ -254,7 +262,10 @@ module rdm_demap_mer
   logic [CNT_W-1:0] mer_sig_r;
   logic             done_r;
   logic [ACC_W-1:0] err_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the signal sum is reported to 2^16 only
   logic [ACC_W-1:0] sig_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign err_full = {fold_hi_r[0] + PART_W'(fold_carry_r[0]), fold_lo_r[0]};
   assign sig_full = {fold_hi_r[1] + PART_W'(fold_carry_r[1]), fold_lo_r[1]};
@@ -269,8 +280,8 @@ module rdm_demap_mer
       done_r       <= fold_valid_r;
       nvar_valid_r <= fold_valid_r;
       if (fold_valid_r) begin
-        mer_err_r <= err_full[ACC_W-1:ACC_W-CNT_W];
-        mer_sig_r <= sig_full[ACC_W-1:ACC_W-CNT_W];
+        mer_err_r <= err_full[CNT_W+15:16];
+        mer_sig_r <= sig_full[CNT_W+15:16];
       end
     end
   end
@@ -302,12 +313,17 @@ module rdm_demap_mer
 
   // stage 10: saturated estimate
   logic [NVAR_W-1:0] nvar_est_r;
+  logic              nvar_sat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       nvar_est_r <= NVAR_W'(NVAR_RESET);
-    end else if (mean_valid_r) begin
-      nvar_est_r <= (mean_r[ACC_W-1:NVAR_W] != '0) ? '1 : mean_r[NVAR_W-1:0];
+      nvar_sat_r <= 1'b0;
+    end else begin
+      nvar_sat_r <= mean_valid_r && mean_r[ACC_W-1:NVAR_W] != '0;
+      if (mean_valid_r) begin
+        nvar_est_r <= (mean_r[ACC_W-1:NVAR_W] != '0) ? '1 : mean_r[NVAR_W-1:0];
+      end
     end
   end
 
@@ -356,6 +372,7 @@ module rdm_demap_mer
   assign o_stat.mer_err = mer_err_r;
   assign o_stat.nvar = nvar_sel_r;
   assign o_done = done_r;
+  assign o_nvar_sat = nvar_sat_r;
 
 `ifndef SYNTHESIS
   a_window_position :
@@ -365,10 +382,10 @@ module rdm_demap_mer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     win_len_r >= WIN_LO && win_len_r <= WIN_HI);
 
-  // the exact sums need at most 47 bits, so the halves never carry out
+  // the exact sums need at most 48 bits, so the reports never lose a bit
   a_sum_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fold_valid_r |-> !err_full[ACC_W-1] && !sig_full[ACC_W-1]);
+    fold_valid_r |-> err_full[ACC_W-1:CNT_W+16] == '0 && sig_full[ACC_W-1:CNT_W+16] == '0);
 `endif
 
 endmodule

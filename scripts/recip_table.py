@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Write the demapper's reciprocal table package, rtl/rdm_demap_recip_pkg.sv.
 
-Entry i is round(2^15 * sqrt(2) / (1 + (i + 0.5) / 32)), the reciprocal of the
-mid-point of mantissa interval i, with the QPSK factor sqrt(2) folded in.
+Entry i is round(2^16 / (1 + (i + 0.5) / 32)), the reciprocal of the mid-point
+of mantissa interval i.
 """
 
 import math
@@ -11,12 +11,12 @@ import sys
 
 INDEX_W = 5
 ENTRIES = 1 << INDEX_W
-SCALE_BITS = 15
+SCALE_BITS = 16
 
 
 def entry(index):
     mantissa = 1.0 + (index + 0.5) / ENTRIES
-    return math.floor((1 << SCALE_BITS) * math.sqrt(2.0) / mantissa + 0.5)
+    return math.floor((1 << SCALE_BITS) / mantissa + 0.5)
 
 
 def main():

@@ -2,8 +2,9 @@ module tb_demap;
   import rdm_pkg::*;
   import tb_demap_model_pkg::*;
 
-  localparam int DEMAP_LAT = 15;
-  localparam int MER_LAT = 9;
+  localparam int DEMAP_LAT = 17;
+  localparam int MER_LAT = 11;
+  localparam int NVAR_SAT_LAT = 13;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -23,6 +24,9 @@ module tb_demap;
   int                                   data_max = 300;
   int                                   max_cycles = 2000000;
   int                                   seed = 1;
+  string                                ring_mode = "random";
+  int                                   len_mod8 = -1;
+  int                                   mod_opt = -1;
 
   // dut
   demap_cfg_t                           cfg;
@@ -37,8 +41,16 @@ module tb_demap;
   beat_info_t                           out_info;
   demap_stat_t                          stat;
   demap_evt_t                           evt;
+  logic                                 tm_valid;
+  logic        [   BEAT_LLRS*LLR_W-1:0] tm_llr;
+  logic        [WORD_SYMS*2*SOFT_W-1:0] tm_soft;
+  beat_info_t                           tm_info;
+  demap_stat_t                          tm_stat;
+  demap_evt_t                           tm_evt;
 
-  rdm_demap u_dut (
+  rdm_demap #(
+      .HAS_APSK(1'b1)
+  ) u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_cfg      (cfg),
@@ -55,7 +67,28 @@ module tb_demap;
       .o_evt      (evt)
   );
 
-  demap_model model = new();
+  // telemetry build, without the apsk point sets
+  rdm_demap #(
+      .HAS_APSK(1'b0)
+  ) u_tm (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_frame_cfg(frame_cfg),
+      .i_valid    (in_valid),
+      .i_syms     (in_syms),
+      .i_tags     (in_tags),
+      .i_beats    (in_beats),
+      .o_valid    (tm_valid),
+      .o_llr      (tm_llr),
+      .o_soft     (tm_soft),
+      .o_info     (tm_info),
+      .o_stat     (tm_stat),
+      .o_evt      (tm_evt)
+  );
+
+  demap_model model = new(1'b1);
+  demap_model tm_model = new(1'b0);
 
   // symbol source
   typedef struct {
@@ -93,20 +126,38 @@ module tb_demap;
     return p;
   endfunction
 
+  // a random point of the modulation in a bank
+  function automatic sym_t data_point(bit bank);
+    int m;
+    int k;
+    int re;
+    int im;
+    m  = model.mods[bank];
+    k  = int'($urandom % (1 << m));
+    re = model.points.px[m][k];
+    im = model.points.py[m][k];
+    return point(($urandom % 2) ? -re : re, ($urandom % 2) ? -im : im);
+  endfunction
+
   function automatic int pick(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
+  bit frame_bank = 0;
+  bit bank_per_symbol = 1;
+
   function automatic void push(sym_t sym, field_e field, bit sof, bit eof, bit aborted);
     tagged_t t;
-    t.sym = sym;
     t.tag = '0;
     t.tag.field = field;
     t.tag.sof = sof;
     t.tag.eof = eof;
     t.tag.aborted = aborted;
     t.tag.frame_id = FRAME_ID_W'(frame_id);
-    t.tag.bank = 1'($urandom);
+    t.tag.bank = bank_per_symbol ? 1'($urandom) : frame_bank;
+    t.tag.hdr_known = 1'($urandom);
+    t.tag.hdr_bit = 1'($urandom);
+    t.sym = (field == FLD_DATA || field == FLD_DROP) ? data_point(t.tag.bank) : sym;
     symq.push_back(t);
   endfunction
 
@@ -128,14 +179,17 @@ module tb_demap;
     int     gap;
 
     frame_id = (frame_id + 1) % (1 << FRAME_ID_W);
-    gap = ($urandom % 4 == 0) ? pick(1, 40) : 0;
+    bank_per_symbol = 0;
+    if ($urandom % 2) frame_bank = !frame_bank;
+    gap = ($urandom % 4 == 0 && len_mod8 < 0) ? pick(1, 40) : 0;
     for (int k = 0; k < gap; k++) push(point(qpsk(), qpsk()), FLD_NONE, 0, 0, 0);
-    uw_len   = pick(16, 64);
+    uw_len   = (len_mod8 < 0) ? pick(16, 64) : 36;
     data_len = pick(1, data_max);
-    pilots   = $urandom % 2;
-    period   = 32 * pick(1, 8);
-    dropped  = ($urandom % 10) == 0;
-    aborted  = ($urandom % 8) == 0;
+    if (len_mod8 >= 0) data_len = 8 * pick(1, data_max / 8) + len_mod8;
+    pilots  = (len_mod8 < 0) ? $urandom % 2 : 0;
+    period  = 32 * pick(1, 8);
+    dropped = ($urandom % 10) == 0;
+    aborted = ($urandom % 8) == 0;
     for (int k = 0; k < uw_len; k++) push(point(qpsk(), qpsk()), FLD_UW, k == 0, 0, 0);
     for (int k = 0; k < HDR_SYMS; k++) push(point(qpsk(), qpsk()), FLD_HDR, 0, 0, 0);
     first_word = -1;
@@ -160,6 +214,7 @@ module tb_demap;
   function automatic void make_mixed();
     bit eof_used;
     eof_used = 0;
+    bank_per_symbol = 1;
     for (int s = 0; s < WORD_SYMS; s++) begin
       field_e f;
       bit eof;
@@ -222,12 +277,15 @@ module tb_demap;
     cycle <= cycle + 1;
     if (!rst_n) begin
       model.reset();
+      tm_model.reset();
+      nvar_sat_due.delete();
     end else begin
       if (in_valid) begin
         w.syms  = in_syms;
         w.tags  = in_tags;
         w.beats = in_beats;
         model.word(w, cycle);
+        tm_model.word(w, cycle);
       end
       check_outputs();
     end
@@ -237,38 +295,70 @@ module tb_demap;
   int beats_seen = 0;
   int windows_seen = 0;
   int sats_seen = 0;
+  int nvar_sats_seen = 0;
+  int nvar_sat_due[$];
 
   function automatic void check_outputs();
+    check_dut("gateway", model, out_valid, out_llr, out_soft, out_info, stat, evt);
+    check_dut("telemetry", tm_model, tm_valid, tm_llr, tm_soft, tm_info, tm_stat, tm_evt);
+  endfunction
+
+  function automatic void check_dut(
+      string name, demap_model m, logic valid, logic [BEAT_LLRS*LLR_W-1:0] llr,
+      logic [WORD_SYMS*2*SOFT_W-1:0] soft_syms, beat_info_t info, demap_stat_t st, demap_evt_t ev);
     beat_t   b;
     window_t w;
-    if (model.beats.size() != 0 && model.beats[0].cycle + DEMAP_LAT < cycle) begin
-      $fatal(1, "beat of the word at cycle %0d is missing", model.beats[0].cycle);
+    bit      gateway;
+    gateway = name == "gateway";
+    if (m.beats.size() != 0 && m.beats[0].cycle + DEMAP_LAT < cycle) begin
+      $fatal(1, "%s: beat of the word at cycle %0d is missing", name, m.beats[0].cycle);
     end
-    if (!out_valid && evt.llr_sat != '0) $fatal(1, "llr_sat without a beat at cycle %0d", cycle);
-    if (out_valid) begin
-      if (model.beats.size() == 0) $fatal(1, "unexpected beat at cycle %0d", cycle);
-      b = model.beats.pop_front();
+    if (!valid && ev.llr_sat != '0)
+      $fatal(1, "%s: llr_sat without a beat at cycle %0d", name, cycle);
+    if (valid) begin
+      if (m.beats.size() == 0) $fatal(1, "%s: unexpected beat at cycle %0d", name, cycle);
+      b = m.beats.pop_front();
       if (b.cycle + DEMAP_LAT != cycle) begin
-        $fatal(1, "beat at cycle %0d, expected %0d", cycle, b.cycle + DEMAP_LAT);
+        $fatal(1, "%s: beat at cycle %0d, expected %0d", name, cycle, b.cycle + DEMAP_LAT);
       end
-      if (out_llr !== b.llr) $fatal(1, "llr %h, expected %h (cycle %0d)", out_llr, b.llr, cycle);
-      if (out_soft !== b.soft_syms) $fatal(1, "soft %h, expected %h", out_soft, b.soft_syms);
-      if (out_info !== b.info) $fatal(1, "info %p, expected %p", out_info, b.info);
-      if (int'(evt.llr_sat) != b.sat) $fatal(1, "llr_sat %0d, expected %0d", evt.llr_sat, b.sat);
-      beats_seen++;
-      sats_seen += b.sat;
+      if (llr !== b.llr) $fatal(1, "%s: llr %h, expected %h (cycle %0d)", name, llr, b.llr, cycle);
+      if (soft_syms !== b.soft_syms)
+        $fatal(1, "%s: soft %h, expected %h", name, soft_syms, b.soft_syms);
+      if (info !== b.info) $fatal(1, "%s: info %p, expected %p", name, info, b.info);
+      if (int'(ev.llr_sat) != b.sat) begin
+        $fatal(1, "%s: llr_sat %0d, expected %0d", name, ev.llr_sat, b.sat);
+      end
+      if (gateway) begin
+        beats_seen++;
+        sats_seen += b.sat;
+      end
     end
-    if (evt.mer_done) begin
-      if (model.windows.size() == 0) $fatal(1, "unexpected mer_done at cycle %0d", cycle);
-      w = model.windows.pop_front();
+    if (ev.mer_done) begin
+      if (m.windows.size() == 0) $fatal(1, "%s: unexpected mer_done at cycle %0d", name, cycle);
+      w = m.windows.pop_front();
       if (w.cycle + MER_LAT != cycle) begin
-        $fatal(1, "mer_done at cycle %0d, expected %0d", cycle, w.cycle + MER_LAT);
+        $fatal(1, "%s: mer_done at cycle %0d, expected %0d", name, cycle, w.cycle + MER_LAT);
       end
-      if (longint'(stat.mer_sig) != w.mer_sig || longint'(stat.mer_err) != w.mer_err) begin
-        $fatal(1, "mer sums %0d %0d, expected %0d %0d", stat.mer_sig, stat.mer_err, w.mer_sig,
-               w.mer_err);
+      if (longint'(st.mer_sig) != w.mer_sig || longint'(st.mer_err) != w.mer_err) begin
+        $fatal(1, "%s: mer sums %0d %0d, expected %0d %0d", name, st.mer_sig, st.mer_err,
+               w.mer_sig, w.mer_err);
       end
-      windows_seen++;
+      if (gateway) begin
+        windows_seen++;
+        if (w.nvar_sat) nvar_sat_due.push_back(int'(w.cycle + NVAR_SAT_LAT));
+      end
+    end
+    if (gateway) begin
+      if (nvar_sat_due.size() != 0 && longint'(nvar_sat_due[0]) < cycle) begin
+        $fatal(1, "nvar_sat due at cycle %0d is missing", nvar_sat_due[0]);
+      end
+      if (ev.nvar_sat) begin
+        if (nvar_sat_due.size() == 0 || longint'(nvar_sat_due[0]) != cycle) begin
+          $fatal(1, "unexpected nvar_sat at cycle %0d", cycle);
+        end
+        void'(nvar_sat_due.pop_front());
+        nvar_sats_seen++;
+      end
     end
   endfunction
 
@@ -289,12 +379,43 @@ module tb_demap;
       cfg.nvar_override = 1'b0;
       cfg.nvar = 16'($urandom);
     end
-    cfg.ring1 = 16'($urandom);
-    cfg.ring2 = 16'($urandom);
+    case (ring_mode == "random" ? int'($urandom % 4) : (ring_mode == "ends" ? 4 : 5))
+      0: begin
+        cfg.ring1 = 16'($urandom);
+        cfg.ring2 = 16'($urandom);
+      end
+      1: begin
+        cfg.ring1 = 16'(pick('h2000, 'h3400));
+        cfg.ring2 = 16'(pick('h4000, 'h5800));
+      end
+      4: begin
+        cfg.ring1 = (segment % 2) ? 16'h7fff : 16'h1000;
+        cfg.ring2 = (segment % 4 < 2) ? 16'h7fff : 16'h1000;
+        if (segment % 3 == 2) begin
+          cfg.ring1 = (segment % 2) ? 16'hffff : 16'h0000;
+          cfg.ring2 = 16'h0fff;
+        end
+      end
+      default: begin
+        cfg.ring1 = 16'h2900;
+        cfg.ring2 = 16'h4500;
+      end
+    endcase
     frame_cfg = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    if (mod_opt >= 0) frame_cfg[0].modulation = mod_e'(mod_opt);
+    if (mod_opt >= 0 && (segment % 2) == 0) frame_cfg[1].modulation = mod_e'(mod_opt);
+    foreach (tm_model.mods[b]) begin
+      model.mods[b] = int'(frame_cfg[b].modulation);
+      tm_model.mods[b] = int'(frame_cfg[b].modulation);
+    end
+    model.points.build(int'(cfg.ring1), int'(cfg.ring2));
+    tm_model.points.build(int'(cfg.ring1), int'(cfg.ring2));
     model.mer_win = int'(cfg.mer_win);
     model.nvar_override = cfg.nvar_override;
     model.nvar_cfg = int'(cfg.nvar);
+    tm_model.mer_win = int'(cfg.mer_win);
+    tm_model.nvar_override = cfg.nvar_override;
+    tm_model.nvar_cfg = int'(cfg.nvar);
   endtask
 
   task automatic idle(int n);
@@ -317,8 +438,11 @@ module tb_demap;
     void'($value$plusargs("data_max=%d", data_max));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("rings=%s", ring_mode));
+    void'($value$plusargs("len_mod8=%d", len_mod8));
+    void'($value$plusargs("mod=%d", mod_opt));
     void'($urandom(seed));
-    sigma = real'(QPSK_AMP) * 1.41421356 / $sqrt(2.0 * $pow(10.0, real'(snr_db) / 10.0));
+    sigma = 4096.0 / $sqrt(2.0 * $pow(10.0, real'(snr_db) / 10.0));
 
     configure(0);
     in_valid = 1'b0;
@@ -352,14 +476,19 @@ module tb_demap;
       if (int'(stat.nvar) != model.nvar_in_use()) begin
         $fatal(1, "nvar in use %0d, expected %0d", stat.nvar, model.nvar_in_use());
       end
+      if (int'(tm_stat.nvar) != tm_model.nvar_in_use()) begin
+        $fatal(1, "telemetry nvar in use %0d, expected %0d", tm_stat.nvar, tm_model.nvar_in_use());
+      end
       configure(seg + 1);
       idle(4);
     end
     idle(DEMAP_LAT + 8);
     if (model.beats.size() != 0) $fatal(1, "%0d beats never came", model.beats.size());
+    if (tm_model.beats.size() != 0) $fatal(1, "%0d beats never came", tm_model.beats.size());
+    if (nvar_sat_due.size() != 0) $fatal(1, "%0d nvar_sat pulses never came", nvar_sat_due.size());
     if (model.windows.size() != 0) $fatal(1, "%0d windows never reported", model.windows.size());
-    $display("words %0d beats %0d windows %0d saturated llrs %0d", words_sent, beats_seen,
-             windows_seen, sats_seen);
+    $display("words %0d beats %0d windows %0d saturated llrs %0d nvar saturations %0d", words_sent,
+             beats_seen, windows_seen, sats_seen, nvar_sats_seen);
     if (beats_seen == 0) $fatal(1, "no beat checked");
     $display("TEST PASSED");
     $finish;
