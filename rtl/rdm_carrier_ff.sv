@@ -4,24 +4,34 @@ module rdm_carrier_ff
 #(
     parameter int WORD_PTS = GW_WORD_PTS
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  carrier_cfg_t                  i_cfg,
-    input  frame_cfg_t    [          1:0] i_frame_cfg,
-    input  logic                          i_valid,
-    input  sym_t          [ WORD_PTS-1:0] i_pts,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  carrier_cfg_t                            i_cfg,
+    input  frame_cfg_t    [           1:0]          i_frame_cfg,
+    input  logic                                    i_valid,
+    input  sym_t          [  WORD_PTS-1:0]          i_pts,
+    input  logic          [    FREQ_W-1:0]          i_freq,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the frequency tag waits for the frequency-locked loop, which is not built
-    input  logic          [   FREQ_W-1:0] i_freq,
+    // the low bits of the step fall below the precision of the applied phase
+    input  logic          [    STEP_W-1:0]          i_step,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sym_tag_t      [WORD_SYMS-1:0] i_tags,
-    input  logic          [  BEATS_W-1:0] i_beats,
-    output logic                          o_valid,
-    output sym_t          [ WORD_PTS-1:0] o_pts,
-    output sym_tag_t      [WORD_SYMS-1:0] o_tags,
-    output logic          [  BEATS_W-1:0] o_beats,
-    output carrier_stat_t                 o_stat,
-    output carrier_evt_t                  o_evt
+    input  sym_tag_t      [ WORD_SYMS-1:0]          i_tags,
+    input  logic          [   BEATS_W-1:0]          i_beats,
+    input  logic                                    i_interp_en,
+    output logic                                    o_valid,
+    output sym_t          [  WORD_PTS-1:0]          o_pts,
+    output sym_tag_t      [ WORD_SYMS-1:0]          o_tags,
+    output logic          [   BEATS_W-1:0]          o_beats,
+    output carrier_stat_t                           o_stat,
+    output carrier_evt_t                            o_evt,
+    output logic                                    o_known_valid,
+    output logic          [ WORD_SYMS-1:0][Z_W-1:0] o_known_re,
+    output logic          [ WORD_SYMS-1:0][Z_W-1:0] o_known_im,
+    output logic          [ WORD_SYMS-1:0]          o_known,
+    output logic                                    o_sof_any,
+    output logic          [WORD_IDX_W-1:0]          o_sof_at,
+    output logic                                    o_adv_valid,
+    output logic signed   [   SLOPE_W-1:0]          o_adv_slope
 );
 
   localparam int PTS_PER_SYM = WORD_PTS / WORD_SYMS;
@@ -42,6 +52,9 @@ module rdm_carrier_ff
     line_e [WORD_SYMS-1:0]    line;
     logic [WORD_SYMS-1:0]     upper;
     logic [SEQ_W-1:0]         entry;
+    logic [SEQ_W-1:0]         entry_hi;
+    logic [APPLIED_W-1:0]     applied;
+    logic [APPLIED_W-1:0]     applied_freq;
   } line_word_t;
 
   localparam int LINE_WORD_W = $bits(line_word_t);
@@ -57,24 +70,36 @@ module rdm_carrier_ff
   rdm_carrier_tag #(
       .WORD_PTS(WORD_PTS)
   ) u_tag (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_frame_cfg(i_frame_cfg),
-      .i_valid    (i_valid),
-      .i_pts      (i_pts),
-      .i_tags     (i_tags),
-      .i_beats    (i_beats),
-      .o_valid    (s2_valid),
-      .o_pts      (s2_word.pts),
-      .o_tags     (s2_word.tags),
-      .o_beats    (s2_word.beats),
-      .o_line     (s2_word.line),
-      .o_upper    (s2_word.upper),
-      .o_entry    (s2_word.entry),
-      .o_ref_valid(ref_valid),
-      .o_ref_re   (ref_re),
-      .o_ref_im   (ref_im),
-      .o_ref_meta (ref_meta)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_frame_cfg   (i_frame_cfg),
+      .i_valid       (i_valid),
+      .i_pts         (i_pts),
+      .i_tags        (i_tags),
+      .i_beats       (i_beats),
+      .i_freq        (i_freq),
+      .i_step_top    (i_step[STEP_W-1-:STEP_TOP_W]),
+      .i_interp_en   (i_interp_en),
+      .o_valid       (s2_valid),
+      .o_pts         (s2_word.pts),
+      .o_tags        (s2_word.tags),
+      .o_beats       (s2_word.beats),
+      .o_line        (s2_word.line),
+      .o_upper       (s2_word.upper),
+      .o_entry       (s2_word.entry),
+      .o_entry_hi    (s2_word.entry_hi),
+      .o_applied     (s2_word.applied),
+      .o_applied_freq(s2_word.applied_freq),
+      .o_ref_valid   (ref_valid),
+      .o_ref_re      (ref_re),
+      .o_ref_im      (ref_im),
+      .o_ref_meta    (ref_meta),
+      .o_known_valid (o_known_valid),
+      .o_known_re    (o_known_re),
+      .o_known_im    (o_known_im),
+      .o_known       (o_known),
+      .o_sof_any     (o_sof_any),
+      .o_sof_at      (o_sof_at)
   );
 
   // references and their table
@@ -93,7 +118,9 @@ module rdm_carrier_ff
       .i_read_slot (o1_slot),
       .o_entry     (o1_entry),
       .o_stat      (o_stat),
-      .o_gain_sat  (gain_sat)
+      .o_gain_sat  (gain_sat),
+      .o_adv_valid (o_adv_valid),
+      .o_adv_slope (o_adv_slope)
   );
 
   // delay line
@@ -182,7 +209,7 @@ module rdm_carrier_ff
   logic [WORD_SYMS-1:0]                line_miss;
 
   assign o1_slot[0] = o1_word_r.entry[SLOT_W-1:0];
-  assign o1_slot[1] = o1_word_r.entry[SLOT_W-1:0] + SLOT_W'(1'b1);
+  assign o1_slot[1] = o1_word_r.entry_hi[SLOT_W-1:0];
 
   always_comb begin
     for (int s = 0; s < WORD_SYMS; s++) begin
@@ -248,6 +275,39 @@ module rdm_carrier_ff
     end
   end
 
+  // applied phase of every on-time point, removed from the line
+  localparam logic [APPLIED_W-1:0] ROUND_HALF = 32'h0000_8000;
+
+  logic [WORD_SYMS-1:0][APPLIED_W-1:0] twice_freq_r;
+  logic [APPLIED_W-1:0]                ap_word_r;
+  logic [APPLIED_W-1:0]                ap_freq_r;
+  logic [WORD_SYMS-1:0][APPLIED_W-1:0] ap_round_r;
+  logic [WORD_SYMS-1:0][APPLIED_W-1:0] ap_mid_step_r;
+  logic [WORD_SYMS-1:0][APPLIED_W-1:0] ap_mid_step_d_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [APPLIED_W-1:0] f;
+    f = o1_word_r.applied_freq;
+    twice_freq_r[0] <= '0;
+    twice_freq_r[1] <= f << 1;
+    twice_freq_r[2] <= f << 2;
+    twice_freq_r[3] <= (f << 2) + (f << 1);
+    twice_freq_r[4] <= f << 3;
+    twice_freq_r[5] <= (f << 3) + (f << 1);
+    twice_freq_r[6] <= (f << 3) + (f << 2);
+    twice_freq_r[7] <= (f << 4) - (f << 1);
+    ap_word_r <= o1_word_r.applied;
+    ap_freq_r <= f;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      ap_round_r[s]    <= ROUND_HALF - ap_word_r - twice_freq_r[s];
+      ap_mid_step_r[s] <= ph_slope_r[0][s] - ap_freq_r;
+    end
+    ap_mid_step_d_r <= ap_mid_step_r;
+  end
+
   // offset from the anchor in half-symbols
   logic signed [15:0] offset_r[WORD_SYMS];
 
@@ -272,7 +332,7 @@ module rdm_carrier_ff
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < WORD_SYMS; s++) begin
-      ramp_r[s] <= {prod_high_r[s], 16'd0} + prod_low_r[s][31:0] + 32'h8000;
+      ramp_r[s] <= {prod_high_r[s], 16'd0} + prod_low_r[s][31:0] + ap_round_r[s];
     end
   end
 
@@ -282,7 +342,7 @@ module rdm_carrier_ff
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < WORD_SYMS; s++) begin
       theta_r[s]    <= ph_anchor_r[2][s] + ramp_r[s][31:16];
-      ramp_mid_r[s] <= ramp_r[s] + ph_slope_r[2][s];
+      ramp_mid_r[s] <= ramp_r[s] + ap_mid_step_d_r[s];
     end
   end
 
@@ -537,7 +597,8 @@ module rdm_carrier_ff
     entries_live = 1'b1;
     for (int s = 0; s < WORD_SYMS; s++) begin
       if (o1_word_r.line[s] != LINE_HOLD
-          && o1_entry[o1_word_r.upper[s]].seq != o1_word_r.entry + SEQ_W'(o1_word_r.upper[s])) begin
+          && o1_entry[o1_word_r.upper[s]].seq
+             != (o1_word_r.upper[s] ? o1_word_r.entry_hi : o1_word_r.entry)) begin
         entries_live = 1'b0;
       end
     end

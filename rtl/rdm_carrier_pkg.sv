@@ -23,6 +23,23 @@ package rdm_carrier_pkg;
   localparam int CORDIC_LAT = CORDIC_ITERS + 1;
   localparam int RECIP_LAT = 9;
   localparam logic [GAIN_W-1:0] UNITY_GAIN = 16'd2487;
+  localparam int WORD_IDX_W = $clog2(WORD_SYMS);
+
+  // applied derotator phase, 2^-32 cycle, and its frequency per half-symbol
+  localparam int APPLIED_W = 32;
+  localparam int STEP_TOP_W = 18;
+
+  // frequency-locked loop
+  localparam int FLL_LAGS = 4;
+  localparam int BLOCK_W = 16;
+  localparam int BLOCK_SHIFT = 5;
+  localparam int FLL_TERM_SHIFT = 6;
+  localparam int FLL_EST_W = 20;
+  localparam int FLL_PULL_SCALE = 13;
+  localparam int FLL_TRACK_SCALE = 5;
+  localparam int FLL_TRACK_RES_SHIFT = 9;
+  localparam int FLL_PULL_RUNS = 2;
+  localparam int FLL_LEAVE_RUNS = 4;
 
   // slope used by a symbol
   typedef enum logic [1:0] {
@@ -41,6 +58,9 @@ package rdm_carrier_pkg;
     logic [POS_W-1:0]       distance;
     logic [POS_W-1:0]       uw_distance;
     logic [BLOCK_LEN_W-1:0] len;
+    logic [APPLIED_W-1:0]   applied;
+    logic [APPLIED_W-1:0]   base_advance;
+    logic [APPLIED_W-1:0]   base_freq;
   } ref_meta_t;
 
   // one table entry as the output side reads it

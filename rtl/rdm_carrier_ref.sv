@@ -2,17 +2,19 @@ module rdm_carrier_ref
   import rdm_pkg::*;
   import rdm_carrier_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic          [      15:0] i_amp_target,
-    input  logic                       i_ref_valid,
-    input  logic signed   [ SUM_W-1:0] i_ref_re,
-    input  logic signed   [ SUM_W-1:0] i_ref_im,
-    input  ref_meta_t                  i_ref_meta,
-    input  logic          [SLOT_W-1:0] i_read_slot [2],
-    output ref_entry_t                 o_entry     [2],
-    output carrier_stat_t              o_stat,
-    output logic                       o_gain_sat
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic          [       15:0] i_amp_target,
+    input  logic                        i_ref_valid,
+    input  logic signed   [  SUM_W-1:0] i_ref_re,
+    input  logic signed   [  SUM_W-1:0] i_ref_im,
+    input  ref_meta_t                   i_ref_meta,
+    input  logic          [ SLOT_W-1:0] i_read_slot [2],
+    output ref_entry_t                  o_entry     [2],
+    output carrier_stat_t               o_stat,
+    output logic                        o_gain_sat,
+    output logic                        o_adv_valid,
+    output logic signed   [SLOPE_W-1:0] o_adv_slope
 );
 
   localparam int META_TAP = CORDIC_LAT - RECIP_LAT;
@@ -102,6 +104,7 @@ module rdm_carrier_ref
   );
 
   // phase and magnitude
+  logic      [PHASE16_W-1:0] last_phase_r;
   logic                      r1_valid_r;
   logic      [PHASE16_W-1:0] r1_phase_r;
   logic      [    MAG_W-1:0] r1_mag_r;
@@ -114,8 +117,17 @@ module rdm_carrier_ref
     end
   end
 
+  // the reference phase plus the applied phase at its centre
+  logic [  ANGLE_W-1:0] anchor_bias_r;
+  logic [PHASE16_W-1:0] r1_base_r;
+
   always_ff @(posedge i_clk) begin
-    r1_phase_r <= PHASE16_W'((vec_angle + ANGLE_HALF_LSB) >> 2);
+    anchor_bias_r <= meta_r[CORDIC_LAT-2].applied[APPLIED_W-1-:ANGLE_W] + ANGLE_HALF_LSB;
+  end
+
+  always_ff @(posedge i_clk) begin
+    r1_phase_r <= PHASE16_W'((vec_angle + anchor_bias_r) >> 2);
+    r1_base_r  <= last_phase_r + meta_r[CORDIC_LAT-1].base_advance[APPLIED_W-1-:PHASE16_W];
     r1_mag_r   <= unsigned'(vec_x);
     r1_meta_r  <= meta_r[CORDIC_LAT-1];
   end
@@ -124,7 +136,6 @@ module rdm_carrier_ref
   logic signed [ PHASE16_W-1:0] step;
   logic signed [STEP_SUM_W-1:0] step_sum_r;
   logic                         uw_chain_r;
-  logic        [ PHASE16_W-1:0] last_phase_r;
   logic                         r2_valid_r;
   logic signed [STEP_SUM_W-1:0] r2_step_r;
   logic signed [STEP_SUM_W-1:0] r2_uw_step_r;
@@ -137,7 +148,7 @@ module rdm_carrier_ref
   logic        [          15:0] r2_uw_dist_recip_r;
   logic        [DIST_LEN_W-1:0] r2_uw_dist_len_r;
 
-  assign step = signed'(r1_phase_r - last_phase_r);
+  assign step = signed'(r1_phase_r - r1_base_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -242,7 +253,9 @@ module rdm_carrier_ref
   logic        [    SEQ_W-1:0] f1_seq_r;
   logic signed [  SLOPE_W-1:0] f1_step_slope_r;
   logic signed [  SLOPE_W-1:0] f1_uw_slope_r;
-  logic signed [    SLOPE_W:0] f1_diff_r;
+  logic signed [  SLOPE_W-1:0] f1_diff_r;
+  logic signed [  SLOPE_W-1:0] f1_step_rem_r;
+  logic        [APPLIED_W-1:0] base_less_filt_r;
   logic signed [  SLOPE_W-1:0] uw_filt_r;
   logic                        uw_filt_ok_r;
   logic signed [  SLOPE_W-1:0] uw_filt;
@@ -262,13 +275,19 @@ module rdm_carrier_ref
     f1_uw_r         <= sl_meta_r[SLOPE_LAT-1].uw;
     f1_center_r     <= sl_meta_r[SLOPE_LAT-1].center;
     f1_seq_r        <= sl_meta_r[SLOPE_LAT-1].seq;
-    f1_step_slope_r <= step_slope;
-    f1_uw_slope_r   <= uw_slope;
-    f1_diff_r       <= (SLOPE_W + 1)'(uw_slope) - (SLOPE_W + 1)'(uw_filt_r);
+    f1_step_rem_r   <= step_slope;
+    f1_step_slope_r <= step_slope + signed'(sl_meta_r[SLOPE_LAT-1].base_freq);
+    f1_uw_slope_r   <= uw_slope + signed'(sl_meta_r[SLOPE_LAT-1].base_freq);
+    f1_diff_r       <= uw_slope + signed'(base_less_filt_r);
+  end
+
+  // the filter runs on slopes with the base frequency added back
+  always_ff @(posedge i_clk) begin
+    base_less_filt_r <= sl_meta_r[SLOPE_LAT-2].base_freq - unsigned'(uw_filt_r);
   end
 
   // the first slope of a chain loads the filter
-  assign uw_filt = uw_filt_ok_r ? uw_filt_r + SLOPE_W'(f1_diff_r >>> UW_FILT_SHIFT) : f1_uw_slope_r;
+  assign uw_filt = uw_filt_ok_r ? uw_filt_r + (f1_diff_r >>> UW_FILT_SHIFT) : f1_uw_slope_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,6 +302,10 @@ module rdm_carrier_ref
       uw_filt_r <= uw_filt;
     end
   end
+
+  // phase advance between linked references
+  assign o_adv_valid = f1_valid_r && f1_step_ok_r;
+  assign o_adv_slope = f1_step_rem_r;
 
   // reference table
   logic        [PHASE16_W-1:0] tab_phase_r   [REF_SLOTS];

@@ -4,30 +4,42 @@ module rdm_carrier_tag
 #(
     parameter int WORD_PTS = GW_WORD_PTS
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  frame_cfg_t  [          1:0] i_frame_cfg,
-    input  logic                        i_valid,
-    input  sym_t        [ WORD_PTS-1:0] i_pts,
-    input  sym_tag_t    [WORD_SYMS-1:0] i_tags,
-    input  logic        [  BEATS_W-1:0] i_beats,
-    output logic                        o_valid,
-    output sym_t        [ WORD_PTS-1:0] o_pts,
-    output sym_tag_t    [WORD_SYMS-1:0] o_tags,
-    output logic        [  BEATS_W-1:0] o_beats,
-    output line_e       [WORD_SYMS-1:0] o_line,
-    output logic        [WORD_SYMS-1:0] o_upper,
-    output logic        [    SEQ_W-1:0] o_entry,
-    output logic                        o_ref_valid,
-    output logic signed [    SUM_W-1:0] o_ref_re,
-    output logic signed [    SUM_W-1:0] o_ref_im,
-    output ref_meta_t                   o_ref_meta
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  frame_cfg_t  [           1:0]          i_frame_cfg,
+    input  logic                                  i_valid,
+    input  sym_t        [  WORD_PTS-1:0]          i_pts,
+    input  sym_tag_t    [ WORD_SYMS-1:0]          i_tags,
+    input  logic        [   BEATS_W-1:0]          i_beats,
+    input  logic        [    FREQ_W-1:0]          i_freq,
+    input  logic        [STEP_TOP_W-1:0]          i_step_top,
+    input  logic                                  i_interp_en,
+    output logic                                  o_valid,
+    output sym_t        [  WORD_PTS-1:0]          o_pts,
+    output sym_tag_t    [ WORD_SYMS-1:0]          o_tags,
+    output logic        [   BEATS_W-1:0]          o_beats,
+    output line_e       [ WORD_SYMS-1:0]          o_line,
+    output logic        [ WORD_SYMS-1:0]          o_upper,
+    output logic        [     SEQ_W-1:0]          o_entry,
+    output logic        [     SEQ_W-1:0]          o_entry_hi,
+    output logic        [ APPLIED_W-1:0]          o_applied,
+    output logic        [ APPLIED_W-1:0]          o_applied_freq,
+    output logic                                  o_ref_valid,
+    output logic signed [     SUM_W-1:0]          o_ref_re,
+    output logic signed [     SUM_W-1:0]          o_ref_im,
+    output ref_meta_t                             o_ref_meta,
+    output logic                                  o_known_valid,
+    output logic        [ WORD_SYMS-1:0][Z_W-1:0] o_known_re,
+    output logic        [ WORD_SYMS-1:0][Z_W-1:0] o_known_im,
+    output logic        [ WORD_SYMS-1:0]          o_known,
+    output logic                                  o_sof_any,
+    output logic        [WORD_IDX_W-1:0]          o_sof_at
 );
 
   localparam int PTS_PER_SYM = WORD_PTS / WORD_SYMS;
   localparam int KPOS_W = UW_LEN_W;
   localparam int PIDX_W = 5;
-  localparam int SYM_IDX_W = $clog2(WORD_SYMS);
+  localparam int SYM_IDX_W = WORD_IDX_W;
   localparam int TREE_W = Z_W + SYM_IDX_W;
   localparam logic [KPOS_W-1:0] KPOS_ONE = KPOS_W'(1'b1);
   localparam logic [KPOS_W:0] KPOS_WORD = (KPOS_W + 1)'(WORD_SYMS);
@@ -36,10 +48,47 @@ module rdm_carrier_tag
   localparam logic [BLOCK_LEN_W-1:0] PILOT_LEN = BLOCK_LEN_W'(PILOT_SYMS);
   localparam logic signed [Z_W-1:0] Z_ZERO = '0;
 
+  // quarter turn of each pilot symbol, symbol 0 in the low bits
+  localparam logic [2*PILOT_SYMS-1:0] PILOT_QUARTERS = {
+    2'd3,
+    2'd2,
+    2'd0,
+    2'd1,
+    2'd2,
+    2'd0,
+    2'd1,
+    2'd3,
+    2'd1,
+    2'd3,
+    2'd2,
+    2'd0,
+    2'd0,
+    2'd1,
+    2'd3,
+    2'd2,
+    2'd1,
+    2'd0,
+    2'd2,
+    2'd3,
+    2'd0,
+    2'd2,
+    2'd3,
+    2'd1,
+    2'd3,
+    2'd1,
+    2'd0,
+    2'd2,
+    2'd2,
+    2'd3,
+    2'd1,
+    2'd0
+  };
+
   // symbol classes
   logic [WORD_SYMS-1:0]             in_uw;
   logic [WORD_SYMS-1:0]             in_pilot;
   logic [WORD_SYMS-1:0]             in_hdr;
+  logic [WORD_SYMS-1:0]             in_hdr_known;
   logic [WORD_SYMS-1:0]             in_data;
   logic [WORD_SYMS-1:0]             in_none;
   logic [WORD_SYMS-1:0]             in_sof;
@@ -49,15 +98,16 @@ module rdm_carrier_tag
 
   always_comb begin
     for (int s = 0; s < WORD_SYMS; s++) begin
-      in_uw[s]       = i_tags[s].field == FLD_UW;
-      in_pilot[s]    = i_tags[s].field == FLD_PILOT;
-      in_hdr[s]      = i_tags[s].field == FLD_HDR;
-      in_data[s]     = i_tags[s].field == FLD_DATA || i_tags[s].field == FLD_DROP;
-      in_none[s]     = !(in_uw[s] || in_pilot[s] || in_hdr[s] || in_data[s]);
-      in_sof[s]      = i_tags[s].sof;
-      in_pilot_en[s] = i_frame_cfg[i_tags[s].bank].pilot_en;
-      in_uw_len[s]   = i_frame_cfg[i_tags[s].bank].uw_len;
-      in_uw_bits[s]  = i_frame_cfg[i_tags[s].bank].uw;
+      in_uw[s]        = i_tags[s].field == FLD_UW;
+      in_pilot[s]     = i_tags[s].field == FLD_PILOT;
+      in_hdr[s]       = i_tags[s].field == FLD_HDR;
+      in_hdr_known[s] = in_hdr[s] && i_tags[s].hdr_known;
+      in_data[s]      = i_tags[s].field == FLD_DATA || i_tags[s].field == FLD_DROP;
+      in_none[s]      = !(in_uw[s] || in_pilot[s] || in_hdr[s] || in_data[s]);
+      in_sof[s]       = i_tags[s].sof;
+      in_pilot_en[s]  = i_frame_cfg[i_tags[s].bank].pilot_en;
+      in_uw_len[s]    = i_frame_cfg[i_tags[s].bank].uw_len;
+      in_uw_bits[s]   = i_frame_cfg[i_tags[s].bank].uw;
     end
   end
 
@@ -69,6 +119,7 @@ module rdm_carrier_tag
   logic [SYM_IDX_W-1:0]             sof_at;
   logic [WORD_SYMS-1:0][KPOS_W-1:0] kpos;
   logic [WORD_SYMS-1:0]             block_end;
+  logic [WORD_SYMS-1:0][PIDX_W-1:0] pidx_sym;
   logic [   PIDX_W-1:0]             pilot_count;
   logic [   KPOS_W-1:0]             kpos_nxt;
   logic [   PIDX_W-1:0]             pidx_nxt;
@@ -102,6 +153,7 @@ module rdm_carrier_tag
         kpos[s] = run[KPOS_W-1:0];
       end
       pidx = pidx_r + count;
+      pidx_sym[s] = pidx;
       count = count + PIDX_W'(in_pilot[s]);
       block_end[s] = (in_uw[s] && kpos[s] == in_uw_len[s] - KPOS_ONE) || (in_pilot[s] && pidx == '1);
     end
@@ -219,6 +271,17 @@ module rdm_carrier_tag
     end
   end
 
+  // parity of the frame index, kept past the saturation of kpos
+  logic sof_parity_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sof_parity_r <= 1'b0;
+    end else if (i_valid && sof_any) begin
+      sof_parity_r <= sof_at[0];
+    end
+  end
+
   // known-symbol removal
   logic signed [Z_W-1:0] z_re[WORD_SYMS];
   logic signed [Z_W-1:0] z_im[WORD_SYMS];
@@ -228,16 +291,66 @@ module rdm_carrier_tag
       logic signed [Z_W-1:0] u;
       logic signed [Z_W-1:0] v;
       logic                  flip;
-      u    = Z_W'(i_pts[s*PTS_PER_SYM].re) + Z_W'(i_pts[s*PTS_PER_SYM].im);
-      v    = Z_W'(i_pts[s*PTS_PER_SYM].im) - Z_W'(i_pts[s*PTS_PER_SYM].re);
-      flip = in_uw[s] && kpos[s] < UW_LIMIT && in_uw_bits[s][kpos[s][KPOS_W-2:0]];
-      if (in_uw[s] && kpos[s][0]) begin
-        z_re[s] = flip ? -v : v;
-        z_im[s] = flip ? u : -u;
+      logic                  odd;
+      logic        [    1:0] quarter;
+      u = Z_W'(i_pts[s*PTS_PER_SYM].re) + Z_W'(i_pts[s*PTS_PER_SYM].im);
+      v = Z_W'(i_pts[s*PTS_PER_SYM].im) - Z_W'(i_pts[s*PTS_PER_SYM].re);
+      odd  = 1'(unsigned'(s)) ^ (sof_any && SYM_IDX_W'(unsigned'(s)) >= sof_at ? sof_at[0] : sof_parity_r);
+      flip = 1'b0;
+      if (in_uw[s]) begin
+        flip    = kpos[s] < UW_LIMIT && in_uw_bits[s][kpos[s][KPOS_W-2:0]];
+        quarter = {1'b0, kpos[s][0]};
+      end else if (in_hdr[s]) begin
+        flip    = i_tags[s].hdr_bit;
+        quarter = {1'b0, odd};
+      end else if (in_pilot[s]) begin
+        quarter = PILOT_QUARTERS[2*pidx_sym[s]+:2];
       end else begin
-        z_re[s] = flip ? -u : u;
-        z_im[s] = flip ? -v : v;
+        quarter = 2'd0;
       end
+      // times (-j)^quarter, then the sign of the bit
+      case (quarter)
+        2'd0: begin
+          z_re[s] = u;
+          z_im[s] = v;
+        end
+        2'd1: begin
+          z_re[s] = v;
+          z_im[s] = -u;
+        end
+        2'd2: begin
+          z_re[s] = -u;
+          z_im[s] = -v;
+        end
+        default: begin
+          z_re[s] = -v;
+          z_im[s] = u;
+        end
+      endcase
+      if (flip) begin
+        z_re[s] = -z_re[s];
+        z_im[s] = -z_im[s];
+      end
+    end
+  end
+
+  // pilot interpolation is chosen once per frame, at its start
+  logic                 frame_interp_r;
+  logic [WORD_SYMS-1:0] in_uw_line;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_interp_r <= 1'b0;
+    end else if (i_valid && sof_any) begin
+      frame_interp_r <= i_interp_en;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      logic interp;
+      interp = sof_any && SYM_IDX_W'(unsigned'(s)) >= sof_at ? i_interp_en : frame_interp_r;
+      in_uw_line[s] = in_pilot_en[s] && !interp && (in_pilot[s] || in_data[s]);
     end
   end
 
@@ -253,6 +366,8 @@ module rdm_carrier_tag
   logic        [WORD_SYMS-1:0]                  s1_none_r;
   logic        [WORD_SYMS-1:0]                  s1_data_r;
   logic        [WORD_SYMS-1:0]                  s1_pilot_en_r;
+  logic        [WORD_SYMS-1:0]                  s1_uw_line_r;
+  logic        [WORD_SYMS-1:0]                  s1_known_r;
   logic        [WORD_SYMS-1:0]                  s1_end_r;
   logic                                         s1_sof_any_r;
   logic        [SYM_IDX_W-1:0]                  s1_sof_at_r;
@@ -268,6 +383,19 @@ module rdm_carrier_tag
     end
   end
 
+  // applied frequency per half-symbol, i_freq times the step in two partial products
+  localparam int PART_W = 16 + STEP_TOP_W;
+
+  logic [APPLIED_W-1:0] s1_freq_high_r;
+  logic [   PART_W-1:0] s1_freq_low_r;
+
+  // the high product is only needed modulo 2^32
+  always_ff @(posedge i_clk) begin
+    s1_freq_high_r <= APPLIED_W'(unsigned'(PART_W'(signed'(i_freq[FREQ_W-1:16]))
+                                           * PART_W'(signed'({1'b0, i_step_top}))));
+    s1_freq_low_r <= PART_W'(i_freq[15:0]) * PART_W'(i_step_top);
+  end
+
   always_ff @(posedge i_clk) begin
     s1_pts_r      <= i_pts;
     s1_tags_r     <= i_tags;
@@ -277,6 +405,8 @@ module rdm_carrier_tag
     s1_none_r     <= in_none;
     s1_data_r     <= in_data;
     s1_pilot_en_r <= in_pilot_en;
+    s1_uw_line_r  <= in_uw_line;
+    s1_known_r    <= in_uw | in_hdr_known;
     s1_end_r      <= block_end;
     s1_sof_any_r  <= sof_any;
     s1_sof_at_r   <= sof_at;
@@ -332,6 +462,8 @@ module rdm_carrier_tag
       rel[s] = 2'(s1_block_r[s]) + 2'(after_end);
       if (s1_none_r[s]) begin
         line[s] = LINE_HOLD;
+      end else if (s1_uw_line_r[s]) begin
+        line[s] = LINE_BACK;
       end else if (s1_data_r[s] && s1_pilot_en_r[s]) begin
         line[s] = LINE_FWD;
       end else begin
@@ -345,13 +477,11 @@ module rdm_carrier_tag
       none_after_end  = none_after_end || (s1_none_r[s] && after_end);
     end
     rel_low = any_zero ? 2'd0 : (any_one ? 2'd1 : 2'd2);
-    for (int s = 0; s < WORD_SYMS; s++) begin
-      upper[s] = !s1_none_r[s] && rel[s] != rel_low;
-    end
   end
 
   // reference numbering
   logic [SEQ_W-1:0] ref_seq_r;
+  logic [SEQ_W-1:0] uw_seq_r;
   logic             gap_r;
   logic [POS_W-1:0] end_pos;
   logic [POS_W-1:0] center;
@@ -364,10 +494,40 @@ module rdm_carrier_tag
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ref_seq_r <= '0;
+      uw_seq_r  <= '0;
       gap_r     <= 1'b1;
     end else if (s1_valid_r) begin
       ref_seq_r <= ref_seq_r + SEQ_W'(end_any);
       gap_r     <= end_any ? none_after_end : gap_r || (|s1_none_r);
+      if (end_any && end_uw) begin
+        uw_seq_r <= ref_seq_r;
+      end
+    end
+  end
+
+  // entry of every symbol, at most two per word
+  logic [WORD_SYMS-1:0][SEQ_W-1:0] sym_entry;
+  logic [    SEQ_W-1:0]            entry_first;
+  logic [    SEQ_W-1:0]            entry_last;
+
+  always_comb begin
+    entry_first = ref_seq_r - SEQ_W'(1'b1) + SEQ_W'(rel_low);
+    entry_last  = entry_first;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      sym_entry[s] = s1_uw_line_r[s] ? uw_seq_r : ref_seq_r - SEQ_W'(1'b1) + SEQ_W'(rel[s]);
+    end
+    for (int s = WORD_SYMS - 1; s >= 0; s--) begin
+      if (!s1_none_r[s]) begin
+        entry_first = sym_entry[s];
+      end
+    end
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (!s1_none_r[s]) begin
+        entry_last = sym_entry[s];
+      end
+    end
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      upper[s] = !s1_none_r[s] && sym_entry[s] != entry_first;
     end
   end
 
@@ -381,6 +541,8 @@ module rdm_carrier_tag
   logic                  s2_end_r;
   logic                  s2_restart_r;
   ref_meta_t             s2_meta_r;
+  localparam int CENTER_W = BLOCK_LEN_W + 1;
+  logic signed [CENTER_W-1:0] s2_center_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -398,25 +560,62 @@ module rdm_carrier_tag
     o_beats <= s1_beats_r;
     o_line  <= line;
     o_upper <= upper;
-    o_entry <= ref_seq_r - SEQ_W'(1'b1) + SEQ_W'(rel_low);
+    o_entry    <= entry_first;
+    o_entry_hi <= entry_last;
     for (int s = 0; s < WORD_SYMS; s++) begin
       s2_close_re_r[s] <= close_mask[s] ? s1_z_re_r[s] : Z_ZERO;
       s2_close_im_r[s] <= close_mask[s] ? s1_z_im_r[s] : Z_ZERO;
       s2_open_re_r[s]  <= open_mask[s] ? s1_z_re_r[s] : Z_ZERO;
       s2_open_im_r[s]  <= open_mask[s] ? s1_z_im_r[s] : Z_ZERO;
     end
-    s2_restart_r          <= end_any || s1_sof_any_r;
-    s2_meta_r.seq         <= ref_seq_r;
-    s2_meta_r.uw          <= end_uw;
-    s2_meta_r.linked      <= !(gap_r || none_before_end);
-    s2_meta_r.in_step     <= s1_in_step_r;
-    s2_meta_r.center      <= center;
-    s2_meta_r.distance    <= '0;
-    s2_meta_r.uw_distance <= '0;
-    s2_meta_r.len         <= s1_len_r[end_at];
+    s2_restart_r           <= end_any || s1_sof_any_r;
+    s2_meta_r.seq          <= ref_seq_r;
+    s2_meta_r.uw           <= end_uw;
+    s2_meta_r.linked       <= !(gap_r || none_before_end);
+    s2_meta_r.in_step      <= s1_in_step_r;
+    s2_meta_r.center       <= center;
+    s2_meta_r.distance     <= '0;
+    s2_meta_r.uw_distance  <= '0;
+    s2_meta_r.len          <= s1_len_r[end_at];
+    s2_meta_r.applied      <= '0;
+    s2_meta_r.base_advance <= '0;
+    s2_meta_r.base_freq    <= '0;
+    s2_center_offset_r     <= signed'(CENTER_W'({end_at, 1'b1}) - CENTER_W'(s1_len_r[end_at]));
   end
 
   assign o_valid = s2_valid_r;
+
+  // applied phase at the first half-symbol of every word
+  logic [APPLIED_W-1:0] s2_freq_r;
+  logic [APPLIED_W-1:0] applied_r;
+
+  always_ff @(posedge i_clk) begin
+    s2_freq_r <= s1_freq_high_r + APPLIED_W'(s1_freq_low_r >> 16);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      applied_r <= '0;
+    end else if (s2_valid_r) begin
+      applied_r <= applied_r + (s2_freq_r << 4);
+    end
+  end
+
+  assign o_applied      = applied_r;
+  assign o_applied_freq = s2_freq_r;
+
+  // known symbols for the frequency estimator
+  assign o_known_valid  = s1_valid_r;
+  assign o_known        = s1_known_r;
+  assign o_sof_any      = s1_sof_any_r;
+  assign o_sof_at       = s1_sof_at_r;
+
+  always_comb begin
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      o_known_re[s] = unsigned'(s1_z_re_r[s]);
+      o_known_im[s] = unsigned'(s1_z_im_r[s]);
+    end
+  end
 
   // distances to the previous reference and the previous unique word
   logic [POS_W-1:0] last_center_r;
@@ -431,23 +630,33 @@ module rdm_carrier_tag
     end
   end
 
+  // applied phase of the references
+  logic        [APPLIED_W-1:0] last_freq_r;
+  logic        [APPLIED_W-1:0] t0_applied_r;
+  logic        [APPLIED_W-1:0] t0_freq_r;
+  logic signed [ CENTER_W-1:0] t0_center_offset_r;
+  logic signed [APPLIED_W-1:0] center_prod_r;
+  logic        [APPLIED_W-1:0] t1_applied_r;
+  logic        [         15:0] advance_high_r;
+  logic        [APPLIED_W-1:0] advance_low_r;
+
   // block sums
-  logic signed [TREE_W-1:0] t3_close_re_r  [4];
-  logic signed [TREE_W-1:0] t3_close_im_r  [4];
-  logic signed [TREE_W-1:0] t3_open_re_r   [4];
-  logic signed [TREE_W-1:0] t3_open_im_r   [4];
-  logic signed [TREE_W-1:0] t4_close_re_r  [2];
-  logic signed [TREE_W-1:0] t4_close_im_r  [2];
-  logic signed [TREE_W-1:0] t4_open_re_r   [2];
-  logic signed [TREE_W-1:0] t4_open_im_r   [2];
-  logic signed [TREE_W-1:0] t5_close_re_r;
-  logic signed [TREE_W-1:0] t5_close_im_r;
-  logic signed [TREE_W-1:0] t5_open_re_r;
-  logic signed [TREE_W-1:0] t5_open_im_r;
-  logic        [       2:0] tree_valid_r;
-  logic        [       2:0] tree_end_r;
-  logic        [       2:0] tree_restart_r;
-  ref_meta_t                tree_meta_r    [3];
+  logic signed [   TREE_W-1:0] t3_close_re_r      [4];
+  logic signed [   TREE_W-1:0] t3_close_im_r      [4];
+  logic signed [   TREE_W-1:0] t3_open_re_r       [4];
+  logic signed [   TREE_W-1:0] t3_open_im_r       [4];
+  logic signed [   TREE_W-1:0] t4_close_re_r      [2];
+  logic signed [   TREE_W-1:0] t4_close_im_r      [2];
+  logic signed [   TREE_W-1:0] t4_open_re_r       [2];
+  logic signed [   TREE_W-1:0] t4_open_im_r       [2];
+  logic signed [   TREE_W-1:0] t5_close_re_r;
+  logic signed [   TREE_W-1:0] t5_close_im_r;
+  logic signed [   TREE_W-1:0] t5_open_re_r;
+  logic signed [   TREE_W-1:0] t5_open_im_r;
+  logic        [          2:0] tree_valid_r;
+  logic        [          2:0] tree_end_r;
+  logic        [          2:0] tree_restart_r;
+  ref_meta_t                   tree_meta_r        [3];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -472,16 +681,39 @@ module rdm_carrier_tag
       t4_open_re_r[p]  <= t3_open_re_r[2*p] + t3_open_re_r[2*p+1];
       t4_open_im_r[p]  <= t3_open_im_r[2*p] + t3_open_im_r[2*p+1];
     end
-    t5_close_re_r              <= t4_close_re_r[0] + t4_close_re_r[1];
-    t5_close_im_r              <= t4_close_im_r[0] + t4_close_im_r[1];
-    t5_open_re_r               <= t4_open_re_r[0] + t4_open_re_r[1];
-    t5_open_im_r               <= t4_open_im_r[0] + t4_open_im_r[1];
-    tree_restart_r             <= {tree_restart_r[1:0], s2_restart_r};
-    tree_meta_r[0]             <= s2_meta_r;
-    tree_meta_r[0].distance    <= s2_meta_r.center - last_center_r;
-    tree_meta_r[0].uw_distance <= s2_meta_r.center - last_uw_center_r;
-    tree_meta_r[1]             <= tree_meta_r[0];
-    tree_meta_r[2]             <= tree_meta_r[1];
+    t5_close_re_r               <= t4_close_re_r[0] + t4_close_re_r[1];
+    t5_close_im_r               <= t4_close_im_r[0] + t4_close_im_r[1];
+    t5_open_re_r                <= t4_open_re_r[0] + t4_open_re_r[1];
+    t5_open_im_r                <= t4_open_im_r[0] + t4_open_im_r[1];
+    tree_restart_r              <= {tree_restart_r[1:0], s2_restart_r};
+    tree_meta_r[0]              <= s2_meta_r;
+    tree_meta_r[0].distance     <= s2_meta_r.center - last_center_r;
+    tree_meta_r[0].uw_distance  <= s2_meta_r.center - last_uw_center_r;
+    tree_meta_r[1]              <= tree_meta_r[0];
+    tree_meta_r[2]              <= tree_meta_r[1];
+    tree_meta_r[0].base_freq    <= last_freq_r;
+    tree_meta_r[2].applied      <= t1_applied_r + unsigned'(center_prod_r);
+    tree_meta_r[2].base_advance <= {advance_high_r, 16'd0} + advance_low_r;
+  end
+
+  // applied phase at the block centre and advance of the base frequency over the distance
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_freq_r <= '0;
+    end else if (s2_end_r) begin
+      last_freq_r <= s2_freq_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    t0_applied_r <= applied_r;
+    t0_freq_r <= s2_freq_r;
+    t0_center_offset_r <= s2_center_offset_r;
+    center_prod_r <= signed'(t0_freq_r) * APPLIED_W'(t0_center_offset_r);
+    advance_high_r <= tree_meta_r[0].base_freq[31:16] * tree_meta_r[0].distance;
+    advance_low_r      <= APPLIED_W'(tree_meta_r[0].base_freq[15:0]) * APPLIED_W'(tree_meta_r[0].distance);
+    t1_applied_r <= t0_applied_r;
   end
 
   // block accumulator
@@ -542,6 +774,19 @@ module rdm_carrier_tag
 
   a_two_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> entries_adjacent());
+
+  // the symbols of a word read the first and the last entry only
+  function automatic logic entries_two();
+    entries_two = 1'b1;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (!s1_none_r[s] && sym_entry[s] != entry_first && sym_entry[s] != entry_last) begin
+        entries_two = 1'b0;
+      end
+    end
+  endfunction
+
+  a_entries_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> entries_two());
 `endif
 
 endmodule

@@ -39,6 +39,9 @@ rtl/rdm_carrier_cordic.sv
 rtl/rdm_carrier_tag.sv
 rtl/rdm_carrier_ref.sv
 rtl/rdm_carrier_ff.sv
+rtl/rdm_carrier_fll_est.sv
+rtl/rdm_carrier_fll.sv
+rtl/rdm_carrier.sv
 rtl/rdm_demap_recip_pkg.sv
 rtl/rdm_slicer.sv
 rtl/rdm_demap_metric.sv

@@ -1,31 +1,28 @@
-Carrier recovery, feedforward section (rdm_carrier_ff)
-=======================================================
+Carrier recovery
+================
 
-The feedforward section estimates the carrier phase from the known symbols of
-every frame and removes it from every point of the tagged words that the frame
-synchronizer delivers. The unique word and each pilot block are reduced to one
-complex reference. A vectoring CORDIC gives its angle and magnitude. The words
-wait in a fixed-delay line of ``DELAY_WORDS`` (160) words, so the reference on
-the right-hand side of every data segment exists before the segment leaves. On
-the way out each symbol gets a phase on the straight line through the
-references around it, and a rotation CORDIC turns both points of the symbol
-(the on-time point and, in the gateway, the mid-symbol point) by minus that
-phase. The same references give an amplitude estimate, which scales the points
-to a programmed level because the telemetry build has no equalizer.
+Carrier recovery (``rdm_carrier``) has three sections. The feedforward section
+estimates the carrier phase from the known symbols of every frame and removes
+it from every point of the tagged words that the frame synchronizer delivers.
+The frequency-locked loop beside it steers the derotator from the same known
+symbols, and tells the feedforward section when pilot interpolation may be
+used. The tracking section (its own chapter) follows the equalizer in the
+gateway build and the feedforward section in the telemetry build, and trims
+the residual phase with a decision-directed loop.
 
-The unit has no feedback loop. The frequency-locked loop and the tracking loop
-are not part of this release.
-
-The unit is built from the following files. The delay line is one
-``rdm_ram_1p`` of 80 rows of two words, 1,280 bits wide in the gateway and 768
-bits in the telemetry build (points, tags, beats, and per symbol its line and
-entry).
+The unit is built from the following files.
 
 .. list-table::
    :header-rows: 1
 
    * - module
      - contents
+   * - ``rdm_carrier``
+     - the three sections and the path to and from the equalizer
+   * - ``rdm_carrier_fll``
+     - frequency, stage rule, updates, status and events of the loop
+   * - ``rdm_carrier_fll_est``
+     - block sums, lag window, products and angle of the pull-in estimator
    * - ``rdm_carrier_ff``
      - delay line, table read, symbol phases, scaling, rotation, output
    * - ``rdm_carrier_tag``
@@ -41,9 +38,302 @@ entry).
      - phase change times reciprocal distance
    * - ``rdm_carrier_pkg``
      - widths, the line and table-entry types
+   * - ``rdm_carrier_track``
+     - tracking section (chapter of its own)
 
 Ports
 -----
+
+``rdm_carrier`` has the parameters ``WORD_PTS`` (16 in the gateway, 8 in the
+telemetry build), ``HAS_EQ`` and ``HAS_APSK``, which it passes to the tracking
+section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - format
+     - meaning
+   * - ``i_cfg``
+     - in
+     - ``carrier_cfg_t``
+     - feedforward settings
+   * - ``i_fll_cfg``
+     - in
+     - ``fll_cfg_t``
+     - loop settings
+   * - ``i_track_cfg``, ``i_demap_cfg``
+     - in
+     - ``track_cfg_t``, ``demap_cfg_t``
+     - tracking settings, passed to the tracking section
+   * - ``i_frame_cfg``
+     - in
+     - 2 x ``frame_cfg_t``
+     - configuration banks, selected per symbol by its ``bank`` tag
+   * - ``i_dropout``
+     - in
+     - ``dropout_t``
+     - the loop and the tracking section hold while ``active`` is set
+   * - ``i_rescale``, ``i_rescale_shift``
+     - in
+     - 1 bit, 4-bit signed
+     - scale the loop frequency by ``2^i_rescale_shift``
+   * - ``i_valid``, ``i_pts``, ``i_freq``, ``i_tags``, ``i_beats``
+     - in
+     - as ``rdm_carrier_ff``
+     - tagged words from the frame synchronizer
+   * - ``i_step``
+     - in
+     - ``STEP_W`` bits
+     - the timing loop's active half-symbol step (``ictl_cfg.step``)
+   * - ``o_fll_freq``
+     - out
+     - ``FREQ_W`` bits, signed
+     - loop frequency ``F``, to the derotator's ``i_fll_freq``
+   * - ``o_ff_valid``, ``o_ff_pts``, ``o_ff_tags``, ``o_ff_beats``
+     - out
+     - as ``rdm_carrier_ff``
+     - phase-corrected words, to the equalizer
+   * - ``i_eq_valid``, ``i_eq_syms``, ``i_eq_tags``, ``i_eq_beats``
+     - in
+     - 8 x ``sym_t`` and sideband
+     - equalized words (not used when ``HAS_EQ`` is 0)
+   * - ``o_track_phase``
+     - out
+     - 16-bit signed
+     - current phase of the tracking loop, to the equalizer
+   * - ``o_valid``, ``o_syms``, ``o_tags``, ``o_beats``
+     - out
+     - 8 x ``sym_t`` and sideband
+     - final soft symbols
+   * - ``o_stat``, ``o_evt``
+     - out
+     - ``carrier_stat_t``, ``carrier_evt_t``
+     - feedforward status and events
+   * - ``o_fll_stat``, ``o_fll_evt``
+     - out
+     - ``fll_stat_t``, ``fll_evt_t``
+     - loop status and events
+   * - ``o_track_stat``, ``o_track_evt``
+     - out
+     - ``track_stat_t``, ``track_evt_t``
+     - tracking status and events
+
+When ``HAS_EQ`` is 1 the tracking section takes the equalizer's words. When it
+is 0 it takes the on-time points of ``o_ff_pts`` with ``o_ff_tags`` and
+``o_ff_beats``, and the equalizer inputs are ignored.
+
+The latency from ``i_valid`` to ``o_ff_valid`` is the feedforward section's
+(fixed in words, below). The latency from the tracking section's input to
+``o_valid`` is given in its chapter. In the gateway build ``o_valid`` follows
+``i_eq_valid``, so the latency from ``i_valid`` to ``o_valid`` also includes
+the equalizer's.
+
+Frequency-locked loop (rdm_carrier_fll)
+---------------------------------------
+
+The frequency-locked loop (FLL) holds one frequency ``F`` (32-bit signed, the
+derotator's units of ``2^-32`` cycle per sample) and drives it on
+``o_fll_freq`` to the derotator's ``i_fll_freq``. It works in two stages. In
+the pull-in stage it estimates the residual frequency of every frame from the
+unique word, and from the unique word and header when the header decoded, with
+a multi-lag estimator (Luise and Reggiannini) on 8-symbol block sums. In the
+tracking stage it takes the phase advance between successive references of
+the feedforward section. Pilot interpolation in the feedforward section is
+enabled only in the tracking stage.
+
+Frequencies inside the loop are per symbol. The residual ``r`` is signed in
+units of ``2^-22`` cycle per symbol (2.4e-7 of the symbol rate), which is also
+the unit of ``interp_limit`` and of ``fll_stat.residual``. The conversion to
+the derotator's per-sample units is folded into the two gain shifts, so
+software sets them from the samples per symbol ``sps`` after decimation. An
+update changes the per-symbol frequency by ``g`` times the estimate, with
+``g = sps 2^(3 - pull_shift)`` in pull-in and ``g = sps 2^(4 - track_shift)``
+in tracking. The reset values (6 and 10) give ``g`` = 0.41 and 0.05 at
+``sps`` = 3.3. A pull-in gain near 0.8 (``pull_shift`` = 5 at that ``sps``)
+brings 2% of the symbol rate to the tracking stage in about four frames, and a
+tracking gain near 0.2 (``track_shift`` = 8) settles in a few tens of
+reference periods.
+
+Known symbols
+~~~~~~~~~~~~~
+
+A symbol is known when it is tagged ``FLD_UW``, or ``FLD_HDR`` with
+``hdr_known`` set. Its removal product ``z`` (18-bit signed, exact) is formed
+as for a unique-word symbol of the feedforward section, with the bit ``b`` of
+the symbol (``uw[k]`` or ``hdr_bit``) and the parity of its frame index ``k``.
+The parity is ``(a - a_s) mod 2`` for position ``a`` and the position ``a_s``
+of the last ``sof``, so it stays right past ``k`` = 127.
+
+Runs and blocks
+~~~~~~~~~~~~~~~
+
+Run word 0 is the word that holds a symbol tagged ``sof``, in lane ``a_0``.
+That word opens a run and discards any run still open. The run is cut into
+blocks of 8 consecutive symbols from the ``sof`` symbol, so block ``i`` holds
+lanes ``a_0`` to 7 of run word ``i`` and lanes 0 to ``a_0 - 1`` of run word
+``i + 1`` (all of run word ``i`` when ``a_0`` is 0). Block ``i`` is examined
+when run word ``i + 1`` is accepted, whatever ``a_0``. It is full when all 8
+of its symbols are known. Full blocks are numbered ``i`` = 0, 1, ... in order.
+The first block that is not full closes the run, and the number ``n`` of full
+blocks before it (saturated at 31) goes with it. So the symbols after the last
+full block never enter the estimate, and a header that did not decode closes
+the run at the end of the unique word. A run closed with ``n`` below 2 gives
+no estimate. A run open in a clock with ``i_dropout.start`` or
+``i_dropout.active`` set is discarded.
+
+The block sum is ``B_i = (sum of z over the block) >>> 5``, 16-bit signed,
+which cannot overflow because ``|z| <= 2^16``.
+
+Pull-in estimator
+~~~~~~~~~~~~~~~~~
+
+With ``D`` = 4 lags, every full block forms
+
+``W_i = B_{i-1} + ... + B_{i-D}``
+
+where blocks before block 0 count as zero. ``W_i`` is 18-bit signed and is
+kept as a running sum, ``W_{i+1} = W_i + (B_i - B_{i-D})``. The block product
+is ``c_i = B_i conj(W_i)``, with real part ``B.re W.re + B.im W.im`` and
+imaginary part ``B.im W.re - B.re W.im``, exact in 35 bits, and the run sum is
+
+``C = sum over i of (c_i >>> 6)``
+
+per rail, in 32-bit signed arithmetic that saturates (``est_sat``). ``C``
+restarts at zero with block 0. Because ``|B| <= 2^14``, ``|W| <= 2^16`` and a
+run holds at most 31 blocks, the sum stays below ``2^30`` and the saturation
+cannot act on legal inputs.
+
+When a run closes with ``n >= 2``, ``C`` goes to a vectoring CORDIC that
+follows the rules of the feedforward section's vectoring CORDIC (below) with
+35-bit registers, and its angle ``z`` read as 18-bit signed is ``A``, in
+``2^-18`` cycle. For ``f`` cycles per symbol,
+``A`` is about ``2^18 f m(n)``, where ``m(n)`` is the mean lag in symbols over
+the block pairs of the run,
+
+``m(n) = 8 (sum over d of d (n - d)) / (sum over d of (n - d))``, d = 1 to
+min(D, n - 1).
+
+The estimate is
+
+``r_p = (A K(n)) >>> 16``, with ``K(n) = floor((2^18 den + num) / (2 num))``
+
+where ``num`` and ``den`` are the two sums above. ``K`` is a constant table
+(``K(2)`` = 131072, ``K(5)`` = 65536, ``K(20)`` = 53971). ``r_p`` is exact in
+20-bit signed arithmetic. The estimator is unambiguous up to about 2.5% of
+the symbol rate for runs of 5 blocks or more, and up to 6% for a run of 2.
+
+Tracking estimator
+~~~~~~~~~~~~~~~~~~
+
+Every reference ``g`` of the feedforward section whose step slope ``s_g``
+is valid (``g`` linked) gives one tracking estimate. ``s_g`` is in
+``2^-32`` cycle per half-symbol, so
+
+``r_t = s_g >>> 9``.
+
+Updates
+~~~~~~~
+
+A pull-in estimate in the pull-in stage, and a tracking estimate in the
+tracking stage, update the frequency with the step
+
+``delta_p = (r_p 2^13) >>> pull_shift``
+
+``delta_t = (s_g 2^5) >>> track_shift``
+
+each exact before it saturates to 32 bits (``est_sat``, which legal estimates
+do not reach), and
+
+``F = sat_32(F + delta)``, with ``freq_sat`` when the clamp acts.
+
+Estimates are discarded, and ``F`` and the stage hold, while ``hold`` is set,
+while ``i_dropout.active`` is set, and while ``enable`` is clear.
+
+Stage switch
+~~~~~~~~~~~~
+
+Reset puts the loop in pull-in with ``F`` = 0, and so do ``clear`` and
+``enable`` low (in tracking when ``track_only`` is set). Every pull-in estimate, in either
+stage, is compared with the limit:
+
+- In pull-in, two estimates in a row with ``|r_p| < interp_limit`` switch to
+  tracking.
+- In tracking, four estimates in a row with ``|r_p| >= 2 interp_limit``
+  switch back to pull-in, unless ``track_only`` is set.
+
+While the loop is active, ``track_only`` holds it in tracking, so after reset
+it moves there in the first clock with ``stage_change``. Each switch
+pulses ``stage_change`` in the first clock of the new stage and clears both
+counts. A return to the first stage by ``clear`` or ``enable``
+gives no pulse. ``interp_en`` and ``tracking`` are both 1 in the tracking
+stage. ``fll_stat.residual`` is the last estimate of the active kind that
+updated ``F`` (``r_p`` in pull-in, ``r_t`` in tracking), saturated to 16 bits,
+and ``fll_stat.freq`` is ``F``.
+
+``interp_limit`` must lie below a third of the wrap limit of the pilot
+interpolation, ``2^22 / (6 (P + 32))`` for pilot spacing ``P``, which is 661
+for ``P`` = 1,024 (the reset value 512 meets it) and 4,369 for ``P`` = 128.
+With the unique word alone the estimate is too noisy to pass a limit set for
+``P`` = 1,024, so the loop then stays in pull-in.
+
+Rescale and clear
+~~~~~~~~~~~~~~~~~
+
+``i_rescale`` sets ``F = sat_32(F 2^i_rescale_shift)``, an arithmetic shift
+(floor) for a negative shift, and an update in the same clock is dropped.
+``clear`` or ``enable`` low sets ``F`` to zero, returns to the first stage
+and wins over a rescale and an update.
+
+Latency
+~~~~~~~
+
+Clocks are counted from the clock in which a word is on the inputs of
+``rdm_carrier`` (``i_valid`` high).
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - clocks
+   * - pull-in estimate formed, from the word that closes its run
+     - 26
+   * - ``F`` and ``o_fll_freq`` after a pull-in estimate
+     - 2 (28 from the closing word)
+   * - ``F`` after ``o_adv_valid`` of the feedforward section, in tracking
+     - 2 (30 from the word that ends the block, which reaches the table after
+       ``REF_LAT`` = 28)
+   * - ``F`` after ``i_rescale``, ``clear`` or ``enable`` low
+     - 1
+   * - ``fll_evt`` pulses
+     - with the change of ``F`` or the stage they report
+
+``i_dropout``, ``hold`` and ``enable`` act in the clock in which the update
+would have been applied. ``F`` and ``interp_en`` reset to 0.
+
+Feedforward section (rdm_carrier_ff)
+------------------------------------
+
+The feedforward section estimates the carrier phase from the known symbols of
+every frame and removes it from every point of the tagged words that the frame
+synchronizer delivers. The unique word and each pilot block are reduced to one
+complex reference. A vectoring CORDIC gives its angle and magnitude. The words
+wait in a fixed-delay line of ``DELAY_WORDS`` (160) words, so the reference on
+the right-hand side of every data segment exists before the segment leaves. On
+the way out each symbol gets a phase on the straight line through the
+references around it, and a rotation CORDIC turns both points of the symbol
+(the on-time point and, in the gateway, the mid-symbol point) by minus that
+phase. The same references give an amplitude estimate, which scales the points
+to a programmed level because the telemetry build has no equalizer.
+
+The delay line is one ``rdm_ram_1p`` of 80 rows of two words, 1,452 bits wide
+in the gateway and 940 bits in the telemetry build (points, tags, beats, per
+symbol its line and entry choice, the two entries of the word, its applied
+phase and its applied frequency).
+
+Ports
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +361,12 @@ Ports
    * - ``i_freq``
      - in
      - ``FREQ_W`` bits
-     - derotator frequency tag (not used)
+     - derotator frequency applied to the word
+   * - ``i_step``
+     - in
+     - ``STEP_W`` bits
+     - half-symbol step of the timing loop (``ictl_cfg.step``), top 18 bits
+       used
    * - ``i_tags``
      - in
      - 8 x ``sym_tag_t``
@@ -80,6 +375,10 @@ Ports
      - in
      - ``BEATS_W`` bits
      - beat count of the word
+   * - ``i_interp_en``
+     - in
+     - 1 bit
+     - pilot interpolation allowed, from the loop
    * - ``o_valid``
      - out
      - 1 bit
@@ -100,9 +399,18 @@ Ports
      - out
      - ``carrier_evt_t``
      - saturation count and missing reference, per clock
+   * - ``o_known_*``, ``o_sof_*``
+     - out
+     - per symbol ``z`` and flags
+     - known symbols for the loop, one clock after the inputs
+   * - ``o_adv_valid``, ``o_adv_slope``
+     - out
+     - 1 bit, 32-bit signed
+     - step slope ``s_g`` of every linked reference, in the clock of its table
+       write
 
 Delay and latency
------------------
+~~~~~~~~~~~~~~~~~
 
 Word ``n`` is the ``n``-th word accepted since reset (``n`` = 0 first) and
 ``t(n)`` the clock in which it is on the inputs. Word ``n`` leaves in clock
@@ -131,7 +439,7 @@ leaves, and a word at an odd index writes the row of itself and its
 predecessor, so the one-port RAM sees at most one access per clock.
 
 Symbol positions
-----------------
+~~~~~~~~~~~~~~~~
 
 The unit counts symbols from reset. Symbol ``j`` of word ``n`` has position
 ``a = (8 n + j) mod 2^16``. The frame position ``k`` restarts at 0 on a symbol
@@ -141,7 +449,7 @@ restarts at 0 in every word that holds a ``sof``. The configuration of a symbol
 is ``i_frame_cfg[tag.bank]``.
 
 Frame starts
-------------
+~~~~~~~~~~~~
 
 A symbol tagged ``sof`` starts a frame at its position ``a_s``. Its length
 follows the configuration of the bank in the ``sof`` symbol's tag, sampled
@@ -167,7 +475,7 @@ previous one is not in step, and the unit decides it so without waiting for
 the division.
 
 Reference blocks
-----------------
+~~~~~~~~~~~~~~~~
 
 A block is the unique word of a frame or one pilot block. A symbol belongs to a
 block when its field is ``FLD_UW`` or ``FLD_PILOT``. It ends the block when it
@@ -177,8 +485,11 @@ The block length ``len`` is ``uw_len`` or 32.
 Each known symbol is removed with adds only. With ``y`` the on-time point
 (``i_pts[2j]`` in the gateway, ``i_pts[j]`` in the telemetry build) the unit
 forms ``u = y.re + y.im`` and ``v = y.im - y.re``, which is ``y (1 - j)``. A
-pilot gives ``z = (u, v)``. A unique-word symbol gives ``z = (v, -u)`` when
-``k`` is odd and ``(u, v)`` when ``k`` is even, negated when ``uw[k]`` is 1.
+pilot with index ``i`` in its block gives ``(u, v)`` times ``(-j)^q_i``, that
+is ``(u, v)``, ``(v, -u)``, ``(-u, -v)`` or ``(-v, u)`` for ``q_i`` = 0 to 3,
+with the quarter turns ``q_i`` of the frame format's pilot sequence. A
+unique-word symbol gives ``z = (v, -u)`` when ``k`` is odd and ``(u, v)`` when
+``k`` is even, negated when ``uw[k]`` is 1.
 ``z`` is 18-bit signed and is exact. It equals ``sqrt(2) y conj(s_k)`` for the
 known symbol ``s_k`` of the frame format.
 
@@ -200,7 +511,7 @@ References are numbered ``g`` = 0, 1, 2 and so on in order and kept in a table
 of 32 entries indexed by ``g mod 32``.
 
 Vectoring CORDIC
-----------------
+~~~~~~~~~~~~~~~~
 
 The reference angle and magnitude come from 14 CORDIC iterations on
 ``(x, y) = S``. Angles inside the CORDIC are 18-bit in units of ``2^-18``
@@ -218,14 +529,48 @@ cycle and wrap modulo one cycle. The table ``atan_i = round(atan(2^-i) 2^18 /
    cycle, and the magnitude ``M = x`` (27-bit, not negative), which is
    ``K |S|`` with ``K`` = 1.646760.
 
-Phase format and unwrapping
----------------------------
+Applied phase
+~~~~~~~~~~~~~
 
-A phase is 16 bits in units of ``2^-16`` cycle. The status phase is the same
-value read as signed. The step from reference ``g - 1`` to ``g`` is
-``d_g = (phi_g - phi_{g-1}) mod 2^16`` read as signed, so it lies in
-``[-2^15, 2^15)``. This is the wrap rule, and linear interpolation is correct
-while the true phase change between two references is under half a cycle.
+Every word carries the derotator frequency that was applied to its samples,
+so the section removes the phase that this frequency explains before it draws
+a line, and puts it back per symbol. A step of the loop frequency then moves
+the applied phase and not the line. Word ``n`` (counted from reset) carries
+``F_n`` on ``i_freq`` (signed, ``2^-32`` cycle per sample). With ``h`` the top
+18 bits of ``i_step`` (the timing loop's half-symbol step, samples per
+half-symbol in 2.16 format), its applied frequency per half-symbol is
+
+``f_n = (F_hi h + ((F_lo h) >> 16)) mod 2^32``
+
+where ``F_hi`` is bits 31 to 16 of ``F_n`` read as signed and ``F_lo`` bits 15
+to 0. All applied values are in ``2^-32`` cycle and wrap modulo ``2^32``. The
+applied phase at the first half-symbol of word ``n`` is
+``A_n = (16 f_0 + ... + 16 f_{n-1}) mod 2^32``, and at half-symbol ``i`` of the
+word (``i = 2j`` for the on-time point of symbol ``j``, ``2j + 1`` for its
+mid-symbol point) it is ``(A_n + i f_n) mod 2^32``. A block that ends in lane
+``j_e`` of word ``n`` has the applied phase ``A_c = (A_n + (2 j_e + 1 - len)
+f_n) mod 2^32`` at its centre, which takes the frequency of the ending word for
+the whole block. When ``i_step`` is 0 every applied value is 0 and the rules
+below reduce to a plain interpolation of the measured phases.
+
+Phase format and unwrapping
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A phase is 16 bits in units of ``2^-16`` cycle. The anchor of reference ``g``
+is the measured phase with the applied phase of its centre added,
+
+``phi_g = (((z + floor(A_c / 2^14) + 2) mod 2^18) >> 2)``
+
+with ``z`` the 18-bit vectoring angle. The status phase is ``phi_g`` read as
+signed. The base frequency ``b_g`` of reference ``g`` is ``f_n`` of the word
+that ended reference ``g - 1`` (0 for the first reference after reset). With
+``L_g`` the distance from reference ``g - 1`` in half-symbols, the step is
+
+``d_g = (phi_g - phi_{g-1} - floor(((b_g L_g) mod 2^32) / 2^16)) mod 2^16``
+
+read as signed, so it lies in ``[-2^15, 2^15)``. It is the phase change that
+the applied frequency does not explain. This is the wrap rule, and linear
+interpolation is correct while that change is under half a cycle.
 
 The unit also keeps ``U``, the sum of the steps since the last unique word, in
 22-bit signed arithmetic (at most 64 steps, so it cannot overflow). A
@@ -236,7 +581,7 @@ are exactly one frame length apart. ``U`` restarts at zero after every unique-wo
 unlinked reference.
 
 Reciprocal
-----------
+~~~~~~~~~~
 
 Divisions are multiplications by a reciprocal from ``rdm_carrier_recip``. For
 an unsigned input ``v`` >= 1 it takes the bit length ``n`` of ``v`` and the
@@ -253,7 +598,7 @@ Every result is kept to 16 bits, which the ranges allow. ``r2`` is
 format. The unit takes one input per clock and has a latency of 9 clocks.
 
 Slopes
-------
+~~~~~~
 
 A slope ``sigma`` is a signed 32-bit number in units of ``2^-32`` cycle per
 half-symbol. For a phase change ``D`` (16 or 22-bit signed) over a distance
@@ -272,15 +617,19 @@ formed for every reference ``g``:
   the distance from the previous unique word, valid when the two are chained
   as above.
 
+Both measure the frequency left over by the applied one. The lines use the
+full slopes ``s'_g = (s_g + b_g) mod 2^32`` and ``w'_g = (w_g + b_g) mod 2^32``,
+read as signed, and the loop takes ``s_g`` itself.
+
 A single unique-word slope carries the phase noise of two short blocks and is
 extrapolated over a whole frame, so the unit filters it across frames. With
 ``f`` the filtered slope of the previous unique word, a unique-word reference
 whose ``w_g`` is valid forms
 
-``f_g = (f + ((w_g - f) >>> 3)) mod 2^32`` read as signed
+``f_g = (f + (((w'_g - f) mod 2^32) >>> 3)) mod 2^32`` read as signed
 
-where the difference is exact (33-bit) and ``>>>`` is an arithmetic shift.
-When the filter is empty, ``f_g = w_g``. Either way ``f_g`` then replaces
+where the difference is read as signed before the arithmetic shift ``>>>``.
+When the filter is empty, ``f_g = w'_g``. Either way ``f_g`` then replaces
 ``f``. A unique-word reference whose ``w_g`` is not valid empties the filter,
 and so does reset. Pilot references leave it unchanged. A step of the carrier
 frequency settles in the unique-word slope with a time constant of about 8
@@ -291,13 +640,13 @@ filter state.
 
 Each table entry holds the anchor ``phi_g`` and ``c_g``, a backward slope and a
 forward slope, each with a valid bit, and a gain. The backward slope of a pilot
-reference is ``s_g`` and of a unique-word reference ``f_g``, valid when
+reference is ``s'_g`` and of a unique-word reference ``f_g``, valid when
 ``w_g`` is valid. The forward slope
-of entry ``g - 1`` is ``s_g``, written when reference ``g`` is formed. Writing
+of entry ``g - 1`` is ``s'_g``, written when reference ``g`` is formed. Writing
 entry ``g`` clears its forward valid bit. The valid bits reset to 0.
 
 Line of each symbol
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 Every symbol is given a line, which is an entry ``e`` and a choice of slope.
 With ``b`` the number of references ended before the symbol (within its word the
@@ -315,6 +664,10 @@ ending symbol itself does not count):
    * - ``FLD_HDR``
      - ``b - 1`` (the frame's unique word)
      - backward
+   * - ``FLD_DATA``, ``FLD_DROP``, ``FLD_PILOT`` with ``pilot_en``, frame
+       without interpolation
+     - the frame's unique word
+     - backward
    * - ``FLD_DATA``, ``FLD_DROP`` with ``pilot_en``
      - ``b - 1``
      - forward
@@ -325,9 +678,14 @@ ending symbol itself does not count):
      - none
      - the last phase
 
-So data between two references is interpolated between them, and data of a
-frame without pilots is extrapolated from its unique word with the filtered
-unique-word slope. Header and reference symbols follow the line
+The first matching row applies. A frame is without interpolation when
+``i_interp_en`` was 0 in the clock in which the word holding its ``sof`` symbol
+was accepted (symbols of that word before the ``sof`` belong to the frame
+before). So data between two references is interpolated between them while
+the loop is in its tracking stage, and data of a frame without pilots, or of
+any frame during pull-in, is extrapolated from its unique word with the
+filtered unique-word slope. Pilot references are still formed, chained and
+written to the table in a frame without interpolation. Header and reference symbols follow the line
 that ends at their own reference. When the chosen slope is not valid the slope
 0 is used, so the phase holds at the anchor. The ``ref_miss`` event is set on an
 output word that holds a ``FLD_DATA`` symbol for which this happened. It
@@ -336,19 +694,20 @@ gap or after a frame start out of step, and on a segment whose right-hand
 reference never came because the frame after it was not tagged.
 
 Interpolation
--------------
+~~~~~~~~~~~~~
 
-For symbol position ``a`` the offset from the anchor is
-``t = (2 a - c_e) mod 2^16`` read as 16-bit signed, in half-symbols. The
-on-time phase and the mid-symbol phase are
+For symbol position ``a`` (symbol ``j`` of word ``n``) the offset from the
+anchor is ``t = (2 a - c_e) mod 2^16`` read as 16-bit signed, in half-symbols.
+With ``A_s = (A_n + 2 j f_n) mod 2^32`` the applied phase of its on-time point,
+the on-time phase and the mid-symbol phase are
 
-``P = (sigma t + 2^15) mod 2^32``
+``P = (sigma t + 2^15 - A_s) mod 2^32``
 
 ``theta = (phi_e + (P >> 16)) mod 2^16``
 
-``theta_mid = (phi_e + (((P + sigma) mod 2^32) >> 16)) mod 2^16``
+``theta_mid = (phi_e + (((P + sigma - f_n) mod 2^32) >> 16)) mod 2^16``
 
-which rounds ``sigma t`` and ``sigma (t + 1)`` half up to 16 bits.
+which rounds the line less the applied phase half up to 16 bits.
 
 A ``FLD_NONE`` symbol uses ``theta``, ``theta_mid`` and the gain of the last
 symbol before it that was not ``FLD_NONE`` (across words). After reset these
@@ -357,7 +716,7 @@ gain is the unity gain for every symbol, and the held values are still updated
 as above.
 
 Amplitude normalization
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The gain ``G`` is unsigned 16-bit in 4.12 format. It multiplies the point before
 the rotation CORDIC, so it includes ``1/K``. The unity gain is
@@ -391,7 +750,7 @@ a reference reaches the table, and the amplitude 7 clocks later, when its gain
 is written.
 
 Rotation and output rounding
-----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each point ``y`` (both rails, signed 16-bit) of a symbol is processed as follows:
 
@@ -416,7 +775,7 @@ outputs in that clock, plus one when a gain saturated in the clock before.
 clocks without either.
 
 Corner cases
-------------
+~~~~~~~~~~~~
 
 A word can hold the end of one block, a data symbol and the start of the next
 unique word. The lines above still take at most two table entries per word. A
@@ -428,28 +787,35 @@ later completed is not detected. Reset clears the word counter, so no word of
 the delay line leaves after a reset until ``DELAY_WORDS`` new words have
 arrived, and inputs are ignored while ``i_rst_n`` is low.
 
-The derotator frequency tag is not used. Once the frequency-locked loop steers
-the derotator, a step in the applied frequency bends the phase line between two
-references. Removing it needs the frequency per symbol, which the unit cannot
-form from a per-sample frequency without the samples per symbol.
+The applied phase treats the derotator frequency as constant over each word
+and over each reference block (the frequency of its ending word). A frequency
+step inside a reference block, or a Doppler ramp, leaves a small error of the
+block's anchor, which the next references absorb. ``i_step`` is sampled with
+each word, so after a rate change the words still in the line keep the applied
+phase that was formed with the old step.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/carrier``) runs both builds side by side on the
-same tagged words. It builds frames from the frame format with a carrier phase
-offset, a residual frequency offset and Gaussian noise, and feeds them with
-random or no gaps between valid words. Two models written from this
-specification check every output point: a bit-exact model of the arithmetic
-above, which must match exactly, and a double-precision model of the same rules
-without the fixed-point rounding, which must agree within 6 + 0.002 of the
-magnitude in LSBs. The testbench also checks the output clock of every word
-against ``t(n + DELAY_WORDS) + OUT_LAT``, the tags and beats, the ``ref_miss``
-and saturation counts and the final status. It measures the phase error of the
+The unit testbench (``dv/unit/carrier``) holds two benches under one top,
+selected by the run. Expected values come from models written from this
+chapter.
+
+The feedforward bench runs both builds of ``rdm_carrier_ff`` side by side on
+the same tagged words. It builds frames from the frame format with a carrier
+phase offset, a residual frequency offset and Gaussian noise, and feeds them
+with random or no gaps between valid words. Two models check every output
+point: a bit-exact model of the arithmetic above, which must match exactly,
+and a double-precision model of the same rules without the fixed-point
+rounding, which must agree within 6 + 0.002 of the magnitude in LSBs. The
+bench also checks the output clock of every word against
+``t(n + DELAY_WORDS) + OUT_LAT``, the tags and beats, the ``ref_miss`` and
+saturation counts and the final status. It measures the phase error of the
 data symbols of the last segment of chosen frames against the transmitted
 symbols, with limits of four standard deviations of the segment mean predicted
 from the noise, the shortest reference block and the segment length (doubled
-for extrapolation).
+for extrapolation). ``i_interp_en`` is held at 1 and ``i_step`` at 0 unless a
+run says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -463,6 +829,14 @@ for extrapolation).
        symbol rate, a word every clock, last segments measured
    * - ``no_pilots``
      - unique word 32, N 1,500, no pilots, extrapolation from the unique words
+   * - ``remainder``
+     - unique word 32, N 700, P 128, carrier 1.23e-2 of the symbol rate
+       removed by a derotator frequency on ``i_freq`` with ``i_step`` for
+       ``sps`` 3.3, and four steps of 0.7e-3 to 3e-3 of the symbol rate
+       between references
+   * - ``uw_line``
+     - unique word 32, N 1,100, P 128, ``i_interp_en`` low, so data and pilots
+       follow the unique-word line
    * - ``mixed``
      - back-to-back frames from two banks with P 64 and P 256, unique words
        16 and 48, a ``FLD_NONE`` gap that breaks the chain of references
@@ -480,6 +854,100 @@ for extrapolation).
    * - ``acquire_pilots``
      - as ``acquire`` with P 256
 
+The loop bench closes the frequency loop around the telemetry build of
+``rdm_carrier_ff`` and ``rdm_carrier_fll``, wired as in ``rdm_carrier``. It
+applies ``o_fll_freq`` to its channel 40 clocks late, at ``sps`` 3.3 (the
+frequency per symbol is ``3.3 F 2^-32``), and puts the applied frequency on
+``i_freq``. A bit-exact model of the pull-in estimator from this chapter
+checks every estimate and the clock in which it appears (26 clocks after the
+word that closes its run). The bench checks every update of ``F`` against the
+step rule and its clock (2 clocks after the estimate or the reference's
+``o_adv_valid``), that ``F``
+holds while ``hold`` or ``i_dropout.active`` is set, that ``clear`` and
+``enable`` low return it to zero and pull-in, every rescale against
+``sat_32(F 2^shift)``, and the ``freq_sat`` and ``est_sat`` events. It
+measures the true residual frequency over the data symbols of the tracking
+stage, from a settle frame and at least 3,000 symbols after the switch. The
+runs use ``pull_shift`` 5 and ``track_shift`` 8, ``interp_limit`` 512, 12 dB,
+unique word 64, N 1,200 and P 256 unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - case
+     - tracking stage from symbol
+     - residual mean, rms (symbol rate)
+     - limit mean, rms
+   * - ``fll_pull_pos``
+     - +2% of the symbol rate, headers decoded from frame 1
+     - 7,840
+     - -1.2e-7, 4.3e-6
+     - 2e-5, 4e-5
+   * - ``fll_pull_neg``
+     - -2%, 70% valid words
+     - 7,768
+     - -5.7e-7, 3.8e-6
+     - 2e-5, 4e-5
+   * - ``fll_pull_6db``
+     - +1%, 6 dB, N 2,000, P 1,024
+     - 9,168
+     - -9.6e-8, 1.2e-6
+     - 4e-5, 8e-5
+   * - ``fll_uw_only``
+     - +1.2%, headers never decoded, unique word 32, N 900, P 128,
+       ``interp_limit`` 4,369
+     - 4,024
+     - -7.4e-6, 2.4e-5
+     - 4e-5, 8e-5
+   * - ``fll_dropout``
+     - -1.5%, ``i_dropout.active`` over the second half of frame 2 and the
+       next unique word
+     - 10,816
+     - -2.3e-6, 3.8e-6
+     - 2e-5, 4e-5
+   * - ``fll_rescale``
+     - +1.8%, rescale by 2^-1 in frame 3
+     - 12,304
+     - 1.3e-6, 5.4e-6
+     - 2e-5, 4e-5
+   * - ``fll_controls``
+     - +1.6%, ``hold`` over frames 2 and 3, ``clear`` in the tracking stage
+       (frame 8), ``enable`` low in frame 16, three switches to tracking
+     - 10,816 (first)
+     - 8.1e-7, 4.1e-6
+     - 2e-5, 4e-5
+   * - ``fll_leave``
+     - +1.2%, a carrier jump of +0.5% in frame 10 of the tracking stage, back
+       to pull-in and to tracking again (three switches)
+     - 7,840 (first)
+     - 8.1e-6, 2.2e-5
+     - 2e-5, 4e-5
+   * - ``fll_track_only``
+     - +6e-5, ``track_only`` set from reset
+     - 8
+     - 6.3e-7, 4.1e-6
+     - 2e-5, 4e-5
+   * - ``fll_reset``
+     - -1.7%, a reset in the tracking stage (frame 9) with words on the inputs,
+       then a word in the first clock after it, and a new pull-in
+     - 10,816 (before the reset)
+     - 5.9e-6, 2.1e-5
+     - 2e-5, 4e-5
+   * - ``fll_saturate``
+     - open loop at +2% with ``pull_shift`` 0 and no pilots, ``F`` runs into
+       its clamp, then a rescale by 2^7 of the clamped value
+     - none
+     - ``freq_sat`` seen, ``est_sat`` never
+     -
+
+In ``fll_pull_6db`` the loop pulls 1% of the symbol rate into the tracking
+stage within 9,168 symbols, inside the 20,000 symbols of the lock target, but
+this bench has no timing loop and no symbol-clock offset, so it does not
+measure that target.
+
 Not covered by these runs: the gain clamp, a zero reference magnitude, a block
-cut short by a gap, and word rates with long idle stretches beyond 50% valid
-words.
+cut short by a gap, word rates with long idle stretches beyond 50% valid
+words, the step clamps of the loop and the saturation of its run
+sum (neither can act on legal inputs), and the wrapper ``rdm_carrier`` itself,
+whose tracking section has its own chapter and bench.

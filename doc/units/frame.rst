@@ -117,10 +117,17 @@ sent first, give
 
    ((1 - 2 b0) + j (1 - 2 b1)) / sqrt(2)
 
-When pilots are on, a block of 32 pilot symbols, each (1 + j)/sqrt(2),
-follows every P = 32 * (pilot_code + 1) data symbols. No pilot block follows
-the last data symbol of a frame, so a frame holds floor((N - 1) / P) pilot
-blocks. The modulation and the pilot settings of a frame come from the
+When pilots are on, a block of 32 pilot symbols follows every
+P = 32 * (pilot_code + 1) data symbols. No pilot block follows the last data
+symbol of a frame, so a frame holds floor((N - 1) / P) pilot blocks. Pilot
+symbol i of every block (i = 0 to 31) is
+
+   p_i = exp(j*(pi/4 + q_i*pi/2))
+
+with q = 0, 1, 3, 2, 2, 0, 1, 3, 1, 3, 2, 0, 3, 2, 0, 1, 2, 3, 1, 0, 0, 2,
+3, 1, 3, 1, 0, 2, 1, 0, 2, 3, so q = 0 is (1 + j)/sqrt(2), 1 is
+(-1 + j)/sqrt(2), 2 is (-1 - j)/sqrt(2) and 3 is (1 - j)/sqrt(2). Every block
+carries each of the four points 8 times, so its mean is zero. The modulation and the pilot settings of a frame come from the
 committed configuration of its bank, and the header repeats them.
 
 Symbol tags
@@ -141,15 +148,23 @@ tags travel with the words to the output buffer.
    * - sof
      - first unique-word symbol of a frame
    * - eof
-     - last data symbol of a frame, also set on a dropped frame
+     - last data symbol of a frame, also set on a dropped frame, or the last
+       symbol before a cut (see aborted)
    * - aborted
      - set with eof on a frame that was passed as data but was damaged by a
-       timing slip found at the next unique word (the output buffer closes
-       it with the abort flag, or drops it if it was not yet admitted)
+       timing slip found at the next unique word, and with eof on the last
+       symbol before a dropout or commit cut, whatever its field (the output
+       buffer closes the frame with the abort flag, or drops it if it was not
+       yet admitted)
    * - frame_id
      - frame count modulo 16, the same on every symbol of a frame
    * - bank
      - configuration bank latched for the frame at its start
+   * - hdr_known
+     - 1 on the 96 header symbols of a frame whose header decoded, else 0
+   * - hdr_bit
+     - on those symbols, the re-encoded code bit b_k of the symbol (c[m / 4]
+       of the decoded codeword for header symbol m), else 0
 
 Pilot, unique-word and header symbols of a dropped frame keep their own
 field, so the carrier recovery can still use them as references.

@@ -7,4 +7,8 @@ rtl/rdm_carrier_cordic.sv
 rtl/rdm_carrier_tag.sv
 rtl/rdm_carrier_ref.sv
 rtl/rdm_carrier_ff.sv
+rtl/rdm_carrier_fll_est.sv
+rtl/rdm_carrier_fll.sv
 dv/unit/carrier/tb_carrier.sv
+dv/unit/carrier/tb_carrier_fll.sv
+dv/unit/carrier/tb_carrier_unit.sv

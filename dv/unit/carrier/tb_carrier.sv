@@ -7,15 +7,58 @@ module tb_carrier;
   localparam real PI = 3.14159265358979323846;
   localparam real CORDIC_GAIN = 1.6467602540312922;
   localparam real UNITY = 2487.0 / 4096.0 * CORDIC_GAIN;
+  // quarter turns of the pilot symbols from pi/4
+  localparam int PILOT_Q[PILOT_SYMS] = '{
+      0,
+      1,
+      3,
+      2,
+      2,
+      0,
+      1,
+      3,
+      1,
+      3,
+      2,
+      0,
+      3,
+      2,
+      0,
+      1,
+      2,
+      3,
+      1,
+      0,
+      0,
+      2,
+      3,
+      1,
+      3,
+      1,
+      0,
+      2,
+      1,
+      0,
+      2,
+      3
+  };
 
   // clock and reset
   logic i_clk;
   logic i_rst_n;
   int   cycle;
 
+  // the frequency-locked loop scenarios run in their own bench
+  string scenario_arg;
+  bit    fll_scenario;
+
   initial begin
     i_clk = 1'b0;
-    forever #1 i_clk = !i_clk;
+    if (!$value$plusargs("SCENARIO=%s", scenario_arg)) scenario_arg = "";
+    fll_scenario = scenario_arg.len() > 4 && scenario_arg.substr(0, 3) == "fll_";
+    if (!fll_scenario) begin
+      forever #1 i_clk = !i_clk;
+    end
   end
 
   always @(posedge i_clk) begin
@@ -34,6 +77,8 @@ module tb_carrier;
   sym_tag_t      [  WORD_SYMS-1:0] in_tags;
   logic          [    BEATS_W-1:0] in_beats;
   logic          [     FREQ_W-1:0] in_freq;
+  logic          [     STEP_W-1:0] in_sym_step;
+  logic                            interp_en;
 
   logic                            gw_valid;
   sym_t          [GW_WORD_PTS-1:0] gw_pts;
@@ -51,41 +96,61 @@ module tb_carrier;
   rdm_carrier_ff #(
       .WORD_PTS(GW_WORD_PTS)
   ) u_gw (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cfg      (cfg),
-      .i_frame_cfg(frame_cfg),
-      .i_valid    (in_valid),
-      .i_pts      (in_pts_gw),
-      .i_freq     (in_freq),
-      .i_tags     (in_tags),
-      .i_beats    (in_beats),
-      .o_valid    (gw_valid),
-      .o_pts      (gw_pts),
-      .o_tags     (gw_tags),
-      .o_beats    (gw_beats),
-      .o_stat     (gw_stat),
-      .o_evt      (gw_evt)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (cfg),
+      .i_frame_cfg  (frame_cfg),
+      .i_valid      (in_valid),
+      .i_pts        (in_pts_gw),
+      .i_freq       (in_freq),
+      .i_step       (in_sym_step),
+      .i_tags       (in_tags),
+      .i_beats      (in_beats),
+      .i_interp_en  (interp_en),
+      .o_valid      (gw_valid),
+      .o_pts        (gw_pts),
+      .o_tags       (gw_tags),
+      .o_beats      (gw_beats),
+      .o_stat       (gw_stat),
+      .o_evt        (gw_evt),
+      .o_known_valid(),
+      .o_known_re   (),
+      .o_known_im   (),
+      .o_known      (),
+      .o_sof_any    (),
+      .o_sof_at     (),
+      .o_adv_valid  (),
+      .o_adv_slope  ()
   );
 
   rdm_carrier_ff #(
       .WORD_PTS(TM_WORD_PTS)
   ) u_tm (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cfg      (cfg),
-      .i_frame_cfg(frame_cfg),
-      .i_valid    (in_valid),
-      .i_pts      (in_pts_tm),
-      .i_freq     (in_freq),
-      .i_tags     (in_tags),
-      .i_beats    (in_beats),
-      .o_valid    (tm_valid),
-      .o_pts      (tm_pts),
-      .o_tags     (tm_tags),
-      .o_beats    (tm_beats),
-      .o_stat     (tm_stat),
-      .o_evt      (tm_evt)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (cfg),
+      .i_frame_cfg  (frame_cfg),
+      .i_valid      (in_valid),
+      .i_pts        (in_pts_tm),
+      .i_freq       (in_freq),
+      .i_step       (in_sym_step),
+      .i_tags       (in_tags),
+      .i_beats      (in_beats),
+      .i_interp_en  (interp_en),
+      .o_valid      (tm_valid),
+      .o_pts        (tm_pts),
+      .o_tags       (tm_tags),
+      .o_beats      (tm_beats),
+      .o_stat       (tm_stat),
+      .o_evt        (tm_evt),
+      .o_known_valid(),
+      .o_known_re   (),
+      .o_known_im   (),
+      .o_known      (),
+      .o_sof_any    (),
+      .o_sof_at     (),
+      .o_adv_valid  (),
+      .o_adv_slope  ()
   );
 
   // seeded generator
@@ -193,7 +258,9 @@ module tb_carrier;
     for (int n = 0; n < int'(c.data_len); n++) begin
       if (c.pilot_en && n > 0 && n % pilot_period == 0) begin
         for (int p = 0; p < PILOT_SYMS; p++) begin
-          push_sym(FLD_PILOT, 1'b0, fr.bank, index, c45, c45);
+          real angle;
+          angle = PI / 4.0 + PI / 2.0 * PILOT_Q[p];
+          push_sym(FLD_PILOT, 1'b0, fr.bank, index, $cos(angle), $sin(angle));
         end
         last_pilot = sym_field.size();
       end
@@ -255,7 +322,7 @@ module tb_carrier;
       real mr;
       real mi;
       real thm;
-      th = 2.0 * PI * (phase0 + freq * k);
+      th = 2.0 * PI * (phase0 + freq * k - real'(applied_at(2 * k)) / 4294967296.0);
       rx_re.push_back(
           quantize(
           amplitude * (tx_re[k] * $cos(th) - tx_im[k] * $sin(th)) + noise_sigma * rng_gauss()));
@@ -264,7 +331,7 @@ module tb_carrier;
           amplitude * (tx_re[k] * $sin(th) + tx_im[k] * $cos(th)) + noise_sigma * rng_gauss()));
       mr  = 0.5 * (tx_re[k] + tx_re[(k+1)%n]);
       mi  = 0.5 * (tx_im[k] + tx_im[(k+1)%n]);
-      thm = 2.0 * PI * (phase0 + freq * (k + 0.5));
+      thm = 2.0 * PI * (phase0 + freq * (k + 0.5) - real'(applied_at(2 * k + 1)) / 4294967296.0);
       rxm_re.push_back(quantize(
                        amplitude * (mr * $cos(thm) - mi * $sin(thm)) + noise_sigma * rng_gauss()));
       rxm_im.push_back(quantize(
@@ -284,8 +351,62 @@ module tb_carrier;
     return w;
   endfunction
 
+  // derotator frequency of every word and the applied phase it implies, per the specification
+  longint drive_freq  [$];
+  longint step_top;
+  longint word_fhalf  [$];
+  longint word_applied[$];
+
+  // derotator frequency per sample near the carrier, with steps between words
+  function automatic longint freq_words(int w);
+    real per_symbol;
+    per_symbol = freq;
+    if (w >= 150) per_symbol += 2.0e-3;
+    if (w >= 230) per_symbol -= 3.0e-3;
+    if (w >= 377) per_symbol += 1.5e-3;
+    if (w >= 561) per_symbol -= 0.7e-3;
+    return longint'($rtoi(per_symbol / (2.0 * 1.65) * 4294967296.0));
+  endfunction
+
+  function automatic void build_applied();
+    longint acc;
+    acc = 0;
+    for (int w = 0; w < drive_freq.size(); w++) begin
+      longint hi;
+      longint lo;
+      longint f;
+      hi = wrap_signed(drive_freq[w] >>> 16, 16);
+      lo = drive_freq[w] & 16'hffff;
+      f  = ((hi * step_top) + ((lo * step_top) >> 16)) & 32'hffffffff;
+      word_fhalf.push_back(f);
+      word_applied.push_back(acc);
+      acc = (acc + (f << 4)) & 32'hffffffff;
+    end
+  endfunction
+
+  // applied phase at half-symbol h of the checked stream, 2^-32 cycle
+  function automatic longint applied_at(int h);
+    return (word_applied[h/16] + (h % 16) * word_fhalf[h/16]) & 32'hffffffff;
+  endfunction
+
+  // applied phase at the centre of a block that ends at symbol k
+  function automatic longint applied_center(int k, int len);
+    return (word_applied[k/8] + (2 * (k % 8) + 1 - len) * word_fhalf[k/8]) & 32'hffffffff;
+  endfunction
+
+  // reference of the unique word of each symbol's frame, for lines without pilot interpolation
+  int uw_ref_before[$];
+  bit uw_line;
+
+  function automatic bit takes_uw_line(int k);
+    return uw_line && frame_cfg[sym_bank[k]].pilot_en
+           && (sym_field[k] == FLD_DATA || sym_field[k] == FLD_DROP || sym_field[k] == FLD_PILOT);
+  endfunction
+
   function automatic void run_model(bit ff_enable, bit amp_enable, int amp_target);
+    real base_freq = 0.0;
     int n;
+    int last_uw_ref = 0;
     int ends_before[$];
     real ref_phase[$];
     real ref_center[$];
@@ -354,6 +475,7 @@ module tb_carrier;
         acc_im      = 0;
       end
       ends_before.push_back(count);
+      uw_ref_before.push_back(last_uw_ref);
       if (sym_field[k] == FLD_NONE) gap = 1'b1;
       is_end = 1'b0;
       len    = 32;
@@ -375,8 +497,25 @@ module tb_carrier;
           len    = int'(c.uw_len);
           is_end = kpos == len - 1;
         end else begin
-          zr     = u;
-          zi     = v;
+          // times (-j)^q
+          case (PILOT_Q[pidx])
+            0: begin
+              zr = u;
+              zi = v;
+            end
+            1: begin
+              zr = v;
+              zi = -u;
+            end
+            2: begin
+              zr = -u;
+              zi = -v;
+            end
+            default: begin
+              zr = -v;
+              zi = u;
+            end
+          endcase
           is_end = pidx == 31;
           pidx   = (pidx + 1) % 32;
         end
@@ -388,9 +527,10 @@ module tb_carrier;
         real center;
         real mag;
         bit  linked;
-        phi    = $atan2(real'(acc_im), real'(acc_re)) / (2.0 * PI);
+        phi = $atan2(real'(acc_im), real'(acc_re)) / (2.0 * PI) +
+            real'(applied_center(k, len)) / 4294967296.0;
         center = 2.0 * k - len + 1;
-        mag    = $sqrt(real'(acc_re) * real'(acc_re) + real'(acc_im) * real'(acc_im));
+        mag = $sqrt(real'(acc_re) * real'(acc_re) + real'(acc_im) * real'(acc_im));
         linked = !gap;
         ref_phase.push_back(phi);
         ref_center.push_back(center);
@@ -402,14 +542,14 @@ module tb_carrier;
         if (count > 0 && linked) begin
           real d;
           real s;
-          d = wrap_cycle(phi - ref_phase[count-1]);
-          s = d / (center - ref_center[count-1]);
-          ref_fwd[count-1]    = s;
+          d = wrap_cycle(phi - ref_phase[count-1] - base_freq * (center - ref_center[count-1]));
+          s = d / (center - ref_center[count-1]) + base_freq;
+          ref_fwd[count-1] = s;
           ref_fwd_ok[count-1] = 1'b1;
           if (sym_field[k] == FLD_UW) begin
             if (uw_chain && in_step) begin
               real w;
-              w = (step_sum + d) / (center - last_uw_center);
+              w = (step_sum + d) / (center - last_uw_center) + base_freq;
               filt = filt_ok ? filt + (w - filt) / 8.0 : w;
             end
             filt_ok = uw_chain && in_step;
@@ -430,6 +570,8 @@ module tb_carrier;
           if (sym_field[k] == FLD_UW) filt_ok = 1'b0;
         end
         if (sym_field[k] == FLD_UW) last_uw_center = center;
+        if (sym_field[k] == FLD_UW) last_uw_ref = count;
+        base_freq = real'(wrap_signed(word_fhalf[k/8], 32)) / 4294967296.0;
         count++;
         gap    = 1'b0;
         acc_re = 0;
@@ -455,22 +597,25 @@ module tb_carrier;
         model_miss.push_back(1'b0);
         continue;
       end
-      if (sym_field[k] == FLD_UW || sym_field[k] == FLD_PILOT) begin
+      if (takes_uw_line(k)) begin
+        entry = uw_ref_before[k];
+      end else if (sym_field[k] == FLD_UW || sym_field[k] == FLD_PILOT) begin
         entry = ends_before[k];
       end else begin
         entry = ends_before[k] - 1;
       end
       forward = (sym_field[k] == FLD_DATA || sym_field[k] == FLD_DROP)
-                && frame_cfg[sym_bank[k]].pilot_en;
+                && frame_cfg[sym_bank[k]].pilot_en && !takes_uw_line(k);
       if (entry >= ref_phase.size()) begin
         $fatal(1, "model: symbol %0d has no reference", k);
       end
-      ok             = forward ? ref_fwd_ok[entry] : ref_back_ok[entry];
-      slope          = ok ? (forward ? ref_fwd[entry] : ref_back[entry]) : 0.0;
-      t              = 2.0 * k - ref_center[entry];
-      last_theta     = ref_phase[entry] + slope * t;
-      last_theta_mid = ref_phase[entry] + slope * (t + 1.0);
-      last_gain      = ref_gain[entry];
+      ok = forward ? ref_fwd_ok[entry] : ref_back_ok[entry];
+      slope = ok ? (forward ? ref_fwd[entry] : ref_back[entry]) : 0.0;
+      t = 2.0 * k - ref_center[entry];
+      last_theta = ref_phase[entry] + slope * t - real'(applied_at(2 * k)) / 4294967296.0;
+      last_theta_mid = ref_phase[entry] + slope * (t + 1.0) -
+          real'(applied_at(2 * k + 1)) / 4294967296.0;
+      last_gain = ref_gain[entry];
       model_theta.push_back(ff_enable ? last_theta : 0.0);
       model_theta_mid.push_back(ff_enable ? last_theta_mid : 0.0);
       model_gain.push_back(ff_enable ? last_gain : 1.0);
@@ -521,6 +666,8 @@ module tb_carrier;
     r2 = ((r1 * (32768 - (((m * r1) >> 16) & 16'hffff))) >> 14) & 16'hffff;
   endfunction
 
+  longint exact_raw_angle;
+
   function automatic void vectoring(longint re, longint im, output longint phase,
                                     output longint mag);
     longint x;
@@ -550,7 +697,8 @@ module tb_carrier;
       z = z & 18'h3ffff;
     end
     phase = ((z + 2) & 18'h3ffff) >> 2;
-    mag   = x;
+    mag = x;
+    exact_raw_angle = z;
   endfunction
 
   function automatic longint slope(longint delta, longint distance);
@@ -669,6 +817,7 @@ module tb_carrier;
     longint hold_gain;
     longint exact_filt;
     bit     exact_filt_ok;
+    longint base_freq;
 
     int     last_start;
     int     last_length;
@@ -691,6 +840,7 @@ module tb_carrier;
     step_sum      = 0;
     uw_chain      = 1'b0;
     last_phase    = 0;
+    base_freq     = 0;
     for (int k = 0; k < n; k++) begin
       frame_cfg_t c;
       bit         is_end;
@@ -731,6 +881,21 @@ module tb_carrier;
           len    = int'(c.uw_len);
           is_end = kpos == len - 1;
         end else begin
+          case (PILOT_Q[pidx])
+            1: begin
+              zr = v;
+              zi = -u;
+            end
+            2: begin
+              zr = -u;
+              zi = -v;
+            end
+            3: begin
+              zr = -v;
+              zi = u;
+            end
+            default: ;
+          endcase
           is_end = pidx == 31;
           pidx   = (pidx + 1) % 32;
         end
@@ -746,23 +911,33 @@ module tb_carrier;
         longint r2;
         int     nm;
         bit     linked;
-        vectoring(acc_re, acc_im, phase, mag);
-        center = (2 * k - len + 1) & 16'hffff;
-        linked = !gap;
-        step   = wrap_signed(phase - last_phase, 16);
+        longint distance;
+        longint z;
+        longint advance;
+        vectoring(acc_re, acc_im, z, mag);
+        // z back to 18 bits, then the applied phase at the centre added before the rounding
+        z        = exact_raw_angle;
+        phase    = ((z + (applied_center(k, len) >> 14) + 2) & 18'h3ffff) >> 2;
+        center   = (2 * k - len + 1) & 16'hffff;
+        distance = (center - last_center) & 16'hffff;
+        advance  = (base_freq * distance) & 32'hffffffff;
+        linked   = !gap;
+        step     = wrap_signed(phase - ((last_phase + (advance >> 16)) & 16'hffff), 16);
         ref_phase.push_back(phase);
         ref_center.push_back(center);
         ref_fwd.push_back(0);
         ref_fwd_ok.push_back(1'b0);
         if (linked) begin
-          ref_fwd[count-1]    = slope(step, (center - last_center) & 16'hffff);
+          ref_fwd[count-1]    = wrap_signed(slope(step, distance) + base_freq, 32);
           ref_fwd_ok[count-1] = 1'b1;
         end
         if (sym_field[k] == FLD_UW) begin
           longint w;
           w = slope(step_sum + step, (center - last_uw_center) & 16'hffff);
           if (linked && uw_chain && in_step) begin
-            exact_filt = exact_filt_ok ? wrap_signed(exact_filt + ((w - exact_filt) >>> 3), 32) : w;
+            exact_filt = exact_filt_ok ?
+                wrap_signed(exact_filt + (wrap_signed(w + base_freq - exact_filt, 32) >>> 3), 32) :
+                wrap_signed(w + base_freq, 32);
           end
           exact_filt_ok = linked && uw_chain && in_step;
           ref_back.push_back(exact_filt);
@@ -810,6 +985,7 @@ module tb_carrier;
         exact_stat_phase = phase;
         last_phase = phase;
         last_center = center;
+        base_freq = word_fhalf[k/8];
         count++;
         gap    = 1'b0;
         acc_re = 0;
@@ -829,16 +1005,18 @@ module tb_carrier;
         longint sigma;
         longint t;
         longint ramp;
-        entry   = (sym_field[k] == FLD_UW || sym_field[k] == FLD_PILOT) ? ends_before[k]
-                                                                       : ends_before[k] - 1;
+        entry = takes_uw_line(k) ?
+            uw_ref_before[k] : (sym_field[k] == FLD_UW || sym_field[k] == FLD_PILOT) ?
+            ends_before[k] : ends_before[k] - 1;
         forward = (sym_field[k] == FLD_DATA || sym_field[k] == FLD_DROP)
-                  && frame_cfg[sym_bank[k]].pilot_en;
+                  && frame_cfg[sym_bank[k]].pilot_en && !takes_uw_line(k);
         ok = forward ? ref_fwd_ok[entry] : ref_back_ok[entry];
         sigma = ok ? (forward ? ref_fwd[entry] : ref_back[entry]) : 0;
         t = wrap_signed(2 * k - ref_center[entry], 16);
-        ramp = (sigma * t + 32768) & 32'hffffffff;
+        ramp = (sigma * t + 32768 - applied_at(2 * k)) & 32'hffffffff;
         hold_theta = (ref_phase[entry] + (ramp >> 16)) & 16'hffff;
-        hold_theta_mid = (ref_phase[entry] + (((ramp + sigma) & 32'hffffffff) >> 16)) & 16'hffff;
+        hold_theta_mid = (ref_phase[entry]
+                          + (((ramp + sigma - word_fhalf[k/8]) & 32'hffffffff) >> 16)) & 16'hffff;
         hold_gain = amp_enable ? ref_gain[entry] : 2487;
       end
       exact_theta.push_back(ff_enable ? hold_theta : 0);
@@ -1057,6 +1235,8 @@ module tb_carrier;
     noise_sigma   = 900.0;
     expect_sat    = 1'b0;
     reset_words   = 0;
+    uw_line       = 1'b0;
+    step_top      = 0;
     case (scenario)
       "pilots": begin
         frame_cfg[0]  = make_cfg(32, 700, 1'b1, 3);
@@ -1075,6 +1255,29 @@ module tb_carrier;
         for (int f = 0; f < 3; f++)
         frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
         check_frames = '{0, 1};
+      end
+      "uw_line": begin
+        // pilots present, interpolation not enabled, so data follow the unique-word line
+        frame_cfg[0]  = make_cfg(32, 1100, 1'b1, 3);
+        frame_cfg[1]  = frame_cfg[0];
+        freq          = 4.0e-5;
+        noise_sigma   = 600.0;
+        valid_percent = 80;
+        uw_line       = 1'b1;
+        for (int f = 0; f < 4; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        check_frames = '{1, 2, 3};
+      end
+      "remainder": begin
+        // the words carry a derotator frequency with steps, which the lines must not follow
+        frame_cfg[0]  = make_cfg(32, 700, 1'b1, 3);
+        frame_cfg[1]  = frame_cfg[0];
+        freq          = 0.0123;
+        valid_percent = 80;
+        step_top      = 108134;
+        for (int f = 0; f < 4; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        check_frames = '{1, 2};
       end
       "no_pilots": begin
         frame_cfg[0]  = make_cfg(32, 1500, 1'b0, 0);
@@ -1179,7 +1382,7 @@ module tb_carrier;
         in_pts_tm[s].re     <= 16'(rx_re[k]);
         in_pts_tm[s].im     <= 16'(rx_im[k]);
       end
-      in_freq <= 32'(w);
+      in_freq <= 32'(drive_freq[w]);
       // the word is sampled at the end of the next cycle count
       if (record) in_cycle.push_back(cycle + 1);
       @(posedge i_clk);
@@ -1190,6 +1393,7 @@ module tb_carrier;
   initial begin
     int lead;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "pilots";
+    if (scenario.len() > 4 && scenario.substr(0, 3) == "fll_") wait (1'b0);
     checking = 1'b0;
     errors   = 0;
     max_err  = 0.0;
@@ -1198,12 +1402,14 @@ module tb_carrier;
     cycle    = 0;
     in_valid = 1'b0;
     in_freq  = '0;
+    interp_en = 1'b1;
     in_tags  = '0;
     in_beats = '0;
     in_pts_gw = '0;
     in_pts_tm = '0;
     i_rst_n  = 1'b0;
     setup_scenario();
+    interp_en = !uw_line;
     cfg.ff_enable = ff_enable;
     cfg.amp_enable = amp_enable;
     cfg.amp_target = 16'(amp_target);
@@ -1225,6 +1431,17 @@ module tb_carrier;
       seg_err_count.push_back(0);
       for (int k = frame_seg_start[f]; k < frame_seg_end[f]; k++) seg_of_sym[k] = i;
     end
+    for (int w = 0; w < sym_field.size() / WORD_SYMS; w++) begin
+      longint f;
+      f = w;
+      if (step_top != 0) begin
+        // a derotator near the carrier with steps of 2e-3 of the symbol rate
+        f = freq_words(w);
+      end
+      drive_freq.push_back(f);
+    end
+    build_applied();
+    in_sym_step = STEP_W'(step_top << 16);
     run_channel();
     run_model(ff_enable, amp_enable, amp_target);
     run_exact(ff_enable, amp_enable, amp_target);
@@ -1305,13 +1522,14 @@ module tb_carrier;
       real        rms_limit;
       frame_cfg_t c;
       int         shortest;
-      c            = frame_cfg[frames[check_frames[i]].bank];
-      shortest     = c.pilot_en && int'(c.uw_len) > PILOT_SYMS ? PILOT_SYMS : int'(c.uw_len);
+      c = frame_cfg[frames[check_frames[i]].bank];
+      shortest     = c.pilot_en && !uw_line && int'(c.uw_len) > PILOT_SYMS ? PILOT_SYMS
+                                                                           : int'(c.uw_len);
       symbol_noise = noise_sigma / amplitude;
-      mean         = seg_err_sum[i] / seg_err_count[i];
-      rms          = $sqrt(seg_err_sq[i] / seg_err_count[i]);
-      spread       = symbol_noise * $sqrt(1.0 / shortest + 1.0 / seg_err_count[i]);
-      if (!c.pilot_en) spread = 2.0 * spread;
+      mean = seg_err_sum[i] / seg_err_count[i];
+      rms = $sqrt(seg_err_sq[i] / seg_err_count[i]);
+      spread = symbol_noise * $sqrt(1.0 / shortest + 1.0 / seg_err_count[i]);
+      if (!c.pilot_en || uw_line) spread = 2.0 * spread;
       mean_limit = 4.0 * spread;
       rms_limit  = 1.2 * $sqrt(symbol_noise * symbol_noise + mean_limit * mean_limit);
       $display(

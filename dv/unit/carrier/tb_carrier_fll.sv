@@ -1,0 +1,978 @@
+module tb_carrier_fll;
+  import rdm_pkg::*;
+
+  localparam int WORD_PTS = TM_WORD_PTS;
+  localparam real PI = 3.14159265358979323846;
+  localparam int MAX_CYCLES = 2000000;
+  localparam int STEER_DELAY = 40;
+  // clocks from the word that closes a run to the estimate, and from the estimate to the frequency
+  localparam int EST_LAT = 26;
+  localparam int UPDATE_LAT = 2;
+  localparam int PILOT_Q[PILOT_SYMS] = '{
+      0,
+      1,
+      3,
+      2,
+      2,
+      0,
+      1,
+      3,
+      1,
+      3,
+      2,
+      0,
+      3,
+      2,
+      0,
+      1,
+      2,
+      3,
+      1,
+      0,
+      0,
+      2,
+      3,
+      1,
+      3,
+      1,
+      0,
+      2,
+      1,
+      0,
+      2,
+      3
+  };
+  localparam int ATAN[14] = '{
+      32768,
+      19344,
+      10221,
+      5188,
+      2604,
+      1303,
+      652,
+      326,
+      163,
+      81,
+      41,
+      20,
+      10,
+      5
+  };
+
+  string scenario;
+  bit    enabled;
+
+  // clock, started only for this bench's scenarios
+  logic  i_clk;
+  logic  i_rst_n;
+  int    cycle;
+
+  initial begin
+    i_clk = 1'b0;
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "";
+    enabled = scenario.len() > 4 && scenario.substr(0, 3) == "fll_";
+    if (enabled) begin
+      forever #1 i_clk = !i_clk;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // devices: the feedforward section and the loop, wired as in rdm_carrier
+  carrier_cfg_t                        cfg;
+  fll_cfg_t                            fll_cfg;
+  frame_cfg_t    [          1:0]       frame_cfg;
+  dropout_t                            dropout;
+  logic                                rescale;
+  logic signed   [          3:0]       rescale_shift;
+  logic                                in_valid;
+  sym_t          [ WORD_PTS-1:0]       in_pts;
+  logic          [   FREQ_W-1:0]       in_freq;
+  logic          [   STEP_W-1:0]       in_step;
+  sym_tag_t      [WORD_SYMS-1:0]       in_tags;
+  logic          [  BEATS_W-1:0]       in_beats;
+  logic                                ff_valid;
+  sym_t          [ WORD_PTS-1:0]       ff_pts;
+  sym_tag_t      [WORD_SYMS-1:0]       ff_tags;
+  logic          [  BEATS_W-1:0]       ff_beats;
+  carrier_stat_t                       ff_stat;
+  carrier_evt_t                        ff_evt;
+  logic                                interp_en;
+  logic                                known_valid;
+  logic          [WORD_SYMS-1:0][17:0] known_re;
+  logic          [WORD_SYMS-1:0][17:0] known_im;
+  logic          [WORD_SYMS-1:0]       known;
+  logic                                sof_any;
+  logic          [          2:0]       sof_at;
+  logic                                adv_valid;
+  logic signed   [         31:0]       adv_slope;
+  logic signed   [   FREQ_W-1:0]       fll_freq;
+  fll_stat_t                           fll_stat;
+  fll_evt_t                            fll_evt;
+
+  rdm_carrier_ff #(
+      .WORD_PTS(WORD_PTS)
+  ) u_ff (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (cfg),
+      .i_frame_cfg  (frame_cfg),
+      .i_valid      (in_valid),
+      .i_pts        (in_pts),
+      .i_freq       (in_freq),
+      .i_step       (in_step),
+      .i_tags       (in_tags),
+      .i_beats      (in_beats),
+      .i_interp_en  (interp_en),
+      .o_valid      (ff_valid),
+      .o_pts        (ff_pts),
+      .o_tags       (ff_tags),
+      .o_beats      (ff_beats),
+      .o_stat       (ff_stat),
+      .o_evt        (ff_evt),
+      .o_known_valid(known_valid),
+      .o_known_re   (known_re),
+      .o_known_im   (known_im),
+      .o_known      (known),
+      .o_sof_any    (sof_any),
+      .o_sof_at     (sof_at),
+      .o_adv_valid  (adv_valid),
+      .o_adv_slope  (adv_slope)
+  );
+
+  rdm_carrier_fll u_fll (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (fll_cfg),
+      .i_dropout      (dropout),
+      .i_rescale      (rescale),
+      .i_rescale_shift(rescale_shift),
+      .i_known_valid  (known_valid),
+      .i_known_re     (known_re),
+      .i_known_im     (known_im),
+      .i_known        (known),
+      .i_sof_any      (sof_any),
+      .i_sof_at       (sof_at),
+      .i_adv_valid    (adv_valid),
+      .i_adv_slope    (adv_slope),
+      .o_freq         (fll_freq),
+      .o_interp_en    (interp_en),
+      .o_stat         (fll_stat),
+      .o_evt          (fll_evt)
+  );
+
+  // seeded generator
+  longint unsigned rng_state = 64'h2545f4914f6cdd1d;
+
+  function automatic longint unsigned rng_next();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state;
+  endfunction
+
+  function automatic real rng_uniform();
+    return (real'(rng_next() >> 11) + 0.5) / 9007199254740992.0;
+  endfunction
+
+  function automatic real rng_gauss();
+    real u1;
+    real u2;
+    u1 = rng_uniform();
+    u2 = rng_uniform();
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic int rng_bit();
+    return int'(rng_next() >> 63);
+  endfunction
+
+  // symbol stream of the scenario
+  field_e sym_field    [$];
+  bit     sym_sof      [$];
+  bit     sym_hdr_known[$];
+  bit     sym_hdr_bit  [$];
+  real    tx_re        [$];
+  real    tx_im        [$];
+  int     sym_frame    [$];
+
+  function automatic void push_sym(field_e field, bit sof, bit hdr_known, bit hdr_bit, int frame,
+                                   real re, real im);
+    sym_field.push_back(field);
+    sym_sof.push_back(sof);
+    sym_hdr_known.push_back(hdr_known);
+    sym_hdr_bit.push_back(hdr_bit);
+    sym_frame.push_back(frame);
+    tx_re.push_back(re);
+    tx_im.push_back(im);
+  endfunction
+
+  function automatic void build_frame(int index, frame_cfg_t c, bit hdr_known);
+    real c45;
+    int  period;
+    c45    = 1.0 / $sqrt(2.0);
+    period = 32 * (int'(c.pilot_code) + 1);
+    for (int k = 0; k < int'(c.uw_len) + HDR_SYMS; k++) begin
+      int  b;
+      real re;
+      real im;
+      b  = k < int'(c.uw_len) ? int'(c.uw[k]) : rng_bit();
+      re = (b ? -c45 : c45);
+      im = re;
+      if (k % 2 == 1) begin
+        real t;
+        t  = re;
+        re = -im;
+        im = t;
+      end
+      push_sym(k < int'(c.uw_len) ? FLD_UW : FLD_HDR, k == 0, k >= int'(c.uw_len) && hdr_known,
+               k >= int'(c.uw_len) && hdr_known && b == 1, index, re, im);
+    end
+    for (int n = 0; n < int'(c.data_len); n++) begin
+      if (c.pilot_en && n > 0 && n % period == 0) begin
+        for (int p = 0; p < PILOT_SYMS; p++) begin
+          real angle;
+          angle = PI / 4.0 + PI / 2.0 * PILOT_Q[p];
+          push_sym(FLD_PILOT, 1'b0, 1'b0, 1'b0, index, $cos(angle), $sin(angle));
+        end
+      end
+      push_sym(FLD_DATA, 1'b0, 1'b0, 1'b0, index, rng_bit() ? -c45 : c45, rng_bit() ? -c45 : c45);
+    end
+  endfunction
+
+  // scenario settings
+  real    freq0;
+  real    sps;
+  real    amplitude;
+  real    noise_sigma;
+  int     frames;
+  int     valid_percent;
+  bit     closed_loop;
+  int     decoded_from;
+  int     dropout_frame;
+  int     rescale_frame;
+  int     rescale_by;
+  bit     expect_track;
+  bit     expect_freq_sat;
+  int     settle_frames;
+  real    track_mean_limit;
+  real    track_rms_limit;
+  bit     control_test;
+  int     reset_frame;
+  int     jump_frame;
+  real    jump_by;
+  int     expect_changes;
+  int     quiet_until;
+
+  // bit-exact model of the pull-in estimator
+  bit     run_open;
+  int     run_lane;
+  int     run_blocks;
+  longint prev_re          [WORD_SYMS];
+  longint prev_im          [WORD_SYMS];
+  bit     prev_known       [WORD_SYMS];
+  longint hist_re          [        4];
+  longint hist_im          [        4];
+  longint acc_re;
+  longint acc_im;
+  int     frame_k;
+  int     uw_of_frame;
+  longint expect_est       [        $];
+  int     expect_cycle     [        $];
+  int     word_cycle;
+
+  function automatic longint clamp(longint value, int width);
+    longint top;
+    top = (64'sd1 <<< (width - 1)) - 1;
+    if (value > top) return top;
+    if (value < -top - 1) return -top - 1;
+    return value;
+  endfunction
+
+  function automatic longint wrap_signed(longint value, int width);
+    longint m;
+    m = value & ((64'sd1 <<< width) - 1);
+    if (m >= (64'sd1 <<< (width - 1))) m -= (64'sd1 <<< width);
+    return m;
+  endfunction
+
+  function automatic longint vector_angle(longint x_in, longint y_in);
+    longint x;
+    longint y;
+    longint z;
+    x = x_in;
+    y = y_in;
+    z = 0;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      z = 1 << 17;
+    end
+    for (int i = 0; i < 14; i++) begin
+      longint xn;
+      longint yn;
+      if (y >= 0) begin
+        xn = x + (y >>> i);
+        yn = y - (x >>> i);
+        z  = z + ATAN[i];
+      end else begin
+        xn = x - (y >>> i);
+        yn = y + (x >>> i);
+        z  = z - ATAN[i];
+      end
+      x = xn;
+      y = yn;
+    end
+    return wrap_signed(z, 18);
+  endfunction
+
+  function automatic longint lag_gain(int n);
+    longint num;
+    longint den;
+    num = 0;
+    den = 0;
+    for (int d = 1; d <= 4 && d < n; d++) begin
+      num += d * (n - d);
+      den += n - d;
+    end
+    return ((64'sd1 <<< 18) * den + num) / (2 * num);
+  endfunction
+
+  function automatic void model_block(longint z_re[WORD_SYMS], longint z_im[WORD_SYMS]);
+    longint b_re;
+    longint b_im;
+    longint w_re;
+    longint w_im;
+    b_re = 0;
+    b_im = 0;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      b_re += z_re[s];
+      b_im += z_im[s];
+    end
+    b_re = b_re >>> 5;
+    b_im = b_im >>> 5;
+    if (run_blocks == 0) begin
+      for (int d = 0; d < 4; d++) begin
+        hist_re[d] = 0;
+        hist_im[d] = 0;
+      end
+      acc_re = 0;
+      acc_im = 0;
+    end
+    w_re   = hist_re[0] + hist_re[1] + hist_re[2] + hist_re[3];
+    w_im   = hist_im[0] + hist_im[1] + hist_im[2] + hist_im[3];
+    acc_re = clamp(acc_re + ((b_re * w_re + b_im * w_im) >>> 6), 32);
+    acc_im = clamp(acc_im + ((b_im * w_re - b_re * w_im) >>> 6), 32);
+    for (int d = 3; d > 0; d--) begin
+      hist_re[d] = hist_re[d-1];
+      hist_im[d] = hist_im[d-1];
+    end
+    hist_re[0] = b_re;
+    hist_im[0] = b_im;
+    if (run_blocks < 31) run_blocks++;
+  endfunction
+
+  // one word as the estimator sees it
+  function automatic void model_word(int first, bit abort, int rx_re[WORD_SYMS],
+                                     int rx_im[WORD_SYMS]);
+    longint z_re     [WORD_SYMS];
+    longint z_im     [WORD_SYMS];
+    bit     is_known [WORD_SYMS];
+    int     sof_lane;
+    sof_lane = -1;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      int     k;
+      longint u;
+      longint v;
+      bit     flip;
+      bit     odd;
+      k = first + s;
+      if (sym_sof[k]) begin
+        if (sof_lane < 0) sof_lane = s;
+        frame_k = 0;
+        uw_of_frame = sym_frame[k];
+      end
+      u           = rx_re[s] + rx_im[s];
+      v           = rx_im[s] - rx_re[s];
+      odd         = frame_k % 2 == 1;
+      flip        = 1'b0;
+      is_known[s] = 1'b0;
+      if (sym_field[k] == FLD_UW) begin
+        flip        = frame_cfg[0].uw[frame_k];
+        is_known[s] = 1'b1;
+      end else if (sym_field[k] == FLD_HDR && sym_hdr_known[k]) begin
+        flip        = sym_hdr_bit[k];
+        is_known[s] = 1'b1;
+      end
+      z_re[s] = odd ? v : u;
+      z_im[s] = odd ? -u : v;
+      if (flip) begin
+        z_re[s] = -z_re[s];
+        z_im[s] = -z_im[s];
+      end
+      frame_k++;
+    end
+    if (abort) begin
+      run_open = 1'b0;
+    end else if (sof_lane >= 0) begin
+      run_open   = 1'b1;
+      run_lane   = sof_lane;
+      run_blocks = 0;
+    end else if (run_open) begin
+      longint blk_re[WORD_SYMS];
+      longint blk_im[WORD_SYMS];
+      bit     full;
+      full = 1'b1;
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        int lane;
+        lane = run_lane + s;
+        if (lane < WORD_SYMS) begin
+          blk_re[s] = prev_re[lane];
+          blk_im[s] = prev_im[lane];
+          full      = full && prev_known[lane];
+        end else begin
+          blk_re[s] = z_re[lane-WORD_SYMS];
+          blk_im[s] = z_im[lane-WORD_SYMS];
+          full      = full && is_known[lane-WORD_SYMS];
+        end
+      end
+      if (full) begin
+        model_block(blk_re, blk_im);
+      end else begin
+        if (run_blocks >= 2) begin
+          longint angle;
+          angle = vector_angle(acc_re, acc_im);
+          expect_est.push_back((angle * lag_gain(run_blocks)) >>> 16);
+          expect_cycle.push_back(word_cycle);
+        end
+        run_open = 1'b0;
+      end
+    end
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      prev_re[s]    = z_re[s];
+      prev_im[s]    = z_im[s];
+      prev_known[s] = is_known[s];
+    end
+  endfunction
+
+  // steering applied to the channel, STEER_DELAY clocks late
+  longint steer_hist[$];
+  longint applied;
+
+  always @(posedge i_clk) begin
+    steer_hist.push_back(i_rst_n ? longint'(fll_freq) : 64'sd0);
+    if (steer_hist.size() > STEER_DELAY) void'(steer_hist.pop_front());
+  end
+
+  // residual frequency seen by the receiver, cycles per symbol
+  function automatic real residual_now();
+    return freq0 - real'(applied) * sps / 4294967296.0;
+  endfunction
+
+  // checks
+  bit     tracked_before_clear;
+  int     track_updates;
+  int     errors;
+  int     est_seen;
+  longint last_est;
+  int     freq_sat_seen;
+  int     est_sat_seen;
+  int     stage_changes;
+  int     track_symbol;
+
+  always @(posedge i_clk) begin
+    if (enabled && i_rst_n && cycle > quiet_until) begin
+      if (u_fll.est_valid) begin
+        if (expect_est.size() == 0) begin
+          errors++;
+          $error("estimate %0d not expected by the model", u_fll.est);
+        end else begin
+          longint want;
+          int lat;
+          want = expect_est.pop_front();
+          lat  = cycle - expect_cycle.pop_front();
+          if (lat != EST_LAT) begin
+            errors++;
+            $error("estimate out %0d clocks after its last word, expected %0d", lat, EST_LAT);
+          end
+          if (longint'(u_fll.est) != want) begin
+            errors++;
+            $error("estimate %0d, model %0d", u_fll.est, want);
+          end
+        end
+        est_seen++;
+        last_est = longint'(u_fll.est);
+        $display("estimate %0d: %0d (%0.3e of the symbol rate), true residual %0.3e, frequency %0d",
+                 est_seen, u_fll.est, real'(u_fll.est) / 4194304.0, residual_now(), fll_freq);
+      end
+      if (fll_evt.freq_sat) freq_sat_seen++;
+      if (fll_evt.est_sat) est_sat_seen++;
+      if (fll_evt.stage_change && cycle > quiet_until) begin
+        stage_changes++;
+        $display("stage change to %s at clock %0d", fll_stat.tracking ? "tracking" : "pull-in",
+                 cycle);
+      end
+    end
+  end
+
+  // the frequency moves by exactly the documented step
+  longint pending_est[$];
+  always @(posedge i_clk) begin
+    if (enabled && i_rst_n && cycle > quiet_until) begin
+      if (u_fll.est_valid) pending_est.push_back(longint'(u_fll.est));
+      if (fll_stat.freq != $past(
+              fll_stat.freq
+          ) && !$past(
+              rescale
+          ) && !$past(
+              fll_cfg.clear
+          ) && $past(
+              fll_cfg.enable
+          )) begin
+        if (!$past(fll_stat.tracking)) begin
+          longint step;
+          longint want;
+          if (!$past(u_fll.est_valid, UPDATE_LAT)) begin
+            errors++;
+            $error("pull-in update not %0d clocks after its estimate", UPDATE_LAT);
+          end
+          if (pending_est.size() == 0) begin
+            errors++;
+            $error("pull-in update without an estimate");
+          end else begin
+            step = clamp((pending_est[pending_est.size()-1] <<< 13) >>> fll_cfg.pull_shift, 32);
+            want = clamp(longint'($past(fll_stat.freq)) + step, 32);
+            if (longint'(fll_stat.freq) != want) begin
+              errors++;
+              $error("pull-in update to %0d, expected %0d", fll_stat.freq, want);
+            end
+            if (longint'(fll_stat.residual) != clamp(pending_est[pending_est.size()-1], 16)) begin
+              errors++;
+              $error("pull-in residual %0d", fll_stat.residual);
+            end
+          end
+        end else if (!$past(adv_valid, UPDATE_LAT)) begin
+          errors++;
+          $error("tracking update not %0d clocks after its reference", UPDATE_LAT);
+        end else begin
+          longint want;
+          want = clamp(
+            longint'($past(
+                fll_stat.freq
+            )) + clamp(
+              (longint'($past(adv_slope, UPDATE_LAT)) <<< 5) >>> fll_cfg.track_shift, 32
+            ),
+            32
+          );
+          if (longint'(fll_stat.freq) != want) begin
+            errors++;
+            $error("tracking update to %0d, expected %0d", fll_stat.freq, want);
+          end
+          if (longint'(fll_stat.residual) != clamp(
+                  longint'($past(adv_slope, UPDATE_LAT)) >>> 9, 16
+              )) begin
+            errors++;
+            $error("tracking residual %0d", fll_stat.residual);
+          end
+          track_updates++;
+        end
+      end
+      if (($past(
+              dropout.active
+          ) || $past(
+              fll_cfg.hold
+          )) && !$past(
+              rescale
+          ) && fll_stat.freq != $past(
+              fll_stat.freq
+          )) begin
+        errors++;
+        $error("frequency moved during a dropout or hold");
+      end
+      if (($past(
+              fll_cfg.clear
+          ) || !$past(
+              fll_cfg.enable
+          )) && (fll_stat.freq != 0 || fll_stat.tracking != $past(
+              fll_cfg.track_only
+          ))) begin
+        errors++;
+        $error("clear or enable low left frequency %0d, tracking %0d", fll_stat.freq,
+               fll_stat.tracking);
+      end
+      if ($past(rescale) && $past(fll_cfg.enable) && !$past(fll_cfg.clear)) begin
+        longint want;
+        longint shift;
+        shift = longint'($past(rescale_shift));
+        want = shift >= 0 ? clamp(longint'($past(fll_stat.freq)) <<< shift, 32) :
+            longint'($past(fll_stat.freq)) >>> (-shift);
+        if (longint'(fll_stat.freq) != want) begin
+          errors++;
+          $error("rescale by 2^%0d gave %0d, expected %0d", shift, fll_stat.freq, want);
+        end else begin
+          $display("rescale by 2^%0d: %0d to %0d", shift, $past(fll_stat.freq), fll_stat.freq);
+        end
+      end
+    end
+  end
+
+  // scenarios
+  function automatic frame_cfg_t make_cfg(int uw_len, int data_len, bit pilot_en, int code);
+    frame_cfg_t c;
+    c.uw_len = UW_LEN_W'(uw_len);
+    for (int k = 0; k < UW_MAX; k++) c.uw[k] = 1'(rng_bit());
+    c.data_len   = DATA_LEN_W'(data_len);
+    c.pilot_en   = pilot_en;
+    c.pilot_code = PILOT_CODE_W'(code);
+    c.modulation = MOD_QPSK;
+    return c;
+  endfunction
+
+  task automatic setup();
+    real snr_db;
+    frame_cfg[0]         = make_cfg(64, 1200, 1'b1, 7);
+    frame_cfg[1]         = frame_cfg[0];
+    freq0                = 0.02;
+    sps                  = 3.3;
+    amplitude            = 4000.0;
+    snr_db               = 12.0;
+    frames               = 14;
+    valid_percent        = 100;
+    closed_loop          = 1'b1;
+    decoded_from         = 1;
+    dropout_frame        = -1;
+    rescale_frame        = -1;
+    rescale_by           = 0;
+    expect_track         = 1'b1;
+    expect_freq_sat      = 1'b0;
+    settle_frames        = 8;
+    track_mean_limit     = 2.0e-5;
+    track_rms_limit      = 4.0e-5;
+    control_test         = 1'b0;
+    reset_frame          = -1;
+    jump_frame           = -1;
+    jump_by              = 0.0;
+    expect_changes       = -1;
+    fll_cfg.enable       = 1'b1;
+    fll_cfg.hold         = 1'b0;
+    fll_cfg.clear        = 1'b0;
+    fll_cfg.track_only   = 1'b0;
+    fll_cfg.pull_shift   = 5'd5;
+    fll_cfg.track_shift  = 5'd8;
+    fll_cfg.interp_limit = 16'd512;
+    case (scenario)
+      "fll_pull_pos": ;
+      "fll_pull_neg": begin
+        freq0         = -0.02;
+        valid_percent = 70;
+      end
+      "fll_uw_only": begin
+        // headers never decode, so every estimate is over the unique word alone
+        frame_cfg[0]         = make_cfg(32, 900, 1'b1, 3);
+        frame_cfg[1]         = frame_cfg[0];
+        freq0                = 0.012;
+        decoded_from         = 1000;
+        frames               = 30;
+        settle_frames        = 20;
+        // a third of the wrap limit over the pilot period of 160 symbols
+        fll_cfg.interp_limit = 16'd4369;
+        track_mean_limit     = 4.0e-5;
+        track_rms_limit      = 8.0e-5;
+      end
+      "fll_dropout": begin
+        freq0         = -0.015;
+        dropout_frame = 2;
+      end
+      "fll_rescale": begin
+        freq0         = 0.018;
+        rescale_frame = 3;
+        rescale_by    = -1;
+        frames        = 20;
+        settle_frames = 11;
+      end
+      "fll_controls": begin
+        // hold over frames 2 and 3, clear in frame 8 after the loop is tracking, enable low in
+        // frame 16
+        freq0         = 0.016;
+        frames        = 30;
+        settle_frames = 25;
+        control_test  = 1'b1;
+      end
+      "fll_leave": begin
+        // a carrier jump of 0.5% in the tracking stage sends the loop back to pull-in
+        freq0          = 0.012;
+        jump_frame     = 10;
+        jump_by        = 0.005;
+        frames         = 22;
+        settle_frames  = 17;
+        expect_changes = 3;
+      end
+      "fll_track_only": begin
+        freq0              = 6.0e-5;
+        fll_cfg.track_only = 1'b1;
+        frames             = 14;
+        expect_changes     = 1;
+      end
+      "fll_reset": begin
+        // a reset in the tracking stage, with words on the inputs, then a word in the first clock
+        freq0          = -0.017;
+        reset_frame    = 9;
+        frames         = 20;
+        settle_frames  = 14;
+        expect_changes = 2;
+      end
+      "fll_saturate": begin
+        // open loop with the largest gain, so the frequency runs into its clamp
+        closed_loop        = 1'b0;
+        fll_cfg.pull_shift = 5'd0;
+        frame_cfg[0]       = make_cfg(64, 300, 1'b0, 0);
+        frame_cfg[1]       = frame_cfg[0];
+        frames             = 8;
+        expect_track       = 1'b0;
+        expect_freq_sat    = 1'b1;
+        rescale_frame      = 6;
+        rescale_by         = 7;
+      end
+      "fll_pull_6db": begin
+        frame_cfg[0]     = make_cfg(64, 2000, 1'b1, 31);
+        frame_cfg[1]     = frame_cfg[0];
+        freq0            = 0.01;
+        snr_db           = 6.0;
+        frames           = 24;
+        settle_frames    = 16;
+        track_mean_limit = 4.0e-5;
+        track_rms_limit  = 8.0e-5;
+      end
+      default:        $fatal(1, "unknown scenario %s", scenario);
+    endcase
+    noise_sigma = amplitude / $sqrt(2.0 * $pow(10.0, snr_db / 10.0));
+  endtask
+
+  // main
+  initial begin
+    int  word;
+    int  nwords;
+    real theta;
+    real track_sum;
+    real track_sq;
+    int  track_count;
+    int  lock_symbol;
+    bit  jumped;
+    bit  reset_done;
+    int  reset_left;
+    int  frame_starts[$];
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "";
+    if (scenario.len() > 4 && scenario.substr(0, 3) == "fll_") begin
+      errors               = 0;
+      tracked_before_clear = 1'b0;
+      quiet_until          = 0;
+      jumped               = 1'b0;
+      reset_done           = 1'b0;
+      reset_left           = 0;
+      est_seen             = 0;
+      freq_sat_seen        = 0;
+      est_sat_seen         = 0;
+      stage_changes        = 0;
+      run_open             = 1'b0;
+      run_blocks           = 0;
+      frame_k              = 0;
+      in_valid             = 1'b0;
+      in_pts               = '0;
+      in_tags              = '0;
+      in_beats             = '0;
+      in_freq              = '0;
+      dropout              = '0;
+      rescale              = 1'b0;
+      rescale_shift        = '0;
+      cfg.ff_enable        = 1'b1;
+      cfg.amp_enable       = 1'b0;
+      cfg.amp_target       = 16'd8192;
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        prev_re[s]    = 0;
+        prev_im[s]    = 0;
+        prev_known[s] = 1'b0;
+      end
+      setup();
+      in_step = STEP_W'(longint'($rtoi(sps / 2.0 * 4294967296.0)));
+      for (int f = 0; f < frames; f++) begin
+        frame_starts.push_back(sym_field.size());
+        build_frame(f, frame_cfg[0], f >= decoded_from);
+      end
+      frame_starts.push_back(sym_field.size());
+      while (sym_field.size() % WORD_SYMS != 0) begin
+        push_sym(FLD_NONE, 1'b0, 1'b0, 1'b0, -1, 0.0, 0.0);
+      end
+      nwords  = sym_field.size() / WORD_SYMS;
+      i_rst_n = 1'b0;
+      repeat (4) @(posedge i_clk);
+      i_rst_n <= 1'b1;
+      @(posedge i_clk);
+
+      theta       = 0.3;
+      applied     = 0;
+      track_sum   = 0.0;
+      track_sq    = 0.0;
+      track_count = 0;
+      lock_symbol = -1;
+      for (word = 0; word < nwords; word++) begin
+        int rx_re [WORD_SYMS];
+        int rx_im [WORD_SYMS];
+        int frame;
+        bit abort;
+        frame = sym_frame[word*WORD_SYMS];
+        while (int'(rng_next() % 100) >= valid_percent) begin
+          in_valid      <= 1'b0;
+          rescale       <= 1'b0;
+          dropout.start <= 1'b0;
+          @(posedge i_clk);
+        end
+        applied = closed_loop && steer_hist.size() > 0 ? steer_hist[0] : 0;
+        if (frame == jump_frame && !jumped) begin
+          freq0  = freq0 + jump_by;
+          jumped = 1'b1;
+        end
+        // reset for three words, which the devices ignore, then a word at once
+        if (reset_left > 0) begin
+          reset_left--;
+          if (reset_left == 0) i_rst_n <= 1'b1;
+        end else if (frame == reset_frame && !reset_done
+                     && word * WORD_SYMS >= frame_starts[reset_frame] + 200) begin
+          i_rst_n <= 1'b0;
+          reset_left = 3;
+          reset_done = 1'b1;
+          run_open   = 1'b0;
+          expect_est.delete();
+          expect_cycle.delete();
+          pending_est.delete();
+          quiet_until = cycle + 8;
+          if (!fll_stat.tracking) begin
+            errors++;
+            $error("the reset was meant to hit the tracking stage");
+          end
+        end
+        // dropout over the second half of a frame and the next unique word
+        abort = 1'b0;
+        if (dropout_frame >= 0 && word * WORD_SYMS >= frame_starts[dropout_frame] + 600
+            && word * WORD_SYMS < frame_starts[dropout_frame+1] + 300) begin
+          abort = 1'b1;
+        end
+        dropout.active <= abort;
+        dropout.start  <= abort && !dropout.active;
+        if (control_test) begin
+          fll_cfg.hold   <= frame == 2 || frame == 3;
+          fll_cfg.clear  <= frame == 8 && word * WORD_SYMS < frame_starts[8] + 40;
+          fll_cfg.enable <= !(frame == 16 && word * WORD_SYMS < frame_starts[16] + 40);
+          if (fll_stat.tracking && frame == 8) tracked_before_clear = 1'b1;
+        end
+        // rescale at the middle of a frame, between two estimates
+        rescale <= 1'b0;
+        if (rescale_frame >= 0 && word * WORD_SYMS == ((frame_starts[rescale_frame] + 800) & ~7)) begin
+          rescale       <= 1'b1;
+          rescale_shift <= 4'(rescale_by);
+        end
+        for (int s = 0; s < WORD_SYMS; s++) begin
+          int  k;
+          real res;
+          real c;
+          real sn;
+          k = word * WORD_SYMS + s;
+          res = residual_now();
+          c = $cos(2.0 * PI * theta);
+          sn = $sin(2.0 * PI * theta);
+          rx_re[s] = $rtoi(amplitude * (tx_re[k] * c - tx_im[k] * sn) + noise_sigma * rng_gauss());
+          rx_im[s] = $rtoi(amplitude * (tx_re[k] * sn + tx_im[k] * c) + noise_sigma * rng_gauss());
+          theta = theta + res;
+          theta = theta - $floor(theta);
+          in_tags[s].field     <= sym_field[k];
+          in_tags[s].sof       <= sym_sof[k];
+          in_tags[s].eof       <= 1'b0;
+          in_tags[s].aborted   <= 1'b0;
+          in_tags[s].frame_id  <= FRAME_ID_W'(sym_frame[k] < 0 ? 0 : sym_frame[k] % 16);
+          in_tags[s].bank      <= 1'b0;
+          in_tags[s].hdr_known <= sym_hdr_known[k];
+          in_tags[s].hdr_bit   <= sym_hdr_bit[k];
+          in_pts[s].re         <= 16'(rx_re[s]);
+          in_pts[s].im         <= 16'(rx_im[s]);
+          // measured from the settle frame and at least 3,000 symbols into the tracking stage
+          if (fll_stat.tracking && frame >= settle_frames && sym_field[k] == FLD_DATA
+              && lock_symbol >= 0 && k >= lock_symbol + 3000) begin
+            track_sum += res;
+            track_sq += res * res;
+            track_count++;
+          end
+        end
+        if (lock_symbol < 0 && fll_stat.tracking) lock_symbol = word * WORD_SYMS;
+        // the model sees the dropout one clock later, as the estimator does
+        word_cycle = cycle + 1;
+        if (reset_left == 0) model_word(word * WORD_SYMS, abort, rx_re, rx_im);
+        in_valid <= 1'b1;
+        in_freq  <= 32'(applied);
+        @(posedge i_clk);
+      end
+      in_valid <= 1'b0;
+      rescale  <= 1'b0;
+      dropout  <= '0;
+      repeat (80) @(posedge i_clk);
+
+      // summary
+      $display("scenario %s: %0d estimates, %0d stage changes, lock at symbol %0d", scenario,
+               est_seen, stage_changes, lock_symbol);
+      $display("%0d tracking updates checked", track_updates);
+      $display("final frequency %0d, residual %0.3e of the symbol rate, tracking %0d", fll_freq,
+               residual_now(), fll_stat.tracking);
+      if (expect_est.size() != 0) begin
+        errors++;
+        $error("%0d estimates of the model never came", expect_est.size());
+      end
+      if (est_sat_seen != 0) begin
+        errors++;
+        $error("est_sat fired %0d times", est_sat_seen);
+      end
+      if (expect_freq_sat != (freq_sat_seen != 0)) begin
+        errors++;
+        $error("freq_sat fired %0d times", freq_sat_seen);
+      end
+      if (expect_changes >= 0 && stage_changes != expect_changes) begin
+        errors++;
+        $error("%0d stage changes, expected %0d", stage_changes, expect_changes);
+      end
+      if (reset_frame >= 0 && !reset_done) begin
+        errors++;
+        $error("the reset never happened");
+      end
+      if (control_test && (!tracked_before_clear || stage_changes != 3)) begin
+        errors++;
+        $error("controls: tracking before the clear %0d, %0d stage changes (3 expected)",
+               tracked_before_clear, stage_changes);
+      end
+      if (expect_track) begin
+        real mean;
+        real rms;
+        if (!fll_stat.tracking || track_count == 0) begin
+          errors++;
+          $error("the loop did not reach the tracking stage");
+        end else begin
+          mean = track_sum / track_count;
+          rms  = $sqrt(track_sq / track_count);
+          $display(
+              "tracking over %0d data symbols: residual mean %0.3e, rms %0.3e (limits %0.1e, %0.1e)",
+              track_count, mean, rms, track_mean_limit, track_rms_limit);
+          if (mean > track_mean_limit || mean < -track_mean_limit || rms > track_rms_limit) begin
+            errors++;
+            $error("tracking residual above its limit");
+          end
+        end
+      end
+      if (errors == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $fatal(1, "TEST FAILED with %0d errors", errors);
+      end
+      $finish;
+    end
+  end
+
+endmodule

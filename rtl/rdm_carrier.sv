@@ -1,0 +1,171 @@
+module rdm_carrier
+  import rdm_pkg::*;
+  import rdm_carrier_pkg::*;
+#(
+    parameter int WORD_PTS = GW_WORD_PTS,
+    parameter bit HAS_EQ   = GW_HAS_EQ,
+    parameter bit HAS_APSK = GW_HAS_APSK
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  carrier_cfg_t                  i_cfg,
+    input  fll_cfg_t                      i_fll_cfg,
+    input  track_cfg_t                    i_track_cfg,
+    input  frame_cfg_t    [          1:0] i_frame_cfg,
+    input  demap_cfg_t                    i_demap_cfg,
+    input  dropout_t                      i_dropout,
+    input  logic                          i_rescale,
+    input  logic signed   [          3:0] i_rescale_shift,
+    input  logic                          i_valid,
+    input  sym_t          [ WORD_PTS-1:0] i_pts,
+    input  logic          [   FREQ_W-1:0] i_freq,
+    input  logic          [   STEP_W-1:0] i_step,
+    input  sym_tag_t      [WORD_SYMS-1:0] i_tags,
+    input  logic          [  BEATS_W-1:0] i_beats,
+    output logic signed   [   FREQ_W-1:0] o_fll_freq,
+    output logic                          o_ff_valid,
+    output sym_t          [ WORD_PTS-1:0] o_ff_pts,
+    output sym_tag_t      [WORD_SYMS-1:0] o_ff_tags,
+    output logic          [  BEATS_W-1:0] o_ff_beats,
+    input  logic                          i_eq_valid,
+    input  sym_t          [WORD_SYMS-1:0] i_eq_syms,
+    input  sym_tag_t      [WORD_SYMS-1:0] i_eq_tags,
+    input  logic          [  BEATS_W-1:0] i_eq_beats,
+    output logic signed   [         15:0] o_track_phase,
+    output logic                          o_valid,
+    output sym_t          [WORD_SYMS-1:0] o_syms,
+    output sym_tag_t      [WORD_SYMS-1:0] o_tags,
+    output logic          [  BEATS_W-1:0] o_beats,
+    output carrier_stat_t                 o_stat,
+    output fll_stat_t                     o_fll_stat,
+    output fll_evt_t                      o_fll_evt,
+    output track_stat_t                   o_track_stat,
+    output track_evt_t                    o_track_evt,
+    output carrier_evt_t                  o_evt
+);
+
+  localparam int PTS_PER_SYM = WORD_PTS / WORD_SYMS;
+
+  // feedforward section
+  logic                                  interp_en;
+  logic                                  known_valid;
+  logic        [ WORD_SYMS-1:0][Z_W-1:0] known_re;
+  logic        [ WORD_SYMS-1:0][Z_W-1:0] known_im;
+  logic        [ WORD_SYMS-1:0]          known;
+  logic                                  sof_any;
+  logic        [WORD_IDX_W-1:0]          sof_at;
+  logic                                  adv_valid;
+  logic signed [   SLOPE_W-1:0]          adv_slope;
+
+  rdm_carrier_ff #(
+      .WORD_PTS(WORD_PTS)
+  ) u_ff (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_frame_cfg  (i_frame_cfg),
+      .i_valid      (i_valid),
+      .i_pts        (i_pts),
+      .i_freq       (i_freq),
+      .i_step       (i_step),
+      .i_tags       (i_tags),
+      .i_beats      (i_beats),
+      .i_interp_en  (interp_en),
+      .o_valid      (o_ff_valid),
+      .o_pts        (o_ff_pts),
+      .o_tags       (o_ff_tags),
+      .o_beats      (o_ff_beats),
+      .o_stat       (o_stat),
+      .o_evt        (o_evt),
+      .o_known_valid(known_valid),
+      .o_known_re   (known_re),
+      .o_known_im   (known_im),
+      .o_known      (known),
+      .o_sof_any    (sof_any),
+      .o_sof_at     (sof_at),
+      .o_adv_valid  (adv_valid),
+      .o_adv_slope  (adv_slope)
+  );
+
+  // frequency-locked loop
+  rdm_carrier_fll u_fll (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_fll_cfg),
+      .i_dropout      (i_dropout),
+      .i_rescale      (i_rescale),
+      .i_rescale_shift(i_rescale_shift),
+      .i_known_valid  (known_valid),
+      .i_known_re     (known_re),
+      .i_known_im     (known_im),
+      .i_known        (known),
+      .i_sof_any      (sof_any),
+      .i_sof_at       (sof_at),
+      .i_adv_valid    (adv_valid),
+      .i_adv_slope    (adv_slope),
+      .o_freq         (o_fll_freq),
+      .o_interp_en    (interp_en),
+      .o_stat         (o_fll_stat),
+      .o_evt          (o_fll_evt)
+  );
+
+  // tracking section input, from the equalizer or the on-time points
+  logic                     track_valid;
+  sym_t     [WORD_SYMS-1:0] track_syms;
+  sym_tag_t [WORD_SYMS-1:0] track_tags;
+  logic     [  BEATS_W-1:0] track_beats;
+
+  if (HAS_EQ) begin : g_eq
+    assign track_valid = i_eq_valid;
+    assign track_syms  = i_eq_syms;
+    assign track_tags  = i_eq_tags;
+    assign track_beats = i_eq_beats;
+  end else begin : g_no_eq
+    // no equalizer in this build, so its return path is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                                                         unused_eq_valid;
+    logic [WORD_SYMS*($bits(sym_t)+$bits(sym_tag_t))+BEATS_W-1:0] unused_eq;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_eq_valid = i_eq_valid;
+    assign unused_eq       = {i_eq_syms, i_eq_tags, i_eq_beats};
+
+    assign track_valid     = o_ff_valid;
+    assign track_tags      = o_ff_tags;
+    assign track_beats     = o_ff_beats;
+    for (genvar s = 0; s < WORD_SYMS; s++) begin : g_ontime
+      assign track_syms[s] = o_ff_pts[s*PTS_PER_SYM];
+    end
+  end
+
+  // tracking section
+  rdm_carrier_track #(
+      .HAS_APSK(HAS_APSK)
+  ) u_track (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (i_track_cfg),
+      .i_frame_cfg(i_frame_cfg),
+      .i_demap_cfg(i_demap_cfg),
+      .i_dropout  (i_dropout),
+      .i_valid    (track_valid),
+      .i_syms     (track_syms),
+      .i_tags     (track_tags),
+      .i_beats    (track_beats),
+      .o_valid    (o_valid),
+      .o_syms     (o_syms),
+      .o_tags     (o_tags),
+      .o_beats    (o_beats),
+      .o_phase    (o_track_phase),
+      .o_stat     (o_track_stat),
+      .o_evt      (o_track_evt)
+  );
+
+`ifndef SYNTHESIS
+  // the derotator steering moves only while the loop is enabled
+  a_fll_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      i_fll_cfg.enable
+  ) |-> o_fll_freq == '0);
+`endif
+
+endmodule

@@ -1,0 +1,253 @@
+module rdm_carrier_fll
+  import rdm_pkg::*;
+  import rdm_carrier_pkg::*;
+(
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  fll_cfg_t                              i_cfg,
+    input  dropout_t                              i_dropout,
+    input  logic                                  i_rescale,
+    input  logic signed [           3:0]          i_rescale_shift,
+    input  logic                                  i_known_valid,
+    input  logic        [ WORD_SYMS-1:0][Z_W-1:0] i_known_re,
+    input  logic        [ WORD_SYMS-1:0][Z_W-1:0] i_known_im,
+    input  logic        [ WORD_SYMS-1:0]          i_known,
+    input  logic                                  i_sof_any,
+    input  logic        [WORD_IDX_W-1:0]          i_sof_at,
+    input  logic                                  i_adv_valid,
+    input  logic signed [   SLOPE_W-1:0]          i_adv_slope,
+    output logic signed [    FREQ_W-1:0]          o_freq,
+    output logic                                  o_interp_en,
+    output fll_stat_t                             o_stat,
+    output fll_evt_t                              o_evt
+);
+
+  localparam int RES_W = 16;
+  localparam int PULL_W = FLL_EST_W + FLL_PULL_SCALE + 1;
+  localparam int TRACK_W = SLOPE_W + FLL_TRACK_SCALE + 1;
+  localparam int LIMIT_W = FLL_EST_W + 1;
+  localparam int SCALE_W = FREQ_W + 8;
+  localparam int COUNT_W = 3;
+  localparam logic signed [FREQ_W-1:0] FREQ_MAX = signed'({1'b0, {(FREQ_W - 1) {1'b1}}});
+  localparam logic signed [FREQ_W-1:0] FREQ_MIN = signed'({1'b1, {(FREQ_W - 1) {1'b0}}});
+  localparam logic signed [RES_W-1:0] RES_MAX = signed'({1'b0, {(RES_W - 1) {1'b1}}});
+  localparam logic signed [RES_W-1:0] RES_MIN = signed'({1'b1, {(RES_W - 1) {1'b0}}});
+  localparam logic [COUNT_W-1:0] PULL_RUNS = COUNT_W'(FLL_PULL_RUNS);
+  localparam logic [COUNT_W-1:0] LEAVE_RUNS = COUNT_W'(FLL_LEAVE_RUNS);
+
+  typedef enum logic {
+    STAGE_PULL  = 1'b0,
+    STAGE_TRACK = 1'b1
+  } stage_e;
+
+  // pull-in estimator
+  logic                        est_valid;
+  logic signed [FLL_EST_W-1:0] est;
+  logic                        est_sat;
+
+  rdm_carrier_fll_est u_est (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_abort  (i_dropout.start || i_dropout.active),
+      .i_valid  (i_known_valid),
+      .i_z_re   (i_known_re),
+      .i_z_im   (i_known_im),
+      .i_known  (i_known),
+      .i_sof_any(i_sof_any),
+      .i_sof_at (i_sof_at),
+      .o_valid  (est_valid),
+      .o_est    (est),
+      .o_sat    (est_sat)
+  );
+
+  // steps and residuals
+  logic signed [ PULL_W-1:0] pull_wide;
+  logic signed [TRACK_W-1:0] track_wide;
+  logic signed [TRACK_W-1:0] track_res_wide;
+  logic signed [LIMIT_W-1:0] limit;
+  logic signed [LIMIT_W-1:0] limit2;
+
+  assign pull_wide      = (PULL_W'(est) <<< FLL_PULL_SCALE) >>> i_cfg.pull_shift;
+  assign track_wide     = (TRACK_W'(i_adv_slope) <<< FLL_TRACK_SCALE) >>> i_cfg.track_shift;
+  assign track_res_wide = TRACK_W'(i_adv_slope >>> FLL_TRACK_RES_SHIFT);
+  assign limit          = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit}));
+  assign limit2         = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit, 1'b0}));
+
+  function automatic logic signed [FREQ_W-1:0] clamp_freq(logic signed [TRACK_W-1:0] value);
+    if (value > TRACK_W'(FREQ_MAX)) begin
+      clamp_freq = FREQ_MAX;
+    end else if (value < TRACK_W'(FREQ_MIN)) begin
+      clamp_freq = FREQ_MIN;
+    end else begin
+      clamp_freq = FREQ_W'(value);
+    end
+  endfunction
+
+  function automatic logic signed [RES_W-1:0] clamp_res(logic signed [TRACK_W-1:0] value);
+    if (value > TRACK_W'(RES_MAX)) begin
+      clamp_res = RES_MAX;
+    end else if (value < TRACK_W'(RES_MIN)) begin
+      clamp_res = RES_MIN;
+    end else begin
+      clamp_res = RES_W'(value);
+    end
+  endfunction
+
+  logic                     pv_r;
+  logic signed [FREQ_W-1:0] p_step_r;
+  logic signed [ RES_W-1:0] p_res_r;
+  logic                     p_below_r;
+  logic                     p_above_r;
+  logic                     tv_r;
+  logic signed [FREQ_W-1:0] t_step_r;
+  logic signed [ RES_W-1:0] t_res_r;
+  logic                     step_sat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pv_r       <= 1'b0;
+      tv_r       <= 1'b0;
+      step_sat_r <= 1'b0;
+    end else begin
+      pv_r <= est_valid;
+      tv_r <= i_adv_valid;
+      step_sat_r <= (est_valid && (pull_wide > PULL_W'(FREQ_MAX) || pull_wide < PULL_W'(FREQ_MIN)))
+                  || (i_adv_valid && (track_wide > TRACK_W'(FREQ_MAX)
+                                      || track_wide < TRACK_W'(FREQ_MIN)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p_step_r  <= clamp_freq(TRACK_W'(pull_wide));
+    p_res_r   <= clamp_res(TRACK_W'(est));
+    p_below_r <= LIMIT_W'(est) < limit && LIMIT_W'(est) > -limit;
+    p_above_r <= LIMIT_W'(est) >= limit2 || LIMIT_W'(est) <= -limit2;
+    t_step_r  <= clamp_freq(track_wide);
+    t_res_r   <= clamp_res(track_res_wide);
+  end
+
+  // frequency, stage and counts
+  logic signed [ FREQ_W-1:0] freq_r;
+  stage_e                    stage_r;
+  logic        [COUNT_W-1:0] below_r;
+  logic        [COUNT_W-1:0] above_r;
+  logic signed [  RES_W-1:0] residual_r;
+  logic                      active;
+  logic                      cleared;
+  logic signed [   FREQ_W:0] sum;
+  logic signed [ FREQ_W-1:0] step;
+  logic                      step_valid;
+  logic signed [SCALE_W-1:0] scaled;
+  logic                      scale_sat;
+  stage_e                    stage_nxt;
+  logic        [COUNT_W-1:0] below_nxt;
+  logic        [COUNT_W-1:0] above_nxt;
+
+  assign cleared    = !i_cfg.enable || i_cfg.clear;
+  assign active     = !i_cfg.hold && !i_dropout.active;
+  assign step_valid = stage_r == STAGE_PULL ? pv_r : tv_r;
+  assign step       = stage_r == STAGE_PULL ? p_step_r : t_step_r;
+  assign sum        = (FREQ_W + 1)'(freq_r) + (FREQ_W + 1)'(step);
+
+  always_comb begin
+    if (i_rescale_shift >= 4'sd0) begin
+      scaled = SCALE_W'(freq_r) <<< i_rescale_shift;
+    end else begin
+      scaled = SCALE_W'(freq_r) >>> (-i_rescale_shift);
+    end
+    scale_sat = scaled > SCALE_W'(FREQ_MAX) || scaled < SCALE_W'(FREQ_MIN);
+  end
+
+  always_comb begin
+    stage_nxt = stage_r;
+    below_nxt = below_r;
+    above_nxt = above_r;
+    if (pv_r && stage_r == STAGE_PULL) begin
+      below_nxt = p_below_r ? below_r + COUNT_W'(1'b1) : '0;
+      above_nxt = '0;
+      if (below_nxt == PULL_RUNS) begin
+        stage_nxt = STAGE_TRACK;
+      end
+    end else if (pv_r) begin
+      below_nxt = '0;
+      above_nxt = p_above_r && !i_cfg.track_only ? above_r + COUNT_W'(1'b1) : '0;
+      if (above_nxt == LEAVE_RUNS) begin
+        stage_nxt = STAGE_PULL;
+      end
+    end
+    if (i_cfg.track_only) begin
+      stage_nxt = STAGE_TRACK;
+    end
+    if (stage_nxt != stage_r) begin
+      below_nxt = '0;
+      above_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freq_r     <= '0;
+      stage_r    <= STAGE_PULL;
+      below_r    <= '0;
+      above_r    <= '0;
+      residual_r <= '0;
+      o_evt      <= '0;
+    end else begin
+      o_evt.est_sat      <= est_sat || step_sat_r;
+      o_evt.freq_sat     <= 1'b0;
+      o_evt.stage_change <= 1'b0;
+      if (cleared) begin
+        freq_r     <= '0;
+        stage_r    <= i_cfg.track_only ? STAGE_TRACK : STAGE_PULL;
+        below_r    <= '0;
+        above_r    <= '0;
+        residual_r <= '0;
+      end else if (i_rescale) begin
+        freq_r         <= scaled > SCALE_W'(FREQ_MAX) ? FREQ_MAX
+                        : scaled < SCALE_W'(FREQ_MIN) ? FREQ_MIN : FREQ_W'(scaled);
+        o_evt.freq_sat <= scale_sat;
+      end else if (active) begin
+        if (step_valid) begin
+          freq_r <= sum > (FREQ_W + 1)'(FREQ_MAX) ? FREQ_MAX
+                  : sum < (FREQ_W + 1)'(FREQ_MIN) ? FREQ_MIN : FREQ_W'(sum);
+          o_evt.freq_sat <= sum > (FREQ_W + 1)'(FREQ_MAX) || sum < (FREQ_W + 1)'(FREQ_MIN);
+          residual_r <= stage_r == STAGE_PULL ? p_res_r : t_res_r;
+        end
+        stage_r            <= stage_nxt;
+        below_r            <= below_nxt;
+        above_r            <= above_nxt;
+        o_evt.stage_change <= stage_nxt != stage_r;
+      end
+    end
+  end
+
+  assign o_freq           = freq_r;
+  assign o_interp_en      = stage_r == STAGE_TRACK;
+  assign o_stat.freq      = freq_r;
+  assign o_stat.tracking  = stage_r == STAGE_TRACK;
+  assign o_stat.interp_en = stage_r == STAGE_TRACK;
+  assign o_stat.residual  = residual_r;
+
+`ifndef SYNTHESIS
+  // the frequency moves only by an update, a rescale or a clear
+  a_freq_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      freq_r
+  ) |-> $past(
+      cleared || i_rescale || (active && step_valid)
+  ));
+
+  // a stage change needs its run of estimates or the track-only bit
+  a_stage_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      stage_r
+  ) |-> $past(
+      pv_r || cleared || i_cfg.track_only
+  ));
+
+  a_counts_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    below_r < PULL_RUNS && above_r < LEAVE_RUNS);
+`endif
+
+endmodule
