@@ -69,9 +69,14 @@ A beat carries the data symbols of one word, packed to the low end. ``count`` in
 ``tuser[3:0]`` is the number of symbols in the beat (1 to 8), and every symbol
 takes ``LLR_PER_SYM`` (5) LLR positions whatever the modulation, with the unused
 positions of a lower-order modulation set to zero. ``tuser[4]`` is the abort flag.
-It is set on the last beat of a frame that was completed with zero LLRs after the
-input stopped. ``tlast`` is set on the beat that holds the last data symbol of the
-frame.
+It is set only on the last beat of a frame, when the frame was cut short or marked
+as aborted inside the block (a dropout, a cycle slip, or beats that stopped before
+the frame's end). A frame cut short is completed up to the beat count that the
+output buffer reserved for it with zero beats, each with ``count`` 8, so a cut
+frame never leaves partial and nothing of a later frame is joined to it. ``tlast``
+is set on the beat that holds the last data symbol of the frame, or on the last
+zero beat of a cut frame. The output buffer chapter of the unit specification
+gives the exact rules.
 
 Interrupt
 ---------
@@ -91,31 +96,39 @@ whole block. While it is low:
 * ``o_llr_tvalid`` and ``o_soft_tvalid`` are low,
 * input samples are ignored,
 * every register of the map is set to its reset value and both frame banks to
-  the reset frame configuration, with bank 0 active.
+  the reset frame configuration, with bank 0 active,
+* the capture returns to idle with no capture available, whatever it was doing,
+  and the capture RAM keeps its contents but cannot be read until a new capture
+  completes.
 
 ``o_pready`` is ``i_rst_n`` AND a ready flag that is set on the first clock edge
 at which ``i_rst_n`` is high. ``o_pready`` is therefore low in every cycle in
 which ``i_rst_n`` is low and in the first cycle after it rises, and high from then
-on. An APB setup phase may take place in that first cycle, and its access phase
-completes with no wait state in the cycle after it. A transfer that is in its
-access phase when reset is asserted is held by the low ``o_pready`` and completes
-after reset against the reset register values, provided the master keeps it on
-the bus.
+on, apart from the wait state of a capture read. An APB setup phase may take
+place in that first cycle, and its access phase completes in the cycle after it.
+A transfer that is in its access phase when reset is asserted is held by the low
+``o_pready`` and completes after reset against the reset register values,
+provided the master keeps it on the bus.
 
 APB4 slave
 ----------
 
 The slave follows APB4 with 32-bit data and a 16-bit byte address. Every access
-has zero wait states, so ``o_pready`` is high in the access phase. ``i_pprot`` is
-ignored.
+has zero wait states except a read of the capture window that returns a symbol,
+which has exactly one. ``i_pprot`` is ignored.
 
 The register is addressed, and the read data and error are decided, at the clock
 edge that ends the setup phase. A read returns the register value at that edge,
 and ``o_prdata`` and ``o_pslverr`` are driven during the access phase. A write
 takes effect at the clock edge that ends the access phase. The slave samples the
-address and control on every edge at which ``i_psel`` is high, so an access phase
-that is extended by a low ``o_pready`` after reset uses the address that is held
-during it.
+address and control on every edge at which ``i_psel`` is high and no wait state
+is pending, so an access phase that is extended by a low ``o_pready`` after reset
+uses the address that is held during it.
+
+A read of ``CAP_DATA_n`` while a capture is available starts a RAM read at the
+edge that ends the setup phase. ``o_pready`` is low in the first cycle of the
+access phase and high in the second, when ``o_prdata`` holds the symbol and the
+transfer completes. A capture read that gives PSLVERR has no wait state.
 
 Byte strobes are honoured on every register that can be written. A write with
 ``i_pstrb`` equal to zero changes nothing (it does not clear a counter, set a
@@ -150,69 +163,86 @@ misaligned address              ``i_paddr[1:0]`` not zero, read or write
 write to a read-only register   every RO register and the capture window
 illegal field value             ``FRAME_LEN``, ``FRAME_MODE``, ``DECIM`` (see their tables)
 commit with an illegal step     ``CTRL.COMMIT`` while the shadow ``step`` is outside 1.0 to 2.5
-capture window read             every read of ``CAP_DATA``, because the capture is not built
+capture window read             any read of ``CAP_DATA_n`` while ``CAP_STATUS.AVAILABLE`` is 0
 ==============================  ===============================================================
+
+In the telemetry build a ``FRAME_MODE`` write that would leave ``modulation`` at
+2 or 3 (16APSK, 32APSK) is an illegal field value.
 
 Shadow set and commit
 ---------------------
 
 Every configuration register is written into a shadow set, and a read returns the
-shadow value. The units see only the active set, which is loaded from the whole
-shadow set by a commit. Writing 1 to ``CTRL.COMMIT`` requests a commit, and
-``COMMIT_STATUS.PENDING`` is set on the edge that completes the write. On every
-later edge at which the synchronizer reports no frame lock
-(``i_sync_stat.lock`` low in the cycle before the edge) a pending commit is
-applied: the active outputs take the shadow values, the frame configuration is
-written into the inactive bank of ``o_frame_cfg``, ``o_bank`` is inverted,
-``PENDING`` is cleared, and ``COMMIT_STATUS.DONE`` and ``IRQ_STATUS.COMMIT_DONE``
-are set. With no lock the commit therefore applies one clock after the write.
+shadow value. The units see only the active set, which is loaded from the shadow
+set by a commit. Two registers are not shadowed and act on the edge that
+completes their write: ``EQ_TAP_SEL``, which only selects the tap for readback,
+and ``CAP_CTRL``.
 
-While the synchronizer is in frame lock a commit stays pending until lock is lost.
-Scheduling the switch one frame ahead across the units upstream of the
-synchronizer, so that a commit can take effect at a frame start in lock, is a
-later addition, and in this release ``PENDING`` can stay set for as long as lock
-holds. ``PENDING`` is the status bit that shows a commit in flight.
+Writing 1 to ``CTRL.COMMIT`` raises the commit request ``o_commit_req`` for the
+one clock after the edge that completes the write. The commit sequencer
+(``rdm_commit``, see the commit chapter of the unit specification) decides when
+each group of active registers takes its shadow values and answers with one
+strobe per group in ``i_commit_apply``. On every edge at which a strobe is high,
+the active registers of that group are loaded from the shadow set as it stands
+before that edge. Out of frame lock every strobe rises one clock after the
+request, so with a request raised after edge c the whole active set is loaded on
+edge c+2. In frame lock the sequencer targets one frame start and raises each
+group's strobe at the clock that its chapter gives for that group.
 
-When the scheduling is added, a commit in lock will target one frame start for
-every unit: the first frame start that lies at least the minimum lead ahead of
-the request, where the lead covers the synchronizer's delay and the fixed
-latencies of every unit upstream of it. The target can be several frames away
-for short frames. A unit that compares for equality would otherwise never switch,
-and one that compares for greater-or-equal would switch inside the new frame.
+=========  ==================================================  =======================================
+group      registers                                           active structure
+=========  ==================================================  =======================================
+front      ``FRONT_CTRL``, ``FRONT_DC``, ``FRONT_IQ``,         ``o_front_cfg``
+           ``FRONT_AGC``
+decim      ``DECIM``                                           ``o_decim_cfg``
+derot      ``DEROT_FREQ``, ``DEROT_RAMP``, ``DEROT_CTRL``      ``o_derot_cfg``
+mfilt      ``MFILT_AGC_CTRL``, ``MFILT_AGC``,                  ``o_mfilt_cfg``
+           ``MFILT_COEF_k``
+ted        ``TED_KP``, ``TED_KI``, ``TED_COMP``,               ``o_ted_cfg``, ``o_ictl_cfg.step``
+           ``TED_CTRL``, ``TED_LOCK``, ``ICTL_STEP_LO``,
+           ``ICTL_STEP_HI``
+bank       ``FRAME_UW_LO``, ``FRAME_UW_HI``, ``FRAME_LEN``,    inactive bank of ``o_frame_cfg``,
+           ``FRAME_MODE``                                      ``o_bank`` inverted
+other      ``DROPOUT``, ``SYNC_*``, ``CARRIER_CTRL``,          ``o_ictl_cfg.dropout_limit``,
+           ``DEMAP_*``, ``EQ_CTRL``, ``EQ_RADIUS``,            ``o_sync_cfg``, ``o_carrier_cfg``,
+           ``TRACK_*``, ``FLL_*``                              ``o_demap_cfg``, ``o_eq_cfg``,
+                                                               ``o_track_cfg``, ``o_fll_cfg``
+=========  ==================================================  =======================================
+
+``o_eq_cfg.tap_sel`` follows ``EQ_TAP_SEL`` directly. ``COMMIT_STATUS`` shows the
+sequencer's ``i_commit_stat`` (``PENDING``, ``IN_FLIGHT``, ``DONE``) as it is at
+the edge that ends the setup phase, and ``BANK`` is the current ``o_bank``.
+``IRQ_STATUS.COMMIT_DONE`` is set by every rising edge of ``i_commit_stat.done``
+through the event register stage below. Requests that meet an earlier commit
+are queued or merged by the sequencer as its chapter states.
 
 The frame configuration is banked. ``o_frame_cfg[o_bank]`` is the active bank, the
 synchronizer samples ``o_bank`` at each frame start, and units downstream of the
-synchronizer select the bank per symbol from the tag. A commit writes only the
-inactive bank, so the bank in use never changes under a frame. The other
-configuration structures are not banked and change on the commit edge.
+synchronizer select the bank per symbol from the tag. The bank strobe writes only
+the inactive bank, so the bank in use never changes under a frame. The other
+configuration structures are not banked and change on their strobe edge.
 
 The following orders are fixed where requests meet:
 
 ========================================================  ======================================================================
 requests that meet                                        outcome
 ========================================================  ======================================================================
-commit request while a commit is pending                  merged with it, one commit applies, ``DONE`` is cleared
-commit request completing on the applying edge            merged into that commit, ``DONE`` is set
-commit request while ``DONE`` is set                      ``DONE`` is cleared on the edge that completes the request
-shadow write while a commit is pending                    included if it completes before the applying edge
-shadow write completing on the applying edge              not included (the commit copies the value before that edge)
-frame start in the cycle before the applying edge         synchronizer samples the old ``o_bank`` and the old active bank
-lock rising while a commit is pending                     commit stays pending
-two commits without a frame in between                    allowed, but the second overwrites the bank the first left, see below
+shadow write completing before a group's strobe edge      included in that group
+shadow write completing on a group's strobe edge          not included (the strobe copies the value before that edge)
+frame start in the cycle before the bank strobe edge      synchronizer samples the old ``o_bank`` and the old active bank
+two bank strobes without a frame start in between         the second overwrites the bank the first one filled
+``CTRL.COMMIT`` and ``CTRL.CNT_CLEAR`` in one write       both act
 ========================================================  ======================================================================
-
-Because a frame can still be in the chain after its bank has become inactive,
-software must leave one frame time between two commits. Nothing in this release
-enforces it.
 
 Counters
 --------
 
-Every event field of an ``*_evt_t`` input has a 32-bit counter. A field of type
-``evt_cnt_t`` adds its value (0 to 63) every clock, and a one-bit field adds one
-per clock in which it is high. A counter saturates at 0xFFFFFFFF and never wraps.
-Event inputs are registered once, so an event sampled on edge t is in the counter
-after edge t+1 and is seen by a read whose setup phase ends at edge t+2 or later.
+Every event field of an ``*_evt_t`` input, and ``i_dropout.start``, has a 32-bit
+counter. A field of type ``evt_cnt_t`` adds its value (0 to 63) every clock, and
+a one-bit field adds one per clock in which it is high. A counter saturates at
+0xFFFFFFFF and never wraps. Event inputs are registered once, so an event sampled
+on edge t is in the counter after edge t+1 and is seen by a read whose setup
+phase ends at edge t+2 or later.
 
 A counter is cleared by any write to it with a strobe bit set (the data is
 ignored), or all counters at once by writing 1 to ``CTRL.CNT_CLEAR``. Let edge c
@@ -227,8 +257,12 @@ Each bit of ``IRQ_STATUS`` is set by its event through the same register stage
 as the counters, so an event sampled on edge t sets the bit on edge t+1. A bit
 stays set until software writes 1 to it. When a W1C write and a new event for the
 same bit meet, the bit stays set, by the same rule as the counters: an event
-sampled on edge c-1 or later, where c completes the write, leaves the bit set. Bits are set whatever ``IRQ_ENABLE``
-holds, and the enable only masks ``o_irq``.
+sampled on edge c-1 or later, where c completes the write, leaves the bit set.
+Bits are set whatever ``IRQ_ENABLE`` holds, and the enable only masks ``o_irq``.
+``COMMIT_DONE`` and ``CAPTURE_DONE`` come from state inside the block and are
+set on the edge after the change that causes them (the rise of
+``i_commit_stat.done`` sampled on edge t sets the bit on edge t+1, and the
+capture sets ``CAPTURE_DONE`` on the edge after its last row is written).
 
 Register map
 ------------
@@ -246,7 +280,7 @@ control                 0x0008      ``CTRL``, ``COMMIT_STATUS``, ``IRQ_STATUS``,
 status                  0x0100      lock, estimates, levels
 front end               0x0200      ``front_cfg_t``
 derotator               0x0220      ``derot_cfg_t``
-timing controller       0x0240      ``ictl_cfg_t``, decimation, dropout
+timing controller       0x0240      ``ictl_cfg_t``, ``decim_cfg_t``
 timing detector         0x0260      ``ted_cfg_t``
 matched filter          0x0280      ``mfilt_cfg_t`` gain control
 matched filter taps     0x0300      ``mfilt_cfg_t`` coefficients
@@ -254,10 +288,12 @@ synchronizer            0x0380      ``sync_cfg_t``
 frame format            0x03A0      ``frame_cfg_t``
 carrier recovery        0x03C0      ``carrier_cfg_t``
 demapper                0x03E0      ``demap_cfg_t``
-later units             0x0400      equalizer, tracking PLL, FLL
+equalizer               0x0400      ``eq_cfg_t``
+carrier tracking        0x0420      ``track_cfg_t``
+frequency-locked loop   0x0440      ``fll_cfg_t``
 capture control         0x0500      ``CAP_CTRL``, ``CAP_STATUS``
 counters                0x1000      one per event field
-capture window          0x8000      ``CAP_DATA``, 4,096 words
+capture window          0x8000      ``CAP_DATA_n``, 4,096 words
 ======================  ==========  ====================================================
 
 Identification and control
@@ -266,7 +302,7 @@ Identification and control
 ======  =================  ======  =====================================================
 offset  register           access  reset
 ======  =================  ======  =====================================================
-0x0000  ``ID``             RO      0x52444D01
+0x0000  ``ID``             RO      0x52444D02
 0x0004  ``BUILD``          RO      0x00000310 (gateway), 0x00000404 (telemetry)
 0x0008  ``CTRL``           W1P     0x00000000
 0x000C  ``COMMIT_STATUS``  RO      0x00000000
@@ -278,21 +314,22 @@ offset  register           access  reset
 register           bits    field             meaning
 =================  ======  ================  ============================================
 ``ID``             31:8    ``NAME``          0x52444D, ASCII "RDM"
-``ID``             7:0     ``REVISION``      register map revision, 1
+``ID``             7:0     ``REVISION``      register map revision, 2
 ``BUILD``          7:0     ``LANES``         L, 16 or 4
 ``BUILD``          8       ``HAS_EQ``        equalizer built
 ``BUILD``          9       ``HAS_APSK``      16APSK and 32APSK allowed
 ``BUILD``          10      ``HAS_SOFT``      soft-symbol stream built
 ``CTRL``           0       ``COMMIT``        request a commit
 ``CTRL``           1       ``CNT_CLEAR``     clear every counter
-``COMMIT_STATUS``  0       ``PENDING``       a commit is requested and not yet applied
-``COMMIT_STATUS``  1       ``DONE``          the last requested commit has been applied
+``COMMIT_STATUS``  0       ``PENDING``       ``i_commit_stat.pending``, a request waits
+``COMMIT_STATUS``  1       ``DONE``          ``i_commit_stat.done``, the last commit has reached the output
 ``COMMIT_STATUS``  2       ``BANK``          current ``o_bank``
+``COMMIT_STATUS``  3       ``IN_FLIGHT``     ``i_commit_stat.in_flight``, a commit is being applied
 =================  ======  ================  ============================================
 
 ``IRQ_STATUS`` and ``IRQ_ENABLE`` share one layout. The event of each bit is the
 input field named, and the bit is set in any clock in which that field is
-non-zero.
+non-zero. Bits 31:20 read 0.
 
 ===  ===================  ===========================================================
 bit  name                 set by
@@ -303,16 +340,22 @@ bit  name                 set by
 3    ``FRAME_LOSS``       ``i_sync_evt.lock_loss``
 4    ``HDR_FAIL``         ``i_sync_evt.hdr_fail``, frame dropped on a failed header
 5    ``HDR_MISMATCH``     ``i_sync_evt.hdr_mismatch``, frame dropped on a header mismatch
-6    ``SLIP``             ``i_sync_evt.slip``
-7    ``SLIP_DROP``        ``i_sync_evt.slip_drop``, frame dropped around a slip
+6    ``TIMING_SLIP``      ``i_sync_evt.slip``, unique word one symbol off
+7    ``SLIP_DROP``        ``i_sync_evt.slip_drop``, frame dropped around a timing slip
 8    ``OBUF_DROP``        ``i_obuf_evt.frame_drop``, frame dropped at the full LLR buffer
 9    ``OBUF_ABORT``       ``i_obuf_evt.frame_abort``, LLR frame completed with the abort flag
 10   ``SOFT_DROP``        ``i_soft_evt.frame_drop``
 11   ``SOFT_ABORT``       ``i_soft_evt.frame_abort``
-12   ``SATURATION``       any saturation or clamp event (the counters 0 to 10, 21 and 23)
-13   ``COMMIT_DONE``      a commit applied
+12   ``SATURATION``       any saturation or clamp event, see the counter table
+13   ``COMMIT_DONE``      rise of ``i_commit_stat.done``
 14   ``MER_DONE``         ``i_demap_evt.mer_done``
 15   ``UW_MISS``          ``i_sync_evt.uw_miss``
+16   ``CYCLE_SLIP``       ``i_track_evt.slip``
+17   ``DROPOUT``          ``i_dropout.start``
+18   ``FRAME_DROP``       any frame lost: ``hdr_fail``, ``hdr_mismatch`` or ``slip_drop``
+                          of ``i_sync_evt``, ``frame_drop`` of ``i_obuf_evt`` or
+                          ``i_soft_evt``, ``i_track_evt.slip_abort``
+19   ``CAPTURE_DONE``     the capture has written its last row
 ===  ===================  ===========================================================
 
 Status
@@ -348,11 +391,26 @@ offset  register            bits     field                               source
 0x0134  ``NVAR_EST``        15:0     ``NVAR``                            ``i_demap_stat.nvar``
 0x0138  ``OBUF_LEVEL``      9:0      ``LLR_LEVEL``                       ``i_obuf_stat.level``
 0x0138  ``OBUF_LEVEL``      25:16    ``SOFT_LEVEL``                      ``i_soft_stat.level``
+0x013C  ``FLL_FREQ_EST``    31:0     ``FREQ``                            ``i_fll_stat.freq``
+0x0140  ``FLL_STATE``       0        ``TRACKING``                        ``i_fll_stat.tracking``
+0x0140  ``FLL_STATE``       1        ``INTERP_EN``                       ``i_fll_stat.interp_en``
+0x0140  ``FLL_STATE``       31:16    ``RESIDUAL``                        ``i_fll_stat.residual``
+0x0144  ``TRACK_EST``       15:0     ``PHASE``                           ``i_track_stat.phase``
+0x0144  ``TRACK_EST``       31:16    ``FREQ``                            ``i_track_stat.freq``
+0x0148  ``TRACK_UW_ERR``    15:0     ``UW_ERROR``                        ``i_track_stat.uw_error``
+0x014C  ``EQ_STATE``        0        ``DD``                              ``i_eq_stat.dd``
+0x014C  ``EQ_STATE``        1        ``ADAPTING``                        ``i_eq_stat.adapting``
+0x014C  ``EQ_STATE``        2        ``FROZEN``                          ``i_eq_stat.frozen``
+0x0150  ``EQ_TAP``          15:0     ``TAP_IM``                          ``i_eq_stat.tap.im``
+0x0150  ``EQ_TAP``          31:16    ``TAP_RE``                          ``i_eq_stat.tap.re``
 ======  ==================  =======  ==================================  =====================================
 
 A read of ``TED_INTEG_LO`` also copies bits 33:32 of the integrator into a holding
 register, and ``TED_INTEG_HI`` returns the holding register, so reading LO then HI
 gives one consistent 34-bit value. The holding register resets to zero.
+
+In the telemetry build the equalizer is not built, and ``EQ_STATE`` and
+``EQ_TAP`` read the tie-off values of ``rdm_top`` (zero).
 
 Front end
 ~~~~~~~~~
@@ -403,29 +461,27 @@ Timing controller, decimation and dropout
 ``ictl_cfg_t`` as u2.32. The reset value 0x1_33333333 is H = 1.2, that is 2.4
 samples per symbol. The step is checked when a commit is requested, not when it is
 written, because it spans two registers: a commit request while the shadow step is
-below 0x1_00000000 (1.0) or above 0x2_80000000 (2.5) gives PSLVERR and sets no
-commit.
+below 0x1_00000000 (1.0) or above 0x2_80000000 (2.5) gives PSLVERR and raises no
+request.
 
-``DECIM`` and ``DROPOUT`` belong to the decimator and the dropout watchdog, which
-are not built in this release. They are plain storage in the shadow set, with no
-active copy and no effect.
+``DECIM`` holds the number of halfband stages in use, so the decimation is
+2^``stages``. ``DROPOUT`` holds ``ictl_cfg_t.dropout_limit``, the number of
+clocks for which the input valid may stay low before a dropout starts. A limit of
+0 disables the watchdog.
 
 ======  =================  =======  ==================  ============  =========================
 offset  register           bits     field               reset         check
 ======  =================  =======  ==================  ============  =========================
 0x0240  ``ICTL_STEP_LO``   31:0     ``step[31:0]``      0x33333333    at commit
 0x0244  ``ICTL_STEP_HI``   1:0      ``step[33:32]``     1             at commit
-0x0248  ``DECIM``          2:0      ``factor`` k,       0             0 to 5, else PSLVERR
-                                    decimation by 2^k
-0x024C  ``DROPOUT``        23:0     ``clocks`` of low   4096          none
-                                    valid before a
-                                    dropout
+0x0248  ``DECIM``          2:0      ``stages``          0             0 to 5, else PSLVERR
+0x024C  ``DROPOUT``        15:0     ``dropout_limit``   4096          none
 ======  =================  =======  ==================  ============  =========================
 
 Timing detector and loop filter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-All RW, ``ted_cfg_t``.
+All RW, ``ted_cfg_t``. Bits 15:0 of ``TED_COMP`` are unused and read 0.
 
 ======  ===================  =======  ==================  ============
 offset  register             bits     field               reset
@@ -434,7 +490,6 @@ offset  register             bits     field               reset
 0x0260  ``TED_KP``           21:16    ``kp_exp``          14
 0x0264  ``TED_KI``           15:0     ``ki_mant``         0x4000
 0x0264  ``TED_KI``           21:16    ``ki_exp``          22
-0x0268  ``TED_COMP``         15:0     ``kdet``            0
 0x0268  ``TED_COMP``         31:16    ``comp_sd``         0
 0x026C  ``TED_CTRL``         0        ``hold``            0
 0x026C  ``TED_CTRL``         1        ``clear``           0
@@ -539,101 +594,173 @@ offset  register             bits     field               reset
 
 Register reset values: ``DEMAP_CTRL`` 0x0100000A, ``DEMAP_RING`` 0x45002900.
 
-Later units
-~~~~~~~~~~~
+Equalizer
+~~~~~~~~~
 
-The equalizer, the tracking PLL and the frequency-locked loop are not built in
-this release. Their registers are plain RW storage with no active copy and no
-effect, so software written for the full design can program them now. They are
-present in both builds.
+RW, ``eq_cfg_t``. ``mode`` is 0 auto (CMA, then decision-directed once the
+switch rule of the equalizer chapter holds), 1 CMA, 2 decision-directed and 3
+off (centre tap only). ``restart`` is a level like the other control bits, so
+software sets it, commits, then clears it and commits again. ``EQ_TAP_SEL`` is
+not shadowed, and ``EQ_TAP`` shows the selected tap from the clock after the write
+on. The registers are present in both builds and have no effect in the
+telemetry build.
 
 ======  ===================  =======  ==================  ============
 offset  register             bits     field               reset
 ======  ===================  =======  ==================  ============
-0x0400  ``EQ_CTRL``          0        ``enable``          1
-0x0400  ``EQ_CTRL``          1        ``dd_force``        0
+0x0400  ``EQ_CTRL``          1:0      ``mode``            0
+0x0400  ``EQ_CTRL``          2        ``freeze``          0
+0x0400  ``EQ_CTRL``          3        ``restart``         0
 0x0400  ``EQ_CTRL``          11:8     ``cma_shift``       10
-0x0400  ``EQ_CTRL``          15:12    ``lms_shift``       12
-0x0404  ``EQ_MER_THRESH``    15:0     ``mer_thresh``      0x0C00
-0x0420  ``PLL_CTRL``         0        ``enable``          1
-0x0420  ``PLL_CTRL``         31:16    ``slip_thresh``     0x1000
-0x0424  ``PLL_GAIN``         15:0     ``kp``              0x0100
-0x0424  ``PLL_GAIN``         31:16    ``ki``              0x0004
-0x0440  ``FLL_CTRL``         0        ``enable``          1
-0x0440  ``FLL_CTRL``         1        ``track_en``        1
-0x0444  ``FLL_GAIN``         15:0     ``pull_gain``       0x0400
-0x0444  ``FLL_GAIN``         31:16    ``track_gain``      0x0040
+0x0400  ``EQ_CTRL``          15:12    ``dd_shift``        12
+0x0400  ``EQ_CTRL``          21:16    ``mer_shift``       4
+0x0404  ``EQ_RADIUS``        15:0     ``cma_radius``      0x1000
+0x0408  ``EQ_TAP_SEL``       3:0      ``tap_sel``         0
 ======  ===================  =======  ==================  ============
 
-Register reset values: ``EQ_CTRL`` 0x0000CA01, ``EQ_MER_THRESH`` 0x00000C00,
-``PLL_CTRL`` 0x10000001, ``PLL_GAIN`` 0x00040100, ``FLL_CTRL`` 0x00000003,
-``FLL_GAIN`` 0x00400400.
+Register reset values: ``EQ_CTRL`` 0x0004CA00, ``EQ_RADIUS`` 0x00001000,
+``EQ_TAP_SEL`` 0.
+
+Carrier tracking
+~~~~~~~~~~~~~~~~
+
+RW, ``track_cfg_t``. ``slip_limit`` is a phase in units of 2^-16 of a turn.
+
+======  ===================  =======  ==================  ============
+offset  register             bits     field               reset
+======  ===================  =======  ==================  ============
+0x0420  ``TRACK_CTRL``       0        ``enable``          1
+0x0420  ``TRACK_CTRL``       1        ``hold``            0
+0x0420  ``TRACK_CTRL``       31:16    ``slip_limit``      0x1000
+0x0424  ``TRACK_GAIN``       4:0      ``kp_shift``        6
+0x0424  ``TRACK_GAIN``       12:8     ``ki_shift``        12
+======  ===================  =======  ==================  ============
+
+Register reset values: ``TRACK_CTRL`` 0x10000001, ``TRACK_GAIN`` 0x00000C06.
+
+Frequency-locked loop
+~~~~~~~~~~~~~~~~~~~~~
+
+RW, ``fll_cfg_t``.
+
+======  ===================  =======  ==================  ============
+offset  register             bits     field               reset
+======  ===================  =======  ==================  ============
+0x0440  ``FLL_CTRL``         0        ``enable``          1
+0x0440  ``FLL_CTRL``         1        ``hold``            0
+0x0440  ``FLL_CTRL``         2        ``clear``           0
+0x0440  ``FLL_CTRL``         3        ``track_only``      0
+0x0444  ``FLL_GAIN``         4:0      ``pull_shift``      6
+0x0444  ``FLL_GAIN``         12:8     ``track_shift``     10
+0x0448  ``FLL_LIMIT``        15:0     ``interp_limit``    0x0200
+======  ===================  =======  ==================  ============
+
+Register reset values: ``FLL_CTRL`` 0x00000001, ``FLL_GAIN`` 0x00000A06,
+``FLL_LIMIT`` 0x00000200.
 
 Capture
 ~~~~~~~
 
-The capture buffer holds 4,096 final soft symbols in one-port RAM. It is not built
-in this release. ``CAP_CTRL`` is plain storage, ``CAP_STATUS`` reads zero, and
-every read of ``CAP_DATA`` gives PSLVERR because no capture is ever available.
-In the full design ``ARM`` starts a capture, at once or at the next frame start
-as ``AT_FRAME`` selects, reads of the window give PSLVERR while it fills, and
-afterwards each read returns one symbol with one wait state.
+The capture buffer holds 4,096 final soft symbols (16-bit I and Q) taken from
+``i_cap_valid`` and ``i_cap_syms``, the words that leave carrier recovery. It is
+a one-port RAM of 512 rows, and every valid word fills one row whatever its
+tags, so symbol n of the capture is symbol n mod 8 of the (n div 8)-th word
+captured.
+
+``CAP_CTRL`` is not shadowed. A write with ``ARM`` set starts a new capture and
+discards any earlier one (``AVAILABLE`` clears). With ``AT_FRAME`` 0, as it
+stands after the write, the first word captured is the first valid word after
+the edge that completes the write. With ``AT_FRAME`` 1 the capture waits
+(``WAITING``) for the first valid word that holds a symbol tagged ``sof``, and
+that word is row 0. ``SOF_LANE`` then gives the position of the ``sof`` symbol in
+it, so the frame starts at capture symbol ``SOF_LANE``. With ``AT_FRAME`` 0
+``SOF_LANE`` reads 0. A write with ``ARM`` set while a capture waits or fills
+restarts it.
+
+The capture is done on the edge that samples the word of row 511. ``FILLING``
+clears and ``AVAILABLE`` sets on that edge, and ``IRQ_STATUS.CAPTURE_DONE`` is
+set on the next. From then on each read of ``CAP_DATA_n`` returns symbol n, with I in
+bits 31:16 and Q in bits 15:0, and one wait state. While ``AVAILABLE`` is 0 every
+read of the window gives PSLVERR, with no wait state.
 
 ======  ================  ======  ========  ==================  ======
 offset  register          access  bits      field               reset
 ======  ================  ======  ========  ==================  ======
-0x0500  ``CAP_CTRL``      RW      0         ``ARM``             0
+0x0500  ``CAP_CTRL``      W1P     0         ``ARM``             0
 0x0500  ``CAP_CTRL``      RW      1         ``AT_FRAME``        0
 0x0504  ``CAP_STATUS``    RO      0         ``FILLING``         0
 0x0504  ``CAP_STATUS``    RO      1         ``AVAILABLE``       0
-0x8000  ``CAP_DATA_n``    RO      15:0      I of symbol n       --
-0x8000  ``CAP_DATA_n``    RO      31:16     Q of symbol n       --
+0x0504  ``CAP_STATUS``    RO      2         ``WAITING``         0
+0x0504  ``CAP_STATUS``    RO      6:4       ``SOF_LANE``        0
+0x0504  ``CAP_STATUS``    RO      24:16     ``ROWS``            0
+0x8000  ``CAP_DATA_n``    RO      15:0      Q of symbol n       --
+0x8000  ``CAP_DATA_n``    RO      31:16     I of symbol n       --
 ======  ================  ======  ========  ==================  ======
 
-``CAP_DATA_n`` is at 0x8000 + 4n, n = 0 to 4095.
+``CAP_DATA_n`` is at 0x8000 + 4n, n = 0 to 4095. ``FILLING`` is 1 from the arming
+write until the capture is done, including while it waits. ``ROWS`` is the
+number of rows written by the current capture (0 to 511), and it reads 0 once the
+capture is done. Reset leaves the capture idle (all of ``CAP_STATUS`` 0).
 
 Event counters
 ~~~~~~~~~~~~~~
 
-Counter n is at 0x1000 + 4n. Every counter is WC and resets to 0.
+Counter n is at 0x1000 + 4n. Every counter is WC and resets to 0. The last
+column marks the events that set ``IRQ_STATUS.SATURATION``.
 
-===  ========================  ===========================
-n    register                  event
-===  ========================  ===========================
-0    ``CNT_FRONT_DC_SAT``      ``i_front_evt.dc_sat``
-1    ``CNT_FRONT_IQ_SAT``      ``i_front_evt.iq_sat``
-2    ``CNT_FRONT_AGC_SAT``     ``i_front_evt.agc_sat``
-3    ``CNT_FRONT_LOOP_SAT``    ``i_front_evt.loop_sat``
-4    ``CNT_DEROT_FREQ_SAT``    ``i_derot_evt.freq_sat``
-5    ``CNT_DEROT_MULT_SAT``    ``i_derot_evt.mult_sat``
-6    ``CNT_MFILT_OUT_SAT``     ``i_mfilt_evt.out_sat``
-7    ``CNT_MFILT_GAIN_SAT``    ``i_mfilt_evt.gain_sat``
-8    ``CNT_MFILT_LOOP_SAT``    ``i_mfilt_evt.loop_sat``
-9    ``CNT_ICTL_CLAMP``        ``i_ictl_evt.clamp``
-10   ``CNT_TED_INT_SAT``       ``i_ted_evt.int_sat``
-11   ``CNT_TED_LOCK_GAIN``     ``i_ted_evt.lock_gain``
-12   ``CNT_TED_LOCK_LOSS``     ``i_ted_evt.lock_loss``
-13   ``CNT_SYNC_FRAME_OK``     ``i_sync_evt.frame_ok``
-14   ``CNT_SYNC_UW_MISS``      ``i_sync_evt.uw_miss``
-15   ``CNT_SYNC_SLIP``         ``i_sync_evt.slip``
-16   ``CNT_SYNC_SLIP_DROP``    ``i_sync_evt.slip_drop``
-17   ``CNT_SYNC_HDR_FAIL``     ``i_sync_evt.hdr_fail``
-18   ``CNT_SYNC_HDR_MISM``     ``i_sync_evt.hdr_mismatch``
-19   ``CNT_SYNC_LOCK_GAIN``    ``i_sync_evt.lock_gain``
-20   ``CNT_SYNC_LOCK_LOSS``    ``i_sync_evt.lock_loss``
-21   ``CNT_CARRIER_ROT_SAT``   ``i_carrier_evt.rot_sat``
-22   ``CNT_CARRIER_REF_MISS``  ``i_carrier_evt.ref_miss``
-23   ``CNT_DEMAP_LLR_SAT``     ``i_demap_evt.llr_sat``
-24   ``CNT_DEMAP_MER_DONE``    ``i_demap_evt.mer_done``
-25   ``CNT_OBUF_FRAME_OUT``    ``i_obuf_evt.frame_out``
-26   ``CNT_OBUF_FRAME_DROP``   ``i_obuf_evt.frame_drop``
-27   ``CNT_OBUF_FRAME_ABORT``  ``i_obuf_evt.frame_abort``
-28   ``CNT_SOFT_FRAME_OUT``    ``i_soft_evt.frame_out``
-29   ``CNT_SOFT_FRAME_DROP``   ``i_soft_evt.frame_drop``
-30   ``CNT_SOFT_FRAME_ABORT``  ``i_soft_evt.frame_abort``
-===  ========================  ===========================
+===  ==========================  ===============================  ==========
+n    register                    event                            saturation
+===  ==========================  ===============================  ==========
+0    ``CNT_FRONT_DC_SAT``        ``i_front_evt.dc_sat``           yes
+1    ``CNT_FRONT_IQ_SAT``        ``i_front_evt.iq_sat``           yes
+2    ``CNT_FRONT_AGC_SAT``       ``i_front_evt.agc_sat``          yes
+3    ``CNT_FRONT_LOOP_SAT``      ``i_front_evt.loop_sat``         yes
+4    ``CNT_DEROT_FREQ_SAT``      ``i_derot_evt.freq_sat``         yes
+5    ``CNT_DEROT_MULT_SAT``      ``i_derot_evt.mult_sat``         yes
+6    ``CNT_MFILT_OUT_SAT``       ``i_mfilt_evt.out_sat``          yes
+7    ``CNT_MFILT_GAIN_SAT``      ``i_mfilt_evt.gain_sat``         yes
+8    ``CNT_MFILT_LOOP_SAT``      ``i_mfilt_evt.loop_sat``         yes
+9    ``CNT_ICTL_CLAMP``          ``i_ictl_evt.clamp``             yes
+10   ``CNT_TED_INT_SAT``         ``i_ted_evt.int_sat``            yes
+11   ``CNT_TED_LOCK_GAIN``       ``i_ted_evt.lock_gain``
+12   ``CNT_TED_LOCK_LOSS``       ``i_ted_evt.lock_loss``
+13   ``CNT_SYNC_FRAME_OK``       ``i_sync_evt.frame_ok``
+14   ``CNT_SYNC_UW_MISS``        ``i_sync_evt.uw_miss``
+15   ``CNT_SYNC_SLIP``           ``i_sync_evt.slip``
+16   ``CNT_SYNC_SLIP_DROP``      ``i_sync_evt.slip_drop``
+17   ``CNT_SYNC_HDR_FAIL``       ``i_sync_evt.hdr_fail``
+18   ``CNT_SYNC_HDR_MISM``       ``i_sync_evt.hdr_mismatch``
+19   ``CNT_SYNC_LOCK_GAIN``      ``i_sync_evt.lock_gain``
+20   ``CNT_SYNC_LOCK_LOSS``      ``i_sync_evt.lock_loss``
+21   ``CNT_CARRIER_ROT_SAT``     ``i_carrier_evt.rot_sat``        yes
+22   ``CNT_CARRIER_REF_MISS``    ``i_carrier_evt.ref_miss``
+23   ``CNT_DEMAP_LLR_SAT``       ``i_demap_evt.llr_sat``          yes
+24   ``CNT_DEMAP_MER_DONE``      ``i_demap_evt.mer_done``
+25   ``CNT_OBUF_FRAME_OUT``      ``i_obuf_evt.frame_out``
+26   ``CNT_OBUF_FRAME_DROP``     ``i_obuf_evt.frame_drop``
+27   ``CNT_OBUF_FRAME_ABORT``    ``i_obuf_evt.frame_abort``
+28   ``CNT_SOFT_FRAME_OUT``      ``i_soft_evt.frame_out``
+29   ``CNT_SOFT_FRAME_DROP``     ``i_soft_evt.frame_drop``
+30   ``CNT_SOFT_FRAME_ABORT``    ``i_soft_evt.frame_abort``
+31   ``CNT_DECIM_SAT``           ``i_decim_evt.sat``              yes
+32   ``CNT_FLL_FREQ_SAT``        ``i_fll_evt.freq_sat``           yes
+33   ``CNT_FLL_EST_SAT``         ``i_fll_evt.est_sat``            yes
+34   ``CNT_FLL_STAGE``           ``i_fll_evt.stage_change``
+35   ``CNT_TRACK_SLIP``          ``i_track_evt.slip``
+36   ``CNT_TRACK_SLIP_ABORT``    ``i_track_evt.slip_abort``
+37   ``CNT_TRACK_INT_SAT``       ``i_track_evt.int_sat``          yes
+38   ``CNT_EQ_RESTART``          ``i_eq_evt.restart``
+39   ``CNT_EQ_UW_RESTART``       ``i_eq_evt.uw_restart``
+40   ``CNT_EQ_TAP_SAT``          ``i_eq_evt.tap_sat``             yes
+41   ``CNT_EQ_ACC_SAT``          ``i_eq_evt.acc_sat``             yes
+42   ``CNT_DEMAP_NVAR_SAT``      ``i_demap_evt.nvar_sat``         yes
+43   ``CNT_DROPOUT``             ``i_dropout.start``
+===  ==========================  ===============================  ==========
 
-The soft-stream counters stay at zero in the gateway build.
+A frame cut by a dropout after the output buffer admitted it is counted by
+``CNT_OBUF_FRAME_ABORT`` (and ``CNT_SOFT_FRAME_ABORT``), so these two counters
+are the frames aborted by a dropout. The soft-stream counters stay at zero in the
+gateway build, and the equalizer counters in the telemetry build.
 
 RAM wrapper
 -----------

@@ -5,16 +5,20 @@ module rdm_compact
     parameter int WORD_PTS = GW_WORD_PTS,
     localparam int COUNT_W = $clog2(LANES + 1)
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_valid,
-    input  logic [ COUNT_W-1:0] i_count,
-    input  logic                i_parity,
-    input  sym_t [   LANES-1:0] i_pts,
-    input  logic [  FREQ_W-1:0] i_freq,
-    output logic                o_valid,
-    output sym_t [WORD_PTS-1:0] o_pts,
-    output logic [  FREQ_W-1:0] o_freq
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the flush runs from the start pulse until input returns
+    input  dropout_t                i_dropout,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    i_valid,
+    input  logic     [ COUNT_W-1:0] i_count,
+    input  logic                    i_parity,
+    input  sym_t     [   LANES-1:0] i_pts,
+    input  logic     [  FREQ_W-1:0] i_freq,
+    output logic                    o_valid,
+    output sym_t     [WORD_PTS-1:0] o_pts,
+    output logic     [  FREQ_W-1:0] o_freq
 );
 
   localparam int PAIR_PTS = WORD_PTS / WORD_SYMS;
@@ -27,6 +31,8 @@ module rdm_compact
   localparam logic [OCC_W-1:0] HOLD_OCC = OCC_W'(HOLD_SYMS);
   localparam logic [OCC_W-1:0] BUF_OCC = OCC_W'(BUF_SYMS);
   localparam logic [COUNT_W-1:0] MAX_COUNT = COUNT_W'(LANES);
+  localparam int FLUSH_W = $clog2(FLUSH_WORDS + 1);
+  localparam logic [FLUSH_W-1:0] FLUSH_LAST = FLUSH_W'(FLUSH_WORDS - 1);
 
   // pending on-time point
   logic               pend_valid_r;
@@ -38,8 +44,9 @@ module rdm_compact
   assign last_index   = i_count - COUNT_W'(1'b1);
   assign last_on_time = !(i_parity ^ last_index[0]);
 
+  // a dropout discards the pending point, so no symbol pairs across the gap
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_dropout.start) begin
       pend_valid_r <= 1'b0;
     end else if (i_valid && i_count != '0) begin
       pend_valid_r <= last_on_time;
@@ -105,18 +112,42 @@ module rdm_compact
   end
 
   // elastic buffer
-  logic [ OCC_W-1:0] occ_r;
-  sym_t              hold_on_r  [ HOLD_SYMS];
-  sym_t              hold_mid_r [ HOLD_SYMS];
-  logic [FREQ_W-1:0] hold_freq_r[ HOLD_SYMS];
-  logic [ OCC_W-1:0] total;
-  logic              emit;
-  sym_t              merged_on  [BUF_SYMS-1];
-  sym_t              merged_mid [BUF_SYMS-1];
-  logic [FREQ_W-1:0] merged_freq[BUF_SYMS-1];
+  logic [  OCC_W-1:0] occ_r;
+  sym_t               hold_on_r     [ HOLD_SYMS];
+  sym_t               hold_mid_r    [ HOLD_SYMS];
+  logic [ FREQ_W-1:0] hold_freq_r   [ HOLD_SYMS];
+  logic [  OCC_W-1:0] total;
+  logic               emit;
+  sym_t               merged_on     [BUF_SYMS-1];
+  sym_t               merged_mid    [BUF_SYMS-1];
+  logic [ FREQ_W-1:0] merged_freq   [BUF_SYMS-1];
 
-  assign total = occ_r + OCC_W'(new_count_r);
-  assign emit  = total >= WORD_OCC;
+  // flush after a dropout
+  logic               flush_r;
+  logic [FLUSH_W-1:0] flush_count_r;
+  logic               flush_on;
+  logic               emit_full;
+  logic               flush_zero;
+
+  assign total      = occ_r + OCC_W'(new_count_r);
+  assign emit_full  = total >= WORD_OCC;
+  assign flush_on   = flush_r & ~i_valid;
+  assign flush_zero = flush_on & (total == '0);
+  assign emit       = emit_full | flush_on;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r       <= 1'b0;
+      flush_count_r <= '0;
+    end else if (i_dropout.start) begin
+      flush_r       <= 1'b1;
+      flush_count_r <= '0;
+    end else if (i_valid || (flush_zero && flush_count_r == FLUSH_LAST)) begin
+      flush_r <= 1'b0;
+    end else if (flush_zero) begin
+      flush_count_r <= flush_count_r + 1'b1;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < BUF_SYMS - 1; i++) begin
@@ -143,15 +174,15 @@ module rdm_compact
     if (!i_rst_n) begin
       occ_r <= '0;
     end else begin
-      occ_r <= emit ? total - WORD_OCC : total;
+      occ_r <= emit_full ? total - WORD_OCC : (flush_on ? '0 : total);
     end
   end
 
   for (genvar i = 0; i < HOLD_SYMS; i++) begin : g_hold
     always_ff @(posedge i_clk) begin
-      hold_on_r[i]   <= emit ? merged_on[i+WORD_SYMS] : merged_on[i];
-      hold_mid_r[i]  <= emit ? merged_mid[i+WORD_SYMS] : merged_mid[i];
-      hold_freq_r[i] <= emit ? merged_freq[i+WORD_SYMS] : merged_freq[i];
+      hold_on_r[i]   <= emit_full ? merged_on[i+WORD_SYMS] : merged_on[i];
+      hold_mid_r[i]  <= emit_full ? merged_mid[i+WORD_SYMS] : merged_mid[i];
+      hold_freq_r[i] <= emit_full ? merged_freq[i+WORD_SYMS] : merged_freq[i];
     end
   end
 
@@ -164,25 +195,31 @@ module rdm_compact
     end
   end
 
+  // symbols past the buffer fill of a flushed word are zero
   for (genvar s = 0; s < WORD_SYMS; s++) begin : g_word
+    localparam logic [OCC_W-1:0] SLOT = OCC_W'(s);
+    logic present;
+
+    assign present = total > SLOT;
+
     if (PAIR_PTS == 2) begin : g_pair
       always_ff @(posedge i_clk) begin
         if (emit) begin
-          o_pts[2*s]   <= merged_on[s];
-          o_pts[2*s+1] <= merged_mid[s];
+          o_pts[2*s]   <= present ? merged_on[s] : '0;
+          o_pts[2*s+1] <= present ? merged_mid[s] : '0;
         end
       end
     end else begin : g_on_time
       always_ff @(posedge i_clk) begin
         if (emit) begin
-          o_pts[s] <= merged_on[s];
+          o_pts[s] <= present ? merged_on[s] : '0;
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (emit) begin
+    if (emit && !flush_zero) begin
       o_freq <= merged_freq[0];
     end
   end
@@ -196,6 +233,10 @@ module rdm_compact
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r + OCC_W'(new_count_r) <= BUF_OCC);
   a_hold_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r <= HOLD_OCC);
+  a_flush_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_on && !emit_full |=> occ_r == '0);
+  a_flush_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> flush_count_r <= FLUSH_LAST);
 `endif
 
 endmodule

@@ -1,10 +1,12 @@
 module rdm_obuf
   import rdm_pkg::*;
 #(
-    parameter int DATA_W = TDATA_W
+    parameter int DATA_W = TDATA_W,
+    parameter int DROPOUT_WAIT = 1024
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  dropout_t                 i_dropout,
     input  logic                     i_valid,
     input  logic       [ DATA_W-1:0] i_data,
     input  beat_info_t               i_info,
@@ -21,17 +23,24 @@ module rdm_obuf
   localparam int ROW_AW = $clog2(ROWS);
   localparam int USED_W = ROW_AW + 1;
   localparam int NEED_W = USED_W + 1;
+  localparam int LEFT_W = BEATS_W + 1;
   localparam int QROWS = 3;
   localparam int QPTR_W = 2;
+  localparam int WAIT_W = $clog2(DROPOUT_WAIT + 1);
   localparam logic [USED_W:0] ROWS_LIMIT = (USED_W + 1)'(ROWS);
   localparam logic [QPTR_W-1:0] QROWS_LIMIT = QPTR_W'(QROWS);
   localparam logic [QPTR_W-1:0] QPTR_LAST = QPTR_W'(QROWS - 1);
+  localparam logic [WAIT_W-1:0] WAIT_DONE = WAIT_W'(DROPOUT_WAIT);
+  localparam logic [SYM_CNT_W-1:0] PAD_COUNT = SYM_CNT_W'(WORD_SYMS);
+  localparam logic [LEFT_W-1:0] ONE_BEAT = LEFT_W'(1);
 
+  // a pad record stands for its count of zero beats, the last with tlast and the abort flag
   typedef struct packed {
     logic [DATA_W-1:0]    data;
     logic [SYM_CNT_W-1:0] count;
     logic                 last;
     logic                 aborted;
+    logic                 pad;
   } beat_t;
 
   localparam int BEAT_W = $bits(beat_t);
@@ -42,101 +51,160 @@ module rdm_obuf
     beat_t even;
   } row_t;
 
-  // beat to store
-  beat_t in_beat;
+  function automatic beat_t pad_beat(input logic [LEFT_W-1:0] beats);
+    beat_t b;
+    b = '0;
+    b.data[LEFT_W-1:0] = beats;
+    b.count = PAD_COUNT;
+    b.last = 1'b1;
+    b.aborted = 1'b1;
+    b.pad = 1'b1;
+    return b;
+  endfunction
 
-  assign in_beat.data    = i_data;
-  assign in_beat.count   = i_info.count;
-  assign in_beat.last    = i_info.last;
-  assign in_beat.aborted = i_info.last & i_info.aborted;
+  // open frame
+  logic                   open_r;
+  logic  [FRAME_ID_W-1:0] open_id_r;
+  logic  [    LEFT_W-1:0] beats_left_r;
+  logic  [    USED_W-1:0] rows_left_r;
+  logic  [    USED_W-1:0] used_r;
+  logic                   half_r;
+  beat_t                  stage_r;
 
-  // admission
-  logic                  open_r;
-  logic                  open_nxt;
-  logic [FRAME_ID_W-1:0] open_id_r;
-  logic [FRAME_ID_W-1:0] open_id_nxt;
-  logic [    USED_W-1:0] rows_left_r;
-  logic [    USED_W-1:0] rows_left_nxt;
-  logic [    USED_W-1:0] rows_left_upd;
-  logic [    USED_W-1:0] used_r;
-  logic [    USED_W-1:0] used_nxt;
-  logic [    NEED_W-1:0] need;
-  logic                  is_first;
-  logic                  fits;
-  logic                  admit;
-  logic                  drop;
-  logic                  cont;
-  logic                  store;
-  logic                  row_start;
-  logic                  row_done;
-  logic                  closing;
-  logic [    USED_W-1:0] release_rows;
-  logic                  row_pop;
-
-  assign need = (i_info.beats == '0) ? NEED_W'(1) : (i_info.beats >> 1) + NEED_W'(i_info.beats[0]);
-  assign is_first = i_valid & i_info.first;
-  assign fits = ({1'b0, used_r} + need) <= ROWS_LIMIT;
-  assign admit = is_first & ~open_r & fits;
-  assign drop = is_first & ~admit;
-
-  // continuing beats of the open frame, bounded by its reservation
-  logic half_r;
-  logic half_nxt;
-  logic stale_r;
-
-  // a first beat while a frame is open means the open frame lost its tail, so it takes no more
-  // beats, to avoid filling it with a later frame of the same id
-  assign cont = i_valid & ~i_info.first & open_r & ~stale_r & (i_info.frame_id == open_id_r)
-      & (half_r | (rows_left_r != '0));
-  assign store = admit | cont;
-  assign row_start = store & ~half_r;
-  assign row_done = store & (half_r | i_info.last);
-  assign closing = store & i_info.last;
-
-  always_comb begin
-    if (admit) begin
-      rows_left_upd = USED_W'(need) - 1'b1;
-    end else if (row_start) begin
-      rows_left_upd = rows_left_r - 1'b1;
-    end else begin
-      rows_left_upd = rows_left_r;
-    end
-  end
-
-  assign release_rows = closing ? rows_left_upd : '0;
-  assign rows_left_nxt = closing ? '0 : rows_left_upd;
-  assign used_nxt = used_r + (admit ? USED_W'(need) : '0) - release_rows - USED_W'(row_pop);
-  assign half_nxt = store ? ~row_done : half_r;
-
-  always_comb begin
-    open_nxt    = open_r;
-    open_id_nxt = open_id_r;
-    if (admit) begin
-      open_nxt    = ~i_info.last;
-      open_id_nxt = i_info.frame_id;
-    end else if (closing) begin
-      open_nxt = 1'b0;
-    end
-  end
-
-  // row assembly
-  beat_t              stage_r;
-  logic               wr_pend_r;
-  logic  [ROW_AW-1:0] wr_ptr_r;
-  logic  [ROW_AW-1:0] wr_addr_r;
-  row_t               wr_row_r;
+  // dropout wait
+  logic  [    WAIT_W-1:0] wait_r;
 
   always_ff @(posedge i_clk) begin
-    if (row_start) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else if (i_dropout.start) begin
+      wait_r <= WAIT_W'(1);
+    end else if (!i_dropout.active) begin
+      wait_r <= '0;
+    end else if (wait_r != WAIT_DONE) begin
+      wait_r <= wait_r + 1'b1;
+    end
+  end
+
+  // close of the open frame without its last beat
+  logic close_stale;
+  logic close_wait;
+  logic close_any;
+
+  assign close_stale = i_valid & i_info.first & open_r;
+  assign close_wait  = ~i_valid & open_r & (wait_r == WAIT_DONE);
+  assign close_any   = close_stale | close_wait;
+
+  // admission and storing of the input beat
+  logic  [LEFT_W-1:0] declared;
+  logic  [NEED_W-1:0] need;
+  logic               fits;
+  logic               admit;
+  logic               drop;
+  logic               cont;
+  logic               store;
+  logic  [LEFT_W-1:0] left_now;
+  logic               cut;
+  logic               ends;
+  beat_t              in_beat;
+
+  assign declared = (i_info.beats == '0) ? LEFT_W'(1) : LEFT_W'(i_info.beats);
+  assign need = NEED_W'((declared + 1'b1) >> 1);
+  assign fits = ({1'b0, used_r} + need) <= ROWS_LIMIT;
+  assign admit = i_valid & i_info.first & fits;
+  assign drop = i_valid & i_info.first & ~fits;
+  assign cont = i_valid & ~i_info.first & open_r & (i_info.frame_id == open_id_r);
+  assign store = admit | cont;
+  assign left_now = admit ? declared : beats_left_r;
+
+  // an aborted last beat short of the reservation, or one with no symbols, becomes a pad
+  assign cut = i_info.last & i_info.aborted & ((left_now != ONE_BEAT) | (i_info.count == '0));
+  assign ends = i_info.last | (left_now == ONE_BEAT);
+
+  always_comb begin
+    if (cut) begin
+      in_beat = pad_beat(left_now);
+    end else begin
+      in_beat.data = i_data;
+      in_beat.count = i_info.count;
+      in_beat.last = ends;
+      in_beat.aborted = ends & ((i_info.last & i_info.aborted) | ~i_info.last);
+      in_beat.pad = 1'b0;
+    end
+  end
+
+  // row assembly, the close record first and the input beat after it
+  logic              close_row;
+  row_t              close_row_data;
+  logic              half_mid;
+  logic              in_row;
+  row_t              in_row_data;
+  logic              half_nxt;
+  logic [USED_W-1:0] release_close;
+  logic [USED_W-1:0] release_in;
+  logic [USED_W-1:0] rows_left_nxt;
+  logic              row_pop;
+
+  assign close_row = close_any;
+  assign close_row_data = half_r ?
+      '{odd: pad_beat(beats_left_r), even: stage_r}
+      : '{odd: pad_beat(beats_left_r), even: pad_beat(beats_left_r)};
+  assign release_close = half_r ? rows_left_r : rows_left_r - 1'b1;
+  assign half_mid = half_r & ~close_any;
+
+  assign in_row = store & (half_mid | in_beat.last);
+  assign in_row_data = half_mid ?
+      '{odd: in_beat, even: stage_r} :
+      '{odd: in_beat, even: in_beat};
+  assign half_nxt = store ? ~in_row : half_mid;
+
+  always_comb begin
+    logic [USED_W-1:0] left;
+    left = admit ? USED_W'(need) : rows_left_r;
+    if (store && !half_mid) begin
+      left = left - 1'b1;
+    end
+    release_in = (store && in_beat.last) ? left : '0;
+    if (store) begin
+      rows_left_nxt = in_beat.last ? '0 : left;
+    end else begin
+      rows_left_nxt = close_any ? '0 : rows_left_r;
+    end
+  end
+
+  // write queue of two rows, one written per clock
+  localparam logic [1:0] WQ_LIMIT = 2'd2;
+
+  row_t [       1:0] wq_row_r;
+  logic [ROW_AW-1:0] wq_addr_r    [2];
+  logic [       1:0] wq_count_r;
+  logic [       1:0] wq_count_nxt;
+  logic [ROW_AW-1:0] wr_ptr_r;
+  logic              wq_pop;
+  logic [       1:0] wq_push;
+
+  assign wq_push = 2'(close_row) + 2'(in_row);
+  assign wq_pop = wq_count_r != '0;
+  assign wq_count_nxt = wq_count_r - 2'(wq_pop) + wq_push;
+
+  always_ff @(posedge i_clk) begin
+    logic base;
+    if (store && !half_mid) begin
       stage_r <= in_beat;
     end
-    if (row_done) begin
-      wr_addr_r <= wr_ptr_r;
-      if (half_r) begin
-        wr_row_r <= '{odd: in_beat, even: stage_r};
-      end else begin
-        wr_row_r <= '{odd: in_beat, even: in_beat};
-      end
+    // the queue is popped whenever it holds a row, so two rows leave one after the pop
+    base = wq_count_r[1];
+    if (wq_pop) begin
+      wq_row_r[0]  <= wq_row_r[1];
+      wq_addr_r[0] <= wq_addr_r[1];
+    end
+    if (close_row) begin
+      wq_row_r[base]  <= close_row_data;
+      wq_addr_r[base] <= wr_ptr_r;
+    end
+    if (in_row) begin
+      wq_row_r[base|close_row]  <= in_row_data;
+      wq_addr_r[base|close_row] <= wr_ptr_r + ROW_AW'(close_row);
     end
   end
 
@@ -151,10 +219,10 @@ module rdm_obuf
   logic [ROW_AW-1:0] ram_addr;
   logic [ RAM_W-1:0] ram_rdata;
 
-  assign rd_issue = ~wr_pend_r & (rows_avail_r != '0)
+  assign rd_issue = ~wq_pop & (rows_avail_r != '0)
       & ((q_count_r + QPTR_W'(rd_inflight_r)) < QROWS_LIMIT);
-  assign ram_en = wr_pend_r | rd_issue;
-  assign ram_addr = wr_pend_r ? wr_addr_r : rd_ptr_r;
+  assign ram_en = wq_pop | rd_issue;
+  assign ram_addr = wq_pop ? wq_addr_r[0] : rd_ptr_r;
 
   rdm_ram_1p #(
       .DEPTH(ROWS),
@@ -162,9 +230,9 @@ module rdm_obuf
   ) u_ram (
       .i_clk  (i_clk),
       .i_en   (ram_en),
-      .i_we   (wr_pend_r),
+      .i_we   (wq_pop),
       .i_addr (ram_addr),
-      .i_wdata(wr_row_r),
+      .i_wdata(wq_row_r[0]),
       .o_rdata(ram_rdata)
   );
 
@@ -175,6 +243,9 @@ module rdm_obuf
   logic  [QPTR_W-1:0] q_tail_r;
   logic               slot_r;
   beat_t              head_beat;
+  logic  [LEFT_W-1:0] pad_sent_r;
+  logic               pad_final;
+  logic               beat_done;
   logic               handshake;
 
   function automatic logic [QPTR_W-1:0] next_qptr(input logic [QPTR_W-1:0] ptr);
@@ -189,9 +260,11 @@ module rdm_obuf
   end
 
   assign head_beat = slot_r ? head_row.odd : head_row.even;
+  assign pad_final = (pad_sent_r + 1'b1) >= head_beat.data[LEFT_W-1:0];
   assign o_tvalid = i_rst_n & (q_count_r != '0);
   assign handshake = o_tvalid & i_tready;
-  assign row_pop = handshake & (slot_r | head_beat.last);
+  assign beat_done = handshake & (~head_beat.pad | pad_final);
+  assign row_pop = beat_done & (slot_r | head_beat.last);
   assign q_count_nxt = q_count_r + QPTR_W'(rd_inflight_r) - QPTR_W'(row_pop);
 
   always_ff @(posedge i_clk) begin
@@ -202,10 +275,15 @@ module rdm_obuf
 
   always_comb begin
     o_tdata = '0;
-    o_tdata[DATA_W-1:0] = head_beat.data;
+    if (head_beat.pad) begin
+      o_tuser = {pad_final, PAD_COUNT};
+      o_tlast = pad_final;
+    end else begin
+      o_tdata[DATA_W-1:0] = head_beat.data;
+      o_tuser = {head_beat.aborted, head_beat.count};
+      o_tlast = head_beat.last;
+    end
   end
-  assign o_tuser = {head_beat.aborted, head_beat.count};
-  assign o_tlast = head_beat.last;
 
   // control state
   logic drop_r;
@@ -216,11 +294,11 @@ module rdm_obuf
     if (!i_rst_n) begin
       open_r        <= 1'b0;
       open_id_r     <= '0;
+      beats_left_r  <= '0;
       rows_left_r   <= '0;
       used_r        <= '0;
       half_r        <= 1'b0;
-      stale_r       <= 1'b0;
-      wr_pend_r     <= 1'b0;
+      wq_count_r    <= '0;
       wr_ptr_r      <= '0;
       rd_ptr_r      <= '0;
       rows_avail_r  <= '0;
@@ -229,26 +307,30 @@ module rdm_obuf
       q_head_r      <= '0;
       q_tail_r      <= '0;
       slot_r        <= 1'b0;
+      pad_sent_r    <= '0;
       drop_r        <= 1'b0;
       out_r         <= 1'b0;
       abort_r       <= 1'b0;
     end else begin
-      open_r        <= open_nxt;
-      open_id_r     <= open_id_nxt;
-      rows_left_r   <= rows_left_nxt;
-      used_r        <= used_nxt;
-      half_r        <= half_nxt;
-      stale_r       <= stale_r | (is_first & open_r);
-      wr_pend_r     <= row_done;
-      rows_avail_r  <= rows_avail_r + USED_W'(wr_pend_r) - USED_W'(rd_issue);
-      rd_inflight_r <= rd_issue;
-      q_count_r     <= q_count_nxt;
-      drop_r        <= drop;
-      out_r         <= handshake & head_beat.last;
-      abort_r       <= handshake & head_beat.last & head_beat.aborted;
-      if (row_done) begin
-        wr_ptr_r <= wr_ptr_r + 1'b1;
+      if (store) begin
+        open_r       <= ~in_beat.last;
+        open_id_r    <= i_info.frame_id;
+        beats_left_r <= left_now - 1'b1;
+      end else if (close_any) begin
+        open_r <= 1'b0;
       end
+      rows_left_r <= rows_left_nxt;
+      used_r        <= used_r + (admit ? USED_W'(need) : '0) - (close_any ? release_close : '0)
+          - release_in - USED_W'(row_pop);
+      half_r <= half_nxt;
+      wq_count_r <= wq_count_nxt;
+      wr_ptr_r <= wr_ptr_r + ROW_AW'(wq_push);
+      rows_avail_r <= rows_avail_r + USED_W'(wq_pop) - USED_W'(rd_issue);
+      rd_inflight_r <= rd_issue;
+      q_count_r <= q_count_nxt;
+      drop_r <= drop;
+      out_r <= handshake & o_tlast;
+      abort_r <= handshake & o_tlast & o_tuser[TUSER_W-1];
       if (rd_issue) begin
         rd_ptr_r <= rd_ptr_r + 1'b1;
       end
@@ -258,8 +340,11 @@ module rdm_obuf
       if (row_pop) begin
         q_head_r <= next_qptr(q_head_r);
       end
-      if (handshake) begin
+      if (beat_done) begin
         slot_r <= ~row_pop;
+      end
+      if (handshake) begin
+        pad_sent_r <= beat_done ? '0 : pad_sent_r + 1'b1;
       end
     end
   end
@@ -273,7 +358,7 @@ module rdm_obuf
   // every reserved row is somewhere between the admission and the port
   a_rows_balance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    used_r == rows_left_r + USED_W'(half_r) + USED_W'(wr_pend_r) + rows_avail_r
+    used_r == rows_left_r + USED_W'(half_r) + USED_W'(wq_count_r) + rows_avail_r
         + USED_W'(rd_inflight_r) + USED_W'(q_count_r));
 
   a_used_bound :
@@ -283,8 +368,20 @@ module rdm_obuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_inflight_r |-> q_count_r < QROWS_LIMIT);
 
+  a_write_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_count_nxt <= WQ_LIMIT);
+
   a_half_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) half_r |-> open_r);
+
+  a_open_has_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> beats_left_r != '0);
+
+  a_open_has_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r && !half_r |-> rows_left_r != '0);
+
+  a_dropout_closes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_wait |=> !open_r);
 
   a_axi_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid && !i_tready |=> o_tvalid);
@@ -297,6 +394,30 @@ module rdm_obuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid && !i_tready |=> $stable(
       port_word
   ));
+
+  // a frame closed at the input leaves with tlast within TLAST_BOUND clocks of tready high
+  localparam int TLAST_BOUND = 4096;
+
+  logic [USED_W:0] closed_r;
+  int              tail_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closed_r  <= '0;
+      tail_wait <= 0;
+    end else begin
+      closed_r <= closed_r + (USED_W + 1)'(close_any) + (USED_W + 1)'(store && in_beat.last)
+          - (USED_W + 1)'(handshake && o_tlast);
+      if ((handshake && o_tlast) || closed_r == '0) begin
+        tail_wait <= 0;
+      end else if (i_tready) begin
+        tail_wait <= tail_wait + 1;
+      end
+    end
+  end
+
+  a_tlast_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_wait < TLAST_BOUND);
 `endif
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/rdm_pkg.sv
+rtl/rdm_regs_pkg.sv
 rtl/rdm_demap_apsk_pkg.sv
 rtl/rdm_carrier_track_pkg.sv
 rtl/rdm_decim_coef_pkg.sv
@@ -7,6 +8,8 @@ rtl/rdm_carrier_pkg.sv
 rtl/rdm_derot_table_pkg.sv
 rtl/rdm_ram_1p.sv
 rtl/rdm_regs_counters.sv
+rtl/rdm_regs_events.sv
+rtl/rdm_regs_capture.sv
 rtl/rdm_regs.sv
 rtl/rdm_front_sum.sv
 rtl/rdm_front_acc.sv

@@ -17,6 +17,10 @@ Ports
      - direction
      - format
      - meaning
+   * - ``i_dropout``
+     - in
+     - ``dropout_t``
+     - dropout watchdog, ``start`` begins a flush
    * - ``i_valid``
      - in
      - 1 bit
@@ -108,8 +112,36 @@ gateway build does and drops the mid-symbol point when the symbol enters the
 buffer, so both builds output the same symbols.
 
 Symbols stay in the buffer until 8 have gathered. The buffer is not flushed on
-gaps in the input, so the last symbols before a long gap leave with the first
-symbols after it.
+ordinary gaps in the input, so the last symbols before a short gap leave with
+the first symbols after it.
+
+Flush after a dropout
+---------------------
+
+Every unit downstream advances only on valid words, so the words of the last
+frames before a dropout would stay in the delay lines of the chain until the
+input returns. The compactor therefore pushes them out. ``i_dropout.start``
+clears the pending on-time point, so no symbol pairs across the gap, and starts
+a flush. In every clock of the flush in which ``i_valid`` is low, one word
+leaves:
+
+* a word of the first 8 buffered symbols, if 8 or more are buffered (this
+  happens only when the start meets a vector still in the pairing stage),
+* otherwise, if any symbols are buffered, a partial word of them, followed by
+  zero points (0 + j0) in the remaining symbol positions, which empties the
+  buffer,
+* otherwise a zero word, all of whose points are zero.
+
+The flush ends after ``FLUSH_WORDS`` (256) zero words, or at the first clock in
+which ``i_valid`` is high, which is then handled as usual. A new start restarts
+the flush and its count. The padding points and zero words carry no tag of their
+own. They reach the synchronizer as ordinary symbols while it is in search after
+the dropout, so they are tagged ``FLD_NONE`` there. ``o_freq`` of a partial word
+is the tag of its symbol 0, and a zero word leaves ``o_freq`` unchanged.
+
+With ``start`` sampled on edge t, the flush is active in the clock after edge t
+and its first word is on the output after edge t+1, 2 clocks after the clock of
+the start, as a vector's word is. The flushed words then follow one per clock.
 
 Latency and reset
 -----------------
@@ -119,6 +151,7 @@ vector that completed its eighth symbol. The input is not registered before
 the pairing logic, which takes one clock, and the buffer update and the output
 register take the second.
 
-Reset clears the pending point, empties the buffer and holds ``o_valid`` at 0.
+Reset clears the pending point, empties the buffer, ends any flush and holds
+``o_valid`` at 0.
 The symbol data in the buffer and the output registers are not reset, and
 ``o_pts`` and ``o_freq`` are undefined while ``o_valid`` is low.

@@ -12,71 +12,119 @@ which sees the same beats and applies the same rules on its own.
 Ports
 -----
 
-==============  =========  ======================================================
-Port            Direction  Use
-==============  =========  ======================================================
-``DATA_W``      parameter  payload width, at most 256
-``i_valid``     in         beat valid, at most one beat per clock, no backpressure
-``i_data``      in         beat payload
-``i_info``      in         ``beat_info_t`` sideband of the beat
-``o_tvalid``    out        AXI4-Stream valid
-``i_tready``    in         AXI4-Stream ready
-``o_tdata``     out        ``{zero, payload}``, payload in the low ``DATA_W`` bits
-``o_tuser``     out        ``{abort, count[3:0]}``
-``o_tlast``     out        last beat of a frame
-``o_stat``      out        ``level``, beat slots reserved
-``o_evt``       out        ``frame_out``, ``frame_drop`` and ``frame_abort`` pulses
-==============  =========  ======================================================
+================  =========  ======================================================
+Port              Direction  Use
+================  =========  ======================================================
+``DATA_W``        parameter  payload width, at most 256
+``DROPOUT_WAIT``  parameter  clocks of dropout before an open frame is closed, 1024
+``i_dropout``     in         ``dropout_t`` from the dropout watchdog
+``i_valid``       in         beat valid, at most one beat per clock, no backpressure
+``i_data``        in         beat payload
+``i_info``        in         ``beat_info_t`` sideband of the beat
+``o_tvalid``      out        AXI4-Stream valid
+``i_tready``      in         AXI4-Stream ready
+``o_tdata``       out        ``{zero, payload}``, payload in the low ``DATA_W`` bits
+``o_tuser``       out        ``{abort, count[3:0]}``
+``o_tlast``       out        last beat of a frame
+``o_stat``        out        ``level``, beat slots reserved
+``o_evt``         out        ``frame_out``, ``frame_drop`` and ``frame_abort`` pulses
+================  =========  ======================================================
 
 Storage
 -------
 
-The RAM (``rdm_ram_1p``) has 256 rows of two beats. A beat is stored with its
-payload, ``count``, ``last`` and ``aborted``. Rows are written whole, because
-the RAM has no write mask, so the unit gathers two beats before it writes a
-row. Every admitted frame starts in slot 0 of a fresh row and takes
-``ceil(beats / 2)`` rows. When a frame ends in slot 0, the row is written at
-once with slot 1 empty, so the last beat never waits for the next frame.
+The RAM (``rdm_ram_1p``) has 256 rows of two slots. A slot holds either a beat,
+with its payload, ``count``, ``last`` and ``aborted``, or a pad record, which
+stands for a run of zero beats that completes a frame cut short (see below).
+Rows are written whole, because the RAM has no write mask, so the unit gathers
+two slots before it writes a row. Every admitted frame starts in slot 0 of a
+fresh row, and a frame that ends in slot 0 has its row written at once with
+slot 1 empty, so the last beat never waits for the next frame.
 
-The RAM port does one access per clock. A write has priority and happens in
-the clock after the row is complete. A read fetches one row into an output
-queue of three rows and takes any clock without a write. One write serves two
-input beats and one read serves two output beats, so an input beat and an
-output beat can both be carried on every clock. The only extra access is the
-write of a row whose slot 1 is empty, once per frame at most, and the output
-queue absorbs it.
+Completed rows enter a write queue of two rows, and the RAM port takes one
+access per clock. A write has priority and happens in the clock after the row
+is complete. A read fetches one row into an output queue of three rows and
+takes any clock without a write. One write serves two input beats and one read
+serves two output beats, so an input beat and an output beat can both be
+carried on every clock. The extra accesses are the write of a row whose slot 1
+is empty, once per frame at most, and the row of a pad record, and the output
+queue absorbs them. Two rows complete in one clock only when a frame is closed
+by a first beat that is itself a one-beat frame, and the write queue holds the
+second row for a clock.
 
 A frame of the largest size (2,048 data symbols, at most 257 beats) reserves
 129 rows. At 2.4 Gbaud the input carries at most 0.83 words per clock, so a
 stall of 256 clocks stores at most 213 beats, and the frame that is being
 received and the next one still fit. The unit testbench checks this with
-stalls of 256 clocks at least 1,500 clocks apart and finds no drop.
+stalls of 256 clocks at least 1,500 clocks apart and finds no drop (runs
+``stall256`` and ``stall256_mixed`` of ``make test-obuf``).
 
 Admission
 ---------
 
 Space is accounted in rows. ``used`` counts the rows reserved by admitted
 frames that have not yet left the port. A row leaves when the handshake of its
-last beat completes (slot 1, or slot 0 of a row whose slot 1 is empty).
+last beat completes (slot 1, or slot 0 of a row whose slot 1 is empty, and for
+a pad record the last of its beats).
 
-A beat with ``i_info.first`` set starts a frame. The frame needs
-``need = ceil(i_info.beats / 2)`` rows and is admitted when
-``used + need <= 256``, with ``used`` taken at the start of that clock, so a
-row that leaves in the same clock is not counted as free. An admitted frame
-reserves its rows at once, becomes the open frame, and its first beat is
-stored. A frame that is not admitted is dropped whole, ``o_evt.frame_drop``
-pulses, and none of its beats is stored.
+A beat with ``i_info.first`` set starts a frame of ``B`` beats, where ``B`` is
+``i_info.beats`` (a value of zero is taken as one). The frame needs
+``ceil(B / 2)`` rows and is admitted when ``used + ceil(B / 2) <= 256``, with
+``used`` taken at the start of that clock, so a row that leaves in the same
+clock, or a frame closed in the same clock, is not counted as free. An admitted
+frame reserves its rows at once, becomes the open frame with ``B`` beats left,
+and its first beat is stored. A frame that is not admitted is dropped whole,
+``o_evt.frame_drop`` pulses, and none of its beats is stored.
 
 A beat with ``first`` clear is stored only when a frame is open and the beat's
 ``frame_id`` equals the open frame's. Any other beat is discarded without an
-event, which removes the later beats of a dropped frame. The open frame closes
-at its beat with ``last`` set. A frame with a single beat opens and closes on
-the same beat.
+event, which removes the later beats of a dropped or closed frame. Every stored
+beat takes one of the frame's beats left. The open frame closes at the first of
+these stored beats:
 
-An admitted frame always completes, and its beats may leave before its last
-beat has arrived. There is never a partial frame on the port. A frame whose
-last beat has ``aborted`` set leaves with the abort bit set in ``tuser`` on
-that beat only. The abort bit of every other beat is zero.
+* a beat with ``last`` set, which leaves as it came (a frame that ends before
+  its reservation returns its unused rows),
+* the beat that uses the last reserved beat, which leaves with ``tlast``, and
+  with the abort flag if it did not carry ``last``,
+* a beat with ``last`` and ``aborted`` set (an aborted end marker) while more
+  than one beat is left, or with ``count`` zero. It is stored as a pad record
+  for every beat left, itself included, and its own payload is not kept.
+
+An admitted frame always completes within its reserved beat count, and its
+beats may leave before its last beat has arrived. There is never a partial
+frame on the port. The abort flag is set only on the last beat of a frame.
+
+Frames cut short
+----------------
+
+Two more events close the open frame with a pad record for the ``L`` beats it
+has left:
+
+* a beat with ``first`` set while a frame is open. The pad record is stored
+  first, and the new first beat is then admitted or dropped by the usual rule
+  in the same clock,
+* a dropout. ``i_dropout.start`` starts a count of clocks, which stops at
+  ``DROPOUT_WAIT`` and returns to zero when ``i_dropout.active`` falls. In a
+  clock with no input beat in which the count is at ``DROPOUT_WAIT`` and a
+  frame is open, the frame is closed.
+
+The runs ``stale``, ``dropout``, ``dropout_marker`` and ``dropout_after_whole``
+of ``make test-obuf`` check these rules against a transaction model, the last
+one with the dropout starting while the final beats of a whole frame are still
+arriving, which must leave that frame whole.
+
+The dropout rule waits because the frames received before the input stopped are
+still in the chain when the dropout starts. The compactor's flush words carry
+them, and the synchronizer's aborted end marker for the frame it was receiving,
+to the output buffer within the wait, so a frame received whole is delivered
+whole, the cut frame is closed by its marker, and the wait closes a frame only
+when the marker never came. ``DROPOUT_WAIT`` must exceed ``FLUSH_WORDS`` plus the
+latency of the chain from the compactor to the output buffer in clocks.
+
+A pad record of ``L`` beats leaves as ``L`` beats with ``tdata`` zero and
+``count`` 8. The last of them has ``tlast`` and the abort flag. A cut frame
+can therefore carry up to 7 more zero symbols than it would have had in full,
+because the buffer does not know the symbol count of the beats that never came.
 
 Output port
 -----------
@@ -87,6 +135,11 @@ beat's ``last``. Beats leave in the order they were stored. Once ``o_tvalid``
 is high it stays high, and ``o_tdata``, ``o_tuser`` and ``o_tlast`` stay
 unchanged, until the handshake. ``o_tvalid`` depends on ``i_tready`` only
 through the state that earlier handshakes changed.
+
+A frame that has been closed at the input leaves with ``tlast`` within 4,096
+clocks in which ``i_tready`` is high. An assertion checks this bound, and
+another checks that a frame open when the dropout wait expires is closed on the
+next edge.
 
 Events and status
 -----------------
@@ -126,25 +179,15 @@ output queue is full or when ``i_tready`` is low.
 Reset and corner cases
 ----------------------
 
-The reset is synchronous and active low. It empties the buffer, the output
-queue and the open frame, sets ``used`` to zero and clears the events.
-``o_tvalid`` is held low while ``i_rst_n`` is low, including the first clock of
-reset, and a beat presented while ``i_rst_n`` is low is ignored. A beat in the
-first clock after reset is handled as in any other clock. Beats that were in
-the buffer at reset are lost, so a frame that was leaving is cut short on the
-port. This is the only way the port can carry a partial frame.
+The reset is synchronous and active low. It empties the buffer, the write and
+output queues and the open frame, sets ``used`` to zero, clears the dropout
+count and clears the events. ``o_tvalid`` is held low while ``i_rst_n`` is low,
+including the first clock of reset, and a beat presented while ``i_rst_n`` is
+low is ignored. A beat in the first clock after reset is handled as in any
+other clock. Beats that were in the buffer at reset are lost, so a frame that
+was leaving is cut short on the port. This is the only way the port can carry
+a partial frame.
 
-The beats of a frame cannot stop early in this release except by reset. If
-they did, the frame would stay open. Its stored beats would leave, then
-``o_tvalid`` would stay low because the rest of the frame never arrives. Every
-later first beat is dropped and counted while the frame stays open, and the
-first such beat also closes the open frame to further beats, so that a later
-frame whose ``frame_id`` matches modulo 16 can never fill it. Only a reset
-clears that state.
-
-The input is expected to send exactly ``beats`` beats per frame. Beats of the
-open frame beyond its reserved rows are discarded. A frame that ends early
-returns its unused rows to ``used`` when its last beat is stored.
-
-A first beat with ``beats`` of zero is handled as if ``beats`` were one. Such
-a beat never comes from the demapper.
+Frame identifiers wrap at 16, so a late beat of a closed frame would join an
+open frame with the same identifier. The chain never holds beats of a frame
+that far behind the frames after it.

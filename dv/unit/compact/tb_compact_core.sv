@@ -20,13 +20,15 @@ module tb_compact_core
   logic                out_valid;
   sym_t [WORD_PTS-1:0] out_pts;
   logic [  FREQ_W-1:0] out_freq;
+  dropout_t            dropout;
 
   rdm_compact #(
       .LANES   (LANES),
       .WORD_PTS(WORD_PTS)
   ) u_dut (
       .i_clk   (i_clk),
-      .i_rst_n (rst_n),
+      .i_rst_n  (rst_n),
+      .i_dropout(dropout),
       .i_valid (valid),
       .i_count (count),
       .i_parity(parity),
@@ -42,10 +44,12 @@ module tb_compact_core
     int on_id;
     int mid_id;
     logic [FREQ_W-1:0] freq;
+    bit zero;
   } symbol_t;
 
   class word_item;
     int cycle;
+    bit all_zero;
     symbol_t syms[WORD_SYMS];
   endclass
 
@@ -58,6 +62,10 @@ module tb_compact_core
   int empty_vectors;
   int split_pairs;
   int discards;
+  int pad_symbols;
+  int zero_words;
+  int flushes;
+  bit no_order;
   symbol_t model_q[$];
   word_item expect_q[$];
 
@@ -85,7 +93,7 @@ module tb_compact_core
         pend_freq = tag;
       end else if (pend_valid) begin
         if (j == 0) split_pairs++;
-        model_q.push_back('{pend_id, ids[j], pend_freq});
+        model_q.push_back('{pend_id, ids[j], pend_freq, 1'b0});
         symbols_in++;
         pend_valid = 1'b0;
       end else begin
@@ -125,19 +133,19 @@ module tb_compact_core
   function automatic void check_word(word_item item);
     sym_t want;
     words_out++;
-    if (out_freq != item.syms[0].freq) begin
+    if (!item.all_zero && out_freq != item.syms[0].freq) begin
       $error("word %0d: freq %h, expected %h", words_out, out_freq, item.syms[0].freq);
       errors++;
     end
     for (int s = 0; s < WORD_SYMS; s++) begin
-      want = point_of(item.syms[s].on_id);
+      want = item.syms[s].zero ? '0 : point_of(item.syms[s].on_id);
       if (out_pts[s*PAIR_PTS] != want) begin
         $error("word %0d symbol %0d: on-time point %h, expected id %0d", words_out, s,
                out_pts[s*PAIR_PTS], item.syms[s].on_id);
         errors++;
       end
       if (PAIR_PTS == 2) begin
-        want = point_of(item.syms[s].mid_id);
+        want = item.syms[s].zero ? '0 : point_of(item.syms[s].mid_id);
         if (out_pts[2*s+1] != want) begin
           $error("word %0d symbol %0d: mid-symbol point %h, expected id %0d", words_out, s,
                  out_pts[2*s+1], item.syms[s].mid_id);
@@ -152,7 +160,7 @@ module tb_compact_core
   bit breaks;
 
   always @(negedge i_clk) begin
-    if (i_enable && rst_n && out_valid && !breaks) begin
+    if (i_enable && rst_n && out_valid && !breaks && !no_order) begin
       for (int s = 0; s < WORD_SYMS; s++) begin
         if (out_pts[s*PAIR_PTS] != point_of(
                 next_on_id
@@ -218,6 +226,87 @@ module tb_compact_core
     repeat (4) @(negedge i_clk);
   endtask
 
+  // dropout: the held symbols leave padded with zero points, then zero words until input returns
+  task automatic dropout_gap(int idle);
+    word_item item;
+    int zeros;
+    @(negedge i_clk);
+    valid = 1'b0;
+    dropout.start = 1'b1;
+    dropout.active = 1'b1;
+    pend_valid = 1'b0;
+    flushes++;
+    zeros = 0;
+    for (int k = 0; k < idle; k++) begin
+      @(negedge i_clk);
+      dropout.start = 1'b0;
+      if (model_q.size() > 0 || zeros < FLUSH_WORDS) begin
+        item = new();
+        item.cycle = cycle + 1;
+        item.all_zero = model_q.size() == 0;
+        for (int s = 0; s < WORD_SYMS; s++) begin
+          if (model_q.size() > 0) begin
+            item.syms[s] = model_q.pop_front();
+          end else begin
+            item.syms[s] = '{0, 0, '0, 1'b1};
+            if (!item.all_zero) pad_symbols++;
+          end
+        end
+        if (item.all_zero) begin
+          zeros++;
+          zero_words++;
+        end
+        expect_q.push_back(item);
+      end
+    end
+    dropout.active = 1'b0;
+  endtask
+
+  // reset with symbols held and possibly a flush running, then a vector in the first clock after
+  int resets;
+
+  task automatic reset_gap();
+    @(posedge i_clk);
+    rst_n <= 1'b0;
+    @(negedge i_clk);
+    resets++;
+    valid = 1'b0;
+    dropout = '0;
+    while (expect_q.size() > 0 && expect_q[expect_q.size()-1].cycle >= cycle) begin
+      void'(expect_q.pop_back());
+    end
+    model_q.delete();
+    pend_valid = 1'b0;
+    repeat ($urandom_range(1, 3)) begin
+      @(negedge i_clk);
+      if (out_valid) begin
+        $error("word out in reset, cycle %0d", cycle);
+        errors++;
+      end
+    end
+    @(posedge i_clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic run_resets(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      run($urandom_range(1, 60), 0, 10, 0);
+      if ($urandom_range(0, 1)) dropout_gap($urandom_range(1, 20));
+      reset_gap();
+    end
+    run(50, 0, 10, 0);
+  endtask
+
+  task automatic run_flush(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      // no gaps, because a gap before the first vector after a flush would extend the flush
+      run($urandom_range(1, 60), 0, 10, 0);
+      dropout_gap($urandom_range(0, 1) ? $urandom_range(1, 40) : $urandom_range(
+                  FLUSH_WORDS, FLUSH_WORDS + 40));
+    end
+    run(50, 0, 10, 0);
+  endtask
+
   initial begin
     string test;
     cycle = 0;
@@ -229,6 +318,12 @@ module tb_compact_core
     empty_vectors = 0;
     split_pairs = 0;
     discards = 0;
+    pad_symbols = 0;
+    zero_words = 0;
+    flushes = 0;
+    resets = 0;
+    no_order = 1'b0;
+    dropout = '0;
     next_on_id = 0;
     pend_valid = 1'b0;
     breaks = 1'b0;
@@ -242,6 +337,14 @@ module tb_compact_core
       case (test)
         "random": run(20000, 20, 10, 0);
         "full":   run(5000, 0, 90, 0);
+        "flush": begin
+          no_order = 1'b1;
+          run_flush(60);
+        end
+        "reset": begin
+          no_order = 1'b1;
+          run_resets(60);
+        end
         "breaks": begin
           breaks = 1'b1;
           run(20000, 10, 10, 3);
@@ -252,19 +355,22 @@ module tb_compact_core
         $error("%0d words never came out", expect_q.size());
         errors++;
       end
-      if (words_out == 0 || words_out * WORD_SYMS + model_q.size() != symbols_in) begin
+      // a reset loses the held symbols, so only the word check counts then
+      if (words_out == 0 || (resets == 0 && (words_out - zero_words) * WORD_SYMS - pad_symbols
+          + model_q.size() != symbols_in)) begin
         $error("%0d symbols in, %0d words out, %0d held", symbols_in, words_out, model_q.size());
         errors++;
       end
-      if (full_vectors == 0 || empty_vectors == 0 || split_pairs == 0 || (breaks && discards == 0)) begin
+      if (full_vectors == 0 || empty_vectors == 0 || split_pairs == 0 || (breaks && discards == 0)
+          || (test == "flush" && (zero_words < FLUSH_WORDS || pad_symbols == 0))) begin
         $error("stimulus missed a case: %0d full, %0d empty vectors, %0d split pairs, %0d discards",
                full_vectors, empty_vectors, split_pairs, discards);
         errors++;
       end
       $display(
-          "lanes %0d test %s: %0d vectors (%0d full, %0d empty), %0d symbols, %0d words, %0d split pairs, %0d discards",
+          "lanes %0d test %s: %0d vectors (%0d full, %0d empty), %0d symbols, %0d words, %0d split pairs, %0d discards, %0d flushes, %0d zero words, %0d pad symbols",
           LANES, test, vectors_in, full_vectors, empty_vectors, symbols_in, words_out, split_pairs,
-          discards);
+          discards, flushes, zero_words, pad_symbols);
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED");
       $finish;

@@ -3,6 +3,7 @@ module tb_obuf;
   import tb_obuf_model_pkg::*;
 
   localparam int HEADER_WORDS = 14;
+  localparam int DROPOUT_WAIT = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -20,6 +21,10 @@ module tb_obuf;
   int                       abort_rate = 0;
   int                       truncate_rate = 0;
   int                       misdeclare_rate = 0;
+  int                       dropout_rate = 0;
+  int                       marker_rate = 0;
+  int                       early_rate = 0;
+  bit                       expect_no_pad = 0;
   int                       reset_period = 0;
   int                       max_cycles = 2000000;
   int                       seed = 1;
@@ -30,6 +35,7 @@ module tb_obuf;
   logic                     in_valid;
   logic       [TDATA_W-1:0] in_data;
   beat_info_t               in_info;
+  dropout_t                 dropout;
 
   // two instances, one per payload width
   localparam int NDUT = 2;
@@ -45,10 +51,12 @@ module tb_obuf;
 
   for (genvar d = 0; d < NDUT; d++) begin : g_dut
     rdm_obuf #(
-        .DATA_W(WIDTHS[d])
+        .DATA_W      (WIDTHS[d]),
+        .DROPOUT_WAIT(DROPOUT_WAIT)
     ) u_dut (
-        .i_clk   (clk),
-        .i_rst_n (rst_n),
+        .i_clk    (clk),
+        .i_rst_n  (rst_n),
+        .i_dropout(dropout),
         .i_valid (in_valid),
         .i_data  (in_data[WIDTHS[d]-1:0]),
         .i_info  (in_info),
@@ -92,6 +100,19 @@ module tb_obuf;
   int stall_left[NDUT];
   int gap_left[NDUT];
   int resets = 0;
+  int dropouts = 0;
+  int markers = 0;
+
+  // dropout in progress: clocks left with no input, and the clock at which the end marker of
+  // the cut frame arrives (-1 for none)
+  int dropout_left = 0;
+  int marker_at = -1;
+  int marker_id = 0;
+
+  // a dropout that starts while the last beats of a whole frame are still on their way
+  int early_at = -1;
+  bit early_active = 0;
+  bit final_dropout = 0;
 
   function automatic logic [TDATA_W-1:0] random_data();
     logic [TDATA_W-1:0] v;
@@ -112,9 +133,41 @@ module tb_obuf;
     if (misdeclare_rate > 0 && int'($urandom % 1000) < misdeclare_rate) begin
       declared = ($urandom % 2) ? beat_n + pick(1, 20) : pick(1, beat_n);
     end
-    if (truncate_rate > 0 && int'($urandom % 1000) < truncate_rate && beat_n > 1) begin
+    if ((truncate_rate > 0 && int'($urandom % 1000) < truncate_rate
+        || dropout_rate > 0 && int'($urandom % 1000) < dropout_rate) && beat_n > 1) begin
       cut_at = pick(1, beat_n - 1);
     end
+    early_at = -1;
+    if (early_rate > 0 && int'($urandom % 1000) < early_rate && cut_at < 0) begin
+      early_at = pick(beat_n > 8 ? beat_n - 8 : 0, beat_n - 1);
+    end
+  endtask
+
+  // the input stops in the frame; the watchdog reports it some clocks later
+  task automatic start_dropout();
+    dropouts++;
+    dropout_left = pick(8, 3 * DROPOUT_WAIT);
+    marker_id = frame_id;
+    marker_at = -1;
+    if (marker_rate > 0 && int'($urandom % 1000) < marker_rate) begin
+      marker_at = pick(1, dropout_left);
+    end
+  endtask
+
+  // one clock of a dropout: the start pulse, then the marker if any, then the input returns
+  task automatic drive_dropout();
+    dropout.start = dropout_left > 0 && !dropout.active;
+    dropout.active = dropout_left > 0;
+    if (dropout_left == marker_at) begin
+      markers++;
+      in_valid = 1'b1;
+      in_info.first = 1'b0;
+      in_info.last = 1'b1;
+      in_info.aborted = 1'b1;
+      in_info.count = ($urandom % 2) ? '0 : SYM_CNT_W'(pick(1, 8));
+      in_info.frame_id = FRAME_ID_W'(marker_id);
+    end
+    if (dropout_left > 0) dropout_left--;
   endtask
 
   // one clock of input words; a word is a beat once the header words of its frame have passed
@@ -122,6 +175,11 @@ module tb_obuf;
     in_valid = 1'b0;
     in_info  = '0;
     in_data  = random_data();
+    if (early_active) dropout.start = 1'b0;
+    if (!early_active && (dropout_left > 0 || dropout.active)) begin
+      drive_dropout();
+      return;
+    end
     if (restart) begin
       restart = 0;
       header_left = 0;
@@ -141,8 +199,20 @@ module tb_obuf;
     in_info.count = SYM_CNT_W'(pick(1, 8));
     in_info.frame_id = FRAME_ID_W'(frame_id);
     in_info.aborted = abort_rate > 0 && int'($urandom % 1000) < abort_rate;
+    if (beat_k == early_at) begin
+      dropouts++;
+      dropout.start = 1'b1;
+      dropout.active = 1'b1;
+      early_active = 1'b1;
+    end
     beat_k++;
     if (beat_k == beat_n || beat_k == cut_at) begin
+      if (beat_k == cut_at && truncate_rate == 0) start_dropout();
+      if (early_active) begin
+        early_active = 1'b0;
+        dropout_left = pick(DROPOUT_WAIT + 8, 3 * DROPOUT_WAIT);
+        marker_at = -1;
+      end
       frames_sent++;
       header_left = HEADER_WORDS;
       next_frame();
@@ -177,7 +247,8 @@ module tb_obuf;
       if (!rst_n) begin
         model[d].reset();
       end else begin
-        model[d].step(in_valid, in_data, in_info, tvalid[d] && tready[d], tdata[d], tuser[d],
+        model[d].step(in_valid, in_data, in_info, dropout, tvalid[d] && tready[d], tdata[d],
+                      tuser[d],
                       tlast[d], int'(stat[d].level), evt[d].frame_out, evt[d].frame_drop,
                       evt[d].frame_abort);
       end
@@ -190,14 +261,22 @@ module tb_obuf;
       if (model[d].queue.size() != 0) begin
         $fatal(1, "%s: %0d beats never left", model[d].name, model[d].queue.size());
       end
-      $display("%s: admitted %0d dropped %0d out %0d aborted %0d beats %0d resets %0d",
-               model[d].name, model[d].admitted, model[d].dropped, model[d].frames_out,
-               model[d].frames_aborted, model[d].beats_out, resets);
+      $display("%s: admitted %0d dropped %0d out %0d aborted %0d padded %0d beats %0d resets %0d dropouts %0d markers %0d",
+               model[d].name, model[d].admitted,
+               model[d].dropped, model[d].frames_out, model[d].frames_aborted,
+               model[d].frames_padded, model[d].beats_out, resets, dropouts, markers);
       if (expect_no_drop && model[d].dropped != 0) $fatal(1, "%s: frames dropped", model[d].name);
       if (expect_drop && model[d].dropped == 0) $fatal(1, "%s: no frame dropped", model[d].name);
       if (model[d].frames_out == 0) $fatal(1, "%s: no frame left the buffer", model[d].name);
       if (abort_rate > 0 && model[d].frames_aborted == 0) begin
         $fatal(1, "%s: no aborted frame left the buffer", model[d].name);
+      end
+      if (expect_no_pad && (model[d].frames_padded != 0 || dropouts == 0)) begin
+        $fatal(1, "%s: %0d frames padded after %0d dropouts late in whole frames", model[d].name,
+               model[d].frames_padded, dropouts);
+      end
+      if ((truncate_rate > 0 || dropout_rate > 0) && model[d].frames_padded == 0) begin
+        $fatal(1, "%s: no frame was completed with zero beats", model[d].name);
       end
     end
   endtask
@@ -213,6 +292,10 @@ module tb_obuf;
     void'($value$plusargs("abort=%d", abort_rate));
     void'($value$plusargs("truncate=%d", truncate_rate));
     void'($value$plusargs("misdeclare=%d", misdeclare_rate));
+    void'($value$plusargs("dropout=%d", dropout_rate));
+    void'($value$plusargs("marker=%d", marker_rate));
+    void'($value$plusargs("early=%d", early_rate));
+    expect_no_pad = $test$plusargs("expect_no_pad");
     void'($value$plusargs("reset_period=%d", reset_period));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("seed=%d", seed));
@@ -221,13 +304,14 @@ module tb_obuf;
     void'($urandom(seed));
 
     for (int d = 0; d < NDUT; d++) begin
-      model[d] = new($sformatf("obuf%0d", WIDTHS[d]), WIDTHS[d]);
+      model[d] = new($sformatf("obuf%0d", WIDTHS[d]), WIDTHS[d], DROPOUT_WAIT);
       stall_left[d] = 0;
       gap_left[d] = pick(0, stall_period);
     end
     in_valid = 1'b0;
     in_data  = '0;
     in_info  = '0;
+    dropout  = '0;
     tready   = '0;
     next_frame();
 
@@ -245,6 +329,8 @@ module tb_obuf;
       if (reset_period > 0 && int'($urandom % reset_period) == 0) begin
         rst_n = 1'b0;
         resets++;
+        dropout_left = 0;
+        early_active = 0;
         repeat (pick(
             1, 4
         )) begin
@@ -263,10 +349,16 @@ module tb_obuf;
     stopping = 1;
     for (int c = 0; c < 20000; c++) begin
       @(negedge clk);
+      // a final dropout closes a frame left open by a cut
+      if (beat_k == 0 && !final_dropout && !dropout.active) begin
+        final_dropout = 1'b1;
+        dropout_left = DROPOUT_WAIT + 10;
+        marker_at = -1;
+      end
       drive_input();
       drive_ready();
       if (beat_k == 0 && model[0].queue.size() == 0 && model[1].queue.size() == 0
-          && tvalid == '0 && c > 16)
+          && tvalid == '0 && c > 16 && !dropout.active)
         break;
     end
     repeat (8) @(negedge clk);

@@ -15,43 +15,47 @@ package tb_obuf_model_pkg;
   class obuf_model;
     string name;
     int data_w;
+    int dropout_wait;
     int used;
     bit open;
-    bit stale;
     int open_id;
+    int beats_left;
     int rows_left;
     bit half;
-    int beat_index;
+    int wait_count;
     exp_beat_t queue[$];
 
     int admitted;
     int dropped;
     int frames_out;
     int frames_aborted;
+    int frames_padded;
     int beats_out;
     bit drop_pulse;
     bit out_pulse;
     bit abort_pulse;
 
-    function new(string name, int data_w);
-      this.name   = name;
+    function new(string name, int data_w, int dropout_wait);
+      this.name = name;
       this.data_w = data_w;
+      this.dropout_wait = dropout_wait;
       reset();
       admitted = 0;
       dropped = 0;
       frames_out = 0;
       frames_aborted = 0;
+      frames_padded = 0;
       beats_out = 0;
     endfunction
 
     function void reset();
       used = 0;
       open = 0;
-      stale = 0;
       open_id = 0;
+      beats_left = 0;
       rows_left = 0;
       half = 0;
-      beat_index = 0;
+      wait_count = 0;
       queue.delete();
       drop_pulse  = 0;
       out_pulse   = 0;
@@ -65,16 +69,46 @@ package tb_obuf_model_pkg;
       return data & m;
     endfunction
 
-    // one clock: the input beat and the output handshake sampled before the edge
-    function void step(bit in_valid, logic [TDATA_W-1:0] in_data, beat_info_t info, bit handshake,
-                       logic [TDATA_W-1:0] tdata, logic [TUSER_W-1:0] tuser, bit tlast, int level,
-                       bit evt_out, bit evt_drop, bit evt_abort);
+    // zero beats for the beats a cut frame has left; the last closes the frame and its row
+    function void push_pad(int beats);
+      exp_beat_t e;
+      frames_padded++;
+      for (int k = 0; k < beats; k++) begin
+        e.data = '0;
+        e.count = SYM_CNT_W'(WORD_SYMS);
+        e.last = k == beats - 1;
+        e.aborted = k == beats - 1;
+        e.leaves_row = k == beats - 1;
+        queue.push_back(e);
+      end
+    endfunction
+
+    // close the open frame with a pad record in its next slot
+    function int close_open();
+      int release_rows;
+      if (!half) rows_left--;
+      push_pad(beats_left);
+      release_rows = rows_left;
+      rows_left = 0;
+      open = 0;
+      half = 0;
+      return release_rows;
+    endfunction
+
+    // one clock: the inputs and the output handshake sampled before the edge
+    function void step(bit in_valid, logic [TDATA_W-1:0] in_data, beat_info_t info,
+                       dropout_t dropout, bit handshake, logic [TDATA_W-1:0] tdata,
+                       logic [TUSER_W-1:0] tuser, bit tlast, int level, bit evt_out,
+                       bit evt_drop, bit evt_abort);
       int need;
+      int declared;
+      int left_now;
       bit admit;
       bit store;
-      bit closing;
       int release_rows;
       int leave;
+      bit ends;
+      bit cut;
       exp_beat_t e;
 
       if (level != 2 * used) $fatal(1, "%s: level %0d, model %0d", name, level, 2 * used);
@@ -90,47 +124,61 @@ package tb_obuf_model_pkg;
       abort_pulse = 0;
       admit = 0;
       store = 0;
-      closing = 0;
       release_rows = 0;
       need = 0;
 
+      // a first beat or the end of the dropout wait closes the open frame first
+      if (open && ((in_valid && info.first) || (!in_valid && wait_count == dropout_wait))) begin
+        release_rows += close_open();
+      end
+
+      if (dropout.start) wait_count = 1;
+      else if (!dropout.active) wait_count = 0;
+      else if (wait_count < dropout_wait) wait_count++;
+
       // admission
+      declared = (info.beats == 0) ? 1 : int'(info.beats);
       if (in_valid && info.first) begin
-        need = (info.beats == 0) ? 1 : (int'(info.beats) + 1) / 2;
-        if (open) stale = 1;
-        admit = !open && (used + need <= ROWS);
+        need = (declared + 1) / 2;
+        admit = used + need <= ROWS;
         if (admit) begin
           admitted++;
           store = 1;
           open = 1;
           open_id = info.frame_id;
+          beats_left = declared;
           rows_left = need;
           half = 0;
-          beat_index = 0;
         end else begin
           dropped++;
           drop_pulse = 1;
         end
-      end else if (in_valid && open && !stale && info.frame_id == open_id
-                   && (half || rows_left > 0)) begin
+      end else if (in_valid && open && info.frame_id == open_id) begin
         store = 1;
       end
 
       if (store) begin
+        left_now = beats_left;
         if (!half) rows_left--;
-        e.data = mask(in_data);
-        e.count = info.count;
-        e.last = info.last;
-        e.aborted = info.last & info.aborted;
-        e.leaves_row = info.last || half;
-        queue.push_back(e);
-        beat_index++;
-        half = !(half || info.last);
-        if (info.last) begin
-          closing = 1;
-          release_rows = rows_left;
+        beats_left--;
+        cut = info.last && info.aborted && (left_now != 1 || info.count == 0);
+        ends = info.last || left_now == 1;
+        if (cut) begin
+          push_pad(left_now);
+        end else begin
+          e.data = mask(in_data);
+          e.count = info.count;
+          e.last = ends;
+          e.aborted = ends && (info.aborted || !info.last);
+          e.leaves_row = ends || half;
+          queue.push_back(e);
+        end
+        half = !(half || cut || ends);
+        if (cut || ends) begin
+          release_rows += rows_left;
           rows_left = 0;
           open = 0;
+          half = 0;
         end
       end
 

@@ -31,6 +31,24 @@ module rdm_regs_bench
   logic                           irq;
 
   front_cfg_t                     front_cfg;
+  decim_cfg_t                     decim_cfg;
+  fll_cfg_t                       fll_cfg;
+  track_cfg_t                     track_cfg;
+  eq_cfg_t                        eq_cfg;
+  logic                           commit_req;
+  commit_apply_t                  commit_apply;
+  commit_stat_t                   commit_stat;
+  decim_evt_t                     decim_evt;
+  fll_stat_t                      fll_stat;
+  fll_evt_t                       fll_evt;
+  track_stat_t                    track_stat;
+  track_evt_t                     track_evt;
+  eq_stat_t                       eq_stat;
+  eq_evt_t                        eq_evt;
+  dropout_t                       dropout;
+  logic                           cap_valid;
+  sym_t          [ WORD_SYMS-1:0] cap_syms;
+  sym_tag_t      [ WORD_SYMS-1:0] cap_tags;
   derot_cfg_t                     derot_cfg;
   mfilt_cfg_t                     mfilt_cfg;
   ictl_cfg_t                      ictl_cfg;
@@ -80,7 +98,11 @@ module rdm_regs_bench
       .o_pready      (pready),
       .o_pslverr     (pslverr),
       .o_irq         (irq),
+      .o_commit_req  (commit_req),
+      .i_commit_apply(commit_apply),
+      .i_commit_stat (commit_stat),
       .o_front_cfg   (front_cfg),
+      .o_decim_cfg   (decim_cfg),
       .o_derot_cfg   (derot_cfg),
       .o_mfilt_cfg   (mfilt_cfg),
       .o_ictl_cfg    (ictl_cfg),
@@ -89,9 +111,13 @@ module rdm_regs_bench
       .o_frame_cfg   (frame_cfg),
       .o_bank        (bank),
       .o_carrier_cfg (carrier_cfg),
+      .o_fll_cfg     (fll_cfg),
+      .o_track_cfg   (track_cfg),
+      .o_eq_cfg      (eq_cfg),
       .o_demap_cfg   (demap_cfg),
       .i_front_stat  (front_stat),
       .i_front_evt   (front_evt),
+      .i_decim_evt   (decim_evt),
       .i_derot_stat  (derot_stat),
       .i_derot_evt   (derot_evt),
       .i_mfilt_stat  (mfilt_stat),
@@ -103,13 +129,33 @@ module rdm_regs_bench
       .i_sync_evt    (sync_evt),
       .i_carrier_stat(carrier_stat),
       .i_carrier_evt (carrier_evt),
+      .i_fll_stat    (fll_stat),
+      .i_fll_evt     (fll_evt),
+      .i_track_stat  (track_stat),
+      .i_track_evt   (track_evt),
+      .i_eq_stat     (eq_stat),
+      .i_eq_evt      (eq_evt),
       .i_demap_stat  (demap_stat),
       .i_demap_evt   (demap_evt),
       .i_obuf_stat   (obuf_stat),
       .i_obuf_evt    (obuf_evt),
       .i_soft_stat   (soft_stat),
-      .i_soft_evt    (soft_evt)
+      .i_soft_evt    (soft_evt),
+      .i_dropout     (dropout),
+      .i_cap_valid   (cap_valid),
+      .i_cap_syms    (cap_syms),
+      .i_cap_tags    (cap_tags)
   );
+
+  // commit sequencer stand-in: out of frame lock every strobe one clock after the request,
+  // as the sequencer does; the group tests drive the strobes themselves
+  bit auto_commit;
+
+  always @(posedge i_clk) begin
+    if (auto_commit) begin
+      commit_apply <= commit_req ? '1 : '0;
+    end
+  end
 
   int errors;
   assign o_errors = errors;
@@ -171,7 +217,8 @@ module rdm_regs_bench
     if (waits != 0) fail($sformatf("write 0x%04h: %0d wait states", addr, waits));
   endtask
 
-  task automatic rd(input logic [15:0] addr, output logic [31:0] data, input bit want_err = 1'b0);
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data, input bit want_err = 1'b0,
+                   input int want_waits = 0);
     logic err;
     int   waits;
     apb(1'b0, addr, 32'h0, 4'h0, data, err, waits);
@@ -179,7 +226,8 @@ module rdm_regs_bench
       fail($sformatf("read 0x%04h: pslverr %b, expected %b", addr, err, want_err));
     if (want_err && data !== 32'h0)
       fail($sformatf("read 0x%04h: data 0x%08h with pslverr", addr, data));
-    if (waits != 0) fail($sformatf("read 0x%04h: %0d wait states", addr, waits));
+    if (waits != want_waits)
+      fail($sformatf("read 0x%04h: %0d wait states, expected %0d", addr, waits, want_waits));
   endtask
 
   task automatic rd_check(input logic [15:0] addr, input logic [31:0] want, input string what);
@@ -211,6 +259,19 @@ module rdm_regs_bench
   task automatic clear_inputs();
     front_stat = '0;
     front_evt = '0;
+    decim_evt = '0;
+    fll_stat = '0;
+    fll_evt = '0;
+    track_stat = '0;
+    track_evt = '0;
+    eq_stat = '0;
+    eq_evt = '0;
+    dropout = '0;
+    commit_stat = '0;
+    commit_apply = '0;
+    cap_valid = 1'b0;
+    cap_syms = '0;
+    cap_tags = '0;
     derot_stat = '0;
     derot_evt = '0;
     mfilt_stat = '0;
@@ -232,6 +293,11 @@ module rdm_regs_bench
 
   task automatic clear_events();
     front_evt = '0;
+    decim_evt = '0;
+    fll_evt = '0;
+    track_evt = '0;
+    eq_evt = '0;
+    dropout = '0;
     derot_evt = '0;
     mfilt_evt = '0;
     ictl_evt = '0;
@@ -370,6 +436,58 @@ module rdm_regs_bench
         soft_evt.frame_abort = value != 0;
         return value != 0;
       end
+      "DECIM_SAT": begin
+        decim_evt.sat = EVT_W'(value);
+        return value;
+      end
+      "FLL_FREQ_SAT": begin
+        fll_evt.freq_sat = value != 0;
+        return value != 0;
+      end
+      "FLL_EST_SAT": begin
+        fll_evt.est_sat = value != 0;
+        return value != 0;
+      end
+      "FLL_STAGE": begin
+        fll_evt.stage_change = value != 0;
+        return value != 0;
+      end
+      "TRACK_SLIP": begin
+        track_evt.slip = value != 0;
+        return value != 0;
+      end
+      "TRACK_SLIP_ABORT": begin
+        track_evt.slip_abort = value != 0;
+        return value != 0;
+      end
+      "TRACK_INT_SAT": begin
+        track_evt.int_sat = value != 0;
+        return value != 0;
+      end
+      "EQ_RESTART": begin
+        eq_evt.restart = value != 0;
+        return value != 0;
+      end
+      "EQ_UW_RESTART": begin
+        eq_evt.uw_restart = value != 0;
+        return value != 0;
+      end
+      "EQ_TAP_SAT": begin
+        eq_evt.tap_sat = EVT_W'(value);
+        return value;
+      end
+      "EQ_ACC_SAT": begin
+        eq_evt.acc_sat = EVT_W'(value);
+        return value;
+      end
+      "DEMAP_NVAR_SAT": begin
+        demap_evt.nvar_sat = value != 0;
+        return value != 0;
+      end
+      "DROPOUT": begin
+        dropout.start = value != 0;
+        return value != 0;
+      end
       default: $fatal(1, "no event input for counter %s", name);
     endcase
     return 0;
@@ -381,7 +499,7 @@ module rdm_regs_bench
 
   task automatic shadow_reset();
     for (int i = 0; i < rdm_reg_count(); i++) begin
-      if (rdm_reg_kind(i) == KIND_CONFIG || rdm_reg_kind(i) == KIND_STORAGE) begin
+      if (rdm_reg_kind(i) == KIND_CONFIG || rdm_reg_kind(i) == KIND_DIRECT) begin
         shadow[rdm_reg_name(i)] = rdm_reg_reset(i, int'(GATEWAY));
       end
     end
@@ -389,7 +507,7 @@ module rdm_regs_bench
   endtask
 
   // expected active outputs from a set of words, field by field from the header
-  task automatic check_active(input logic [31:0] w[string], input logic [31:0] coef[MFILT_COEFS]);
+  task automatic check_front(input logic [31:0] w[string]);
     check("front.dc_freeze", 32'(front_cfg.dc_freeze), field("FRONT_CTRL.DC_FREEZE", w["FRONT_CTRL"]
           ));
     check("front.dc_override", 32'(front_cfg.dc_override), field(
@@ -415,11 +533,21 @@ module rdm_regs_bench
     check("front.agc_gain", 32'(front_cfg.agc_gain), field("FRONT_AGC.AGC_GAIN", w["FRONT_AGC"]));
     check("front.agc_target", 32'(front_cfg.agc_target), field(
           "FRONT_AGC.AGC_TARGET", w["FRONT_AGC"]));
+  endtask
+
+  task automatic check_decim(input logic [31:0] w[string]);
+    check("decim.stages", 32'(decim_cfg.stages), field("DECIM.STAGES", w["DECIM"]));
+  endtask
+
+  task automatic check_derot(input logic [31:0] w[string]);
     check("derot.freq", $unsigned(derot_cfg.freq), field("DEROT_FREQ.FREQ", w["DEROT_FREQ"]));
     check("derot.ramp", $unsigned(derot_cfg.ramp), field("DEROT_RAMP.RAMP", w["DEROT_RAMP"]));
     check("derot.ramp_en", 32'(derot_cfg.ramp_en), field("DEROT_CTRL.RAMP_EN", w["DEROT_CTRL"]));
     check("derot.ramp_clear", 32'(derot_cfg.ramp_clear), field(
           "DEROT_CTRL.RAMP_CLEAR", w["DEROT_CTRL"]));
+  endtask
+
+  task automatic check_mfilt(input logic [31:0] w[string], input logic [31:0] coef[MFILT_COEFS]);
     for (int k = 0; k < MFILT_COEFS; k++) begin
       check($sformatf("mfilt.coef[%0d]", k), 32'(mfilt_cfg.coef[k]), field(
             "MFILT_COEF.COEF", coef[k]));
@@ -433,6 +561,9 @@ module rdm_regs_bench
     check("mfilt.agc_gain", 32'(mfilt_cfg.agc_gain), field("MFILT_AGC.AGC_GAIN", w["MFILT_AGC"]));
     check("mfilt.agc_target", 32'(mfilt_cfg.agc_target), field(
           "MFILT_AGC.AGC_TARGET", w["MFILT_AGC"]));
+  endtask
+
+  task automatic check_ted(input logic [31:0] w[string]);
     check("ictl.step[31:0]", ictl_cfg.step[31:0], field("ICTL_STEP_LO.STEP", w["ICTL_STEP_LO"]));
     check("ictl.step[33:32]", 32'(ictl_cfg.step[33:32]), field(
           "ICTL_STEP_HI.STEP", w["ICTL_STEP_HI"]));
@@ -440,13 +571,38 @@ module rdm_regs_bench
     check("ted.kp_exp", 32'(ted_cfg.kp_exp), field("TED_KP.KP_EXP", w["TED_KP"]));
     check("ted.ki_mant", 32'(ted_cfg.ki_mant), field("TED_KI.KI_MANT", w["TED_KI"]));
     check("ted.ki_exp", 32'(ted_cfg.ki_exp), field("TED_KI.KI_EXP", w["TED_KI"]));
-    check("ted.kdet", 32'(ted_cfg.kdet), field("TED_COMP.KDET", w["TED_COMP"]));
     check("ted.comp_sd", 32'(ted_cfg.comp_sd), field("TED_COMP.COMP_SD", w["TED_COMP"]));
     check("ted.hold", 32'(ted_cfg.hold), field("TED_CTRL.HOLD", w["TED_CTRL"]));
     check("ted.clear", 32'(ted_cfg.clear), field("TED_CTRL.CLEAR", w["TED_CTRL"]));
     check("ted.lock_win", 32'(ted_cfg.lock_win), field("TED_CTRL.LOCK_WIN", w["TED_CTRL"]));
     check("ted.lock_on", 32'(ted_cfg.lock_on), field("TED_LOCK.LOCK_ON", w["TED_LOCK"]));
     check("ted.lock_off", 32'(ted_cfg.lock_off), field("TED_LOCK.LOCK_OFF", w["TED_LOCK"]));
+  endtask
+
+  task automatic check_other(input logic [31:0] w[string]);
+    check("ictl.dropout_limit", 32'(ictl_cfg.dropout_limit), field("DROPOUT.LIMIT", w["DROPOUT"]));
+    check("eq.mode", 32'(eq_cfg.mode), field("EQ_CTRL.MODE", w["EQ_CTRL"]));
+    check("eq.freeze", 32'(eq_cfg.freeze), field("EQ_CTRL.FREEZE", w["EQ_CTRL"]));
+    check("eq.restart", 32'(eq_cfg.restart), field("EQ_CTRL.RESTART", w["EQ_CTRL"]));
+    check("eq.cma_shift", 32'(eq_cfg.cma_shift), field("EQ_CTRL.CMA_SHIFT", w["EQ_CTRL"]));
+    check("eq.dd_shift", 32'(eq_cfg.dd_shift), field("EQ_CTRL.DD_SHIFT", w["EQ_CTRL"]));
+    check("eq.mer_shift", 32'(eq_cfg.mer_shift), field("EQ_CTRL.MER_SHIFT", w["EQ_CTRL"]));
+    check("eq.cma_radius", 32'(eq_cfg.cma_radius), field("EQ_RADIUS.CMA_RADIUS", w["EQ_RADIUS"]));
+    check("track.enable", 32'(track_cfg.enable), field("TRACK_CTRL.ENABLE", w["TRACK_CTRL"]));
+    check("track.hold", 32'(track_cfg.hold), field("TRACK_CTRL.HOLD", w["TRACK_CTRL"]));
+    check("track.slip_limit", 32'(track_cfg.slip_limit), field(
+          "TRACK_CTRL.SLIP_LIMIT", w["TRACK_CTRL"]));
+    check("track.kp_shift", 32'(track_cfg.kp_shift), field("TRACK_GAIN.KP_SHIFT", w["TRACK_GAIN"]));
+    check("track.ki_shift", 32'(track_cfg.ki_shift), field("TRACK_GAIN.KI_SHIFT", w["TRACK_GAIN"]));
+    check("fll.enable", 32'(fll_cfg.enable), field("FLL_CTRL.ENABLE", w["FLL_CTRL"]));
+    check("fll.hold", 32'(fll_cfg.hold), field("FLL_CTRL.HOLD", w["FLL_CTRL"]));
+    check("fll.clear", 32'(fll_cfg.clear), field("FLL_CTRL.CLEAR", w["FLL_CTRL"]));
+    check("fll.track_only", 32'(fll_cfg.track_only), field("FLL_CTRL.TRACK_ONLY", w["FLL_CTRL"]));
+    check("fll.pull_shift", 32'(fll_cfg.pull_shift), field("FLL_GAIN.PULL_SHIFT", w["FLL_GAIN"]));
+    check("fll.track_shift", 32'(fll_cfg.track_shift), field(
+          "FLL_GAIN.TRACK_SHIFT", w["FLL_GAIN"]));
+    check("fll.interp_limit", 32'(fll_cfg.interp_limit), field(
+          "FLL_LIMIT.INTERP_LIMIT", w["FLL_LIMIT"]));
     check("sync.search_thresh", 32'(sync_cfg.search_thresh), field(
           "SYNC_THRESH.SEARCH_THRESH", w["SYNC_THRESH"]));
     check("sync.check_thresh", 32'(sync_cfg.check_thresh), field(
@@ -465,6 +621,16 @@ module rdm_regs_bench
     check("demap.nvar", 32'(demap_cfg.nvar), field("DEMAP_CTRL.NVAR", w["DEMAP_CTRL"]));
     check("demap.ring1", 32'(demap_cfg.ring1), field("DEMAP_RING.RING1", w["DEMAP_RING"]));
     check("demap.ring2", 32'(demap_cfg.ring2), field("DEMAP_RING.RING2", w["DEMAP_RING"]));
+  endtask
+
+  // every active output, and the tap select that follows its shadow word
+  task automatic check_active(input logic [31:0] w[string], input logic [31:0] coef[MFILT_COEFS]);
+    check_front(w);
+    check_decim(w);
+    check_derot(w);
+    check_mfilt(w, coef);
+    check_ted(w);
+    check_other(w);
   endtask
 
   task automatic check_frame(input frame_cfg_t got, input logic [31:0] w[string],

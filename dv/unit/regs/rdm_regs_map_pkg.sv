@@ -35,7 +35,7 @@ package rdm_regs_map_pkg;
 
   localparam int KIND_FIXED = 0;
   localparam int KIND_CONFIG = 1;
-  localparam int KIND_STORAGE = 2;
+  localparam int KIND_DIRECT = 2;
   localparam int KIND_STATUS = 3;
 
 endpackage

@@ -76,7 +76,9 @@
       case (rdm_reg_access(i))
         ACCESS_RO: begin
           wr(addr, 32'hFFFF_FFFF, 1'b1);
-          if (rdm_reg_kind(i) != KIND_STATUS) rd_check(addr, reset_value, {name, " after RO write"});
+          // the all-ones write to CAP_CTRL has armed the capture, so its status has moved
+          if (rdm_reg_kind(i) != KIND_STATUS && name != "CAP_STATUS")
+            rd_check(addr, reset_value, {name, " after RO write"});
         end
         ACCESS_RW: begin
           // all ones is legal except where a checked field makes it illegal
@@ -116,9 +118,9 @@
   task automatic test_errors();
     logic [31:0] data;
     logic [15:0] unmapped[$] = '{
-        16'h0018, 16'h00FC, 16'h013C, 16'h01FC, 16'h0210, 16'h022C, 16'h0230, 16'h0250,
+        16'h0018, 16'h00FC, 16'h0154, 16'h01FC, 16'h0210, 16'h022C, 16'h0230, 16'h0250,
         16'h0274, 16'h0288, 16'h02FC, 16'h0364, 16'h0388, 16'h03B0, 16'h03C4, 16'h03E8,
-        16'h0408, 16'h0428, 16'h0448, 16'h0508, 16'h0FFC, 16'h107C, 16'h2000, 16'h7FFC,
+        16'h040C, 16'h0428, 16'h044C, 16'h0508, 16'h0FFC, 16'h10B0, 16'h2000, 16'h7FFC,
         16'hC000, 16'hFFFC};
     logic [15:0] misaligned[$] = '{16'h0001, 16'h0002, 16'h0003, 16'h0206, 16'h1001, 16'h8002};
     int          len_addr;
@@ -206,7 +208,8 @@
         wr(16'(lo_addr), steps[j][31:0]);
         wr(16'(hi_addr), 32'(steps[j][33:32]));
         wr(16'(ctrl_addr), 32'(commit), bad[j]);
-        clocks(2);
+        if (commit_req !== !bad[j]) fail("commit request does not follow the step check");
+        clocks(3);
         rd(16'(reg_offset("COMMIT_STATUS")), data);
         if (field("COMMIT_STATUS.PENDING", data) != 0) fail("commit pending after a step check");
         if (!bad[j] && ictl_cfg.step !== steps[j]) fail("legal step not committed");
@@ -222,7 +225,7 @@
   // random legal words for every config register
   task automatic randomize_shadow();
     for (int i = 0; i < rdm_reg_count(); i++) begin
-      if (rdm_reg_kind(i) == KIND_CONFIG || rdm_reg_kind(i) == KIND_STORAGE) begin
+      if (rdm_reg_kind(i) == KIND_CONFIG || rdm_reg_kind(i) == KIND_DIRECT) begin
         string       name;
         logic [31:0] value;
         name = rdm_reg_name(i);
@@ -250,7 +253,24 @@
     wr(16'(reg_offset("CTRL")), 32'(rdm_const("CTRL_COMMIT")), want_err);
   endtask
 
-  // commit out of lock and in lock, bank flip
+  // commit group of a shadow register, -1 for the two that are not shadowed
+  function automatic int group_of(input string name);
+    if (name == "EQ_TAP_SEL" || name == "CAP_CTRL") return -1;
+    if (name.substr(0, 5) == "FRONT_") return 0;
+    if (name == "DECIM") return 1;
+    if (name.substr(0, 5) == "DEROT_") return 2;
+    if (name.substr(0, 5) == "MFILT_") return 3;
+    if (name.substr(0, 3) == "TED_" || name.substr(0, 4) == "ICTL_") return 4;
+    if (name.substr(0, 5) == "FRAME_") return 5;
+    return 6;
+  endfunction
+
+  // strobes in the order of the package struct: front, decim, derot, mfilt, ted, bank, other
+  function automatic commit_apply_t group_strobe(input int g);
+    return commit_apply_t'(7'b100_0000 >> g);
+  endfunction
+
+  // commit request, strobes, status and the groups one at a time
   task automatic test_commit();
     logic [31:0] active[string];
     logic [31:0] active_coef[MFILT_COEFS];
@@ -267,65 +287,108 @@
     check_frame(frame_cfg[1], active, "bank 1 after reset");
     if (bank !== 1'b0) fail("bank not 0 after reset");
 
+    // every strobe one clock after the request, as out of frame lock
+    auto_commit = 1'b1;
     for (int round = 0; round < 3; round++) begin
       randomize_shadow();
       clocks(3);
       check_active(active, active_coef);
-
-      // out of lock the commit applies one clock after the write
+      check("eq.tap_sel follows its shadow", 32'(eq_cfg.tap_sel), field(
+            "EQ_TAP_SEL.TAP_SEL", shadow["EQ_TAP_SEL"]));
       old_bank = bank;
       old_frame = active;
-      sync_stat.lock = 1'b0;
       commit_request();
+      if (commit_req !== 1'b1) fail("no commit request in the cycle after the write");
       if (bank !== old_bank) fail("commit applied on the request edge");
       @(posedge i_clk);
       #1;
-      if (bank === old_bank) fail("bank did not flip one clock after the request");
+      if (commit_req !== 1'b0) fail("commit request longer than one clock");
+      if (bank !== old_bank) fail("commit applied before the strobes");
+      @(posedge i_clk);
+      #1;
+      if (bank === old_bank) fail("bank did not flip on the strobe edge");
       active = shadow;
       active_coef = coef_shadow;
       check_active(active, active_coef);
       check_frame(frame_cfg[bank], active, "new bank");
       check_frame(frame_cfg[!bank], old_frame, "old bank");
+
+      // status is the sequencer's, the interrupt is its rise of done
+      @(negedge i_clk);
+      commit_stat.pending = round != 1;
+      commit_stat.in_flight = round != 0;
+      commit_stat.done = 1'b0;
       rd(16'(reg_offset("COMMIT_STATUS")), data);
-      check("COMMIT_STATUS.PENDING", field("COMMIT_STATUS.PENDING", data), 0);
-      check("COMMIT_STATUS.DONE", field("COMMIT_STATUS.DONE", data), 1);
+      check("COMMIT_STATUS.PENDING", field("COMMIT_STATUS.PENDING", data), 32'(commit_stat.pending));
+      check("COMMIT_STATUS.IN_FLIGHT", field("COMMIT_STATUS.IN_FLIGHT", data), 32'(
+            commit_stat.in_flight));
+      check("COMMIT_STATUS.DONE", field("COMMIT_STATUS.DONE", data), 32'(commit_stat.done));
       check("COMMIT_STATUS.BANK", field("COMMIT_STATUS.BANK", data), 32'(bank));
       rd(16'(reg_offset("IRQ_STATUS")), data);
-      if ((data & rdm_const("IRQ_COMMIT_DONE")) == 0) fail("COMMIT_DONE not set");
+      check("COMMIT_DONE without a rise of done", data & rdm_const("IRQ_COMMIT_DONE"), 32'h0);
+      @(negedge i_clk);
+      commit_stat.done = 1'b1;
+      clocks(3);
+      rd(16'(reg_offset("IRQ_STATUS")), data);
+      if ((data & rdm_const("IRQ_COMMIT_DONE")) == 0) fail("COMMIT_DONE not set by done");
       wr(16'(reg_offset("IRQ_STATUS")), rdm_const("IRQ_MASK"));
+      clocks(4);
+      rd(16'(reg_offset("IRQ_STATUS")), data);
+      check("COMMIT_DONE with done held", data, 32'h0);
+      commit_stat = '0;
     end
 
-    // in lock the commit waits, writes while pending join it
-    sync_stat.lock = 1'b1;
-    randomize_shadow();
-    old_bank = bank;
-    old_frame = active;
-    commit_request();
-    clocks(40);
-    rd(16'(reg_offset("COMMIT_STATUS")), data);
-    check("COMMIT_STATUS.PENDING in lock", field("COMMIT_STATUS.PENDING", data), 1);
-    check("COMMIT_STATUS.DONE in lock", field("COMMIT_STATUS.DONE", data), 0);
-    check_active(active, active_coef);
-    if (bank !== old_bank) fail("bank flipped in lock");
-    wr(16'(reg_offset("FRONT_DC")), 32'hCAFE_F00D);
-    shadow["FRONT_DC"] = 32'hCAFE_F00D;
-    commit_request();
-    clocks(5);
-    check_active(active, active_coef);
+    // one group per strobe, the others keep their active values
+    auto_commit = 1'b0;
+    for (int g = 0; g < 7; g++) begin
+      randomize_shadow();
+      old_bank = bank;
+      old_frame = active;
+      @(negedge i_clk);
+      commit_apply = group_strobe(g);
+      @(negedge i_clk);
+      commit_apply = '0;
+      foreach (shadow[name]) if (group_of(name) == g) active[name] = shadow[name];
+      if (g == 3) active_coef = coef_shadow;
+      check_active(active, active_coef);
+      if (g == 5) begin
+        if (bank === old_bank) fail("bank strobe did not flip the bank");
+        check_frame(frame_cfg[bank], active, "bank strobe, new bank");
+        check_frame(frame_cfg[!bank], old_frame, "bank strobe, old bank");
+      end else begin
+        if (bank !== old_bank) fail($sformatf("bank flipped by strobe %0d", g));
+        check_frame(frame_cfg[bank], active, "active bank under another strobe");
+      end
+    end
+
+    // a shadow write that completes on the strobe edge is not copied
     @(negedge i_clk);
-    sync_stat.lock = 1'b0;
-    #1;
-    if (bank !== old_bank) fail("bank flipped before the edge after lock fell");
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 16'(reg_offset("FRONT_DC"));
+    pwdata = ~shadow["FRONT_DC"];
+    pstrb = 4'hF;
+    @(negedge i_clk);
+    penable = 1'b1;
+    commit_apply = group_strobe(0);
     @(posedge i_clk);
     #1;
-    if (bank === old_bank) fail("bank did not flip on the edge after lock fell");
-    active = shadow;
-    active_coef = coef_shadow;
-    check_active(active, active_coef);
-    check_frame(frame_cfg[bank], active, "new bank after lock");
-    check_frame(frame_cfg[!bank], old_frame, "old bank after lock");
-    rd(16'(reg_offset("COMMIT_STATUS")), data);
-    check("COMMIT_STATUS after lock", data & 32'h3, 32'h2);
+    psel = 1'b0;
+    penable = 1'b0;
+    @(negedge i_clk);
+    commit_apply = '0;
+    foreach (shadow[name]) if (group_of(name) == 0) active[name] = shadow[name];
+    check_front(active);
+    shadow["FRONT_DC"] = ~shadow["FRONT_DC"];
+    rd_check(16'(reg_offset("FRONT_DC")), shadow["FRONT_DC"], "FRONT_DC written on the strobe edge");
+    @(negedge i_clk);
+    commit_apply = group_strobe(0);
+    @(negedge i_clk);
+    commit_apply = '0;
+    active["FRONT_DC"] = shadow["FRONT_DC"];
+    check_front(active);
+    auto_commit = 1'b1;
   endtask
 
   // counts, saturation, clearing and the interrupt of every counter
@@ -449,12 +512,12 @@
     preload_value = value;
     case (n)
       15: begin
-        force dut.u_counters.cnt_r[15] = preload_value;
-        #1 release dut.u_counters.cnt_r[15];
+        force dut.u_events.u_counters.cnt_r[15] = preload_value;
+        #1 release dut.u_events.u_counters.cnt_r[15];
       end
       23: begin
-        force dut.u_counters.cnt_r[23] = preload_value;
-        #1 release dut.u_counters.cnt_r[23];
+        force dut.u_events.u_counters.cnt_r[23] = preload_value;
+        #1 release dut.u_events.u_counters.cnt_r[23];
       end
       default: $fatal(1, "counter %0d cannot be preloaded", n);
     endcase
@@ -548,6 +611,31 @@
       check("LLR_LEVEL", field("OBUF_LEVEL.LLR_LEVEL", data), 32'(obuf_stat.level));
       check("SOFT_LEVEL", field("OBUF_LEVEL.SOFT_LEVEL", data), 32'(soft_stat.level));
 
+      fll_stat = {$urandom(), $urandom()};
+      track_stat = {$urandom(), $urandom()};
+      eq_stat = {$urandom(), $urandom()};
+      rd(16'(reg_offset("FLL_FREQ_EST")), data);
+      check("FLL_FREQ_EST", field("FLL_FREQ_EST.FREQ", data), $unsigned(fll_stat.freq));
+      rd(16'(reg_offset("FLL_STATE")), data);
+      check("FLL_STATE.TRACKING", field("FLL_STATE.TRACKING", data), 32'(fll_stat.tracking));
+      check("FLL_STATE.INTERP_EN", field("FLL_STATE.INTERP_EN", data), 32'(fll_stat.interp_en));
+      check("FLL_STATE.RESIDUAL", field("FLL_STATE.RESIDUAL", data), 32'($unsigned(
+            fll_stat.residual)));
+      check("FLL_STATE unused bits", data & 32'h0000_FFFC, 32'h0);
+      rd(16'(reg_offset("TRACK_EST")), data);
+      check("TRACK_EST.PHASE", field("TRACK_EST.PHASE", data), 32'($unsigned(track_stat.phase)));
+      check("TRACK_EST.FREQ", field("TRACK_EST.FREQ", data), 32'($unsigned(track_stat.freq)));
+      rd(16'(reg_offset("TRACK_UW_ERR")), data);
+      check("TRACK_UW_ERR", data, 32'($unsigned(track_stat.uw_error)));
+      rd(16'(reg_offset("EQ_STATE")), data);
+      check("EQ_STATE.DD", field("EQ_STATE.DD", data), 32'(eq_stat.dd));
+      check("EQ_STATE.ADAPTING", field("EQ_STATE.ADAPTING", data), 32'(eq_stat.adapting));
+      check("EQ_STATE.FROZEN", field("EQ_STATE.FROZEN", data), 32'(eq_stat.frozen));
+      check("EQ_STATE unused bits", data & 32'hFFFF_FFF8, 32'h0);
+      rd(16'(reg_offset("EQ_TAP")), data);
+      check("EQ_TAP.TAP_RE", field("EQ_TAP.TAP_RE", data), 32'($unsigned(eq_stat.tap.re)));
+      check("EQ_TAP.TAP_IM", field("EQ_TAP.TAP_IM", data), 32'($unsigned(eq_stat.tap.im)));
+
       // the high word is the snapshot taken with the low word
       integ_first = ted_stat.integ;
       rd(16'(reg_offset("TED_INTEG_LO")), data);
@@ -586,6 +674,202 @@
     check_reset_values();
   endtask
 
+  // capture: words fed from a free-running driver while the bus reads status and data
+  sym_t [WORD_SYMS-1:0] fed_words[$];
+  int                   fed;
+  bit                   feeding;
+  int                   feed_gap;
+  int                   sof_at;
+  int                   sof_lane_fed;
+
+  task automatic feed_words();
+    while (feeding) begin
+      @(negedge i_clk);
+      if (!feeding) break;
+      if (feed_gap > 0 && $urandom_range(feed_gap, 0) != 0) begin
+        cap_valid = 1'b0;
+      end else begin
+        sym_t [WORD_SYMS-1:0] word;
+        for (int s = 0; s < WORD_SYMS; s++) word[s] = {16'($urandom()), 16'($urandom())};
+        cap_valid = 1'b1;
+        cap_syms = word;
+        cap_tags = '0;
+        if (fed == sof_at) begin
+          cap_tags[sof_lane_fed].sof = 1'b1;
+          cap_tags[WORD_SYMS-1].sof = 1'b1;
+        end
+        fed_words.push_back(word);
+        fed++;
+      end
+    end
+    @(negedge i_clk);
+    cap_valid = 1'b0;
+  endtask
+
+  task automatic cap_status_check(input bit filling, input bit available, input bit waiting,
+                                  input int rows, input int lane, input string what);
+    logic [31:0] data;
+    rd(16'(rdm_const("CAP_STATUS")), data);
+    check({what, ": FILLING"}, field("CAP_STATUS.FILLING", data), 32'(filling));
+    check({what, ": AVAILABLE"}, field("CAP_STATUS.AVAILABLE", data), 32'(available));
+    check({what, ": WAITING"}, field("CAP_STATUS.WAITING", data), 32'(waiting));
+    if (rows >= 0) check({what, ": ROWS"}, field("CAP_STATUS.ROWS", data), 32'(rows));
+    check({what, ": SOF_LANE"}, field("CAP_STATUS.SOF_LANE", data), 32'(lane));
+  endtask
+
+  task automatic wait_capture_done(input string what);
+    logic [31:0] data;
+    int          polls;
+    polls = 0;
+    do begin
+      logic err;
+      int   waits;
+      logic [31:0] window;
+      // the window read comes first, so a capture still filling after it was refused it
+      apb(1'b0, 16'(rdm_const("CAP_DATA_FIRST") + 4 * $urandom_range(4095, 0)), 32'h0, 4'h0,
+          window, err, waits);
+      rd(16'(rdm_const("CAP_STATUS")), data);
+      if (field("CAP_STATUS.AVAILABLE", data) == 0) begin
+        if (err !== 1'b1 || waits != 0 || window !== 32'h0)
+          fail($sformatf("%s: window read while filling, err %b waits %0d", what, err, waits));
+      end
+      polls++;
+      if (polls > 4000) begin
+        fail({what, ": capture never done"});
+        break;
+      end
+    end while (field("CAP_STATUS.AVAILABLE", data) == 0);
+  endtask
+
+  task automatic check_capture_data(input int first, input int reads, input string what);
+    logic [31:0] data;
+    for (int j = 0; j < reads; j++) begin
+      int n;
+      n = reads >= 4096 ? j : j < 16 ? j : j < 32 ? 4096 - 32 + j : $urandom_range(4095, 0);
+      rd(16'(rdm_const("CAP_DATA_FIRST") + 4 * n), data, 1'b0, 1);
+      check($sformatf("%s: symbol %0d", what, n), data, fed_words[first+n/WORD_SYMS][n%WORD_SYMS]);
+      check($sformatf("%s: I of symbol %0d", what, n), field("CAP_DATA.I", data), 32'(
+            $unsigned(fed_words[first+n/WORD_SYMS][n%WORD_SYMS].re)));
+    end
+  endtask
+
+  task automatic test_capture();
+    int          ctrl;
+    int          first;
+    logic [31:0] data;
+
+    ctrl = rdm_const("CAP_CTRL");
+    wr(16'(reg_offset("IRQ_STATUS")), rdm_const("IRQ_MASK"));
+    wr(16'(reg_offset("IRQ_ENABLE")), rdm_const("IRQ_CAPTURE_DONE"));
+    cap_status_check(0, 0, 0, 0, 0, "idle");
+    rd(16'(rdm_const("CAP_DATA_FIRST")), data, 1'b1, 0);
+
+    // armed at once, with gaps in the input
+    fed_words.delete();
+    fed = 0;
+    sof_at = -1;
+    feed_gap = 2;
+    feeding = 1'b1;
+    fork
+      feed_words();
+      begin
+        clocks(7);
+        wr(16'(ctrl), rdm_const("CAP_ARM"));
+        first = fed;
+        cap_status_check(1, 0, 0, -1, 0, "filling at once");
+        wait_capture_done("at once");
+        if (!irq) fail("capture done raises no interrupt");
+        clocks(20);
+        feeding = 1'b0;
+      end
+    join
+    cap_status_check(0, 1, 0, 0, 0, "done at once");
+    check_capture_data(first, 4096, "at once");
+    rd(16'(reg_offset("IRQ_STATUS")), data);
+    check("IRQ_STATUS after capture", data, rdm_const("IRQ_CAPTURE_DONE"));
+    wr(16'(reg_offset("IRQ_STATUS")), rdm_const("IRQ_CAPTURE_DONE"));
+    if (irq) fail("irq after clearing CAPTURE_DONE");
+
+    // armed at a frame start, continuous input
+    fed_words.delete();
+    fed = 0;
+    sof_at = 40;
+    sof_lane_fed = 3;
+    feed_gap = 0;
+    feeding = 1'b1;
+    fork
+      feed_words();
+      begin
+        clocks(2);
+        wr(16'(ctrl), rdm_const("CAP_ARM") | rdm_const("CAP_AT_FRAME"));
+        rd_check(16'(ctrl), rdm_const("CAP_AT_FRAME"), "CAP_CTRL reads AT_FRAME only");
+        cap_status_check(1, 0, 1, 0, 0, "waiting for a frame");
+        rd(16'(rdm_const("CAP_DATA_LAST")), data, 1'b1, 0);
+        wait_capture_done("at frame");
+        feeding = 1'b0;
+      end
+    join
+    cap_status_check(0, 1, 0, 0, sof_lane_fed, "done at frame");
+    check_capture_data(sof_at, 48, "at frame");
+
+    // rearming discards the capture, a write with ARM clear does not arm
+    wr(16'(ctrl), 32'h0);
+    cap_status_check(0, 1, 0, 0, sof_lane_fed, "write without ARM");
+    wr(16'(ctrl), rdm_const("CAP_ARM") | rdm_const("CAP_AT_FRAME"), 1'b0, 4'b0000);
+    cap_status_check(0, 1, 0, 0, sof_lane_fed, "ARM without strobe");
+    wr(16'(ctrl), rdm_const("CAP_ARM"));
+    cap_status_check(1, 0, 0, 0, 0, "rearmed");
+    rd(16'(rdm_const("CAP_DATA_FIRST")), data, 1'b1, 0);
+
+    // reset in mid-capture leaves it idle, and an access follows in the first cycle
+    fed_words.delete();
+    fed = 0;
+    sof_at = -1;
+    feed_gap = 1;
+    feeding = 1'b1;
+    fork
+      feed_words();
+      begin
+        clocks(100);
+        cap_status_check(1, 0, 0, -1, 0, "before the reset");
+        @(negedge i_clk);
+        rst_n = 1'b0;
+        clocks(2);
+        rst_n = 1'b1;
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b0;
+        paddr = 16'(rdm_const("CAP_STATUS"));
+        @(negedge i_clk);
+        penable = 1'b1;
+        #1;
+        if (!pready) fail("first access after reset waits");
+        check("CAP_STATUS in the first access after reset", prdata, 32'h0);
+        @(posedge i_clk);
+        #1;
+        psel = 1'b0;
+        penable = 1'b0;
+        clocks(600);
+        cap_status_check(0, 0, 0, 0, 0, "after a reset in mid-capture");
+        rd(16'(rdm_const("CAP_DATA_FIRST")), data, 1'b1, 0);
+        feeding = 1'b0;
+      end
+    join
+    shadow_reset();
+    auto_commit = 1'b1;
+  endtask
+
+  // the tap select reaches the equalizer without a commit
+  task automatic test_tap_sel();
+    auto_commit = 1'b0;
+    for (int t = 0; t < 16; t += 5) begin
+      wr(16'(reg_offset("EQ_TAP_SEL")), 32'(t));
+      check("eq.tap_sel after its write", 32'(eq_cfg.tap_sel), 32'(t));
+    end
+    wr(16'(reg_offset("EQ_TAP_SEL")), 32'h0);
+    auto_commit = 1'b1;
+  endtask
+
   initial begin
     errors = 0;
     o_done = 1'b0;
@@ -597,6 +881,8 @@
     pwdata = '0;
     pstrb = '0;
     clear_inputs();
+    auto_commit = 1'b1;
+    feeding = 1'b0;
     wait (i_start);
     $display("%s: reset", BUILD);
     test_reset();
@@ -616,6 +902,9 @@
     test_saturation();
     $display("%s: status", BUILD);
     test_status();
+    $display("%s: capture", BUILD);
+    test_capture();
+    test_tap_sel();
     $display("%s: reset in mid-traffic", BUILD);
     test_mid_reset();
     $display("%s: done, %0d errors", BUILD, errors);
