@@ -232,7 +232,9 @@ Verification
 ------------
 
 ``dv/unit/track`` drives frames of every modulation through the section with a
-phase offset, a frequency offset, noise and sparse words. It checks tags and
+phase offset, a frequency offset, noise and sparse words. The phase error of every unique word is checked bit-exactly in
+``o_stat.uw_error`` against a model of the arithmetic above, with frames
+starting in every lane and unique words of odd and even length. It checks tags and
 beats word for word, the MER of each frame's data against the transmitted
 points, the slip count, the cycle of each slip event and which frame is
 aborted. Further cases cover the unique-word replacement alone (no

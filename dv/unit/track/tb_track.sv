@@ -35,6 +35,7 @@ module tb_track;
   int                          off_frame = -1;
   int                          hold_frame = -1;
   int                          expect_slip = -1;
+  int                          phase_tol = -1;
 
   // dut
   track_cfg_t                  cfg;
@@ -181,6 +182,7 @@ module tb_track;
   typedef struct {
     real      ideal_re;
     real      ideal_im;
+    real      chan;
     sym_t     rx;
     sym_tag_t tag;
     int       frame;
@@ -231,6 +233,7 @@ module tb_track;
     if (yi < -32768.0) yi = -32768.0;
     t.ideal_re = re;
     t.ideal_im = im;
+    t.chan = p;
     t.rx.re = SYM_W'($rtoi(yr < 0.0 ? yr - 0.5 : yr + 0.5));
     t.rx.im = SYM_W'($rtoi(yi < 0.0 ? yi - 0.5 : yi + 0.5));
     t.tag = '0;
@@ -360,6 +363,7 @@ module tb_track;
 
   longint cycle = 0;
   bit     uw_end          [longint];
+  real    in_chan         [WORD_SYMS];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -381,6 +385,198 @@ module tb_track;
         $display("uw at %0t delta %0d anchored %0d", $time, u_dut.uw_delta, u_dut.anchored_r);
       if (evt.slip_abort) slip_aborts++;
       if (out_valid) check_word();
+    end
+  end
+
+  // unique-word measurement, modelled from the chapter's arithmetic
+  localparam int UW_DECIDE_LAT = 16;
+  localparam int UW_APPLY_LAT = 17;
+  localparam int ATAN_STEP[14] = '{
+      32768,
+      19344,
+      10221,
+      5188,
+      2604,
+      1303,
+      652,
+      326,
+      163,
+      81,
+      41,
+      20,
+      10,
+      5
+  };
+
+  typedef struct {
+    longint cycle;
+    int     angle;
+    int     j_uw;
+    real    chan;
+  } uw_pending_t;
+
+  uw_pending_t       uw_pending        [$];
+  int                uw_pos = -1;
+  longint            uw_re;
+  longint            uw_im;
+  int                uw_j = 0;
+  int                uw_expect = 0;
+  int                uw_checked = 0;
+  longint            phase_at = -1;
+  real               phase_chan;
+  int                phase_checked = 0;
+  logic        [7:0] sof_lanes = '0;
+
+  function automatic int wrap16(int value);
+    return int'(signed'(16'(value)));
+  endfunction
+
+  function automatic int sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  // symbol turned by -a, rounded to 1/1024 turn
+  function automatic void derotate(int a, int re, int im, output int re_out, output int im_out);
+    int  c;
+    int  m;
+    real w;
+    int  cos_m;
+    int  sin_m;
+    int  cs;
+    int  sn;
+    c = ((a + 32) & 'hffff) >> 6;
+    m = c % 256;
+    w = 2.0 * PI * real'(m) / 1024.0;
+    cos_m = $rtoi($floor($cos(w) * 16384.0 + 0.5));
+    sin_m = $rtoi($floor($sin(w) * 16384.0 + 0.5));
+    case (c >> 8)
+      0: begin
+        cs = cos_m;
+        sn = sin_m;
+      end
+      1: begin
+        cs = -sin_m;
+        sn = cos_m;
+      end
+      2: begin
+        cs = -cos_m;
+        sn = -sin_m;
+      end
+      default: begin
+        cs = sin_m;
+        sn = -cos_m;
+      end
+    endcase
+    re_out = sat16((longint'(re) * cs + longint'(im) * sn + 8192) >>> 14);
+    im_out = sat16((longint'(im) * cs - longint'(re) * sn + 8192) >>> 14);
+  endfunction
+
+  // vectoring cordic, 2^16 is one turn
+  function automatic int uw_angle(longint re, longint im);
+    longint x;
+    longint y;
+    longint x_next;
+    int     z;
+    x = re;
+    y = im;
+    z = 0;
+    if (re < 0) begin
+      x = -re;
+      y = -im;
+      z = 1 << 17;
+    end
+    for (int i = 0; i < 14; i++) begin
+      if (y >= 0) begin
+        x_next = x + (y >>> i);
+        y = y - (x >>> i);
+        z = z + ATAN_STEP[i];
+      end else begin
+        x_next = x - (y >>> i);
+        y = y + (x >>> i);
+        z = z - ATAN_STEP[i];
+      end
+      x = x_next;
+    end
+    return ((z + 2) & 'h3ffff) >> 2;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      uw_pos = -1;
+      uw_pending.delete();
+      uw_j = 0;
+      uw_expect = 0;
+      phase_at = -1;
+    end else begin
+      // sum the known symbols of each unique word
+      if (in_valid) begin
+        for (int s = 0; s < WORD_SYMS; s++) begin
+          frame_cfg_t bank_cfg;
+          bank_cfg = frame_cfg[in_tags[s].bank];
+          if (in_tags[s].sof) begin
+            uw_pos = 0;
+            uw_re = 0;
+            uw_im = 0;
+            sof_lanes[s] = 1'b1;
+          end
+          if (uw_pos >= 0 && in_tags[s].field == FLD_UW && uw_pos < int'(bank_cfg.uw_len)) begin
+            int re;
+            int im;
+            int sign;
+            derotate(int'(phase), int'(in_syms[s].re), int'(in_syms[s].im), re, im);
+            sign = bank_cfg.uw[uw_pos] ? -1 : 1;
+            if (uw_pos % 2 == 0) begin
+              uw_re += sign * re;
+              uw_im += sign * im;
+            end else begin
+              uw_re += sign * im;
+              uw_im -= sign * re;
+            end
+            if (uw_pos == int'(bank_cfg.uw_len) - 1) begin
+              uw_pending_t p;
+              p.cycle = cycle + UW_DECIDE_LAT;
+              p.angle = uw_angle(uw_re, uw_im);
+              p.j_uw  = uw_j;
+              p.chan  = in_chan[s];
+              uw_pending.push_back(p);
+            end
+          end
+          if (uw_pos >= 0) uw_pos++;
+        end
+      end
+
+      // decision, applied unless frozen or disabled
+      if (uw_pending.size() != 0 && uw_pending[0].cycle == cycle) begin
+        uw_pending_t p;
+        p = uw_pending.pop_front();
+        uw_expect = wrap16(p.angle - 8192 - (uw_j - p.j_uw));
+        uw_checked++;
+        if (cfg.enable && !cfg.hold && !dropout.active) begin
+          uw_j = (uw_j + uw_expect) & 'hffff;
+          phase_at = cycle + UW_APPLY_LAT - UW_DECIDE_LAT;
+          phase_chan = p.chan;
+        end
+      end
+      if (int'(stat.uw_error) != uw_expect) begin
+        $fatal(1, "uw_error %0d at cycle %0d, expected %0d", int'(stat.uw_error), cycle, uw_expect);
+      end
+
+      // loop phase against the known carrier phase of the unique word
+      if (phase_at == cycle) begin
+        int expect_phase;
+        int error;
+        expect_phase = $rtoi($floor(phase_chan / (2.0 * PI) * 65536.0 + 0.5));
+        error = wrap16(int'(phase) - expect_phase);
+        if (phase_tol >= 0) begin
+          if (error > phase_tol || error < -phase_tol) begin
+            $fatal(1, "loop phase %0d after the unique word at cycle %0d, carrier %0d", phase,
+                   cycle, wrap16(expect_phase));
+          end
+          phase_checked++;
+        end
+      end
     end
   end
 
@@ -442,6 +638,7 @@ module tb_track;
     void'($value$plusargs("off_frame=%d", off_frame));
     void'($value$plusargs("hold_frame=%d", hold_frame));
     void'($value$plusargs("expect_slip=%d", expect_slip));
+    void'($value$plusargs("phase_tol=%d", phase_tol));
     void'($urandom(seed));
     sigma = 4096.0 / $sqrt(2.0 * $pow(10.0, snr_db / 10.0));
 
@@ -514,6 +711,7 @@ module tb_track;
       for (int s = 0; s < WORD_SYMS; s++) begin
         in_syms[s] = w.sym[s].rx;
         in_tags[s] = w.sym[s].tag;
+        in_chan[s] = w.sym[s].chan;
       end
       in_beats = w.beats;
       expect_q.push_back(w);
@@ -551,6 +749,14 @@ module tb_track;
       $fatal(1, "%0d slips, expected none", slips);
     end
     if (slices_checked == 0) $fatal(1, "no slicer decision checked");
+    if (uw_checked != frames_total) begin
+      $fatal(1, "%0d unique-word decisions checked for %0d frames", uw_checked, frames_total);
+    end
+    if (phase_tol >= 0 && phase_checked < frames_total - 2) begin
+      $fatal(1, "%0d loop phases checked for %0d frames", phase_checked, frames_total);
+    end
+    $display("unique-word decisions checked %0d, loop phases checked %0d, lanes of sof %b",
+             uw_checked, phase_checked, sof_lanes);
     $display("words %0d slips %0d aborts %0d phase %0d freq %0d uw_error %0d slicer checks %0d",
              words_out, slips, slip_aborts, phase, int'(stat.freq), int'(stat.uw_error),
              slices_checked);

@@ -1,0 +1,525 @@
+Equalizer (rdm_eq)
+==================
+
+The equalizer is a 16-tap complex FIR filter on the T/2 points of the gateway
+words. It sits between the feedforward and the tracking sections of the carrier
+recovery and produces the 8 symbols of a word in one clock. The taps start as a
+centre tap, adapt blind with the constant-modulus algorithm (CMA) and then with
+decision-directed LMS (DD). They are updated once per word from the gradient
+summed over the word's symbols, through a pipeline whose delay is a fixed number
+of clocks. The telemetry build has no equalizer.
+
+The unit is built from the following files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``rdm_eq``
+     - point history, tag delay, output, events, status
+   * - ``rdm_eq_filter``
+     - products, adder tree and rounding of the 8 outputs
+   * - ``rdm_eq_error``
+     - CMA and DD errors, the slicer, the error select
+   * - ``rdm_eq_phasor``
+     - CORDIC phasor of the tracking phase
+   * - ``rdm_eq_update``
+     - gradient, tap accumulators, tap readback
+   * - ``rdm_eq_ctrl``
+     - lock gating, restarts, mode, DD switch
+   * - ``rdm_eq_uw``
+     - unique-word check of the equalized output
+   * - ``rdm_eq_pkg``
+     - widths and local types
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - format
+     - meaning
+   * - ``i_cfg``
+     - in
+     - ``eq_cfg_t``
+     - mode, freeze, restart, step sizes, CMA radius, MER threshold, tap select
+   * - ``i_frame_cfg``
+     - in
+     - 2 x ``frame_cfg_t``
+     - banks, selected per symbol by its ``bank`` tag
+   * - ``i_demap_cfg``
+     - in
+     - ``demap_cfg_t``
+     - ring ratios for the slicer
+   * - ``i_timing_lock``, ``i_frame_lock``
+     - in
+     - 1 bit each
+     - timing and frame lock levels
+   * - ``i_mer_sig``, ``i_mer_err``, ``i_mer_done``
+     - in
+     - ``CNT_W`` bits, 1 bit
+     - MER sums and their update pulse from the demapper
+   * - ``i_dropout``
+     - in
+     - ``dropout_t``
+     - input dropout, ``active`` stops adaptation
+   * - ``i_track_phase``
+     - in
+     - 16-bit signed
+     - phase of the tracking section, 2^16 is one turn
+   * - ``i_valid``, ``i_pts``
+     - in
+     - 1 bit, 16 x ``sym_t``
+     - a word of T/2 points, at most one per clock
+   * - ``i_tags``, ``i_beats``
+     - in
+     - 8 x ``sym_tag_t``, ``BEATS_W`` bits
+     - tags and beat count of the word
+   * - ``o_valid``, ``o_syms``
+     - out
+     - 1 bit, 8 x ``sym_t``
+     - a word of equalized symbols
+   * - ``o_tags``, ``o_beats``
+     - out
+     - as the inputs
+     - tags and beats of the output word, unchanged
+   * - ``o_stat``
+     - out
+     - ``eq_stat_t``
+     - DD state, adapting, frozen, selected tap
+   * - ``o_evt``
+     - out
+     - ``eq_evt_t``
+     - restart pulses and saturation counts per clock
+
+Formats
+-------
+
+Points and symbols are ``sym_t`` with unit constellation amplitude at 4,096
+(2^-12 per LSB). A tap is complex with 16-bit rails and 14 fraction bits, so
+16,384 is 1.0. Each tap rail is the top half of a 32-bit signed accumulator
+``A`` with 30 fraction bits, ``c = A >>> 16`` (floor). Errors used by the
+update are 12-bit signed with 10 fraction bits (range -2 to +2). ``>>>`` is an
+arithmetic shift (floor), and sat_n clamps to the n-bit signed range.
+
+Filter
+------
+
+The points form one stream, ``p[16 n + i] = pts[i]`` of word ``n`` (``n`` = 0
+for the first word after reset). Symbol ``s`` of word ``n`` has its on-time
+point at ``m = 16 n + 2 s``. Its output is
+
+``S = sum over k = 0 to 15 of c_k p[m + 8 - k]``
+
+``y = sat16((S + 2^13) >>> 14)``, per rail
+
+with the complex product ``(pr cr - pi ci) + j (pr ci + pi cr)`` formed exactly,
+so ``S`` is exact (37-bit). Tap 8 multiplies the on-time point, taps 0 to 7
+the 8 later points and taps 9 to 15 the 7 earlier points. Points before the
+first word after reset are 0. The start taps are ``c_8 = 1.0`` and 0
+elsewhere (``A_8.re = 2^30``), which passes the on-time points unchanged.
+
+Because symbol 7 needs 8 points of the following word, word ``n`` is
+filtered when word ``n + 1`` arrives. With ``T`` the cycle in which word
+``n + 1`` is on the inputs, word ``n`` leaves on the outputs in cycle ``T + 8``
+(``EQ_LAT``) with its own tags and beats. The first word after reset leaves
+when the second arrives, and the last word of a burst waits for the next word
+(the flush words of the compactor provide it after a dropout). The filter reads
+the taps as they are in cycle ``T + 1``.
+
+Pipeline timing
+---------------
+
+All cycles below are relative to ``T`` of the word. ``i_cfg``,
+``i_timing_lock``, ``i_frame_lock`` and ``i_dropout.active`` are registered
+once, so a rule that reads one of them "as registered in cycle ``c``" uses its
+value on the port in cycle ``c - 1``. ``i_mer_*``, ``i_frame_cfg`` and
+``i_demap_cfg`` are used as they are on the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - T + 1
+     - point window registered, taps read
+   * - T + 2 to T + 7
+     - products, complex sums, four adder levels
+   * - T + 8
+     - ``o_valid``, ``o_syms``, ``o_tags``, ``o_beats``
+   * - T + 8
+     - phasor ``w`` of ``i_track_phase`` in cycle T - 9 is used, modulation
+       read from ``i_frame_cfg``
+   * - T + 10
+     - ``cma_radius`` read (as registered)
+   * - T + 11
+     - rotated symbol on the slicer input
+   * - T + 13
+     - decision from the slicer (``SLICER_LAT`` 2)
+   * - T + 17
+     - error register (DD state read in cycle T + 16)
+   * - T + 18 to T + 22
+     - gradient products, complex sums, three adder levels
+   * - T + 22
+     - step size read (as registered), accumulators written when adaptation
+       is allowed in this cycle
+   * - T + 23
+     - new taps visible, read by every word with its ``T`` at least 22
+       cycles later
+
+The delayed-LMS delay is therefore 22 clocks, which is 22 words at the top
+word rate of one word per clock and fewer words at lower rates.
+
+Errors
+------
+
+Each symbol has an error ``e`` (12-bit rails, 2^-10 per LSB). Symbols whose
+field is ``FLD_UW``, ``FLD_HDR``, ``FLD_PILOT`` or ``FLD_DATA`` adapt. Every
+other symbol (``FLD_NONE``, ``FLD_DROP``) has ``e = 0``.
+
+CMA error, with ``R`` = ``cma_radius`` (UQ4.12, the ratio E|s|^4 / E|s|^2 of
+the constellation, 4,096 for unit-amplitude PSK):
+
+#. ``q = y.re^2 + y.im^2`` (unsigned, exact)
+#. ``d = (q >> 12) - R`` (21-bit signed, exact)
+#. ``e = sat12((y d + 2^13) >>> 14)`` per rail
+
+DD error, with the phasor ``w`` of the tracking phase:
+
+#. ``z = ((y.re w.re + y.im w.im) + 2^13) >>> 14`` and
+   ``((y.im w.re - y.re w.im) + 2^13) >>> 14``, 17-bit, exact
+#. the slicer input is ``sat16(z)``, with the modulation of the symbol's bank
+   (``i_frame_cfg[bank].modulation``) for ``FLD_DATA`` and QPSK for every other
+   field, because unique-word, header and pilot symbols are QPSK points
+#. ``u = z - dec`` (18-bit, exact), where ``dec`` is the decision of
+   ``rdm_slicer`` (the nearest point of the demapper's constellation)
+#. ``e = sat12(((u.re w.re - u.im w.im) + 2^15) >>> 16)`` and
+   ``sat12(((u.im w.re + u.re w.im) + 2^15) >>> 16)``
+
+So the decision is made on the symbol as the tracking section will see it, and
+the error is turned back by the same phase. The error used is the DD error when
+the DD state (below) holds in cycle T + 16 and the CMA error otherwise. The
+ring ratios reach the slicer directly. The modulation, the ring ratios and
+``cma_radius`` are expected to change only while the unit does not adapt, or
+through the bank of the next frame.
+
+Phasor
+------
+
+``w`` (16-bit rails) is ``2^14 (cos theta, sin theta)`` with
+``theta = 2 pi phase / 2^16``, formed by a CORDIC 17 cycles after the phase is
+on ``i_track_phase``:
+
+#. ``q = ((phase + 2^13) >> 14) mod 4`` and
+   ``z = 4 ((phase - q 2^14) mod 2^16)`` read as signed (units of 2^-18 turn),
+   ``x = 39797`` (``round(2^16 / K)``, ``K`` = 1.646760), ``y = 0``
+#. iteration ``i`` = 0 to 13: when ``z >= 0``, ``x -= y >>> i``,
+   ``y += x >>> i``, ``z -= atan_i``, otherwise ``x += y >>> i``,
+   ``y -= x >>> i``, ``z += atan_i``, both from the values before the
+   iteration, with ``atan_i`` = 32768, 19344, 10221, 5188, 2604, 1303, 652,
+   326, 163, 81, 41, 20, 10, 5
+#. ``a = (x + 2) >>> 2``, ``b = (y + 2) >>> 2``, and ``w`` is ``(a, b)``,
+   ``(-b, a)``, ``(-a, -b)`` or ``(b, -a)`` for ``q`` = 0 to 3
+
+The phase is the angle that the tracking section removes, that is, it turns
+its input by minus this phase, so ``z`` is the symbol that it will slice.
+
+Update
+------
+
+For tap ``k`` the gradient over the word's 8 symbols is
+
+``G_k = sum over s of e_s conj(p[16 n + 2 s + 8 - k])``
+
+with ``G.re = sum (e.re p.re + e.im p.im)`` and
+``G.im = sum (e.im p.re - e.re p.im)``, exact in 32 bits. With ``shift`` =
+``dd_shift`` when the word's error was DD and ``cma_shift`` otherwise, each
+rail of each accumulator becomes
+
+``A = sat32(A - ((16 G) >>> shift))``
+
+which is LMS with step ``2^-(4 + shift)`` on the T/2 points. Every accumulator
+rail that saturates adds one to ``o_evt.tap_sat``. The write is made in cycle
+T + 22 only when adaptation is allowed in that cycle. Otherwise the word's
+gradient is dropped, never postponed.
+
+Adaptation is allowed in cycle ``c`` when all of these hold: timing lock,
+frame lock, no ``i_dropout.active``, ``freeze`` low, ``mode`` not ``EQ_OFF``
+(all as registered in ``c``), and no restart in the 21 cycles ``c - 21`` to
+``c - 1``. ``o_stat.adapting`` shows this condition, ``o_stat.frozen`` shows
+``freeze``.
+
+Modes and restarts
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mode``
+     - error
+     - taps
+   * - ``EQ_CMA``
+     - CMA
+     - adapt
+   * - ``EQ_DD``
+     - DD
+     - adapt
+   * - ``EQ_AUTO``
+     - CMA, then DD once the switch below is made
+     - adapt
+   * - ``EQ_OFF``
+     - CMA (not used)
+     - held at the start taps in every cycle, so the output is the on-time
+       point
+
+In ``EQ_AUTO`` a DD flag is set when ``i_mer_done`` is high in a cycle ``c``
+with the frame lock as registered in ``c`` high, and
+``i_mer_err << mer_shift <= i_mer_sig`` in that cycle (an exact comparison,
+``mer_shift`` as registered in ``c``). The flag is then 1 from cycle
+``c + 3``, unless cycle ``c + 2`` has a restart or a ``mode`` other than
+``EQ_AUTO``. The flag is 0 in every cycle after one with a restart or a
+``mode`` other than ``EQ_AUTO``. The DD state is ``mode == EQ_DD`` or
+``mode == EQ_AUTO`` with the flag set, and ``o_stat.dd`` shows it. A threshold ``mer_shift`` of ``m``
+switches at a MER of at least 3.01 m dB.
+
+A restart in cycle ``c`` loads the start taps (visible in ``c + 1``), clears
+the DD flag, pulses ``o_evt.restart`` in ``c + 1`` and blocks the writes of the
+next 21 cycles, so no gradient formed with the old taps reaches the new ones.
+A restart is caused in cycle ``c`` by any of:
+
+- ``restart`` as registered in ``c`` is 1 and was 0 in ``c - 1``,
+- the timing lock or the frame lock as registered in ``c`` is 0 and was 1 in
+  ``c - 1``,
+- a failed unique-word check decided in ``c - 1`` (below), which also pulses
+  ``o_evt.uw_restart`` in ``c + 1``.
+
+While either lock is low nothing adapts, so the taps stay at the start until
+both are back.
+
+Unique-word check
+-----------------
+
+A DD equalizer can settle with its main tap one or more symbols away from
+the centre, and then emits a clean constellation one symbol early or late.
+The synchronizer decodes headers before the equalizer, so it cannot see this.
+The unit correlates every unique word at the equalizer output against the
+known symbols, at the tagged position and one symbol either side.
+
+The frame index ``k`` of an output symbol is 0 on a ``sof`` symbol and counts
+up from there (it stops at 127). For a symbol with field ``FLD_UW`` and
+``k < uw_len`` of its bank, ``v(j)`` is ``sqrt(2) y conj(s_j)`` for the known
+unique-word symbol ``s_j`` of the frame format, formed with adds only:
+``U = y.re + y.im``, ``V = y.im - y.re``, ``v = (U, V)`` for even ``j`` and
+``(V, -U)`` for odd ``j``, negated when ``uw[j]`` is 1. Over the symbols of
+one unique word, with terms that fall outside 0 to ``uw_len - 1`` left out,
+the unit sums
+
+``C0 = sum v(k)``, ``Cm = sum v(k - 1)``, ``Cp = sum v(k + 1)``
+
+in 24-bit arithmetic, where ``v(j)`` always uses the output ``y`` of the
+symbol at ``k``. So ``Cm`` sums ``y(k) conj(s_(k-1))`` over ``k`` = 1 to
+``uw_len - 1`` and ``Cp`` sums ``y(k) conj(s_(k+1))`` over ``k`` = 0 to
+``uw_len - 2``. The sums restart with every word that holds a ``sof``. A check
+is made at the word that holds the symbol with ``k = uw_len - 1``, provided a
+``sof`` was seen since the last check or reset. Each sum is reduced to
+``C >>> 8`` (16-bit) and squared per rail. The check fails when
+``|Cm|^2 > |C0|^2`` or ``|Cp|^2 > |C0|^2``, which happens when the output is
+one symbol late or early. It also fails for an offset of a half symbol that
+moves more energy to a neighbour than to the tagged position. The decision is
+made in cycle T + 18 of the word that holds the last unique-word symbol, and
+it counts only when the DD state holds and adaptation is allowed in that
+cycle. A failure is a restart in cycle T + 19. The check needs a unique word
+whose bit pattern has a low autocorrelation at lag one.
+
+Fades with valid held high
+--------------------------
+
+A fade that keeps ``i_valid`` high gives the equalizer noise. While the locks
+hold, the taps follow the noise and may drift. When the lock detectors
+respond, the falling edge restarts the unit from the start taps, and
+adaptation waits until both locks are back. When the synchronizer rides out
+the fade on its flywheel, the frame lock never falls, headers still decode
+before the equalizer, and the equalizer can reconverge one symbol off. The
+first unique word checked in the DD state then restarts the unit, CMA starts
+again from the centre tap, and the frames after it carry correct symbols. A
+unique word checked during the fade itself usually fails too, so the restart
+often comes before the signal returns (``fade_r2`` below). The data of a
+frame whose unique word fails the check while the signal is present is not
+marked, because its tags and beat count were fixed before the equalizer, so
+that one frame can leave with poor LLRs.
+
+Events and status
+-----------------
+
+``o_evt.acc_sat`` in cycle ``c`` counts the saturated rails of the word on
+``o_syms`` in cycle ``c - 1`` (at most 16) and of the errors in the error
+register in cycle ``c - 1``, which is cycle T + 17 of their word. An error
+counts only for an adapting symbol, and only the saturations of the error in
+use: the two rails of the CMA error, or the two rails of the DD error plus the
+two rails of the slicer input. ``o_evt.tap_sat`` in cycle ``c`` counts the
+accumulator rails that saturated in the write of cycle ``c - 2``.
+``o_evt.restart`` and ``o_evt.uw_restart`` are one-cycle pulses.
+
+``o_stat.dd``, ``o_stat.adapting`` and ``o_stat.frozen`` in cycle ``c`` show
+the DD state, the adaptation condition and ``freeze`` (as registered) of cycle
+``c - 1``. ``o_stat.tap`` in cycle ``c`` is the accumulator of tap ``tap_sel``
+(both as in cycle ``c - 2``) rounded to ``sym_t``, ``sat16((A + 2^15) >>> 16)``
+per rail.
+
+Reset
+-----
+
+The reset is synchronous and active low. It clears the point history to zero,
+the valid bits, the accumulators to the start taps, the DD flag, the registered
+control inputs (``i_cfg`` reads as all zero in the first cycle after reset),
+the status and events, and the unique-word index (``k`` restarts at 127, so no
+check is made before the next ``sof``), and it starts the 21-cycle write
+block. Words on the inputs during reset are ignored, and words in the
+pipeline are lost. A word in the first cycle after reset is the first word of
+the stream and leaves when the next word arrives. The phasor, the point delay
+of the gradient and the other data registers are not reset.
+
+Resources
+---------
+
+Per clock the unit uses 512 filter multiplies (16 x 16 bits), 512 gradient
+multiplies (12 x 16 bits), 32 CMA multiplies, 64 for the two rotations of the
+DD error and 6 for the unique-word check, plus the 8 slicers. The gradient
+reads the 30 points of each word 16 clocks after the filter, so they wait in a
+delay of 16 stages of 960 bits.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/eq``) sends frames of the frame format (unique
+word 32, header 96, 480 data symbols) as T/2 words through a channel built in
+double precision: a raised-cosine pulse (roll-off 0.2), a carrier phase equal
+to the tracking phase on ``i_track_phase``, and Gaussian noise. The channels
+are a two-path echo (second path 0.3 at 1.25 symbols, 0.8 rad) and a group
+delay spread over six paths from -1 to +1.5 symbols. 32APSK uses the ring
+ratios 2.84 and 5.27 and the constellation points of the demapper, and
+``cma_radius`` is E|s|^4 / E|s|^2 of the data symbols. Words arrive with
+random gaps at the stated rate.
+
+A transaction model written from this chapter runs beside the unit, clock by
+clock, and every output word, tag, beat, status field and event count must
+match it exactly. The testbench also checks the output order against the
+words sent and measures the MER of the data symbols of the last words against
+the symbols sent, after removing the tracking phase. In ``EQ_AUTO`` runs it
+plays the demapper's MER estimator with windows of 256 data symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - case
+     - checks beyond the model
+   * - ``cma_dd_qpsk_echo``, ``cma_dd_qpsk_gd``
+     - QPSK, 25 dB, CMA then DD by register after 1,000 words
+     - MER at least 22 dB, DD state, no unique-word restart
+   * - ``auto_qpsk_gd``
+     - QPSK, 25 dB, ``EQ_AUTO`` with ``mer_shift`` 4
+     - as above
+   * - ``cma_dd_apsk_echo``, ``cma_dd_apsk_gd``, ``auto_apsk_echo``
+     - 32APSK, 35 dB, tracking phase 25, -40 and 20 degrees, ``EQ_AUTO``
+       with ``mer_shift`` 3
+     - MER at least 32 dB, DD state, no unique-word restart
+   * - ``apsk_phase_ramp``
+     - 32APSK, 35 dB, carrier phase turning by 2e-5 of a turn per symbol,
+       followed by ``i_track_phase`` two words behind the words sent
+     - MER at least 32 dB
+   * - ``mixed_banks_pilots``
+     - frames alternate between bank 0 (32APSK, unique word 32) and bank 1
+       (QPSK, unique word 48), pilot blocks every 96 data symbols, 80% word
+       rate, ``EQ_AUTO``
+     - MER at least 32 dB at 35 dB
+   * - ``noiseless_apsk_echo``
+     - 32APSK without noise, echo channel
+     - MER at least 38 dB
+   * - ``ctrl_modes``
+     - mode changes among all four modes and freeze toggles under traffic,
+       random tap selection, 70% word rate
+     - model only
+   * - ``reset_mid``
+     - three resets in mid-adaptation, words during reset and in the first
+       cycle after it
+     - model only
+   * - ``lock_restart``
+     - falling timing lock, falling frame lock, a dropout, two ``restart``
+       edges
+     - at least 4 restarts
+   * - ``uw_slip``, ``uw_slip_early``
+     - one symbol inserted into (removed from) the channel after DD
+       convergence, so the output is one symbol late (early) against its tags
+     - at least one unique-word restart
+   * - ``fade_r2``
+     - 200 words of noise at full level with valid and both locks high
+       after DD convergence, then the signal again
+     - MER at least 22 dB over the last 600 words, DD state
+   * - ``saturate``
+     - input 6 times too large, step shift 2
+     - accumulator saturations counted
+
+The same cases run longer, at other word rates and with other seeds in
+``runs_long`` (``make test-long``, 12 runs, all passing, MER 21.1 dB for QPSK
+at 20 dB and 35.1 to 36.2 dB for 32APSK at 35 dB). The MER is measured over
+the last 600 words (800 for ``mixed_banks_pilots``, 1,000 for
+``apsk_phase_ramp``, 1,500 for ``noiseless_apsk_echo``). The results of ``dv/scripts/run_unit.sh dv/unit/eq``
+were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - MER (dB)
+     - restarts (unique word)
+   * - ``cma_dd_qpsk_echo``
+     - 24.7
+     - 0 (0)
+   * - ``cma_dd_qpsk_gd``
+     - 24.9
+     - 0 (0)
+   * - ``auto_qpsk_gd``
+     - 24.7
+     - 0 (0)
+   * - ``cma_dd_apsk_echo``
+     - 34.9
+     - 0 (0)
+   * - ``cma_dd_apsk_gd``
+     - 36.1
+     - 0 (0)
+   * - ``auto_apsk_echo``
+     - 35.3
+     - 0 (0)
+   * - ``apsk_phase_ramp``
+     - 34.7
+     - 0 (0)
+   * - ``mixed_banks_pilots``
+     - 35.4
+     - 0 (0)
+   * - ``noiseless_apsk_echo``
+     - 44.4
+     - 0 (0)
+   * - ``fade_r2``
+     - 25.2
+     - 1 (1)
+   * - ``lock_restart``
+     - 24.3
+     - 4 (0)
+   * - ``uw_slip``
+     - not aligned by design
+     - 14 (14)
+   * - ``uw_slip_early``
+     - not aligned by design
+     - 17 (17)
+
+Every run matched the model exactly. Not covered: 8PSK and 16APSK data, a tracking
+phase that moves faster than about 2e-5 of a turn per symbol, and the unit inside the chain
+with the real tracking loop. The phase that the DD error uses lags the words
+by 17 clocks of the phasor plus the delay of the tracking section, so a
+residual frequency ``f`` (turns per symbol) leaves a phase error of about
+``f`` times that lag in symbols.
