@@ -1,4 +1,5 @@
 rtl/rdm_pkg.sv
+rtl/rdm_eq_pkg.sv
 rtl/rdm_regs_pkg.sv
 rtl/rdm_demap_apsk_pkg.sv
 rtl/rdm_carrier_track_pkg.sv
@@ -56,5 +57,14 @@ rtl/rdm_demap_mer.sv
 rtl/rdm_demap_llr.sv
 rtl/rdm_demap.sv
 rtl/rdm_obuf.sv
+rtl/rdm_dropout.sv
+rtl/rdm_commit.sv
+rtl/rdm_eq_filter.sv
+rtl/rdm_eq_phasor.sv
+rtl/rdm_eq_error.sv
+rtl/rdm_eq_update.sv
+rtl/rdm_eq_ctrl.sv
+rtl/rdm_eq_uw.sv
+rtl/rdm_eq.sv
 rtl/rdm_top.sv
 rtl/rdm_gateway.sv

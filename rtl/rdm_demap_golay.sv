@@ -9,36 +9,16 @@ module rdm_demap_golay
     input  logic [  CODE_W-1:0] i_code,
     output logic                o_valid,
     output logic [HDR_BITS-1:0] o_info,
+    output logic [  CODE_W-1:0] o_code,
     output logic                o_ok
 );
 
   typedef logic [HDR_BITS-1:0] word_t;
 
-  // parity matrix rows, bit i of row j is B[j][i]
-  localparam word_t ROW[HDR_BITS] = '{
-      12'ha3b,
-      12'hd1d,
-      12'he8e,
-      12'hb47,
-      12'hda3,
-      12'hed1,
-      12'hf68,
-      12'hbb4,
-      12'h9da,
-      12'h8ed,
-      12'hc76,
-      12'h7ff
-  };
+  localparam word_t ROW[HDR_BITS] = rdm_demap_sync_pkg::GOLAY_ROW;
 
   function automatic word_t times_b(input word_t value);
-    word_t acc;
-    acc = '0;
-    for (int j = 0; j < HDR_BITS; j++) begin
-      if (value[j]) begin
-        acc = acc ^ ROW[j];
-      end
-    end
-    return acc;
+    return rdm_demap_sync_pkg::golay_times_b(value);
   endfunction
 
   function automatic logic weight_le(input word_t value, input int limit);
@@ -133,15 +113,19 @@ module rdm_demap_golay
   end
 
   word_t info4_r;
+  word_t parity4_r;
   logic  ok4_r;
 
+  // the decoded bits re-encoded, so the header symbols can serve as known symbols
   always_ff @(posedge i_clk) begin
-    info4_r <= info_nxt;
-    ok4_r   <= ok_nxt;
+    info4_r   <= info_nxt;
+    parity4_r <= times_b(info_nxt);
+    ok4_r     <= ok_nxt;
   end
 
   assign o_valid = valid_r[3];
   assign o_info  = info4_r;
+  assign o_code  = {parity4_r, info4_r};
   assign o_ok    = ok4_r;
 
 `ifndef SYNTHESIS

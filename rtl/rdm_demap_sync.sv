@@ -1,13 +1,17 @@
 module rdm_demap_sync
   import rdm_pkg::*;
 #(
-    parameter int WORD_PTS = GW_WORD_PTS
+    parameter  int WORD_PTS = GW_WORD_PTS,
+    localparam int LEN_W    = 14
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  sync_cfg_t                  i_cfg,
     input  frame_cfg_t [          1:0] i_frame_cfg,
     input  logic                       i_bank,
+    input  dropout_t                   i_dropout,
+    input  logic                       i_cut,
+    input  logic                       i_arm_hold,
     input  logic                       i_valid,
     input  sym_t       [ WORD_PTS-1:0] i_pts,
     input  logic       [   FREQ_W-1:0] i_freq,
@@ -16,6 +20,12 @@ module rdm_demap_sync
     output logic       [   FREQ_W-1:0] o_freq,
     output sym_tag_t   [WORD_SYMS-1:0] o_tags,
     output logic       [  BEATS_W-1:0] o_beats,
+    output logic       [         31:0] o_out_sym,
+    output logic                       o_next_valid,
+    output logic       [         31:0] o_next_sym,
+    output logic       [    LEN_W-1:0] o_frame_len,
+    output logic                       o_arm,
+    output logic       [         31:0] o_arm_sym,
     output sync_stat_t                 o_stat,
     output sync_evt_t                  o_evt
 );
@@ -23,10 +33,9 @@ module rdm_demap_sync
   localparam int POS_W = 16;
   localparam int CHECK_DELAY = 14;
   localparam int HEADER_DELAY = 48;
-  localparam int OUT_DELAY = 84;
+  localparam int OUT_DELAY = 100;
   localparam int SUM_W = 18;
   localparam int ACC_W = 22;
-  localparam int LEN_W = 14;
   localparam int PERIOD_W = 11;
   localparam int ARM_DEPTH = 4;
   localparam int ISSUE_DEPTH = 8;
@@ -42,12 +51,16 @@ module rdm_demap_sync
   localparam logic [POS_W-1:0] ONE = POS_W'(1'b1);
   localparam logic [2:0] ARM_LIMIT = 3'(ARM_DEPTH);
   localparam logic [3:0] ISSUE_LIMIT = 4'(ISSUE_DEPTH);
+  localparam int CUT_BLOCK = 512;
+  localparam int ZERO_HOLD = 24;
+  localparam int ZERO_HOLD_W = $clog2(ZERO_HOLD + 1);
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef sym_t [WORD_SYMS-1:0] syms_t;
 
-  // word position and fill
+  // word position, its 32-bit extension, and fill
   logic [POS_W-1:0] pos_r;
+  logic [     31:0] sym_r;
   logic [      6:0] fill_r;
   logic             filled;
 
@@ -56,9 +69,11 @@ module rdm_demap_sync
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pos_r  <= '0;
+      sym_r  <= '0;
       fill_r <= '0;
     end else if (i_valid) begin
       pos_r <= pos_r + WORD_STEP;
+      sym_r <= sym_r + 32'(WORD_STEP);
       if (!filled) begin
         fill_r <= fill_r + 7'd1;
       end
@@ -248,6 +263,7 @@ module rdm_demap_sync
 
   logic                golay_valid;
   logic [HDR_BITS-1:0] golay_info;
+  logic [  CODE_W-1:0] golay_code;
   logic                golay_ok;
 
   rdm_demap_golay u_golay (
@@ -257,6 +273,7 @@ module rdm_demap_sync
       .i_code (header_code),
       .o_valid(golay_valid),
       .o_info (golay_info),
+      .o_code (golay_code),
       .o_ok   (golay_ok)
   );
 
@@ -268,6 +285,19 @@ module rdm_demap_sync
   logic        [  HDR_BITS-1:0] last_header_r;
   logic        [       IDS-1:0] done_r;
   logic        [       IDS-1:0] accept_r;
+  logic        [       IDS-1:0] known_r;
+  logic        [       IDS-1:0] hdr_done_r;
+  logic        [    CODE_W-1:0] code_r         [IDS];
+
+  // dropout and commit cuts
+  logic                         cut;
+  logic        [     POS_W-1:0] cut_pos;
+  logic        [     POS_W-1:0] cut_pos_r;
+  logic                         cut_block_r;
+  logic                         decision_old_r;
+
+  assign cut     = i_dropout.start || i_cut;
+  assign cut_pos = pos_r + WORD_STEP;
 
   // flywheel chain and armed checks
   typedef struct packed {
@@ -284,9 +314,11 @@ module rdm_demap_sync
   logic   [POS_W-1:0] chain_next_r;
 
   typedef struct packed {
+    logic [POS_W-1:0]      start;
     logic [FRAME_ID_W-1:0] id;
     logic                  search;
     logic                  ignore;
+    logic                  old;
     logic                  bank;
   } issue_t;
 
@@ -359,8 +391,11 @@ module rdm_demap_sync
   );
 
   // search peak in this word
-  logic       search_hit;
-  logic [2:0] search_lane;
+  logic                   search_hit;
+  logic [            2:0] search_lane;
+  logic                   search_open;
+  logic [      POS_W-1:0] search_rel;
+  logic [ZERO_HOLD_W-1:0] zero_hold_r;
 
   always_comb begin
     search_hit  = 1'b0;
@@ -404,20 +439,55 @@ module rdm_demap_sync
     end
   end
 
+  // Right after a cut the correlator can still see a unique word that ends before
+  // the cut, whose frame would run on into the flush words, so such starts are
+  // not taken.
+  assign search_rel = corr_pos + POS_W'(search_lane) - cut_pos_r;
+  assign search_open = !i_dropout.active && (!cut_block_r || !search_rel[POS_W-1])
+      && (zero_hold_r == '0);
+
+  // Flush words after a dropout are zero, and a correlation window that holds
+  // them and a few real symbols can pass the threshold on those alone, so the
+  // search waits until every window is clear of exact zeros.
+  logic any_zero;
+
+  always_comb begin
+    any_zero = 1'b0;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (ontime[s] == '0) any_zero = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zero_hold_r <= '0;
+    end else if (i_valid) begin
+      if (any_zero) begin
+        zero_hold_r <= ZERO_HOLD_W'(ZERO_HOLD);
+      end else if (zero_hold_r != '0) begin
+        zero_hold_r <= zero_hold_r - 1'b1;
+      end
+    end
+  end
+
   // controller
-  sync_state_e       state_nxt;
-  logic        [3:0] miss_nxt;
-  sync_evt_t         evt;
-  logic              cancel;
-  logic              lose;
-  logic              check_take;
-  logic              header_take;
-  logic              header_ok;
-  logic              header_match;
-  issue_t            header_head;
-  logic        [3:0] miss_limit;
+  sync_state_e             state_nxt;
+  logic        [      3:0] miss_nxt;
+  sync_evt_t               evt;
+  logic                    cancel;
+  logic                    lose;
+  logic                    check_take;
+  logic                    header_take;
+  logic                    header_ok;
+  logic                    header_match;
+  issue_t                  header_head;
+  logic        [      3:0] miss_limit;
+  logic        [POS_W-1:0] header_end;
+  logic                    header_cut;
 
   assign header_head = issue_r[0];
+  assign header_end = header_head.start + POS_W'(header_cfg.uw_len) + $unsigned(POS_W'(HDR_SYMS));
+  assign header_cut = header_head.old && $signed(header_end - cut_pos_r) > 0;
   assign header_cfg = i_frame_cfg[header_head.bank];
   assign header_take = golay_valid && issue_count_r != '0;
   assign header_match = golay_info[1:0] == 2'(header_cfg.modulation)
@@ -446,7 +516,7 @@ module rdm_demap_sync
     decide_im = '0;
 
     // header results
-    if (header_take && !header_head.ignore) begin
+    if (header_take && !header_head.ignore && !header_cut) begin
       if (!golay_ok) begin
         evt.hdr_fail = 1'b1;
       end else if (!header_match) begin
@@ -496,7 +566,7 @@ module rdm_demap_sync
     end
 
     // search
-    if (state_r == SYNC_SEARCH && i_valid && search_hit && filled) begin
+    if (state_r == SYNC_SEARCH && i_valid && search_hit && filled && search_open) begin
       decide             = 1'b1;
       decide_info.start  = corr_pos + POS_W'(search_lane);
       decide_info.search = 1'b1;
@@ -506,9 +576,22 @@ module rdm_demap_sync
       state_nxt          = SYNC_ACQUIRE;
       miss_nxt           = '0;
     end
+
+    // a dropout or a decimation change ends every frame in progress
+    if (cut) begin
+      decide        = 1'b0;
+      lose          = 1'b1;
+      state_nxt     = SYNC_SEARCH;
+      miss_nxt      = '0;
+      evt.uw_miss   = 1'b0;
+      evt.slip      = 1'b0;
+      evt.slip_drop = 1'b0;
+      evt.lock_gain = 1'b0;
+      evt.lock_loss = state_r == SYNC_LOCK;
+    end
   end
 
-  assign arm_now = chain_valid_r && !chain_wait_r && !check_pending
+  assign arm_now = chain_valid_r && !chain_wait_r && !check_pending && !i_arm_hold
       && state_r != SYNC_SEARCH && !cancel && !lose && armed_count_r < ARM_LIMIT;
   assign check_load = arm_now;
   assign check_start = chain_next_r;
@@ -522,18 +605,26 @@ module rdm_demap_sync
       last_header_r <= '0;
       done_r        <= '0;
       accept_r      <= '0;
+      known_r       <= '0;
+      hdr_done_r    <= '0;
     end else begin
       state_r <= state_nxt;
       miss_r  <= miss_nxt;
       if (decide) begin
-        next_id_r           <= next_id_r + 1'b1;
-        last_id_r           <= next_id_r;
-        done_r[next_id_r]   <= decide_info.slip;
-        accept_r[next_id_r] <= 1'b0;
+        next_id_r             <= next_id_r + 1'b1;
+        last_id_r             <= next_id_r;
+        done_r[next_id_r]     <= decide_info.slip;
+        accept_r[next_id_r]   <= 1'b0;
+        known_r[next_id_r]    <= 1'b0;
+        hdr_done_r[next_id_r] <= 1'b0;
+      end
+      if (header_take) begin
+        known_r[header_head.id]    <= golay_ok && !header_cut;
+        hdr_done_r[header_head.id] <= 1'b1;
       end
       if (header_take && !header_head.ignore) begin
         done_r[header_head.id]   <= 1'b1;
-        accept_r[header_head.id] <= header_ok;
+        accept_r[header_head.id] <= header_ok && !header_cut;
       end
       if (header_take && golay_ok) begin
         last_header_r <= golay_info;
@@ -550,6 +641,33 @@ module rdm_demap_sync
             accept_r[i] <= 1'b0;
           end
         end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (header_take) begin
+      code_r[header_head.id] <= golay_code;
+    end
+  end
+
+  // cut position and the frames decided before it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_pos_r      <= '0;
+      cut_block_r    <= 1'b0;
+      decision_old_r <= 1'b0;
+    end else begin
+      if (cut) begin
+        cut_pos_r   <= cut_pos;
+        cut_block_r <= 1'b1;
+      end else if ($signed(pos_r - cut_pos_r) > $signed(POS_W'(CUT_BLOCK))) begin
+        cut_block_r <= 1'b0;
+      end
+      if (cut) begin
+        decision_old_r <= 1'b1;
+      end else if (decide) begin
+        decision_old_r <= 1'b0;
       end
     end
   end
@@ -663,25 +781,37 @@ module rdm_demap_sync
     if (!i_rst_n) begin
       issue_count_r <= '0;
     end else begin
-      logic [3:0] count;
+      logic   [3:0] count;
+      issue_t       next_issue[ISSUE_DEPTH];
       count = issue_count_r;
+      for (int i = 0; i < ISSUE_DEPTH; i++) begin
+        next_issue[i] = issue_r[i];
+      end
       if (header_take) begin
         for (int i = 0; i < ISSUE_DEPTH - 1; i++) begin
-          issue_t entry;
-          entry = issue_r[i+1];
-          entry.ignore = entry.ignore || cancel;
-          issue_r[i] <= entry;
+          next_issue[i] = issue_r[i+1];
+          next_issue[i].ignore = issue_r[i+1].ignore || cancel;
         end
         count = count - 4'd1;
       end
       if (header_load) begin
-        issue_r[count[2:0]] <= '{
+        next_issue[count[2:0]] = '{
+            start: decision_r.start,
             id: decision_r.id,
             search: decision_r.search,
             ignore: decision_r.slip || decision_cancel_r || cancel,
+            old: decision_old_r,
             bank: decision_r.bank
         };
         count = count + 4'd1;
+      end
+      if (cut) begin
+        for (int i = 0; i < ISSUE_DEPTH; i++) begin
+          next_issue[i].old = 1'b1;
+        end
+      end
+      for (int i = 0; i < ISSUE_DEPTH; i++) begin
+        issue_r[i] <= next_issue[i];
       end
       issue_count_r <= count;
     end
@@ -710,8 +840,14 @@ module rdm_demap_sync
       .i_length  (record_len),
       .i_beats   (record_beats),
       .i_slip    (decision_r.slip),
+      .i_old     (decision_old_r),
+      .i_cut     (cut),
+      .i_cut_pos (cut_pos),
       .i_done    (done_r),
       .i_accept  (accept_r),
+      .i_hdr_done(hdr_done_r),
+      .i_known   (known_r),
+      .i_code    (code_r),
       .o_tags    (tags),
       .o_beats   (beats),
       .o_abort   (tag_abort),
@@ -731,8 +867,32 @@ module rdm_demap_sync
       {o_pts, o_freq} <= out_word;
       o_tags          <= tags;
       o_beats         <= filled ? beats : '0;
+      o_out_sym       <= sym_r - 32'(OUT_BACK);
     end
   end
+
+  // flywheel view for the commit sequencer
+  function automatic logic [31:0] extend(input logic [POS_W-1:0] position);
+    logic [POS_W-1:0] offset;
+    offset = position - pos_r;
+    return sym_r + $unsigned(32'($signed(offset)));
+  endfunction
+
+  logic [LEN_W-1:0] frame_len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_len_r <= '0;
+    end else if (chain_len_valid) begin
+      frame_len_r <= chain_len;
+    end
+  end
+
+  assign o_next_valid = chain_valid_r && !chain_wait_r && state_r != SYNC_SEARCH;
+  assign o_next_sym   = extend(chain_next_r);
+  assign o_frame_len  = frame_len_r;
+  assign o_arm        = arm_now;
+  assign o_arm_sym    = extend(chain_next_r);
 
   // events and status
   logic slip_drop_extra_r;

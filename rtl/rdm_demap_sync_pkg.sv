@@ -11,6 +11,34 @@ package rdm_demap_sync_pkg;
   localparam logic [1:0] REFINE_FULL = 2'd2;
 
   typedef logic signed [TRIG_W-1:0] trig_t;
+  typedef logic [HDR_BITS-1:0] golay_word_t;
+
+  // Golay parity matrix rows, bit i of row j is B[j][i]
+  localparam golay_word_t GOLAY_ROW[HDR_BITS] = '{
+      12'ha3b,
+      12'hd1d,
+      12'he8e,
+      12'hb47,
+      12'hda3,
+      12'hed1,
+      12'hf68,
+      12'hbb4,
+      12'h9da,
+      12'h8ed,
+      12'hc76,
+      12'h7ff
+  };
+
+  function automatic golay_word_t golay_times_b(input golay_word_t value);
+    golay_word_t acc;
+    acc = '0;
+    for (int j = 0; j < HDR_BITS; j++) begin
+      if (value[j]) begin
+        acc = acc ^ GOLAY_ROW[j];
+      end
+    end
+    return acc;
+  endfunction
   typedef logic signed [SYM_W-1:0] rail_t;
 
   typedef struct packed {

@@ -20,8 +20,14 @@ module rdm_demap_sync_tag
     input  logic     [          LEN_W-1:0] i_length,
     input  logic     [        BEATS_W-1:0] i_beats,
     input  logic                           i_slip,
+    input  logic                           i_old,
+    input  logic                           i_cut,
+    input  logic     [          POS_W-1:0] i_cut_pos,
     input  logic     [(1<<FRAME_ID_W)-1:0] i_done,
     input  logic     [(1<<FRAME_ID_W)-1:0] i_accept,
+    input  logic     [(1<<FRAME_ID_W)-1:0] i_hdr_done,
+    input  logic     [(1<<FRAME_ID_W)-1:0] i_known,
+    input  logic     [     2*HDR_BITS-1:0] i_code    [1<<FRAME_ID_W],
     output sym_tag_t [      WORD_SYMS-1:0] o_tags,
     output logic     [        BEATS_W-1:0] o_beats,
     output logic                           o_abort,
@@ -44,13 +50,36 @@ module rdm_demap_sync_tag
   localparam logic [POS_W-1:0] HDR_END = POS_W'(HDR_SYMS);
   localparam logic [POS_W-1:0] BLOCK = POS_W'(PILOT_SYMS);
 
+  // a frame that a cut crosses ends just before the cut and is marked aborted
+  typedef struct packed {
+    logic   keep;
+    logic   cut;
+    frame_t frame;
+  } trim_t;
+
+  function automatic trim_t trim(input frame_t frame, input logic [POS_W-1:0] cut_pos);
+    trim_t result;
+    logic [POS_W-1:0] room;
+    room = cut_pos - frame.start;
+    result.frame = frame;
+    result.keep = !room[POS_W-1] && (room != '0);
+    result.cut = result.keep && (room < POS_W'(frame.length));
+    if (result.cut) begin
+      result.frame.length = LEN_W'(room);
+    end
+    return result;
+  endfunction
+
   // frames waiting for the output
   frame_t               queue_r       [DEPTH];
   logic   [  DEPTH-1:0] queue_slip_r;
+  logic   [  DEPTH-1:0] queue_cut_r;
   logic   [COUNT_W-1:0] count_r;
   frame_t               cur_r;
+  logic                 cur_cut_r;
   logic                 cur_open_r;
   logic   [  POS_W-1:0] period_base_r;
+  logic   [  POS_W-1:0] cut_pos_r;
 
   logic                 next_valid;
   frame_t               next;
@@ -97,7 +126,9 @@ module rdm_demap_sync_tag
     for (int s = 0; s < WORD_SYMS; s++) begin
       logic [POS_W-1:0] q;
       logic [POS_W-1:0] t;
+      logic [4:0] code_bit;
       t = '0;
+      code_bit = '0;
       tags[s] = '{
           field: FLD_NONE,
           sof: 1'b0,
@@ -110,10 +141,17 @@ module rdm_demap_sync_tag
       };
       q = cur_pos + $unsigned(POS_W'(s));
       if (start_here && $unsigned(3'(s)) >= start_lane) begin
-        tags[s].field    = FLD_UW;
-        tags[s].sof      = $unsigned(3'(s)) == start_lane;
-        tags[s].frame_id = next.id;
-        tags[s].bank     = next.bank;
+        // a frame trimmed by a cut can end in the word it starts in
+        if (LEN_W'($unsigned(3'(s)) - start_lane) < next.length) begin
+          tags[s].field    = FLD_UW;
+          tags[s].sof      = $unsigned(3'(s)) == start_lane;
+          tags[s].frame_id = next.id;
+          tags[s].bank     = next.bank;
+          if (LEN_W'($unsigned(3'(s)) - start_lane) == next.length - LEN_W'(1'b1)) begin
+            tags[s].eof     = 1'b1;
+            tags[s].aborted = 1'b1;
+          end
+        end
       end else if (cur_open_r && q < cur_end) begin
         tags[s].frame_id = cur_r.id;
         tags[s].bank     = cur_r.bank;
@@ -121,6 +159,12 @@ module rdm_demap_sync_tag
           tags[s].field = FLD_UW;
         end else if (q < data_base) begin
           tags[s].field = FLD_HDR;
+          code_bit = 5'((q - POS_W'(cur_r.uw_len)) >> 2);
+          tags[s].hdr_known = i_known[cur_r.id];
+          tags[s].hdr_bit = i_known[cur_r.id] && i_code[cur_r.id][code_bit];
+          if (!i_hdr_done[cur_r.id]) begin
+            late = 1'b1;
+          end
         end else begin
           t = q - data_base - period_base_r;
           if (t >= POS_W'(cur_r.period) + BLOCK) begin
@@ -139,9 +183,13 @@ module rdm_demap_sync_tag
           end
           if (q == cur_end - POS_W'(1'b1)) begin
             tags[s].eof     = 1'b1;
-            tags[s].aborted = accepted && next_valid && queue_slip_r[0];
-            abort           = tags[s].aborted;
+            tags[s].aborted = cur_cut_r || (accepted && next_valid && queue_slip_r[0]);
+            abort           = tags[s].aborted && !cur_cut_r;
           end
+        end
+        if (cur_cut_r && q == cur_end - POS_W'(1'b1)) begin
+          tags[s].eof     = 1'b1;
+          tags[s].aborted = 1'b1;
         end
       end
     end
@@ -158,38 +206,114 @@ module rdm_demap_sync_tag
 
   assign closing = cur_open_r && cur_pos + $unsigned(POS_W'(WORD_SYMS)) >= cur_end;
 
+  logic [POS_W-1:0] cut_now;
+
+  assign cut_now = i_cut ? i_cut_pos : cut_pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_pos_r <= '0;
+    end else if (i_cut) begin
+      cut_pos_r <= i_cut_pos;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r    <= '0;
       cur_open_r <= 1'b0;
+      cur_cut_r  <= 1'b0;
     end else begin
-      logic [COUNT_W-1:0] count;
+      logic   [COUNT_W-1:0] count;
+      frame_t               entry        [DEPTH];
+      logic   [  DEPTH-1:0] entry_slip;
+      logic   [  DEPTH-1:0] entry_cut;
+      frame_t               current;
+      logic                 current_cut;
+      logic                 current_open;
+      trim_t                trimmed;
+      logic   [COUNT_W-1:0] kept;
+
       count = count_r;
+      current = cur_r;
+      current_cut = cur_cut_r;
+      current_open = cur_open_r;
+      for (int i = 0; i < DEPTH; i++) begin
+        entry[i] = queue_r[i];
+        entry_slip[i] = queue_slip_r[i];
+        entry_cut[i] = queue_cut_r[i];
+      end
+
+      // output side
       if (i_en && start_here) begin
+        current = next;
+        current_cut = queue_cut_r[0];
+        current_open = 1'b1;
         for (int i = 0; i < DEPTH - 1; i++) begin
-          queue_r[i] <= queue_r[i+1];
-          queue_slip_r[i] <= queue_slip_r[i+1];
+          entry[i] = queue_r[i+1];
+          entry_slip[i] = queue_slip_r[i+1];
+          entry_cut[i] = queue_cut_r[i+1];
         end
         count = count - COUNT_W'(1'b1);
-        cur_open_r <= 1'b1;
       end else if (i_en && closing) begin
-        cur_open_r <= 1'b0;
+        current_open = 1'b0;
       end
+
+      // new frame record, trimmed when it was decided before a cut
       if (i_push) begin
-        queue_slip_r[count[INDEX_W-1:0]] <= i_slip;
-        queue_r[count[INDEX_W-1:0]] <= '{
-            start: i_start,
-            id: i_id,
-            bank: i_bank,
-            uw_len: i_uw_len,
-            pilot_en: i_pilot_en,
-            period: i_period,
-            length: i_length,
-            beats: i_beats
-        };
-        count = count + COUNT_W'(1'b1);
+        trimmed = trim(
+          '{
+              start: i_start,
+              id: i_id,
+              bank: i_bank,
+              uw_len: i_uw_len,
+              pilot_en: i_pilot_en,
+              period: i_period,
+              length: i_length,
+              beats: i_beats
+          },
+          cut_now
+        );
+        if (!(i_old || i_cut) || trimmed.keep) begin
+          entry[count[INDEX_W-1:0]] = trimmed.frame;
+          entry_slip[count[INDEX_W-1:0]] = i_slip;
+          entry_cut[count[INDEX_W-1:0]] = (i_old || i_cut) && trimmed.cut;
+          if (!(i_old || i_cut)) begin
+            entry[count[INDEX_W-1:0]].length = i_length;
+          end
+          count = count + COUNT_W'(1'b1);
+        end
       end
+
+      // a cut trims the open frame and every queued one, and removes those that
+      // start at or after it
+      if (i_cut) begin
+        if (current_open) begin
+          trimmed = trim(current, i_cut_pos);
+          current = trimmed.frame;
+          current_cut = current_cut || trimmed.cut;
+        end
+        kept = '0;
+        for (int i = 0; i < DEPTH; i++) begin
+          trimmed = trim(entry[i], i_cut_pos);
+          if (COUNT_W'(unsigned'(i)) < count && trimmed.keep) begin
+            kept = kept + COUNT_W'(1'b1);
+          end
+          entry[i] = trimmed.frame;
+          entry_cut[i] = entry_cut[i] || trimmed.cut;
+        end
+        count = kept;
+      end
+
       count_r <= count;
+      cur_r <= current;
+      cur_cut_r <= current_cut;
+      cur_open_r <= current_open;
+      for (int i = 0; i < DEPTH; i++) begin
+        queue_r[i] <= entry[i];
+        queue_slip_r[i] <= entry_slip[i];
+        queue_cut_r[i] <= entry_cut[i];
+      end
     end
   end
 
@@ -201,11 +325,6 @@ module rdm_demap_sync_tag
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_en && start_here) begin
-      cur_r <= next;
-    end
-  end
 
   assign o_tags  = tags;
   assign o_beats = beats;

@@ -9,6 +9,7 @@ module rdm_ictl
     input  logic                                        i_rst_n,
     input  ictl_cfg_t                                   i_cfg,
     input  logic                                        i_valid,
+    input  dropout_t                                    i_dropout,
     input  logic signed [       CORR_W-1:0]             i_corr,
     input  logic                                        i_switch,
     input  logic        [       STEP_W-1:0]             i_switch_step,
@@ -101,9 +102,12 @@ module rdm_ictl
     cfg_step_r <= i_cfg.step;
   end
 
+  // the limit belongs to the dropout watchdog, and only the dropout level is used here
   /* verilator lint_off UNUSEDSIGNAL */
   logic [15:0] unused_dropout_limit;
+  logic        unused_dropout_start;
   assign unused_dropout_limit = i_cfg.dropout_limit;
+  assign unused_dropout_start = i_dropout.start;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // tau recurrence
@@ -111,6 +115,7 @@ module rdm_ictl
   logic parity_r;
   logic held_r;
   logic placed_any_r;
+  logic primed_r;
   logic placing;
   logic empty;
   logic use_b;
@@ -126,10 +131,11 @@ module rdm_ictl
   logic [TAU_W-1:0] tau_next;
   logic apply;
 
-  // The first vector after reset is placed empty, because the interpolator window
-  // would reach into a previous vector that was never received.
-  assign placing = i_valid && held_r;
-  assign empty = !placed_any_r;
+  // The first vector after reset or after a dropout is placed empty, because the
+  // interpolator window would reach into a previous vector that was never received
+  // or lies before the gap.
+  assign placing = i_valid && held_r && !i_dropout.active;
+  assign empty = !primed_r;
 
   // The a multiples trail an applied switch by two clocks, so the placements in
   // those clocks take the b multiples, which already hold the new step.
@@ -273,6 +279,7 @@ module rdm_ictl
       parity_r <= 1'b0;
       held_r <= 1'b0;
       placed_any_r <= 1'b0;
+      primed_r <= 1'b0;
       o_place_valid <= 1'b0;
       o_switch_done <= 1'b0;
       o_evt <= '0;
@@ -287,8 +294,9 @@ module rdm_ictl
       if (i_valid) held_r <= 1'b1;
       if (placing) begin
         placed_any_r <= 1'b1;
+        primed_r <= 1'b1;
         o_parity <= parity_r;
-        o_vec_seq <= empty ? '0 : o_vec_seq + 32'd1;
+        o_vec_seq <= placed_any_r ? o_vec_seq + 32'd1 : '0;
         o_strobe_cnt <= o_strobe_cnt + 32'(o_count);
         if (empty) begin
           o_count <= '0;
@@ -297,6 +305,12 @@ module rdm_ictl
           tau_r <= tau_next;
           parity_r <= parity_r ^ count[0];
         end
+      end
+
+      // dropout: the held vector and the window behind it are discarded
+      if (i_dropout.active) begin
+        held_r   <= 1'b0;
+        primed_r <= 1'b0;
       end
     end
   end
@@ -369,6 +383,14 @@ module rdm_ictl
 
   a_done_with_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_switch_done |-> o_place_valid);
+
+  a_no_place_in_dropout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_place_valid |-> !$past(
+      i_dropout.active
+  ));
+
+  a_discard_in_dropout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dropout.active |=> !held_r && empty);
 
   a_place_follows_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_place_valid |-> $past(i_valid));

@@ -213,7 +213,6 @@ package rdm_pkg;
     logic [5:0]  kp_exp;
     logic [15:0] ki_mant;
     logic [5:0]  ki_exp;
-    logic [15:0] kdet;
     logic [15:0] comp_sd;
     logic        hold;
     logic        clear;

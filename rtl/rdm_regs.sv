@@ -24,6 +24,8 @@ module rdm_regs
     output logic                           o_pslverr,
     output logic                           o_irq,
     output logic                           o_commit_req,
+    output logic          [    STEP_W-1:0] o_shadow_step,
+    output decim_cfg_t                     o_shadow_decim,
     input  commit_apply_t                  i_commit_apply,
     input  commit_stat_t                   i_commit_stat,
     output front_cfg_t                     o_front_cfg,
@@ -333,6 +335,8 @@ module rdm_regs
   end
 
   assign o_commit_req = commit_req_r;
+  assign o_shadow_step = step_shadow;
+  assign o_shadow_decim = decim_fields(cfg_r);
 
   // shadow set
   always_ff @(posedge i_clk) begin

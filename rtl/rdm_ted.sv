@@ -8,6 +8,8 @@ module rdm_ted
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  ted_cfg_t                        i_cfg,
+    input  logic                            i_hold,
+    input  dropout_t                        i_dropout,
     input  logic                            i_valid,
     input  logic        [      COUNT_W-1:0] i_count,
     input  logic                            i_parity,
@@ -98,8 +100,9 @@ module rdm_ted
   assign last_on = last_idx[0] == i_parity;
   assign vec_has_on = (i_count >= COUNT_TWO) || ((i_count == COUNT_ONE) && !i_parity);
 
+  // no symbol error is formed across a dropout
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_dropout.active) begin
       have_on_r <= 1'b0;
     end else if (i_valid && vec_has_on) begin
       have_on_r <= 1'b1;
@@ -297,17 +300,19 @@ module rdm_ted
   logic signed [ACC_W-1:0] integ_r;
   acc_t integ_sum;
   logic update;
+  logic hold;
   logic loop_sat_r;
 
   assign integ_sum = sat_acc(WIDE_W'(integ_r) + WIDE_W'($signed(integ_step7_r.value)));
-  assign update = valid7_r && !i_cfg.hold;
+  assign hold = i_cfg.hold || i_hold || i_dropout.active;
+  assign update = valid7_r && !hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_cfg.clear) begin
       prop_r  <= '0;
       integ_r <= '0;
-    end else if (valid7_r) begin
-      if (i_cfg.hold) begin
+    end else if (valid7_r || i_dropout.start) begin
+      if (hold) begin
         prop_r <= '0;
       end else begin
         prop_r  <= prop7_r.value;
@@ -575,13 +580,6 @@ module rdm_ted
       if (lock_fall) lock_r <= 1'b0;
     end
   end
-
-  // kdet is read back by software only; the compensator uses comp_sd
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [15:0] unused_kdet;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unused_kdet = i_cfg.kdet;
 
   // status and events
   always_comb begin

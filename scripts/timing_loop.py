@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
 """Timing-loop analysis figures quoted in the detector chapter (NumPy only).
 
-The loop is modelled per clock with one vector per clock (2.4 Gbaud gateway, L = 16).
+The loop is modelled per clock with one vector per clock. The default is the
+2.4 Gbaud gateway (L = 16, sps 2.4); "timing_loop.py 4 2.4" gives the telemetry build.
 """
+import sys
+
 import numpy as np
 
-LANES = 16
-SPS = 2.4
+LANES = int(sys.argv[1]) if len(sys.argv) > 1 else 16
+SPS = float(sys.argv[2]) if len(sys.argv) > 2 else 2.4
 INTERP_LAT = 10
 TED_STAGES = 9       # rdm_ted i_valid to o_corr
 STEP_STAGES = 2      # rdm_ictl clamp and multiples
@@ -32,6 +35,15 @@ def gardner_kappa(beta):
 
     def mean_e(tau):
         return np.sum(rc(-0.5 + tau - m, beta) * (rc(-1 + tau - m, beta) - rc(tau - m, beta)))
+    return -(mean_e(1e-4) - mean_e(-1e-4)) / 2e-4
+
+
+def gardner_mid_slope(beta):
+    """Slope per T of the mean Gardner error when only the mid-symbol instant moves."""
+    m = np.arange(-400, 401)
+
+    def mean_e(delta):
+        return np.sum(rc(-0.5 + delta - m, beta) * (rc(-1 - m, beta) - rc(-m, beta)))
     return -(mean_e(1e-4) - mean_e(-1e-4)) / 2e-4
 
 
@@ -95,7 +107,8 @@ def main():
     print(f"D_T {D_T} clocks ({D_T * syms:.0f} symbols), window {WIN} clocks, "
           f"inner recursion {INNER} clocks ({INNER * syms:.1f} symbols) plus the per-vector hold")
     for beta in (0.05, 0.10, 0.20, 0.35):
-        print(f"kappa(roll-off {beta:.2f}) = {gardner_kappa(beta):.3f}")
+        print(f"kappa(roll-off {beta:.2f}) = {gardner_kappa(beta):.3f}, "
+              f"mid-symbol instant alone {gardner_mid_slope(beta):.3f}")
     for blt in (1e-2, 1e-3, 1e-4):
         gp, gi = pi_gains(blt, syms)
         print(f"B_L*T {blt:g}: zeta {ZETA}, g_p {gp:.4g}, g_i {gi:.4g}")
@@ -110,7 +123,7 @@ def main():
     # rounding of e remains; one LSB of e in units of T at Es = 2^24
     es = 2.0 ** 24
     k_per_t = gardner_kappa(0.2) * es / 2 ** AVG_SHIFT
-    print(f"200 ppm at 2.4 Gbaud: integrator holds {200e-6 * SPS / 2:.3e} samples per step, "
+    print(f"200 ppm at {LANES * 360e6 / SPS / 1e9:.2f} Gbaud: integrator holds {200e-6 * SPS / 2:.3e} samples per step, "
           f"static error 0 in the linear model; one LSB of e is {100 / k_per_t:.4f}% of T "
           f"(roll-off 0.2, Es 2^24)")
 

@@ -20,6 +20,8 @@ Port                   Direction  Use
 =====================  =========  ==============================================
 ``i_cfg.step``         in         programmed half-symbol step H, u2.32 samples
 ``i_valid``            in         a matched-filter vector arrives
+``i_dropout``          in         ``dropout_t`` from ``rdm_dropout``, only
+                                  ``active`` is used
 ``i_corr``             in         loop correction c, s2.32 samples per step
 ``i_switch``           in         committed rate change requested (level)
 ``i_switch_step``      in         new step, u2.32, sampled with the request
@@ -67,8 +69,17 @@ parity stay at their reset values. This keeps the interpolator from using a
 window whose previous-vector samples are undefined after reset. From the third
 vector on, every placement follows the recurrence below.
 
-``o_vec_seq`` is 0 for the placement of vector 0 and increments by one with
-every later placement. ``o_strobe_cnt`` of a placement is the previous
+A dropout does the same. In every cycle with ``i_dropout.active`` high no
+vector is placed, a vector that arrives is discarded, and the held vector is
+dropped. The first vector after the dropout is held, and the second places it
+with ``o_count`` = 0, because its window would reach into the samples before
+the gap. tau, the parity, the step state, a pending rate switch and the
+counters carry on unchanged, so the instants after the gap continue the
+numbering and the on-time/mid-symbol alternation.
+
+``o_vec_seq`` is 0 for the placement of vector 0 after reset and increments
+by one with every later placement, including the empty placement after a
+dropout. ``o_strobe_cnt`` of a placement is the previous
 placement's ``o_strobe_cnt`` plus its ``o_count``, and is 0 for vector 0. Both
 counters wrap modulo 2^32, which is the only wrap in the unit.
 
@@ -183,7 +194,7 @@ Reset and latency
 Register                               Reset value
 =====================================  =========================================
 tau, ``par``                           0
-held vector, placed-any flags          0
+held vector, placed-any, primed flags  0
 ``o_place_valid``, ``o_switch_done``,  0
 ``o_evt``, ``o_count``
 ``o_vec_seq``, ``o_strobe_cnt``        0
@@ -237,6 +248,13 @@ Run                     Content
 ``switch``              the switch from 1.2 to 1.6 after instant 4 at 5.3 with
                         tau = 0.5 (11 instants, checked), a switch at a
                         vector's first instant, then random switches
+``switch_edges``        steps of 1.0, 1.5 and 2.0, so instants fall on lane
+                        boundaries, and switches placed 2L to 4L instants
+                        ahead, covering a switch at the last instant of a
+                        vector, at the first instant after the window wrap
+                        and on a lane boundary (each counted and required)
+``dropout``             random traffic with dropouts of 1 to 30 clocks and
+                        rate switches, at least 10 dropouts required
 ``strobe_count_1e7``    10^7 samples at H = 1.2, strobe count against the
                         sample count divided by 2H
 ``wsum_bound_1e7``      10^7 samples with a correction of 200 ppm plus noise,

@@ -4,7 +4,7 @@ Frame synchronizer
 The frame synchronizer (``rdm_demap_sync``) finds the frames defined in the
 frame format document in the word stream of ``rdm_compact``, follows them
 with a flywheel and attaches a ``sym_tag_t`` to every symbol. The words
-themselves pass through a fixed delay of 84 words, so the tags of a symbol
+themselves pass through a fixed delay of 100 words, so the tags of a symbol
 can depend on decisions that are made up to several hundred symbols after
 the symbol was received.
 
@@ -27,7 +27,7 @@ view is the input stream delayed by a fixed number of words.
      - 48
      - unique-word phase reference and header combining
    * - output
-     - 84
+     - 100
      - tags and beats
 
 All arithmetic on words advances only on ``i_valid``. The frequency
@@ -54,15 +54,37 @@ Ports
    * - ``i_bank``
      - in
      - bank that a new frame takes
+   * - ``i_dropout``
+     - in
+     - ``dropout_t`` from ``rdm_dropout``
+   * - ``i_cut``
+     - in
+     - cut pulse from ``rdm_commit`` (decimation change or commit without a
+       known strobe mapping)
+   * - ``i_arm_hold``
+     - in
+     - from ``rdm_commit``, no frame is armed while it is high
    * - ``i_valid``, ``i_pts``, ``i_freq``
      - in
      - words from ``rdm_compact``, at most one per clock
    * - ``o_valid``, ``o_pts``, ``o_freq``
      - out
-     - the input word 84 words earlier
+     - the input word 100 words earlier
    * - ``o_tags``, ``o_beats``
      - out
      - tags of the 8 output symbols and the beat count of the word
+   * - ``o_out_sym``
+     - out
+     - symbol number of output symbol 0, registered with ``o_tags``
+   * - ``o_next_valid``, ``o_next_sym``
+     - out
+     - the flywheel has a next start to arm, and its symbol number
+   * - ``o_frame_len``
+     - out
+     - frame length in symbols of the last armed frame (14 bits)
+   * - ``o_arm``, ``o_arm_sym``
+     - out
+     - a frame is armed in this clock, and its start (combinational)
    * - ``o_stat``, ``o_evt``
      - out
      - status and one-clock event pulses
@@ -76,13 +98,22 @@ frame starts are kept as such positions. The counter wraps after 8,192
 words, and every comparison of two positions is made on their 16-bit
 difference.
 
+A 32-bit symbol number counts the same way from 0 after reset. The commit
+sequencer sees every start as a symbol number: ``o_next_sym`` and
+``o_arm_sym`` extend a 16-bit position p to sym + (p - pos), with the
+difference read as signed, where sym and pos are the counters for the next
+input word.
+
 The outputs are registered on the clock of an input word. When input word n
-arrives, the output registers take word n - 84 with its tags, and
+arrives, the output registers take word n - 100 with its tags, and
 ``o_valid`` is asserted in the following clock. ``o_valid`` stays low for
-the first 84 words after reset, while the delay line fills, and no frame is
+the first 100 words after reset, while the delay line fills, and no frame is
 searched for during that time. ``o_freq`` is ``i_freq`` of the same word.
 The latency from ``i_valid`` of word n to ``o_valid`` of word n is therefore
-84 words plus one clock, whatever the valid pattern.
+100 words plus one clock, whatever the valid pattern. The output delay leaves
+the header decision of every frame at least 4 words ahead of its first
+header symbol at the output, even at one word per clock, so the header tags
+below never wait.
 
 The on-time point of lane s is ``i_pts[s * WORD_PTS / 8]`` in both builds.
 Below, y denotes an on-time point as a complex number with 16-bit signed
@@ -119,6 +150,11 @@ and the candidate passes when
 
 with an unsigned 16 x 16 product. A noiseless unique word gives P = E, so
 ``search_thresh`` is the fraction of the ideal peak (0x8000 is one half).
+
+A search hit is not taken while ``i_dropout.active`` is high, while any of
+the last 24 input words held an on-time point with both rails zero (flush
+words after a dropout, whose windows could pass on a few real symbols), or,
+for 512 symbols after a cut, when the candidate start lies before the cut.
 
 The 8 candidates of a word are evaluated together once the word that holds
 z_(n+63) has arrived, using the unique word and length of bank ``i_bank``
@@ -192,6 +228,9 @@ Only magnitudes and the projection below use C_0, so the factor cancels.
 
 Flywheel and unique-word check
 ------------------------------
+
+While ``i_arm_hold`` is high no frame is armed. The commit sequencer holds
+the chain this way at the target of a commit until the new bank is in place.
 
 Once a frame has started, the flywheel predicts the next start as the
 start plus the frame length L + 96 + N + 32 * floor((N - 1) / P), with the
@@ -376,6 +415,41 @@ the beat count of its full length.
 
 ``FLD_NONE`` symbols carry frame id 0 and bank 0.
 
+Header symbols of a frame whose header decoded (whether it matched or not)
+carry ``hdr_known`` = 1 and ``hdr_bit`` = c[m / 4], the bit of the
+re-encoded codeword c = (h B, h) of the decoded information bits h, for
+header symbol m. Every other symbol, and the header symbols of a frame whose
+header did not decode or was cut, carries 0 in both fields. The decoder
+delivers the codeword with the information bits, and the synchronizer keeps
+one codeword per frame id.
+
+Dropout and cut
+---------------
+
+``i_dropout.start`` or ``i_cut`` in a clock in which the position counter
+holds pos makes the cut position C = pos + 8, which is the end of the first
+word received in or after that clock (the compactor's partial word after a
+dropout). In the same clock the state returns to search, ``lock_loss`` pulses
+if the state was lock, the flywheel stops and outstanding checks are
+discarded, as on a loss of lock. A check, search or lock event decided in the
+same clock is dropped.
+
+Every frame placed before the cut is handled against C:
+
+- a frame that ends at or before C is passed on unchanged,
+- a frame that starts before C and ends after it ends at C - 1, and that
+  symbol carries ``eof`` and ``aborted`` whatever its field (a pilot symbol
+  there is tagged as a data symbol, ``FLD_DATA`` or ``FLD_DROP``),
+- a frame that starts at or after C is removed.
+
+A frame whose header ends after C is dropped, with no header event and no
+``hdr_known``. A frame that was not yet decided at the cut (its unique-word
+check had not returned) is never placed, so its symbols stay ``FLD_NONE``.
+Frames that were decided before the cut but reach the record queue after it
+are handled the same way. The words keep moving, so the frames received
+whole before the cut leave the synchronizer whole, pushed out by the flush
+words. A search after the cut starts no frame before C.
+
 Status and events
 -----------------
 
@@ -423,7 +497,7 @@ Implementation
    * - ``rdm_demap_sync_atan``
      - 14-iteration CORDIC, two iterations per stage
    * - ``rdm_demap_golay``
-     - algebraic Golay decoder, 4 stages
+     - algebraic Golay decoder, 4 stages, and the re-encoded codeword
    * - ``rdm_demap_sync_len``
      - frame length, pilot period and beat count (restoring division)
    * - ``rdm_demap_sync_tag``
@@ -431,7 +505,7 @@ Implementation
    * - ``rdm_demap_sync_delay``
      - word delay line in a one-port RAM
    * - ``rdm_demap_sync_pkg``
-     - rotation table, reciprocal table and shared types
+     - rotation table, reciprocal table, Golay parity rows and shared types
 
 Each delay line stores two words per row of a one-port RAM behind
 ``rdm_ram_1p``. The row of a pair is written on the second word of the pair
@@ -477,3 +551,23 @@ was armed before the first slip was decided, which is the normal case. Its
 check then covers p - 1 to p + 1 around the uncorrected prediction, while
 the frame starts at p - 2 or p + 2, so the second frame is counted as a
 miss and placed at its target.
+
+Testbench
+---------
+
+``dv/unit/sync`` runs a gateway and a telemetry instance on the same words
+and checks every tag, including ``hdr_known`` and ``hdr_bit``, against a
+frame-level model. The runs ``dropout_uw``, ``dropout_hdr``, ``dropout_data``
+and ``dropout_pilot`` cut frame 5 of 12 in its unique word, header, data and
+second pilot block, feed 120 zero words, and then the rest of the stream.
+Each checks the tags up to the cut, that every word of the flush carries
+``FLD_NONE``, that the frame at the cut is either removed (cut before its
+decision, the first two runs) or trimmed with ``eof`` and ``aborted`` on its
+last symbol (the last two runs, required), one ``lock_loss``, no header
+failure or unique-word miss, and that the synchronizer relocks by search.
+``cut_data`` does the same through ``i_cut`` without flush words.
+``bank_flip`` holds the chain with ``i_arm_hold`` when ``o_next_sym`` reaches
+the start of frame 6, flips ``i_bank`` and releases the hold, as the commit
+sequencer does, and checks that no frame is armed during the hold and that
+every symbol from that start on carries the new bank.
+

@@ -16,6 +16,8 @@ Port               Direction  Use
 =================  =========  ==================================================
 ``i_cfg``          in         ``ted_cfg_t``, gains, compensator, hold, clear,
                               lock detector settings
+``i_hold``         in         integrator hold from ``rdm_commit`` (level)
+``i_dropout``      in         ``dropout_t`` from ``rdm_dropout``
 ``i_valid``        in         interpolants of one vector are on the inputs
 ``i_count``        in         number of interpolants, 0 to ``LANES``
 ``i_parity``       in         kind of interpolant 0 (0 on-time, 1 mid-symbol)
@@ -54,8 +56,9 @@ between ``p`` and ``y`` whatever the vector boundaries, and every on-time
 interpolant after the first one since reset completes exactly one error. At the
 end of the vector ``O``, ``M`` and ``F`` take the last on-time and last
 mid-symbol interpolants of the vector, where it has them. A vector with
-``i_count`` = 0 changes nothing. The carried values are cleared only by reset
-(``F`` = 0), not by ``clear``.
+``i_count`` = 0 changes nothing. ``F`` is cleared by reset and in every cycle
+with ``i_dropout.active`` high, so no error spans a dropout, and not by
+``clear``.
 
 Vector error
 ------------
@@ -91,8 +94,11 @@ in units of 2^-48 samples per step. For each update with vector error ``e``:
 - ``P = a``, ``I = sat_50(I + b)``.
 
 ``kp_mant`` and ``ki_mant`` are unsigned 16-bit and the exponents 0 to 63.
-While ``hold`` is 1 an update leaves ``I`` unchanged and sets ``P`` to 0. While
-``clear`` is 1, ``I`` and ``P`` are 0, whatever ``hold`` is.
+The hold condition is ``hold`` = 1, ``i_hold`` = 1 or ``i_dropout.active`` = 1.
+While it holds, an update leaves ``I`` unchanged and sets ``P`` to 0, and
+``i_dropout.start`` sets ``P`` to 0 in the same way without an update, so the
+correction during a dropout is the integrator alone. While ``clear`` is 1,
+``I`` and ``P`` are 0, whatever the hold condition is.
 
 The correction is computed in every clock from the values of the previous
 cycle:
@@ -114,9 +120,7 @@ update or the correction ``c`` saturated. Each such clock counts as one
 saturation. ``o_stat.integ`` is
 ``floor(I / 2^16)`` (s2.32). Because the compensator feeds back the whole
 correction, the integrator holds ``c (1 + G n WIN)`` in steady state rather than
-c, where n is the instants per vector. ``kdet`` is not used by the data path.
-It holds the detector gain that software used to derive the gains, so it can be
-read back with them.
+c, where n is the instants per vector.
 
 Lock detector
 -------------
@@ -188,8 +192,7 @@ times T, 1e-4 to 1e-2), the step H, the lanes L and the detector gain K:
    ``y.re^2 + y.im^2`` at the interpolator output and ``kappa`` is the slope
    of the Gardner S-curve per symbol period for unit ``Es`` with a
    raised-cosine pulse (0.157, 0.314, 0.624 and 1.078 for roll-off 0.05,
-   0.10, 0.20 and 0.35, from ``scripts/timing_loop.py``). ``kdet`` holds K
-   rounded to an unsigned integer.
+   0.10, 0.20 and 0.35, from ``scripts/timing_loop.py``).
 3. With damping ``zeta`` = 2, ``b = BLT * v / (1 + 5.5 BLT v)`` and
    ``theta = b / (zeta + 1 / (4 zeta))``,
    ``g_p = 4 zeta theta / (1 + 2 zeta theta + theta^2)`` and
@@ -293,13 +296,67 @@ gateway        100 ppm  0.27% of T           0.19% of T
 gateway        200 ppm  0.31% of T           0.19% of T
 =============  =======  ===================  ===================
 
-With a per-vector average in place of the sum, the same telemetry runs gave
-0.84%, 1.05% and 1.14% of T, and 0.74% to 1.01% of T without noise. The
-telemetry loop still has about six times the noiseless jitter power of the
-gateway loop at the same B_L*T, and its noise bandwidth at 1e-2 measures 27%
-to 53% above the programmed value, depending on the step period and the
-averaging of the response. A compensator term scaled by the symbols in each
-vector did not change that figure, so the cause is not the compensator.
+Detector form
+-------------
+
+The reference equations average the errors of a vector (per-clock average,
+detector gain K). This unit sums them and software programs the gains with
+the nominal symbols per vector v (gain n K per vector, v K on average). The
+deviation stands. The figures for each form are:
+
+======================================  ==========================  ===========================
+Measurement                             Sum (this unit)             Per-clock average
+======================================  ==========================  ===========================
+telemetry rms timing error, 1e-3,       0.54%, 0.51%, 0.50% of T    0.84%, 1.05%, 1.14% of T
+20 dB, 0, 100, 200 ppm                  (``jit_tm_*`` runs)         (same runs on an earlier
+                                                                    averaging variant of the
+                                                                    unit, not in the tree)
+telemetry B_L*T at 1e-2, 20 dB          0.0137 (+37%)               not measured
+                                        (``bl_tm_20db``)
+gateway B_L*T at 1e-2, 20 dB            0.0099 (-1%) (``bl_20db``)  not measured
+======================================  ==========================  ===========================
+
+Noise bandwidth at few symbols per vector
+-----------------------------------------
+
+The telemetry build misses the 20% bandwidth target at 1e-2, and the cause
+is not specific to that build. The excess grows as the symbols per vector v
+fall:
+
+=======================================  ==========  ==================  ================
+Run (``dv/unit/loop``)                   v           measured B_L*T      file
+=======================================  ==========  ==================  ================
+``bl_20db`` (gateway, sps 2.4)           6.67        0.0099 (-1%)        ``runs``
+``bl_gw_sps48`` (gateway, sps 4.8)       3.33        0.0140 (+40%)       ``runs_long``
+``bl_tm_20db`` (telemetry, sps 2.4)      1.67        0.0137 (+37%)       ``runs``
+``bl_tm_20db_ramp4`` (same, 4-symbol     1.67        0.0138 (+38%)       ``runs_long``
+delay ramp in place of the step)
+``bl_tm_sps32`` (telemetry, sps 3.2)     1.25        0.0109 (+9%)        ``runs_long``
+=======================================  ==========  ==================  ================
+
+In every case with v below about 3.5 the step response overshoots to about
+1.45 and then decays with the time constant of the integrator zero, where the
+loop model above predicts 1.12 to 1.24, so the integrator is charged about
+four times more than the linear loop predicts. The ramp run shows that a
+delay step landing between the instants of one symbol error is not the
+cause. The excess follows the symbols per vector and not the build, so it is
+not in the telemetry RTL. One candidate is that the Gardner error is about
+four times more sensitive to the mid-symbol instant alone (2.57 per T for
+roll-off 0.2, printed by ``scripts/timing_loop.py``) than to a common shift
+of its three instants (0.62 per T), so it reacts to a change of step between
+the two halves of a symbol, which the loop analysis, with the detector as a
+pure gain on the timing, leaves out. This was not confirmed. The cause is
+open and no fix is in the unit. The bandwidth at 1e-3 and 1e-4 was not
+measured in either build, because the step method needs runs of several
+million clocks there.
+
+The ``dropout_tm`` and ``dropout_gw`` runs lock both loops at 200 ppm and
+B_L*T 1e-3, then remove the vectors of loop A for 3,000 clocks with
+``i_dropout`` active. The integrator is the same before and after the gap in
+both builds (checked), and over the last quarter of the run the timing error
+is -0.037% of T mean and 0.29% of T rms in the telemetry build, 0.003% and
+0.56% of T in the gateway build, with the lock detector locked. The sample
+time of the testbench stops with the vectors, so the gap adds no timing jump.
 
 Not run: the loop at decimated rates with idle clocks between vectors, the
 loop at Es/N0 below 6 dB, and the loop with the real interpolator and matched

@@ -23,6 +23,7 @@ module ictl_env
   // dut
   ictl_cfg_t cfg;
   logic valid;
+  dropout_t drop;
   logic signed [CORR_W-1:0] corr;
   logic switch_req;
   logic [STEP_W-1:0] switch_step;
@@ -45,6 +46,7 @@ module ictl_env
       .i_rst_n        (i_rst_n),
       .i_cfg          (cfg),
       .i_valid        (valid),
+      .i_dropout      (drop),
       .i_corr         (corr),
       .i_switch       (switch_req),
       .i_switch_step  (switch_step),
@@ -77,6 +79,7 @@ module ictl_env
 
   // input history by cycle
   bit h_valid[HIST];
+  bit h_drop[HIST];
   longint h_corr[HIST];
   longint h_cfg[HIST];
   longint h_step_a[HIST];
@@ -91,6 +94,8 @@ module ictl_env
   bit par;
   bit held;
   bit placed_any;
+  bit primed;
+  int drop_left;
   longint placed;
   longint seq;
   bit override;
@@ -121,6 +126,9 @@ module ictl_env
   int n_switch_late;
   int n_switch_done;
   int n_gap;
+  int n_dropout;
+  int n_switch_last;
+  int n_switch_lane;
   longint max_abs_w;
 
   // directed switch bookkeeping
@@ -169,7 +177,7 @@ module ictl_env
     bit applied;
     int n;
 
-    placing   = h_valid[slot(e-1)] && held;
+    placing   = h_valid[slot(e-1)] && held && !h_drop[slot(e-1)];
     exp_done  = 0;
     exp_clamp = 0;
     exp_count = 0;
@@ -183,7 +191,7 @@ module ictl_env
     end
 
     if (placing) begin
-      if (!placed_any) begin
+      if (!primed) begin
         exp_count = 0;
       end else begin
         c = h_corr[slot(e-3)];
@@ -222,6 +230,8 @@ module ictl_env
         if (applied) begin
           if (js == 0) n_switch_first++;
           else n_switch_mid++;
+          if (js == n - 1) n_switch_last++;
+          if (exp_mu[js] == 0) n_switch_lane++;
           sw_state = 0;
           override = 1;
           active = sw_step;
@@ -273,6 +283,13 @@ module ictl_env
       end
       placed = placed + exp_count;
       placed_any = 1;
+      primed = 1;
+    end
+
+    // a dropout discards the held vector and the window behind it
+    if (h_drop[slot(e-1)]) begin
+      held   = 0;
+      primed = 0;
     end
 
     // active step register
@@ -390,6 +407,48 @@ module ictl_env
           endcase
         end
       end
+      "dropout": begin
+        // gaps of a few clocks, some of them reported as dropouts
+        v = (next_rand() % 10) < 8;
+        corr_v = rand_range(-ONE / 64, ONE / 64);
+        if (drop_left > 0) begin
+          v = 1'b0;
+          drop_left--;
+        end else if ((next_rand() % 300) == 0) begin
+          drop_left = int'(rand_range(1, 30));
+          v = 1'b0;
+        end
+        if (switch_req && switch_done) switch_req = 1'b0;
+        else if (!switch_req && sw_state == 0 && (next_rand() % 150) == 0) begin
+          switch_req = 1'b1;
+          switch_step = STEP_W'(rand_range(STEP_LO, STEP_HI));
+          switch_strobe = 32'(placed + rand_range(0, 4 * LANES));
+        end
+      end
+      "switch_edges": begin
+        // steps that put instants on lane boundaries and switches near the window wrap
+        v = (next_rand() % 8) != 0;
+        corr_v = 0;
+        // half-sample steps keep every instant on a lane boundary or half-way
+        if (c < 4) h = ONE;
+        if ((next_rand() % 300) == 0) begin
+          case (next_rand() % 3)
+            0: h = ONE;
+            1: h = 2 * ONE;
+            default: h = ONE + ONE / 2;
+          endcase
+        end
+        if (switch_req && switch_done) switch_req = 1'b0;
+        else if (!switch_req && sw_state == 0 && (next_rand() % 20) == 0) begin
+          switch_req = 1'b1;
+          case (next_rand() % 3)
+            0: switch_step = STEP_W'(ONE);
+            1: switch_step = STEP_W'(2 * ONE);
+            default: switch_step = STEP_W'(ONE + ONE / 2);
+          endcase
+          switch_strobe = 32'(placed + rand_range(2 * LANES, 4 * LANES));
+        end
+      end
       "long": begin
         v = vectors_in * LANES < samples_target + 2 * LANES;
         h = H_12;
@@ -404,11 +463,15 @@ module ictl_env
       default: fail({"unknown mode ", mode});
     endcase
     if (v && !valid) n_gap++;
+    drop.start = (drop_left > 0) && !drop.active;
+    drop.active = drop_left > 0;
+    if (drop.start) n_dropout++;
     valid = v;
     cfg.step = STEP_W'(h);
     corr = CORR_W'(corr_v);
     if (v) vectors_in++;
     h_valid[slot(c)] = v;
+    h_drop[slot(c)] = drop.active;
     h_corr[slot(c)] = corr_v;
     h_cfg[slot(c)] = h;
     h_step_a[slot(c)] = override ? active : h;
@@ -434,6 +497,9 @@ module ictl_env
       par = 0;
       held = 0;
       placed_any = 0;
+      primed = 0;
+      drop_left = 0;
+      drop = '0;
       placed = 0;
       seq = 0;
       override = 0;
@@ -456,6 +522,7 @@ module ictl_env
       cfg.step = STEP_W'(H_12);
       for (int k = 0; k < HIST; k++) begin
         h_valid[k] = 0;
+        h_drop[k] = 0;
         h_corr[k] = 0;
         h_cfg[k] = H_12;
         h_step_a[k] = H_12;
@@ -473,6 +540,7 @@ module ictl_env
       end
       if (mode != "long") model_wsum_check();
       if (h_valid[slot(cyc-1)]) held = 1;
+      if (h_drop[slot(cyc-1)]) held = 0;
       drive(cyc);
       if (mode != "long") model_wsum_push();
       if (check_ref && cyc >= run_cycles) o_done = 1'b1;
@@ -499,6 +567,12 @@ module ictl_env
         fail("switch cases not reached");
       if (mode == "random" && (n_clamp == 0 || n_switch_done == 0 || n_gap == 0))
         fail("random run missed clamps, switches or gaps");
+      $display("ictl L=%0d switches at the last instant of a vector %0d, on a lane boundary %0d, dropouts %0d",
+               LANES, n_switch_last, n_switch_lane, n_dropout);
+      if (mode == "switch_edges" && (n_switch_last == 0 || n_switch_first == 0 || n_switch_lane == 0))
+        fail("switch edge cases not reached");
+      if (mode == "dropout" && (n_dropout < 10 || n_switch_done == 0))
+        fail("dropout run missed dropouts or switches");
     end else begin
       // vector 0 holds no instants, so the strobes cover vectors 1 to vecs - 1
       vecs = vectors_in - 2;

@@ -43,6 +43,9 @@ module loop_inst
   ictl_evt_t ictl_evt;
   ictl_cfg_t ictl_cfg;
   logic vec_valid;
+  dropout_t drop;
+  longint drop_from;
+  longint drop_len;
 
   logic ted_valid;
   logic [COUNT_W-1:0] ted_count;
@@ -60,6 +63,7 @@ module loop_inst
       .i_rst_n        (i_rst_n),
       .i_cfg          (ictl_cfg),
       .i_valid        (vec_valid),
+      .i_dropout      (drop),
       .i_corr         (corr),
       .i_switch       (1'b0),
       .i_switch_step  (step_reg),
@@ -82,6 +86,8 @@ module loop_inst
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_cfg   (ted_cfg),
+      .i_hold  (1'b0),
+      .i_dropout(drop),
       .i_valid (ted_valid),
       .i_count (ted_count),
       .i_parity(ted_parity),
@@ -165,9 +171,18 @@ module loop_inst
 
   // channel delay in samples at absolute sample time t
   real step_offset;
+  real step_from;
+  real step_time;
+  real ramp_samples;
 
+  // optional linear ramp of the delay step, so that no step falls between the
+  // instants of one Gardner error
   function automatic real channel_delay(real t);
-    return delay0 + step_offset;
+    real frac;
+    if (ramp_samples <= 0.0 || t >= step_time + ramp_samples) return delay0 + step_offset;
+    if (t <= step_time) return delay0 + step_from;
+    frac = (t - step_time) / ramp_samples;
+    return delay0 + step_from + frac * (step_offset - step_from);
   endfunction
 
   task automatic waveform(real t, output real re, output real im);
@@ -267,7 +282,8 @@ module loop_inst
     if (v < MAX_VEC) begin
       vec_has[v]  = n_on > 0;
       vec_err[v]  = n_on > 0 ? acc / n_on : 0.0;
-      vec_step[v] = step_offset;
+      // a step counts from the first vector placed after its ramp
+      vec_step[v] = (real'(v * LANES) >= step_time + ramp_samples) ? step_offset : step_from;
       vec_sq[v]   = sq;
       vec_on[v]   = n_on;
     end
@@ -289,6 +305,7 @@ module loop_inst
   always @(negedge i_clk) begin
     if (!i_rst_n) begin
       vec_valid = 1'b0;
+      drop = '0;
       ted_valid = 1'b0;
       for (int d = 0; d <= INTERP_LAT; d++) p_valid[d] = 1'b0;
       cyc = 0;
@@ -299,6 +316,8 @@ module loop_inst
       clamps = 0;
       sat_events = 0;
       step_offset = 0.0;
+      step_from = 0.0;
+      step_time = -1.0e9;
     end else begin
       cyc++;
       if (ictl_evt.clamp) clamps++;
@@ -311,6 +330,8 @@ module loop_inst
       end
       p_valid[0] = 1'b0;
       if (step_period > 0 && (cyc % step_period) == 0 && cyc > 0) begin
+        step_from   = step_offset;
+        step_time   = real'(longint'(place_seq) * LANES);
         step_offset = (((cyc / step_period) % 2) == 1) ? step_size * t_sym : 0.0;
       end
       if (place_valid) place_vector();
@@ -318,7 +339,10 @@ module loop_inst
       ted_count = p_count[INTERP_LAT];
       ted_parity = p_parity[INTERP_LAT];
       ted_pts = p_pts[INTERP_LAT];
-      vec_valid = 1'b1;
+      // a dropout stops the vectors; the sample time stops with them
+      drop.start = cyc == drop_from;
+      drop.active = drop_from >= 0 && cyc >= drop_from && cyc < drop_from + drop_len;
+      vec_valid = !drop.active;
     end
   end
 

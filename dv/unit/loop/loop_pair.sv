@@ -73,7 +73,6 @@ module loop_pair
         end
       end
     end
-    cfg.kdet = 16'(longint'($floor(k_prog + 0.5)));
     cfg.lock_win = 4'd6;
     cfg.lock_on = 16'(longint'(0.2 / 16.0 * 65536.0));
     cfg.lock_off = 16'(longint'(0.2 / 32.0 * 65536.0));
@@ -101,6 +100,9 @@ module loop_pair
       u_a.amplitude = 4096.0;
       u_a.step_size = step_size;
       u_a.step_period = step_period;
+      u_a.ramp_samples = ramp_syms * sps;
+      u_a.drop_from = drop_from;
+      u_a.drop_len = drop_len;
       u_a.noiseless = quiet;
       u_a.seed_data = seed;
       u_a.seed_noise = seed * 7 + 3;
@@ -116,6 +118,9 @@ module loop_pair
       u_b.amplitude = 4096.0;
       u_b.step_size = step_size;
       u_b.step_period = step_period;
+      u_b.ramp_samples = ramp_syms * sps;
+      u_b.drop_from = drop_from;
+      u_b.drop_len = drop_len;
       u_b.noiseless = quiet;
       u_b.seed_data = seed;
       u_b.seed_noise = seed * 7 + 3;
@@ -211,6 +216,9 @@ module loop_pair
   int  step_period;
   int  span;
   real step_size;
+  real ramp_syms;
+  longint drop_from;
+  longint drop_len;
 
   // the response to the channel-delay steps is the difference between loop A (stepped) and
   // loop B (same symbols and noise, no steps); the noise floor of h is taken from the tail
@@ -265,7 +273,10 @@ module loop_pair
     if (!$value$plusargs("mode=%s", mode)) mode = "lock";
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("esn0=%f", esn0)) esn0 = 20.0;
-    sps = 2.4;
+    if (!$value$plusargs("sps=%f", sps)) sps = 2.4;
+    if (!$value$plusargs("ramp=%f", ramp_syms)) ramp_syms = 0.0;
+    drop_from = -1;
+    drop_len  = 0;
     syms_per_vec = LANES / sps;
     span = int'(1000.0 / syms_per_vec);
     case (mode)
@@ -296,6 +307,18 @@ module loop_pair
         setup(blt_a, 1.0, step_size, step_period, 303, "a");
         setup(blt_b, 1.0, 0.0, 0, 303, "b");
       end
+      "dropout": begin
+        // both loops at 200 ppm, loop A loses its input for 3,000 clocks after lock
+        blt_a = 1e-3;
+        blt_b = 1e-3;
+        ppm = 200e-6;
+        delay0 = 0.3 * sps;
+        drop_from = run_cycles / 2;
+        drop_len = 3000;
+        setup(blt_a, 1.0, 0.0, 0, 505, "a");
+        drop_from = -1;
+        setup(blt_b, 1.0, 0.0, 0, 505, "b");
+      end
       "jitter": begin
         // loop A with noise and loop B noiseless, same symbols and clock offset
         if (!$value$plusargs("blt=%f", blt_a)) blt_a = 1e-3;
@@ -314,6 +337,24 @@ module loop_pair
 
   longint settle;
   int measure_syms;
+
+  // integrator across the dropout of loop A
+  longint integ_before;
+  longint integ_after;
+  bit integ_held;
+
+  always @(negedge clk) begin
+    if (rst_n && mode == "dropout" && u_a.drop_from >= 0) begin
+      if (u_a.cyc == u_a.drop_from + 20) begin
+        integ_before = longint'(u_a.ted_stat.integ);
+        integ_held = 1'b1;
+      end
+      if (u_a.cyc > u_a.drop_from + 20 && u_a.cyc < u_a.drop_from + u_a.drop_len) begin
+        if (longint'(u_a.ted_stat.integ) != integ_before) integ_held = 1'b0;
+      end
+      if (u_a.cyc == u_a.drop_from + u_a.drop_len) integ_after = longint'(u_a.ted_stat.integ);
+    end
+  end
 
   task automatic analyse_jitter();
     longint v0, v1, n_a, n_b;
@@ -364,6 +405,15 @@ module loop_pair
         check(mean_b < 0.001 && mean_b > -0.001, "mean timing error at 1e-3 not under 0.1% of T");
       end
       "jitter": analyse_jitter();
+      "dropout": begin
+        stats("a", u_a.vec_err, u_a.vec_has, nvec * 3 / 4, nvec, mean_a, rms_a, swing_a);
+        $display(
+            "loop dropout: integrator %0d before, %0d after, held %0d clocks; after return mean %.4f%% T rms %.3f%% T, lock %0b",
+            integ_before, integ_after, u_a.drop_len, 100 * mean_a, 100 * rms_a, u_a.ted_stat.lock);
+        check(integ_before == integ_after && integ_held, "integrator changed during the dropout");
+        check(rms_a < 0.03, "timing error rms above 3% of T after the dropout");
+        check(u_a.ted_stat.lock, "lock detector not locked after the dropout");
+      end
       default:  analyse_bl();
     endcase
   endtask

@@ -3,7 +3,7 @@ module rdm_demap_sync_frame_check;
   import rdm_pkg::*;
   import rdm_demap_sync_frame_pkg::*;
 
-  localparam int OUT_DELAY = 84;
+  localparam int OUT_DELAY = 100;
 
   logic                         clk;
   logic                         rst_n;
@@ -14,6 +14,9 @@ module rdm_demap_sync_frame_check;
   sym_t       [GW_WORD_PTS-1:0] gw_pts;
   sym_t       [TM_WORD_PTS-1:0] tm_pts;
   logic       [     FREQ_W-1:0] in_freq;
+  dropout_t                     dropout;
+  logic                         cut;
+  logic                         arm_hold;
 
   logic                         gw_valid;
   sym_t       [GW_WORD_PTS-1:0] gw_out_pts;
@@ -22,6 +25,12 @@ module rdm_demap_sync_frame_check;
   logic       [    BEATS_W-1:0] gw_beats;
   sync_stat_t                   gw_stat;
   sync_evt_t                    gw_evt;
+  logic       [           31:0] gw_out_sym;
+  logic                         gw_next_valid;
+  logic       [           31:0] gw_next_sym;
+  logic       [           13:0] gw_frame_len;
+  logic                         gw_arm;
+  logic       [           31:0] gw_arm_sym;
 
   logic                         tm_valid;
   sym_t       [TM_WORD_PTS-1:0] tm_out_pts;
@@ -30,6 +39,12 @@ module rdm_demap_sync_frame_check;
   logic       [    BEATS_W-1:0] tm_beats;
   sync_stat_t                   tm_stat;
   sync_evt_t                    tm_evt;
+  logic       [           31:0] tm_out_sym;
+  logic                         tm_next_valid;
+  logic       [           31:0] tm_next_sym;
+  logic       [           13:0] tm_frame_len;
+  logic                         tm_arm;
+  logic       [           31:0] tm_arm_sym;
 
   rdm_demap_sync #(
       .WORD_PTS(GW_WORD_PTS)
@@ -39,6 +54,9 @@ module rdm_demap_sync_frame_check;
       .i_cfg      (cfg),
       .i_frame_cfg(frame_cfg),
       .i_bank     (bank),
+      .i_dropout  (dropout),
+      .i_cut      (cut),
+      .i_arm_hold (arm_hold),
       .i_valid    (in_valid),
       .i_pts      (gw_pts),
       .i_freq     (in_freq),
@@ -47,6 +65,12 @@ module rdm_demap_sync_frame_check;
       .o_freq     (gw_freq),
       .o_tags     (gw_tags),
       .o_beats    (gw_beats),
+      .o_out_sym  (gw_out_sym),
+      .o_next_valid(gw_next_valid),
+      .o_next_sym (gw_next_sym),
+      .o_frame_len(gw_frame_len),
+      .o_arm      (gw_arm),
+      .o_arm_sym  (gw_arm_sym),
       .o_stat     (gw_stat),
       .o_evt      (gw_evt)
   );
@@ -59,6 +83,9 @@ module rdm_demap_sync_frame_check;
       .i_cfg      (cfg),
       .i_frame_cfg(frame_cfg),
       .i_bank     (bank),
+      .i_dropout  (dropout),
+      .i_cut      (cut),
+      .i_arm_hold (arm_hold),
       .i_valid    (in_valid),
       .i_pts      (tm_pts),
       .i_freq     (in_freq),
@@ -67,6 +94,12 @@ module rdm_demap_sync_frame_check;
       .o_freq     (tm_freq),
       .o_tags     (tm_tags),
       .o_beats    (tm_beats),
+      .o_out_sym  (tm_out_sym),
+      .o_next_valid(tm_next_valid),
+      .o_next_sym (tm_next_sym),
+      .o_frame_len(tm_frame_len),
+      .o_arm      (tm_arm),
+      .o_arm_sym  (tm_arm_sym),
       .o_stat     (tm_stat),
       .o_evt      (tm_evt)
   );
@@ -76,6 +109,9 @@ module rdm_demap_sync_frame_check;
   initial begin
     rst_n    = 1'b0;
     in_valid = 1'b0;
+    dropout  = '0;
+    cut      = 1'b0;
+    arm_hold = 1'b0;
   end
   always #1 clk = ~clk;
 
@@ -89,12 +125,14 @@ module rdm_demap_sync_frame_check;
 
   function automatic string tag_text(sym_tag_t tag);
     return $sformatf(
-        "%s sof %0b eof %0b ab %0b id %0d",
+        "%s sof %0b eof %0b ab %0b id %0d known %0b bit %0b",
         tag.field.name(),
         tag.sof,
         tag.eof,
         tag.aborted,
-        tag.frame_id
+        tag.frame_id,
+        tag.hdr_known,
+        tag.hdr_bit
     );
   endfunction
 
@@ -106,13 +144,28 @@ module rdm_demap_sync_frame_check;
       sym_tag_t want;
       t = word * WORD_SYMS + s;
       if (t >= sc.exp_field.size()) continue;
+      // the frame open at a cut is either trimmed or, when it was not yet
+      // decided at the cut, never placed
+      if (t == cut_frame_start && cut_frame_mode == 0) begin
+        cut_frame_mode = tags[s].sof ? 1 : 2;
+      end
+      if (cut_frame_mode == 2 && t >= cut_frame_start && t < cut_frame_end) begin
+        if (tags[s] !== '0) begin
+          if (errors < 20) $display("%s symbol %0d: %s in a frame never placed", build, t,
+                                    tag_text(tags[s]));
+          errors++;
+        end
+        continue;
+      end
       want = '{
           field: sc.exp_field[t],
           sof: sc.exp_sof[t],
           eof: sc.exp_eof[t],
           aborted: sc.exp_aborted[t],
           frame_id: FRAME_ID_W'(sc.exp_id[t]),
-          bank: sc.exp_field[t] != FLD_NONE && sc.bank
+          bank: sc.exp_field[t] != FLD_NONE && (flip_sym >= 0 ? t >= flip_sym : sc.bank),
+          hdr_known: sc.exp_hdr_known[t],
+          hdr_bit: sc.exp_hdr_bit[t]
       };
       if (tags[s] !== want) begin
         if (errors < 20) begin
@@ -122,7 +175,9 @@ module rdm_demap_sync_frame_check;
         errors++;
       end
     end
-    if (int'(beats) != (sc.exp_beats.exists(word) ? sc.exp_beats[word] : 0)) begin
+    if (cut_frame_mode == 2 && word * WORD_SYMS + WORD_SYMS > cut_frame_start) begin
+      if (beats != '0) errors++;
+    end else if (int'(beats) != (sc.exp_beats.exists(word) ? sc.exp_beats[word] : 0)) begin
       if (errors < 20) begin
         $display("%s word %0d: beats %0d, expected %0d", build, word, beats, sc.exp_beats.exists(
                  word) ? sc.exp_beats[word] : 0);
@@ -131,8 +186,55 @@ module rdm_demap_sync_frame_check;
     end
   endtask
 
+  // bank flip as the commit sequencer makes it: the chain is held at the
+  // target start until the bank input has changed
+  int flip_sym;
+  int flip_wait;
+  bit flip_seen_hold;
+
+  always @(negedge clk) begin
+    if (rst_n && flip_sym >= 0 && checking) begin
+      if (flip_wait > 0) begin
+        flip_wait--;
+        if (flip_wait == 1) bank = !bank;
+        if (flip_wait == 0) arm_hold = 1'b0;
+      end else if (!arm_hold && bank == sc.bank && int'(gw_next_sym) == flip_sym) begin
+        if (gw_arm && int'(gw_arm_sym) == flip_sym) begin
+          $display("bank flip target armed before the hold");
+          errors++;
+        end
+        arm_hold = 1'b1;
+        flip_seen_hold = 1'b1;
+        flip_wait = 4;
+      end
+      if (arm_hold && gw_arm) begin
+        $display("frame armed while held");
+        errors++;
+      end
+    end
+  end
+
+  // cut tests: words after the cut are zero words and then the stream again
+  int cut_word;
+  int cut_frame_start;
+  int cut_frame_end;
+  int cut_frame_mode;
+  int flush_words;
+  int resumed_sof;
+  int resumed_data;
+
   always @(posedge clk) begin
-    if (checking && rst_n && gw_valid) begin
+    if (checking && rst_n && gw_valid && cut_word >= 0 && out_words > cut_word) begin
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        if (out_words <= cut_word + flush_words && gw_tags[s] !== '0) begin
+          if (errors < 20) $display("word %0d after the cut: tag %s", out_words, tag_text(gw_tags[s]));
+          errors++;
+        end
+        if (gw_tags[s] !== tm_tags[s]) errors++;
+        if (gw_tags[s].sof) resumed_sof++;
+        if (gw_tags[s].field == FLD_DATA) resumed_data++;
+      end
+    end else if (checking && rst_n && gw_valid) begin
       check_word("gateway", gw_tags, gw_beats, out_words);
       for (int p = 0; p < GW_WORD_PTS; p++) begin
         if (gw_out_pts[p] !== sent[out_words][p]) begin
@@ -145,7 +247,7 @@ module rdm_demap_sync_frame_check;
       end
       symbols_checked += WORD_SYMS;
     end
-    if (checking && rst_n && tm_valid) begin
+    if (checking && rst_n && tm_valid && !(cut_word >= 0 && out_words > cut_word)) begin
       check_word("telemetry", tm_tags, tm_beats, out_words);
       for (int s = 0; s < TM_WORD_PTS; s++) begin
         if (tm_out_pts[s] !== sent[out_words][2*s]) begin
@@ -340,6 +442,14 @@ module rdm_demap_sync_frame_check;
         sc.late_sigma  = sc.amp / $sqrt(2.0 * (10.0 ** (1.0 / 10.0)));
         sc.add_frames(4 + frames);
       end
+      "bank_flip": begin
+        sc.fmt = '{uw_len: 32, data_len: 250, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
+        sc.add_frames(12);
+      end
+      "dropout_uw", "dropout_hdr", "dropout_data", "dropout_pilot", "cut_data": begin
+        sc.fmt = '{uw_len: 32, data_len: 300, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
+        sc.add_frames(12);
+      end
       default: $fatal(1, "unknown frame test %s", test);
     endcase
     void'($value$plusargs("noise_seed=%d", seed));
@@ -378,6 +488,89 @@ module rdm_demap_sync_frame_check;
       @(posedge clk);
     end
     in_valid <= 1'b0;
+  endtask
+
+  // the stream up to and including word last, then flush zero words with the
+  // cut in the clock of word last, then the rest of the stream
+  task automatic drive_cut(input int words, input int last, input int zeros, input bit is_dropout,
+                           input lcg gaps);
+    sent.delete();
+    for (int w = 0; w < words + zeros; w++) begin
+      sym_t                   word    [GW_WORD_PTS];
+      sym_t [GW_WORD_PTS-1:0] gw_word;
+      sym_t [TM_WORD_PTS-1:0] tm_word;
+      int                     src;
+      while (w <= last && gaps.next() % 4 == 0) begin
+        in_valid <= 1'b0;
+        dropout  <= '0;
+        cut      <= 1'b0;
+        @(posedge clk);
+      end
+      src = (w <= last) ? w : w - zeros;
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        sym_t point;
+        sym_t mid;
+        point = '0;
+        mid   = '0;
+        if (w <= last || w > last + zeros) begin
+          point.re = SYM_W'(sc.re[src*WORD_SYMS+s]);
+          point.im = SYM_W'(sc.im[src*WORD_SYMS+s]);
+          mid.re   = SYM_W'(gaps.next() >> 16);
+          mid.im   = SYM_W'(gaps.next() >> 16);
+        end
+        gw_word[2*s]   = point;
+        gw_word[2*s+1] = mid;
+        tm_word[s]     = point;
+        word[2*s]      = point;
+        word[2*s+1]    = mid;
+      end
+      gw_pts <= gw_word;
+      tm_pts <= tm_word;
+      sent.push_back(word);
+      in_freq  <= FREQ_W'(w);
+      in_valid <= 1'b1;
+      if (is_dropout) begin
+        dropout.start  <= w == last;
+        dropout.active <= w >= last && w < last + 4;
+      end else begin
+        cut <= w == last;
+      end
+      @(posedge clk);
+    end
+    in_valid <= 1'b0;
+    dropout  <= '0;
+    cut      <= 1'b0;
+  endtask
+
+  // expected tags up to the cut: the frame open at the cut ends there, aborted
+  task automatic expect_cut(input int cut_sym);
+    int k;
+    int q;
+    int hdr_end;
+    k = -1;
+    foreach (sc.placed[f]) begin
+      if (sc.placed[f].start < cut_sym) k = f;
+    end
+    if (k < 0 || cut_sym - sc.placed[k].start >= frame_length(sc.fmt)) begin
+      $fatal(1, "cut test: no frame open at the cut");
+    end
+    q = cut_sym - 1 - sc.placed[k].start;
+    cut_frame_start = sc.placed[k].start;
+    cut_frame_end = cut_sym;
+    cut_frame_mode = 0;
+    sc.exp_eof[cut_sym-1] = 1'b1;
+    sc.exp_aborted[cut_sym-1] = 1'b1;
+    if (sc.exp_field[cut_sym-1] == FLD_PILOT) begin
+      sc.exp_field[cut_sym-1] = sc.placed[k].accepted ? FLD_DATA : FLD_DROP;
+    end
+    hdr_end = sc.placed[k].start + sc.fmt.uw_len + HDR_SYMS;
+    if (hdr_end > cut_sym) begin
+      for (int t = sc.placed[k].start; t < cut_sym; t++) begin
+        sc.exp_hdr_known[t] = 1'b0;
+        sc.exp_hdr_bit[t]   = 1'b0;
+      end
+    end
+    $display("cut at symbol %0d, frame %0d index %0d", cut_sym, k, q + 1);
   endtask
 
   task automatic run(input string test, output int result);
@@ -423,9 +616,61 @@ module rdm_demap_sync_frame_check;
       @(posedge clk);
     end
 
+    flip_sym = -1;
+    flip_wait = 0;
+    flip_seen_hold = 1'b0;
+    if (test == "bank_flip") flip_sym = sc.placed[6].start;
     checking = 1'b1;
+    cut_word = -1;
+    cut_frame_start = -1;
+    cut_frame_end = -1;
+    cut_frame_mode = 0;
+    flush_words = 0;
+    resumed_sof = 0;
+    resumed_data = 0;
+    if (test.substr(0, 3) == "cut_" || test.substr(0, 7) == "dropout_") begin
+      int start5;
+      int at;
+      start5 = sc.placed[5].start;
+      case (test)
+        "dropout_uw": at = start5 + 10;
+        "dropout_hdr": at = start5 + sc.fmt.uw_len + 40;
+        // the second pilot block and the data after it, late enough that the frame is decided
+        "dropout_pilot": at = start5 + sc.fmt.uw_len + HDR_SYMS + 2 * 64 + 32 + 10;
+        default: at = start5 + sc.fmt.uw_len + HDR_SYMS + 3 * 64 + 2 * 32 + 4;
+      endcase
+      cut_word = at / WORD_SYMS;
+      flush_words = (test.substr(0, 3) == "cut_") ? 0 : 120;
+      expect_cut(WORD_SYMS * (cut_word + 1));
+      drive_cut(words, cut_word, flush_words, test.substr(0, 7) == "dropout_", gaps);
+      repeat (20) @(posedge clk);
+      if (seen.lock_loss != 1 || seen.lock_gain != 2 || seen.hdr_fail != 0 || seen.uw_miss != 0
+          || seen.slip != 0) begin
+        $display("cut events: loss %0d gain %0d fail %0d miss %0d slip %0d", seen.lock_loss,
+                 seen.lock_gain, seen.hdr_fail, seen.uw_miss, seen.slip);
+        errors++;
+      end
+      if (test != "dropout_uw" && test != "dropout_hdr" && cut_frame_mode != 1) begin
+        $display("the frame at the cut was not placed");
+        errors++;
+      end
+      if (resumed_sof < 2 || resumed_data == 0) begin
+        $display("no relock after the cut: %0d starts, %0d data symbols", resumed_sof,
+                 resumed_data);
+        errors++;
+      end
+      $display("%s: %0d symbols checked, frame at the cut %s, %0d frames after the cut, %0d errors",
+               test, symbols_checked, (cut_frame_mode == 1) ? "trimmed and aborted" : "never placed",
+               resumed_sof, errors);
+      result = errors;
+      return;
+    end
     drive(words, gaps);
     repeat (20) @(posedge clk);
+    if (test == "bank_flip" && !flip_seen_hold) begin
+      $display("the chain never reached the bank flip target");
+      errors++;
+    end
 
     if (out_words != words - OUT_DELAY) begin
       $display("%0d output words, expected %0d", out_words, words - OUT_DELAY);

@@ -53,6 +53,8 @@ package rdm_demap_sync_frame_pkg;
     int id;
     bit accepted;
     bit slip;
+    bit known;
+    logic [2*HDR_BITS-1:0] code;
   } placed_t;
 
   typedef struct {
@@ -138,6 +140,8 @@ package rdm_demap_sync_frame_pkg;
     bit                       exp_sof        [];
     bit                       exp_eof        [];
     bit                       exp_aborted    [];
+    bit                       exp_hdr_known  [];
+    bit                       exp_hdr_bit    [];
     int                       exp_id         [];
     int                       exp_beats[int];
 
@@ -300,7 +304,17 @@ package rdm_demap_sync_frame_pkg;
 
     // frame-level reference of the synchronizer
     local function void place(int start, bit accepted, bit slip);
-      placed.push_back('{start: start, id: placed.size() % 16, accepted: accepted, slip: slip});
+      placed.push_back('{start: start, id: placed.size() % 16, accepted: accepted, slip: slip,
+                         known: 1'b0, code: '0});
+    endfunction
+
+    // a decodable header makes the header symbols known, with the re-encoded bits
+    local function void header_bits(frame_spec_t spec);
+      logic [HDR_BITS-1:0] info;
+      info = {4'b0000, 5'(fmt.pilot_code), fmt.pilot_en, 2'(fmt.modulation)};
+      if (spec.hdr_mismatch) info[1:0] = info[1:0] ^ 2'b01;
+      placed[$].known = spec.hdr_errors < 4;
+      placed[$].code  = golay_encode(info);
     endfunction
 
     local function void header_outcome(frame_spec_t spec, output bit accepted);
@@ -339,6 +353,7 @@ package rdm_demap_sync_frame_pkg;
         if (state == SYNC_SEARCH) begin
           if (spec.uw_bad) $fatal(1, "scenario: damaged unique word while searching");
           place(gen_start[g], 1'b0, 1'b0);
+          header_bits(spec);
           header_outcome(spec, accepted);
           placed[$].accepted = accepted;
           if (accepted) begin
@@ -355,6 +370,7 @@ package rdm_demap_sync_frame_pkg;
             state = SYNC_SEARCH;
           end else begin
             place(target, 1'b0, 1'b0);
+            header_bits(spec);
             header_outcome(spec, accepted);
             placed[$].accepted = accepted;
             target = target + length;
@@ -366,10 +382,12 @@ package rdm_demap_sync_frame_pkg;
           counts.slip_drop++;
           if (placed[$].accepted) counts.slip_drop++;
           place(gen_start[g], 1'b0, 1'b1);
+          header_bits(spec);
           target = gen_start[g] + length;
           misses = 0;
         end else begin
           place(target, 1'b0, 1'b0);
+          header_bits(spec);
           header_outcome(spec, accepted);
           placed[$].accepted = accepted;
           target = target + length;
@@ -392,6 +410,8 @@ package rdm_demap_sync_frame_pkg;
       exp_eof     = new[total];
       exp_aborted = new[total];
       exp_id      = new[total];
+      exp_hdr_known = new[total];
+      exp_hdr_bit = new[total];
       foreach (exp_field[t]) begin
         exp_field[t] = FLD_NONE;
       end
@@ -416,6 +436,10 @@ package rdm_demap_sync_frame_pkg;
           if (t == stop - 1) field = FLD_DATA;
           if (field == FLD_DATA && !placed[f].accepted) field = FLD_DROP;
           exp_field[t]   = field;
+          if (field == FLD_HDR && placed[f].known) begin
+            exp_hdr_known[t] = 1'b1;
+            exp_hdr_bit[t]   = placed[f].code[(q-fmt.uw_len)/4];
+          end
           exp_sof[t]     = q == 0;
           exp_eof[t]     = t == stop - 1;
           exp_aborted[t] = t == stop - 1 && placed[f].accepted && next_slip;

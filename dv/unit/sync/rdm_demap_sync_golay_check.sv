@@ -12,6 +12,7 @@ module rdm_demap_sync_golay_check;
   logic                out_valid;
   logic [HDR_BITS-1:0] out_info;
   logic                out_ok;
+  logic [  CODE_W-1:0] out_code;
 
   rdm_demap_golay u_dut (
       .i_clk  (clk),
@@ -20,6 +21,7 @@ module rdm_demap_sync_golay_check;
       .i_code (in_code),
       .o_valid(out_valid),
       .o_info (out_info),
+      .o_code (out_code),
       .o_ok   (out_ok)
   );
 
@@ -47,6 +49,11 @@ module rdm_demap_sync_golay_check;
         logic                ok;
         info = exp_info.pop_front();
         ok   = exp_ok.pop_front();
+        if (ok && out_code !== rdm_demap_sync_frame_pkg::golay_encode(info)) begin
+          $error("golay: re-encoded %06h, expected %06h", out_code,
+                 rdm_demap_sync_frame_pkg::golay_encode(info));
+          errors++;
+        end
         if (out_ok !== ok || (ok && out_info !== info)) begin
           $error("golay: got ok %0b info %03h, expected ok %0b info %03h", out_ok, out_info, ok,
                  info);

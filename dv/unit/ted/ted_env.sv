@@ -35,6 +35,8 @@ module ted_env
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_cfg   (cfg),
+      .i_hold  (1'b0),
+      .i_dropout('0),
       .i_valid (valid),
       .i_count (count),
       .i_parity(parity),

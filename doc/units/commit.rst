@@ -1,0 +1,248 @@
+Commit sequencer (rdm_commit)
+=============================
+
+The commit sequencer decides when each group of shadow registers becomes
+active. In frame lock a commit takes effect at one frame start for the whole
+chain: ``rdm_ictl`` switches its step exactly at the first strobe of that
+frame, the units upstream of it switch when the vector that holds that strobe
+enters them, and the units after the synchronizer switch by the bank bit that
+the synchronizer latches for the frame. Out of lock, and whenever a frame
+start cannot be honoured, every group applies at once. ``rdm_regs`` copies a
+group of shadow registers to its active registers on the group's strobe of
+``o_apply``.
+
+Groups
+------
+
+============  ==================================================  ==============================
+Group         Registers                                           Applied in lock
+============  ==================================================  ==============================
+``front``     ``front_cfg``                                       upstream rule below
+``decim``     ``decim_cfg``                                       with ``front``
+``derot``     ``derot_cfg``                                       upstream rule below
+``mfilt``     ``mfilt_cfg``                                       upstream rule below
+``ted``       ``ted_cfg`` and the ``ictl_cfg`` step               with ``o_switch_done``
+``bank``      ``frame_cfg`` into the inactive bank, bank flip,    before the target frame is
+              banked demapper, carrier, tracking and equalizer    armed (bank rule below)
+              settings
+``other``     everything else                                     when the target frame start
+                                                                  leaves the synchronizer
+============  ==================================================  ==============================
+
+Ports
+-----
+
+=======================  =========  ============================================
+Port                     Direction  Use
+=======================  =========  ============================================
+``i_req``                in         commit request, one-clock pulse from
+                                    ``rdm_regs``
+``i_sync_lock``          in         ``sync_stat.lock``
+``i_dropout``            in         from ``rdm_dropout``
+``i_step``               in         shadow step H (u2.32)
+``i_step_active``        in         active step H (u2.32)
+``i_decim``              in         shadow ``decim_cfg_t``
+``i_decim_active``       in         active ``decim_cfg_t``
+``i_bank``               in         current bank (``rdm_regs`` ``o_bank``)
+``i_next_sym_valid``     in         ``rdm_demap_sync`` ``o_next_valid``
+``i_next_sym``           in         ``rdm_demap_sync`` ``o_next_sym``
+``i_frame_len``          in         ``rdm_demap_sync`` ``o_frame_len``
+``i_arm``, ``i_arm_sym`` in         ``rdm_demap_sync`` ``o_arm``, ``o_arm_sym``
+``i_out_valid``          in         ``rdm_demap_sync`` ``o_valid``
+``i_out_sym``            in         ``rdm_demap_sync`` ``o_out_sym``
+``i_place_valid``        in         ``rdm_ictl`` ``o_place_valid``
+``i_strobe_cnt``         in         ``rdm_ictl`` ``o_strobe_cnt``
+``i_count``              in         ``rdm_ictl`` ``o_count``
+``i_switch_done``        in         ``rdm_ictl`` ``o_switch_done``
+``o_apply``              out        ``commit_apply_t``, one-clock strobes
+``o_ictl_switch``        out        to ``rdm_ictl`` ``i_switch`` (level)
+``o_switch_step``        out        to ``rdm_ictl`` ``i_switch_step``
+``o_switch_strobe``      out        to ``rdm_ictl`` ``i_switch_strobe``
+``o_decim_flush``        out        to ``rdm_decim`` ``i_flush`` (pulse)
+``o_rescale``            out        to ``rdm_derot`` and ``rdm_carrier``
+                                    ``i_rescale`` (pulse)
+``o_rescale_shift``      out        new minus old decimation stages, signed
+``o_ted_hold``           out        to ``rdm_ted`` ``i_hold`` (level)
+``o_sync_cut``           out        to ``rdm_demap_sync`` ``i_cut`` (pulse)
+``o_arm_hold``           out        to ``rdm_demap_sync`` ``i_arm_hold``
+``o_stat``               out        ``commit_stat_t``
+=======================  =========  ============================================
+
+Parameters ``FRONT_LAT`` (6), ``DECIM_BASE_LAT`` (1), ``DECIM_STAGE_LAT``
+(6), ``DEROT_LAT`` (11) and ``MFILT_LAT`` (10) are the fixed latencies in
+clocks of ``rdm_front``, ``rdm_decim`` (1 + 6k for k stages), ``rdm_derot``
+and ``rdm_mfilt`` from their ``i_valid`` to their ``o_valid``.
+``HOLD_VECTORS`` (64) is the timing-integrator hold after a decimation change.
+
+Symbols and strobes
+-------------------
+
+``rdm_ictl`` numbers its instants (strobes) from 0 after reset, and instant
+0 is on-time, so on-time instants have even numbers. ``rdm_compact`` pairs
+each on-time instant with the mid-symbol instant after it, and
+``rdm_demap_sync`` numbers the symbols of its input words from 0 after reset
+(``o_next_sym``, ``o_arm_sym`` and ``o_out_sym`` are such numbers, 32 bits,
+modulo 2^32). The on-time instant of symbol s is therefore strobe 2s. A
+dropout breaks this relation, because the compactor's flush words are numbered
+as symbols but have no strobes. From the first ``i_dropout.start`` after reset
+on, the unit treats the mapping as unknown and applies every commit at once
+(see below) until the next reset.
+
+Request and status
+------------------
+
+``i_req`` sets ``pending``. A request is started in the first clock in which
+no commit is in flight. While one is in flight a further request stays
+pending and starts after it, and requests that arrive while one is pending
+merge with it. ``o_stat`` is registered:
+
+===============  ================================================================
+Field            Meaning
+===============  ================================================================
+``pending``      a request has not started yet
+``in_flight``    a started commit has groups left to apply, or the decimation
+                 hold is running
+``done``         the last started commit has finished and no request came since
+===============  ================================================================
+
+A commit starts in clock t (``i_req`` in clock t, or the end of the previous
+commit) and is immediate when, in clock t, ``i_sync_lock`` is low, the mapping
+is unknown, or ``i_decim.stages`` differs from ``i_decim_active.stages``.
+
+Immediate commit
+----------------
+
+Every strobe of ``o_apply`` is high in clock t + 1. When the synchronizer was
+in lock in clock t, or the decimation changes, ``o_sync_cut`` is also high in
+clock t + 1, so the frame in progress is closed as aborted and the
+synchronizer searches again. A commit without a change of decimation then
+has ``done`` set in clock t + 1.
+
+A change of decimation also pulses ``o_decim_flush`` and ``o_rescale`` in
+clock t + 1, with ``o_rescale_shift`` equal to the new stages minus the old
+ones (the derotator frequency and ramp scale by 2^shift). ``o_ted_hold`` is
+then high from clock t + 1 until ``HOLD_VECTORS`` placements of ``rdm_ictl``
+have been counted, and ``done`` is set in the clock after that. The frames
+that the transient crosses are dropped by the synchronizer: the open frame is
+closed with ``aborted``, frames already placed after the cut are removed, and
+the synchronizer relocks by search, so no partial frame is passed on. Each
+frame closed this way counts in ``obuf_evt.frame_abort`` if it was admitted,
+and is otherwise never admitted.
+
+Commit in lock
+--------------
+
+Target. With F = ``i_frame_len`` and P0 = ``i_next_sym`` in clock t, the
+target is the least symbol number P = P0 + j F, j >= 0, with
+
+- 2P - (``i_strobe_cnt`` + ``i_count`` in clock t) >= LEAD, where
+  LEAD = (FRONT_LAT + DECIM_BASE_LAT + 5 DECIM_STAGE_LAT + DEROT_LAT +
+  MFILT_LAT + 4) * LANES strobes (992 in the gateway build, 248 in the
+  telemetry build),
+- P not armed by the synchronizer (P is at or after ``i_next_sym``, and no
+  ``i_arm`` for P in the clock of the decision).
+
+The search takes one step of F per clock, starting from P0, and restarts from
+``i_next_sym`` if the chain arms the candidate meanwhile. The lead covers the
+latency of every unit from ``rdm_front`` to ``rdm_ictl`` at the largest
+decimation, at one vector per clock and at least one strobe per sample, and
+the arm rule covers the synchronizer, which fixes the bank of a frame when it
+arms it, one or more frames ahead. A request made less than the lead before a
+frame start therefore takes effect at a later frame start, never partly.
+
+Step. In the clock after the target is found, ``o_ictl_switch`` rises with
+``o_switch_step`` = ``i_step`` and ``o_switch_strobe`` = 2P, and stays high
+until ``i_switch_done``. ``rdm_ictl`` places instant 2P with the old step and
+every later step with the new one (see its chapter). The ``ted`` group
+applies in the clock after ``i_switch_done``, so the active step that
+``rdm_regs`` then presents equals the switched step and no instant is lost
+or repeated.
+
+Upstream. After every placement the unit forms r = 2P - (``i_strobe_cnt`` +
+``i_count``), limited to 0 to 2^20 - 1, and in the next clock the samples
+left, S = floor(r * ``i_step_active`` / 2^32). With k the active stages, a
+group applies when
+
+- ``mfilt``: S <= floor(MFILT_LAT * LANES / 2^k),
+- ``derot``: S <= floor((MFILT_LAT + DEROT_LAT) * LANES / 2^k),
+- ``front`` and ``decim``: S <= floor((MFILT_LAT + DEROT_LAT + FRONT_LAT +
+  DECIM_BASE_LAT + k DECIM_STAGE_LAT) * LANES / 2^k),
+
+and every upstream group left applies with ``i_switch_done``. The samples
+left are predicted with the step without the loop correction, so a unit
+switches within one vector of the vector that holds the target strobe.
+
+Bank. While the bank group is left and ``i_next_sym`` equals P, the unit
+holds ``o_arm_hold`` high, so the synchronizer arms no frame. In the first
+such clock without ``i_arm`` it applies ``bank``, and it keeps the hold until
+``i_bank`` differs from its value when the commit started. The frame before
+the target is then armed with the old bank and the target with the new one.
+``rdm_regs`` must flip ``o_bank`` within 8 clocks of the strobe, which an
+assertion checks. If a timing slip moves the chain past P before that, the
+bank group applies at once and the new bank starts at the frame after the
+slip, which the slip rule drops.
+
+Completion. ``other`` applies in the first clock in which it is the only group
+left, ``i_out_valid`` is high and ``i_out_sym`` + 8 > P (as a signed 32-bit
+difference), that is when the word holding the target start leaves the
+synchronizer. ``done`` is set with it.
+
+Loss of lock or a dropout (``i_dropout.active``) while a commit is being
+placed applies every group that is left at once and ends the commit. The
+switch already requested from ``rdm_ictl`` still takes place, with the same
+step.
+
+Reset
+-----
+
+Reset clears the state, ``pending``, ``done``, the unknown-mapping flag and
+every output. The first clock after reset accepts a request.
+
+Assertions
+----------
+
+A group applies at most once per commit, ``done`` is never set while a commit
+is placed in lock, the target is never armed with the old bank, the switch is
+requested more than LANES strobes before the target, and the bank flips
+within 8 clocks of its strobe.
+
+Limitations
+-----------
+
+The mapping from symbols to strobes is lost at the first dropout, and from
+then on every commit applies at once, with the frame in progress dropped when
+the synchronizer is in lock. Restoring it needs the compactor to report the
+padding of its flush words. A timing slip between the decision and the target
+moves the target frame by one symbol, and that frame is dropped by the slip
+rule anyway.
+
+Verification
+------------
+
+``dv/unit/commit`` drives the unit with a behavioural model of the
+synchronizer flywheel (frames of 300 symbols armed 450 symbols ahead of its
+input), the controller's strobe count (13 or 14 strobes per clock) and the
+register bank (flip two clocks after the strobe), and checks against the
+rules above:
+
+================  ==============================================================
+Run               Content
+================  ==============================================================
+``unlocked``      request in the first clock after reset, all groups one clock
+                  later, no cut, ``done``
+``lead_r4``       requests 2 strobes inside the lead (target is the following
+                  frame), and 26 and 200 strobes outside it, the target against
+                  the rule, every group once, upstream groups in the order
+                  front, derot, mfilt before ``ted``, and the target armed with
+                  the new bank and the frame before it with the old one
+``back_to_back``  a request while one is in flight stays pending, a third merges,
+                  ``done`` only after the second
+``decim``         flush, rescale with shift 2, cut, and the hold of 64 placements
+``lock_loss``     loss of lock in flight applies the rest at once
+``dropout``       a commit in lock after a dropout is immediate with a cut
+``reset_mid``     reset with a commit in flight, then a commit in lock
+``watchdog``      ``rdm_dropout``, see its chapter
+================  ==============================================================
+
+Not run: the unit inside ``rdm_top`` with the real synchronizer and
+controller, and the exactness of a rate switch through the whole chain.
