@@ -282,7 +282,8 @@ Rescale and clear
 ~~~~~~~~~~~~~~~~~
 
 ``i_rescale`` sets ``F = sat_32(F 2^i_rescale_shift)``, an arithmetic shift
-(floor) for a negative shift, and an update in the same clock is dropped.
+(floor) for a negative shift, and an update in the same clock is dropped,
+as is the stage rule's count for an estimate in that clock.
 ``clear`` or ``enable`` low sets ``F`` to zero, returns to the first stage
 and wins over a rescale and an update.
 
@@ -853,12 +854,26 @@ run says otherwise.
        ``FLD_NONE`` between them, the accepted frames measured
    * - ``acquire_pilots``
      - as ``acquire`` with P 256
+   * - ``interp_switch``
+     - ``i_interp_en`` changed in mid-frame and frames from both banks, so
+       each frame must keep the value latched at its ``sof``
+   * - ``wrapper``
+     - both builds of ``rdm_carrier``, 70% valid words, the loop's enable per
+       frame 0, 0, 1, 1, 0, 0, 1, 1 (pull-in, tracking, a ``clear`` in
+       mid-frame 3, pull-in and tracking again)
+   * - ``wrapper_full``
+     - as ``wrapper`` with a word every clock
+   * - ``wrapper_reset``
+     - a reset of both wrappers in the tracking stage with words on the
+       inputs, then a word in the first clock after it
 
 The loop bench closes the frequency loop around the telemetry build of
 ``rdm_carrier_ff`` and ``rdm_carrier_fll``, wired as in ``rdm_carrier``. It
 applies ``o_fll_freq`` to its channel 40 clocks late, at ``sps`` 3.3 (the
 frequency per symbol is ``3.3 F 2^-32``), and puts the applied frequency on
-``i_freq``. A bit-exact model of the pull-in estimator from this chapter
+``i_freq``. A model of the stage rule follows the loop, and every clock the enable on the
+loop's output, ``fll_stat.interp_en``, ``fll_stat.tracking`` and
+``stage_change`` must equal it. A bit-exact model of the pull-in estimator from this chapter
 checks every estimate and the clock in which it appears (26 clocks after the
 word that closes its run). The bench checks every update of ``F`` against the
 step rule and its clock (2 clocks after the estimate or the reference's
@@ -946,8 +961,18 @@ stage within 9,168 symbols, inside the 20,000 symbols of the lock target, but
 this bench has no timing loop and no symbol-clock offset, so it does not
 measure that target.
 
+The wrapper runs drive two instances of ``rdm_carrier`` with the same
+stimulus: the gateway build (16 points per word, ``HAS_EQ`` 1), whose
+equalizer path is looped back as the on-time points of ``o_ff_*`` five clocks
+late, and the telemetry build (``HAS_EQ`` 0), whose equalizer inputs carry
+wrong data every clock. Both feedforward outputs are checked against the
+bit-exact model, the loop's enable is checked at every ``sof`` word, the loop
+and feedforward status of the two builds must agree, and the gateway's
+tracking output and ``o_track_phase`` must equal the telemetry build's exactly
+five clocks later. The wrapper runs keep the frequency loop open.
+
 Not covered by these runs: the gain clamp, a zero reference magnitude, a block
 cut short by a gap, word rates with long idle stretches beyond 50% valid
 words, the step clamps of the loop and the saturation of its run
-sum (neither can act on legal inputs), and the wrapper ``rdm_carrier`` itself,
-whose tracking section has its own chapter and bench.
+sum (neither can act on legal inputs), and dropout and rescale through the
+wrapper. The tracking section has its own chapter and bench.

@@ -1,4 +1,6 @@
 rtl/rdm_pkg.sv
+rtl/rdm_demap_apsk_pkg.sv
+rtl/rdm_carrier_track_pkg.sv
 rtl/rdm_carrier_pkg.sv
 rtl/rdm_ram_1p.sv
 rtl/rdm_carrier_recip.sv
@@ -9,6 +11,12 @@ rtl/rdm_carrier_ref.sv
 rtl/rdm_carrier_ff.sv
 rtl/rdm_carrier_fll_est.sv
 rtl/rdm_carrier_fll.sv
+rtl/rdm_slicer.sv
+rtl/rdm_carrier_track_uw.sv
+rtl/rdm_carrier_track_atan.sv
+rtl/rdm_carrier_track_rot.sv
+rtl/rdm_carrier_track.sv
+rtl/rdm_carrier.sv
 dv/unit/carrier/tb_carrier.sv
 dv/unit/carrier/tb_carrier_fll.sv
 dv/unit/carrier/tb_carrier_unit.sv

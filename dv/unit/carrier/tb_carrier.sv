@@ -397,9 +397,17 @@ module tb_carrier;
   // reference of the unique word of each symbol's frame, for lines without pilot interpolation
   int uw_ref_before[$];
   bit uw_line;
+  bit word_interp  [$];
+  bit frame_uw_line[$];
+
+  // a frame takes the enable of the word that holds its start
+  function automatic void build_frame_lines();
+    frame_uw_line.delete();
+    foreach (frame_start[f]) frame_uw_line.push_back(!word_interp[frame_start[f]/WORD_SYMS]);
+  endfunction
 
   function automatic bit takes_uw_line(int k);
-    return uw_line && frame_cfg[sym_bank[k]].pilot_en
+    return sym_frame[k] >= 0 && frame_uw_line[sym_frame[k]] && frame_cfg[sym_bank[k]].pilot_en
            && (sym_field[k] == FLD_DATA || sym_field[k] == FLD_DROP || sym_field[k] == FLD_PILOT);
   endfunction
 
@@ -1202,6 +1210,300 @@ module tb_carrier;
     end
   end
 
+  // wrapper in both builds, the gateway with its equalizer path looped back
+  localparam int EQ_DELAY = 5;
+
+  bit                              wrapper_run;
+  logic                            wrap_clk;
+  fll_cfg_t                        fll_cfg;
+  track_cfg_t                      track_cfg;
+  demap_cfg_t                      demap_cfg;
+  logic                            wg_ff_valid;
+  sym_t          [GW_WORD_PTS-1:0] wg_ff_pts;
+  sym_tag_t      [  WORD_SYMS-1:0] wg_ff_tags;
+  logic          [    BEATS_W-1:0] wg_ff_beats;
+  logic                            wg_eq_valid;
+  sym_t          [  WORD_SYMS-1:0] wg_eq_syms;
+  sym_tag_t      [  WORD_SYMS-1:0] wg_eq_tags;
+  logic          [    BEATS_W-1:0] wg_eq_beats;
+  logic signed   [     FREQ_W-1:0] wg_fll_freq;
+  logic signed   [           15:0] wg_track_phase;
+  logic                            wg_valid;
+  sym_t          [  WORD_SYMS-1:0] wg_syms;
+  sym_tag_t      [  WORD_SYMS-1:0] wg_tags;
+  logic          [    BEATS_W-1:0] wg_beats;
+  carrier_stat_t                   wg_stat;
+  fll_stat_t                       wg_fll_stat;
+  carrier_evt_t                    wg_evt;
+  logic                            wt_ff_valid;
+  sym_t          [TM_WORD_PTS-1:0] wt_ff_pts;
+  sym_tag_t      [  WORD_SYMS-1:0] wt_ff_tags;
+  logic          [    BEATS_W-1:0] wt_ff_beats;
+  logic signed   [     FREQ_W-1:0] wt_fll_freq;
+  logic signed   [           15:0] wt_track_phase;
+  logic                            wt_valid;
+  sym_t          [  WORD_SYMS-1:0] wt_syms;
+  sym_tag_t      [  WORD_SYMS-1:0] wt_tags;
+  logic          [    BEATS_W-1:0] wt_beats;
+  carrier_stat_t                   wt_stat;
+  fll_stat_t                       wt_fll_stat;
+  carrier_evt_t                    wt_evt;
+
+  // the wrappers are clocked only in their own runs, to keep the others fast
+  assign wrap_clk = wrapper_run ? i_clk : 1'b0;
+
+  rdm_carrier #(
+      .WORD_PTS(GW_WORD_PTS),
+      .HAS_EQ  (1'b1),
+      .HAS_APSK(1'b1)
+  ) u_wrap_gw (
+      .i_clk          (wrap_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (cfg),
+      .i_fll_cfg      (fll_cfg),
+      .i_track_cfg    (track_cfg),
+      .i_frame_cfg    (frame_cfg),
+      .i_demap_cfg    (demap_cfg),
+      .i_dropout      ('0),
+      .i_rescale      (1'b0),
+      .i_rescale_shift(4'sd0),
+      .i_valid        (in_valid),
+      .i_pts          (in_pts_gw),
+      .i_freq         (in_freq),
+      .i_step         (in_sym_step),
+      .i_tags         (in_tags),
+      .i_beats        (in_beats),
+      .o_fll_freq     (wg_fll_freq),
+      .o_ff_valid     (wg_ff_valid),
+      .o_ff_pts       (wg_ff_pts),
+      .o_ff_tags      (wg_ff_tags),
+      .o_ff_beats     (wg_ff_beats),
+      .i_eq_valid     (wg_eq_valid),
+      .i_eq_syms      (wg_eq_syms),
+      .i_eq_tags      (wg_eq_tags),
+      .i_eq_beats     (wg_eq_beats),
+      .o_track_phase  (wg_track_phase),
+      .o_valid        (wg_valid),
+      .o_syms         (wg_syms),
+      .o_tags         (wg_tags),
+      .o_beats        (wg_beats),
+      .o_stat         (wg_stat),
+      .o_fll_stat     (wg_fll_stat),
+      .o_fll_evt      (),
+      .o_track_stat   (),
+      .o_track_evt    (),
+      .o_evt          (wg_evt)
+  );
+
+  // the telemetry build must ignore its equalizer inputs, so they carry a wrong word every clock
+  sym_t [WORD_SYMS-1:0] wt_eq_junk;
+
+  assign wt_eq_junk = ~wg_eq_syms;
+
+  rdm_carrier #(
+      .WORD_PTS(TM_WORD_PTS),
+      .HAS_EQ  (1'b0),
+      .HAS_APSK(1'b0)
+  ) u_wrap_tm (
+      .i_clk          (wrap_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (cfg),
+      .i_fll_cfg      (fll_cfg),
+      .i_track_cfg    (track_cfg),
+      .i_frame_cfg    (frame_cfg),
+      .i_demap_cfg    (demap_cfg),
+      .i_dropout      ('0),
+      .i_rescale      (1'b0),
+      .i_rescale_shift(4'sd0),
+      .i_valid        (in_valid),
+      .i_pts          (in_pts_tm),
+      .i_freq         (in_freq),
+      .i_step         (in_sym_step),
+      .i_tags         (in_tags),
+      .i_beats        (in_beats),
+      .o_fll_freq     (wt_fll_freq),
+      .o_ff_valid     (wt_ff_valid),
+      .o_ff_pts       (wt_ff_pts),
+      .o_ff_tags      (wt_ff_tags),
+      .o_ff_beats     (wt_ff_beats),
+      .i_eq_valid     (1'b1),
+      .i_eq_syms      (wt_eq_junk),
+      .i_eq_tags      (wg_eq_tags),
+      .i_eq_beats     (~wg_eq_beats),
+      .o_track_phase  (wt_track_phase),
+      .o_valid        (wt_valid),
+      .o_syms         (wt_syms),
+      .o_tags         (wt_tags),
+      .o_beats        (wt_beats),
+      .o_stat         (wt_stat),
+      .o_fll_stat     (wt_fll_stat),
+      .o_fll_evt      (),
+      .o_track_stat   (),
+      .o_track_evt    (),
+      .o_evt          (wt_evt)
+  );
+
+  // equalizer stand-in: the on-time points, EQ_DELAY clocks late
+  logic                     loop_valid[EQ_DELAY];
+  sym_t     [WORD_SYMS-1:0] loop_syms [EQ_DELAY];
+  sym_tag_t [WORD_SYMS-1:0] loop_tags [EQ_DELAY];
+  logic     [  BEATS_W-1:0] loop_beats[EQ_DELAY];
+
+  always @(posedge wrap_clk) begin
+    for (int d = EQ_DELAY - 1; d > 0; d--) begin
+      loop_valid[d] <= loop_valid[d-1];
+      loop_syms[d]  <= loop_syms[d-1];
+      loop_tags[d]  <= loop_tags[d-1];
+      loop_beats[d] <= loop_beats[d-1];
+    end
+    loop_valid[0] <= i_rst_n && wg_ff_valid;
+    for (int s = 0; s < WORD_SYMS; s++) loop_syms[0][s] <= wg_ff_pts[2*s];
+    loop_tags[0]  <= wg_ff_tags;
+    loop_beats[0] <= wg_ff_beats;
+  end
+
+  assign wg_eq_valid = loop_valid[EQ_DELAY-1];
+  assign wg_eq_syms  = loop_syms[EQ_DELAY-1];
+  assign wg_eq_tags  = loop_tags[EQ_DELAY-1];
+  assign wg_eq_beats = loop_beats[EQ_DELAY-1];
+
+  // expected pilot interpolation of each frame, from the loop's stage rule
+  bit  frame_interp   [$];
+  int  wrap_clear_word;
+  int  wg_out_words;
+  int  wt_out_words;
+  int  track_words;
+  int  sof_checks;
+  int  tm_track_cycle [$];
+  int  wrap_reset_cycle;
+  sym_t [WORD_SYMS-1:0] tm_track_syms[$];
+  sym_tag_t [WORD_SYMS-1:0] tm_track_tags[$];
+  logic [BEATS_W-1:0] tm_track_beats[$];
+  logic signed [15:0] tm_phase_hist[int];
+
+  function automatic void check_wrap(string name, int word, int p, int got_re, int got_im, int y_re,
+                                     int y_im, longint theta, longint gain);
+    int want_re;
+    int want_im;
+    int sats;
+    rotate(y_re, y_im, gain, theta, want_re, want_im, sats);
+    if (got_re != want_re || got_im != want_im) begin
+      exact_errors++;
+      if (exact_errors < 20) begin
+        $error("%s word %0d point %0d: got (%0d, %0d), bit-exact model (%0d, %0d)", name, word, p,
+               got_re, got_im, want_re, want_im);
+      end
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wrap_reset_cycle <= cycle;
+      tm_track_cycle.delete();
+      tm_track_syms.delete();
+      tm_track_tags.delete();
+      tm_track_beats.delete();
+    end
+    if (wrapper_run && i_rst_n && checking) begin
+      // the loop state seen by both builds, and the enable at every frame start
+      if (wg_fll_freq != wt_fll_freq || wg_fll_stat != wt_fll_stat || wg_stat != wt_stat
+          || wg_evt.ref_miss != wt_evt.ref_miss) begin
+        errors++;
+        $error("wrapper builds disagree on the loop or feedforward status");
+      end
+      if (in_valid) begin
+        for (int s = 0; s < WORD_SYMS; s++) begin
+          if (in_tags[s].sof) begin
+            int f;
+            f = sym_frame[in_word*WORD_SYMS+s];
+            sof_checks++;
+            if (wg_fll_stat.interp_en != frame_interp[f] || wg_fll_stat.tracking
+                != frame_interp[f]) begin
+              errors++;
+              $error("frame %0d starts with interp_en %0d, tracking %0d, expected %0d", f,
+                     wg_fll_stat.interp_en, wg_fll_stat.tracking, frame_interp[f]);
+            end
+          end
+        end
+      end
+      // feedforward outputs of the wrappers against the bit-exact model
+      if (wg_ff_valid) begin
+        int w;
+        w = wg_out_words;
+        if (cycle != in_cycle[w+DELAY_WORDS] + OUT_LAT || wg_ff_beats != BEATS_W'(word_beats[w])) begin
+          errors++;
+          $error("gateway wrapper word %0d in cycle %0d, beats %0d", w, cycle, wg_ff_beats);
+        end
+        for (int s = 0; s < WORD_SYMS; s++) begin
+          int k;
+          k = w * WORD_SYMS + s;
+          if (wg_ff_tags[s].field != sym_field[k] || wg_ff_tags[s].sof != sym_sof[k]) begin
+            errors++;
+            $error("gateway wrapper word %0d symbol %0d tag mismatch", w, s);
+          end
+          check_wrap("gateway wrapper", w, 2 * s, wg_ff_pts[2*s].re, wg_ff_pts[2*s].im, rx_re[k],
+                     rx_im[k], exact_theta[k], exact_gain[k]);
+          check_wrap("gateway wrapper", w, 2 * s + 1, wg_ff_pts[2*s+1].re, wg_ff_pts[2*s+1].im,
+                     rxm_re[k], rxm_im[k], exact_theta_mid[k], exact_gain[k]);
+        end
+        wg_out_words++;
+      end
+      if (wt_ff_valid) begin
+        int w;
+        w = wt_out_words;
+        if (cycle != in_cycle[w+DELAY_WORDS] + OUT_LAT || wt_ff_beats != BEATS_W'(word_beats[w])) begin
+          errors++;
+          $error("telemetry wrapper word %0d in cycle %0d, beats %0d", w, cycle, wt_ff_beats);
+        end
+        for (int s = 0; s < WORD_SYMS; s++) begin
+          int k;
+          k = w * WORD_SYMS + s;
+          if (wt_ff_tags[s].field != sym_field[k] || wt_ff_tags[s].sof != sym_sof[k]) begin
+            errors++;
+            $error("telemetry wrapper word %0d symbol %0d tag mismatch", w, s);
+          end
+          check_wrap("telemetry wrapper", w, s, wt_ff_pts[s].re, wt_ff_pts[s].im, rx_re[k],
+                     rx_im[k], exact_theta[k], exact_gain[k]);
+        end
+        wt_out_words++;
+      end
+    end
+    // tracking outputs: the gateway sees the same words EQ_DELAY clocks after the telemetry build
+    if (wrapper_run && i_rst_n) begin
+      tm_phase_hist[cycle] = wt_track_phase;
+      if (cycle >= wrap_reset_cycle + EQ_DELAY + 2 && tm_phase_hist.exists(cycle - EQ_DELAY)) begin
+        if (wg_track_phase != tm_phase_hist[cycle-EQ_DELAY]) begin
+          errors++;
+          $error("gateway tracking phase %0d, telemetry %0d clocks before %0d", wg_track_phase,
+                 EQ_DELAY, tm_phase_hist[cycle-EQ_DELAY]);
+        end
+      end
+      if (wt_valid) begin
+        tm_track_cycle.push_back(cycle);
+        tm_track_syms.push_back(wt_syms);
+        tm_track_tags.push_back(wt_tags);
+        tm_track_beats.push_back(wt_beats);
+      end
+      if (wg_valid) begin
+        if (tm_track_cycle.size() == 0) begin
+          errors++;
+          $error("gateway tracking word ahead of the telemetry build");
+        end else begin
+          int at;
+          at = tm_track_cycle.pop_front();
+          if (at + EQ_DELAY != cycle || wg_syms != tm_track_syms.pop_front()
+              || wg_tags != tm_track_tags.pop_front() || wg_beats != tm_track_beats.pop_front()) begin
+            errors++;
+            $error(
+                "gateway tracking word %0d in cycle %0d differs from the telemetry word of cycle %0d",
+                track_words, cycle, at);
+          end
+        end
+        track_words++;
+      end
+    end
+  end
+
   // scenario
   string scenario;
   int    valid_percent;
@@ -1225,18 +1527,35 @@ module tb_carrier;
   endfunction
 
   task automatic setup_scenario();
-    valid_percent = 100;
-    ff_enable     = 1'b1;
-    amp_enable    = 1'b0;
-    amp_target    = 8192;
-    phase0        = 0.137;
-    freq          = 1.0e-4;
-    amplitude     = 9000.0;
-    noise_sigma   = 900.0;
-    expect_sat    = 1'b0;
-    reset_words   = 0;
-    uw_line       = 1'b0;
-    step_top      = 0;
+    valid_percent        = 100;
+    ff_enable            = 1'b1;
+    amp_enable           = 1'b0;
+    amp_target           = 8192;
+    phase0               = 0.137;
+    freq                 = 1.0e-4;
+    amplitude            = 9000.0;
+    noise_sigma          = 900.0;
+    expect_sat           = 1'b0;
+    reset_words          = 0;
+    uw_line              = 1'b0;
+    step_top             = 0;
+    wrapper_run          = 1'b0;
+    fll_cfg.enable       = 1'b1;
+    fll_cfg.hold         = 1'b0;
+    fll_cfg.clear        = 1'b0;
+    fll_cfg.track_only   = 1'b0;
+    fll_cfg.pull_shift   = 5'd5;
+    fll_cfg.track_shift  = 5'd8;
+    fll_cfg.interp_limit = 16'd512;
+    track_cfg.enable     = 1'b1;
+    track_cfg.hold       = 1'b0;
+    track_cfg.kp_shift   = 5'd0;
+    track_cfg.ki_shift   = 5'd7;
+    track_cfg.slip_limit = 16'd4096;
+    demap_cfg            = '0;
+    demap_cfg.ring1      = 16'h2900;
+    demap_cfg.ring2      = 16'h4500;
+    wrap_clear_word      = -1;
     case (scenario)
       "pilots": begin
         frame_cfg[0]  = make_cfg(32, 700, 1'b1, 3);
@@ -1325,6 +1644,38 @@ module tb_carrier;
         for (int f = 0; f < 3; f++)
         frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
       end
+      "interp_switch": begin
+        // the enable changes in mid-frame, so each frame must keep the value of its start
+        frame_cfg[0]  = make_cfg(32, 700, 1'b1, 3);
+        frame_cfg[1]  = make_cfg(16, 300, 1'b1, 1);
+        freq          = 4.0e-5;
+        noise_sigma   = 600.0;
+        valid_percent = 80;
+        // every third frame from the second bank
+        for (int f = 0; f < 8; f++) begin
+          int bank;
+          bank = f % 3 == 2;
+          frames.push_back('{bank: bank, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        end
+        check_frames = '{1, 2, 3, 4, 5, 6};
+      end
+      "wrapper", "wrapper_full", "wrapper_reset": begin
+        // the loop leaves pull-in after two estimates, a clear in frame 3 sends it back
+        frame_cfg[0]  = make_cfg(64, 700, 1'b1, 3);
+        frame_cfg[1]  = frame_cfg[0];
+        freq          = 2.0e-5;
+        noise_sigma   = 300.0;
+        valid_percent = scenario == "wrapper_full" ? 100 : 70;
+        // a reset in the tracking stage of the traffic before the checked stream
+        if (scenario == "wrapper_reset") reset_words = 300;
+        amp_enable           = 1'b1;
+        wrapper_run          = 1'b1;
+        fll_cfg.interp_limit = 16'd4369;
+        frame_interp         = '{0, 0, 1, 1, 0, 0, 1, 1};
+        for (int f = 0; f < 8; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        check_frames = '{2, 3, 6};
+      end
       "bypass": begin
         frame_cfg[0] = make_cfg(32, 300, 1'b1, 2);
         frame_cfg[1] = frame_cfg[0];
@@ -1358,6 +1709,8 @@ module tb_carrier;
   endtask
 
   // drive the first count words of the stream, one word per valid clock
+  int in_word;
+
   task automatic drive_words(int count, bit record);
     for (int w = 0; w < count; w++) begin
       while (int'(rng_next() % 100) >= valid_percent) begin
@@ -1383,6 +1736,9 @@ module tb_carrier;
         in_pts_tm[s].im     <= 16'(rx_im[k]);
       end
       in_freq <= 32'(drive_freq[w]);
+      interp_en <= word_interp[w];
+      in_word <= w;
+      fll_cfg.clear <= w == wrap_clear_word;
       // the word is sampled at the end of the next cycle count
       if (record) in_cycle.push_back(cycle + 1);
       @(posedge i_clk);
@@ -1423,6 +1779,27 @@ module tb_carrier;
     push_none(DELAY_WORDS * WORD_SYMS + 16);
     while (sym_field.size() % WORD_SYMS != 0) push_none(1);
     for (int k = 0; k < sym_field.size(); k++) seg_of_sym.push_back(-1);
+    begin
+      int current;
+      current = 0;
+      for (int w = 0; w < sym_field.size() / WORD_SYMS; w++) begin
+        if (wrapper_run) begin
+          for (int s = 0; s < WORD_SYMS; s++) begin
+            if (sym_sof[w*WORD_SYMS+s]) current = sym_frame[w*WORD_SYMS+s];
+          end
+          word_interp.push_back(frame_interp[current]);
+        end else if (scenario == "interp_switch") begin
+          word_interp.push_back(((w / 29) % 2 == 0) != ((w / 71) % 2 == 0));
+        end else begin
+          word_interp.push_back(!uw_line);
+        end
+      end
+      if (wrapper_run) wrap_clear_word = frame_start[3] / WORD_SYMS + 60;
+      build_frame_lines();
+      foreach (frame_uw_line[f]) begin
+        $display("frame %0d: pilot interpolation %0d", f, !frame_uw_line[f]);
+      end
+    end
     foreach (check_frames[i]) begin
       int f;
       f = check_frames[i];
@@ -1462,6 +1839,10 @@ module tb_carrier;
     // traffic that a reset cuts off, then the checked stream from its first word
     if (reset_words > 0) begin
       drive_words(reset_words, 1'b0);
+      if (wrapper_run && !(wg_fll_stat.tracking && wt_fll_stat.tracking)) begin
+        errors++;
+        $error("the reset was meant to hit the tracking stage of the loop");
+      end
       i_rst_n <= 1'b0;
       drive_words(7, 1'b0);
       i_rst_n <= 1'b1;
@@ -1469,7 +1850,8 @@ module tb_carrier;
     checking = 1'b1;
     drive_words(word_count, 1'b1);
     in_valid <= 1'b0;
-    repeat (OUT_LAT + 10) @(posedge i_clk);
+    // the gateway tracking words come EQ_DELAY clocks later, after the tracking latency
+    repeat (OUT_LAT + 10 + (wrapper_run ? 40 : 0)) @(posedge i_clk);
 
     // summary
     if (exact_errors != 0) begin
@@ -1523,13 +1905,13 @@ module tb_carrier;
       frame_cfg_t c;
       int         shortest;
       c = frame_cfg[frames[check_frames[i]].bank];
-      shortest     = c.pilot_en && !uw_line && int'(c.uw_len) > PILOT_SYMS ? PILOT_SYMS
+      shortest     = c.pilot_en && !frame_uw_line[check_frames[i]] && int'(c.uw_len) > PILOT_SYMS ? PILOT_SYMS
                                                                            : int'(c.uw_len);
       symbol_noise = noise_sigma / amplitude;
       mean = seg_err_sum[i] / seg_err_count[i];
       rms = $sqrt(seg_err_sq[i] / seg_err_count[i]);
       spread = symbol_noise * $sqrt(1.0 / shortest + 1.0 / seg_err_count[i]);
-      if (!c.pilot_en || uw_line) spread = 2.0 * spread;
+      if (!c.pilot_en || frame_uw_line[check_frames[i]]) spread = 2.0 * spread;
       mean_limit = 4.0 * spread;
       rms_limit  = 1.2 * $sqrt(symbol_noise * symbol_noise + mean_limit * mean_limit);
       $display(
@@ -1538,6 +1920,16 @@ module tb_carrier;
       if (rms > rms_limit || mean > mean_limit || mean < -mean_limit) begin
         errors++;
         $error("frame %0d last segment phase error above limit", check_frames[i]);
+      end
+    end
+    if (wrapper_run) begin
+      $display("wrappers: %0d and %0d feedforward words, %0d tracking words, %0d frame starts",
+               wg_out_words, wt_out_words, track_words, sof_checks);
+      if (wg_out_words != word_count - DELAY_WORDS || wt_out_words != word_count - DELAY_WORDS
+          || track_words == 0 || tm_track_cycle.size() != 0 || sof_checks != frames.size()) begin
+        errors++;
+        $error("wrapper word counts: %0d, %0d feedforward, %0d tracking (%0d left), %0d starts",
+               wg_out_words, wt_out_words, track_words, tm_track_cycle.size(), sof_checks);
       end
     end
     $display("scenario %s: %0d words, %0d ref_miss words, largest point error %0.2f", scenario,

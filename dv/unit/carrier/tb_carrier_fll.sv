@@ -619,6 +619,79 @@ module tb_carrier_fll;
     end
   end
 
+  // stage model from the stage rule, fed with the checked pull-in estimates
+  bit     model_track;
+  bit     model_change;
+  int     model_below;
+  int     model_above;
+  bit     model_pv;
+  longint model_est;
+  int     stage_checks;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_track  <= 1'b0;
+      model_change <= 1'b0;
+      model_below  <= 0;
+      model_above  <= 0;
+      model_pv     <= 1'b0;
+    end else begin
+      bit     next_track;
+      int     next_below;
+      int     next_above;
+      longint magnitude;
+      model_pv     <= u_fll.est_valid;
+      model_est    <= longint'(u_fll.est);
+      model_change <= 1'b0;
+      if (fll_cfg.clear || !fll_cfg.enable) begin
+        model_track <= fll_cfg.track_only;
+        model_below <= 0;
+        model_above <= 0;
+      end else if (!rescale && !fll_cfg.hold && !dropout.active) begin
+        next_track = model_track;
+        next_below = model_below;
+        next_above = model_above;
+        magnitude  = model_est < 0 ? -model_est : model_est;
+        if (model_pv && !model_track) begin
+          next_below = magnitude < longint'(fll_cfg.interp_limit) ? model_below + 1 : 0;
+          next_above = 0;
+          if (next_below == 2) next_track = 1'b1;
+        end else if (model_pv) begin
+          next_below = 0;
+          next_above = magnitude >= 2 * longint'(fll_cfg.interp_limit) && !fll_cfg.track_only ?
+              model_above + 1 : 0;
+          if (next_above == 4) next_track = 1'b0;
+        end
+        if (fll_cfg.track_only) next_track = 1'b1;
+        if (next_track != model_track) begin
+          next_below = 0;
+          next_above = 0;
+        end
+        model_track  <= next_track;
+        model_below  <= next_below;
+        model_above  <= next_above;
+        model_change <= next_track != model_track;
+      end
+    end
+  end
+
+  // pilot interpolation is enabled exactly in the tracking stage
+  always @(posedge i_clk) begin
+    if (enabled && i_rst_n && $past(i_rst_n)) begin
+      stage_checks++;
+      if (interp_en !== model_track || fll_stat.interp_en !== model_track
+          || fll_stat.tracking !== model_track) begin
+        errors++;
+        $error("stage: interp_en %0d, status interp_en %0d, tracking %0d, model stage %0d",
+               interp_en, fll_stat.interp_en, fll_stat.tracking, model_track);
+      end
+      if (fll_evt.stage_change !== model_change) begin
+        errors++;
+        $error("stage_change %0d, model %0d", fll_evt.stage_change, model_change);
+      end
+    end
+  end
+
   // scenarios
   function automatic frame_cfg_t make_cfg(int uw_len, int data_len, bit pilot_en, int code);
     frame_cfg_t c;
@@ -920,7 +993,8 @@ module tb_carrier_fll;
       // summary
       $display("scenario %s: %0d estimates, %0d stage changes, lock at symbol %0d", scenario,
                est_seen, stage_changes, lock_symbol);
-      $display("%0d tracking updates checked", track_updates);
+      $display("%0d tracking updates checked, stage checked in %0d clocks", track_updates,
+               stage_checks);
       $display("final frequency %0d, residual %0.3e of the symbol rate, tracking %0d", fll_freq,
                residual_now(), fll_stat.tracking);
       if (expect_est.size() != 0) begin
