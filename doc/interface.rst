@@ -354,7 +354,7 @@ bit  name                 set by
 17   ``DROPOUT``          ``i_dropout.start``
 18   ``FRAME_DROP``       any frame lost: ``hdr_fail``, ``hdr_mismatch`` or ``slip_drop``
                           of ``i_sync_evt``, ``frame_drop`` of ``i_obuf_evt`` or
-                          ``i_soft_evt``, ``i_track_evt.slip_abort``
+                          ``i_soft_evt``, ``i_track_evt.slip_abort``, ``i_sync_evt.cut``
 19   ``CAPTURE_DONE``     the capture has written its last row
 ===  ===================  ===========================================================
 
@@ -755,11 +755,13 @@ n    register                    event                            saturation
 41   ``CNT_EQ_ACC_SAT``          ``i_eq_evt.acc_sat``             yes
 42   ``CNT_DEMAP_NVAR_SAT``      ``i_demap_evt.nvar_sat``         yes
 43   ``CNT_DROPOUT``             ``i_dropout.start``
+44   ``CNT_SYNC_CUT``            ``i_sync_evt.cut``
 ===  ==========================  ===============================  ==========
 
-A frame cut by a dropout after the output buffer admitted it is counted by
-``CNT_OBUF_FRAME_ABORT`` (and ``CNT_SOFT_FRAME_ABORT``), so these two counters
-are the frames aborted by a dropout. The soft-stream counters stay at zero in the
+``CNT_SYNC_CUT`` counts the frames that the synchronizer cuts on a dropout or
+on a commit that changes the decimation. A cut frame that the output buffer had
+already admitted is also counted by ``CNT_OBUF_FRAME_ABORT`` (and
+``CNT_SOFT_FRAME_ABORT``). The soft-stream counters stay at zero in the
 gateway build, and the equalizer counters in the telemetry build.
 
 RAM wrapper

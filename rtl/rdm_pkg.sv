@@ -272,6 +272,7 @@ package rdm_pkg;
     logic hdr_mismatch;
     logic lock_gain;
     logic lock_loss;
+    logic cut;
   } sync_evt_t;
 
   // carrier recovery, feedforward section

@@ -83,6 +83,7 @@ module rdm_regs_events
   assign evt[C_EQ_ACC_SAT] = i_eq_evt.acc_sat;
   assign evt[C_DEMAP_NVAR_SAT] = EVT_W'(i_demap_evt.nvar_sat);
   assign evt[C_DROPOUT] = EVT_W'(i_dropout.start);
+  assign evt[C_SYNC_CUT] = EVT_W'(i_sync_evt.cut);
 
   rdm_regs_counters #(
       .COUNTERS(COUNTERS)
@@ -136,7 +137,7 @@ module rdm_regs_events
     irq_set[I_DROPOUT] = evt_seen[C_DROPOUT];
     irq_set[I_FRAME_DROP] = evt_seen[C_SYNC_HDR_FAIL] | evt_seen[C_SYNC_HDR_MISM]
         | evt_seen[C_SYNC_SLIP_DROP] | evt_seen[C_OBUF_FRAME_DROP] | evt_seen[C_SOFT_FRAME_DROP]
-        | evt_seen[C_TRACK_SLIP_ABORT];
+        | evt_seen[C_TRACK_SLIP_ABORT] | evt_seen[C_SYNC_CUT];
     irq_set[I_CAPTURE_DONE] = i_cap_done;
   end
 

@@ -94,10 +94,11 @@ package rdm_regs_pkg;
   localparam int C_EQ_ACC_SAT = 41;
   localparam int C_DEMAP_NVAR_SAT = 42;
   localparam int C_DROPOUT = 43;
-  localparam int COUNTERS = 44;
+  localparam int C_SYNC_CUT = 44;
+  localparam int COUNTERS = 45;
 
   // saturation and clamp events, counters 0 to 10 and the marked sites above
-  localparam logic [COUNTERS-1:0] SAT_COUNTERS = 44'h723_80A0_07FF;
+  localparam logic [COUNTERS-1:0] SAT_COUNTERS = 45'h0723_80A0_07FF;
 
   // interrupt bits
   localparam int I_SATURATION = 12;

@@ -396,6 +396,10 @@ module rdm_regs_bench
         sync_evt.lock_loss = value != 0;
         return value != 0;
       end
+      "SYNC_CUT": begin
+        sync_evt.cut = value != 0;
+        return value != 0;
+      end
       "CARRIER_ROT_SAT": begin
         carrier_evt.rot_sat = EVT_W'(value);
         return value;

@@ -173,6 +173,7 @@ static const char *const counter_names[RDM_CNT_COUNT] = {
     "FLL_FREQ_SAT",   "FLL_EST_SAT",      "FLL_STAGE",       "TRACK_SLIP",
     "TRACK_SLIP_ABORT", "TRACK_INT_SAT",  "EQ_RESTART",      "EQ_UW_RESTART",
     "EQ_TAP_SAT",     "EQ_ACC_SAT",       "DEMAP_NVAR_SAT",  "DROPOUT",
+    "SYNC_CUT",
 };
 
 /* counter index of each name, from the header */
@@ -191,7 +192,7 @@ static const uint32_t counter_index[RDM_CNT_COUNT] = {
     RDM_CNT_FLL_EST_SAT,    RDM_CNT_FLL_STAGE,        RDM_CNT_TRACK_SLIP,
     RDM_CNT_TRACK_SLIP_ABORT, RDM_CNT_TRACK_INT_SAT,  RDM_CNT_EQ_RESTART,
     RDM_CNT_EQ_UW_RESTART,  RDM_CNT_EQ_TAP_SAT,       RDM_CNT_EQ_ACC_SAT,
-    RDM_CNT_DEMAP_NVAR_SAT, RDM_CNT_DROPOUT,
+    RDM_CNT_DEMAP_NVAR_SAT, RDM_CNT_DROPOUT,          RDM_CNT_SYNC_CUT,
 };
 
 /* interrupt bits raised by each counter's event, from the interrupt table */
@@ -210,6 +211,7 @@ static uint32_t irq_of_counter(uint32_t n) {
     case RDM_CNT_SOFT_FRAME_DROP: return RDM_IRQ_SOFT_DROP | RDM_IRQ_FRAME_DROP;
     case RDM_CNT_TRACK_SLIP: return RDM_IRQ_CYCLE_SLIP;
     case RDM_CNT_TRACK_SLIP_ABORT: return RDM_IRQ_FRAME_DROP;
+    case RDM_CNT_SYNC_CUT: return RDM_IRQ_FRAME_DROP;
     case RDM_CNT_DROPOUT: return RDM_IRQ_DROPOUT;
     case RDM_CNT_SOFT_FRAME_ABORT: return RDM_IRQ_SOFT_ABORT;
     case RDM_CNT_DEMAP_MER_DONE: return RDM_IRQ_MER_DONE;
