@@ -291,6 +291,8 @@ module rdm_eq_error
   assign o_sat   = sat_r;
 
 `ifndef SYNTHESIS
+  a_valid_from_pipeline :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(valid_r[STAGES-1]));
   a_sat_only_with_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> o_sat == '0);
   a_sat_range :
