@@ -36,6 +36,10 @@ rtl/rdm_demap_sync_hdr.sv
 rtl/rdm_demap_sync_coh.sv
 rtl/rdm_demap_sync_len.sv
 rtl/rdm_demap_sync_tag.sv
+rtl/rdm_demap_sync_search.sv
+rtl/rdm_demap_sync_fly.sv
+rtl/rdm_demap_sync_out.sv
+rtl/rdm_demap_sync_issue.sv
 rtl/rdm_demap_sync.sv
 rtl/rdm_carrier_recip.sv
 rtl/rdm_carrier_slope.sv

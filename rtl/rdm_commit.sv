@@ -11,38 +11,42 @@ module rdm_commit
     localparam int COUNT_W         = $clog2(LANES + 1),
     localparam int LEN_W           = 14
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_req,
-    input  logic                        i_sync_lock,
-    input  dropout_t                    i_dropout,
-    input  logic          [ STEP_W-1:0] i_step,
-    input  logic          [ STEP_W-1:0] i_step_active,
-    input  decim_cfg_t                  i_decim,
-    input  decim_cfg_t                  i_decim_active,
-    input  logic                        i_bank,
-    input  logic                        i_next_sym_valid,
-    input  logic          [       31:0] i_next_sym,
-    input  logic          [  LEN_W-1:0] i_frame_len,
-    input  logic                        i_arm,
-    input  logic          [       31:0] i_arm_sym,
-    input  logic                        i_out_valid,
-    input  logic          [       31:0] i_out_sym,
-    input  logic                        i_place_valid,
-    input  logic          [       31:0] i_strobe_cnt,
-    input  logic          [COUNT_W-1:0] i_count,
-    input  logic                        i_switch_done,
-    output commit_apply_t               o_apply,
-    output logic                        o_ictl_switch,
-    output logic          [ STEP_W-1:0] o_switch_step,
-    output logic          [       31:0] o_switch_strobe,
-    output logic                        o_decim_flush,
-    output logic                        o_rescale,
-    output logic signed   [        3:0] o_rescale_shift,
-    output logic                        o_ted_hold,
-    output logic                        o_sync_cut,
-    output logic                        o_arm_hold,
-    output commit_stat_t                o_stat
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_req,
+    input  logic                          i_sync_lock,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the active level ends a commit in flight
+    input  dropout_t                      i_dropout,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [   STEP_W-1:0] i_step,
+    input  logic          [   STEP_W-1:0] i_step_active,
+    input  decim_cfg_t                    i_decim,
+    input  decim_cfg_t                    i_decim_active,
+    input  logic                          i_bank,
+    input  logic                          i_next_sym_valid,
+    input  logic          [         31:0] i_next_sym,
+    input  logic          [    LEN_W-1:0] i_frame_len,
+    input  logic                          i_arm,
+    input  logic          [         31:0] i_arm_sym,
+    input  logic                          i_out_valid,
+    input  logic          [         31:0] i_out_sym,
+    input  logic          [WORD_SYMS-1:0] i_out_flush,
+    input  logic                          i_place_valid,
+    input  logic          [         31:0] i_strobe_cnt,
+    input  logic          [  COUNT_W-1:0] i_count,
+    input  logic                          i_switch_done,
+    output commit_apply_t                 o_apply,
+    output logic                          o_ictl_switch,
+    output logic          [   STEP_W-1:0] o_switch_step,
+    output logic          [         31:0] o_switch_strobe,
+    output logic                          o_decim_flush,
+    output logic                          o_rescale,
+    output logic signed   [          3:0] o_rescale_shift,
+    output logic                          o_ted_hold,
+    output logic                          o_sync_cut,
+    output logic                          o_arm_hold,
+    output commit_stat_t                  o_stat
 );
 
   localparam int REM_W = 20;
@@ -58,7 +62,7 @@ module rdm_commit
       THRESH_W'((MFILT_LAT + DEROT_LAT + FRONT_LAT + DECIM_BASE_LAT) * LANES)
   );
   localparam logic [THRESH_W-1:0] DECIM_STEP = $unsigned(THRESH_W'(DECIM_STAGE_LAT * LANES));
-  localparam logic [31:0] WORD_STEP = WORD_SYMS;
+  localparam int SYM_COUNT_W = $clog2(WORD_SYMS + 1);
   localparam logic signed [31:0] LANES_SIGNED = LANES;
   localparam commit_apply_t ONLY_OTHER = '{other: 1'b1, default: 1'b0};
 
@@ -73,7 +77,6 @@ module rdm_commit
   state_e state_r;
   logic   pending_r;
   logic   done_r;
-  logic   stale_r;
   logic   decim_change;
   logic   start;
   logic   immediate;
@@ -81,10 +84,8 @@ module rdm_commit
   assign decim_change = i_decim.stages != i_decim_active.stages;
   assign start = (pending_r || i_req) && (state_r == ST_IDLE);
 
-  // Out of lock, after a dropout has broken the symbol-to-strobe mapping, or with a
-  // new decimation, nothing can be placed at a frame start, so every group applies
-  // at once.
-  assign immediate = !i_sync_lock || stale_r || decim_change;
+  // out of lock or with a new decimation every group applies at once
+  assign immediate = !i_sync_lock || decim_change;
 
   // strobes placed so far and the target search
   logic [31:0] placed;
@@ -134,6 +135,16 @@ module rdm_commit
     samples_r <= SAMPLE_W'(product >> FRAC_W);
   end
 
+  // symbols of the output word, flush symbols left out
+  logic [SYM_COUNT_W-1:0] out_syms;
+
+  always_comb begin
+    out_syms = '0;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      out_syms = out_syms + SYM_COUNT_W'(!i_out_flush[s]);
+    end
+  end
+
   always_comb begin
     fire = '0;
     if (state_r == ST_FLIGHT) begin
@@ -160,7 +171,7 @@ module rdm_commit
         fire.bank = 1'b1;
       end
       if (left_r == ONLY_OTHER && i_out_valid && $signed(
-              i_out_sym + WORD_STEP - target_r
+              i_out_sym + 32'(out_syms) - target_r
           ) > 0) begin
         fire.other = 1'b1;
       end
@@ -182,7 +193,6 @@ module rdm_commit
       state_r         <= ST_IDLE;
       pending_r       <= 1'b0;
       done_r          <= 1'b0;
-      stale_r         <= 1'b0;
       left_r          <= '0;
       bank_wait_r     <= 1'b0;
       bank_from_r     <= 1'b0;
@@ -203,7 +213,6 @@ module rdm_commit
       o_rescale     <= 1'b0;
       o_sync_cut    <= 1'b0;
 
-      if (i_dropout.start) stale_r <= 1'b1;
       if (i_req) begin
         pending_r <= 1'b1;
         done_r    <= 1'b0;

@@ -5,20 +5,21 @@ module rdm_compact
     parameter int WORD_PTS = GW_WORD_PTS,
     localparam int COUNT_W = $clog2(LANES + 1)
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // the flush runs from the start pulse until input returns
-    input  dropout_t                i_dropout,
+    input  dropout_t                 i_dropout,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    i_valid,
-    input  logic     [ COUNT_W-1:0] i_count,
-    input  logic                    i_parity,
-    input  sym_t     [   LANES-1:0] i_pts,
-    input  logic     [  FREQ_W-1:0] i_freq,
-    output logic                    o_valid,
-    output sym_t     [WORD_PTS-1:0] o_pts,
-    output logic     [  FREQ_W-1:0] o_freq
+    input  logic                     i_valid,
+    input  logic     [  COUNT_W-1:0] i_count,
+    input  logic                     i_parity,
+    input  sym_t     [    LANES-1:0] i_pts,
+    input  logic     [   FREQ_W-1:0] i_freq,
+    output logic                     o_valid,
+    output sym_t     [ WORD_PTS-1:0] o_pts,
+    output logic     [   FREQ_W-1:0] o_freq,
+    output logic     [WORD_SYMS-1:0] o_flush
 );
 
   localparam int PAIR_PTS = WORD_PTS / WORD_SYMS;
@@ -65,9 +66,15 @@ module rdm_compact
   logic               drop_first;
   logic [  NEW_W-1:0] new_count;
 
+  // An on-time point still pending at a dropout start has a strobe number, so it
+  // leaves as a symbol with a zero mid-symbol point to keep the symbol count equal
+  // to the on-time strobe count.
+  logic               orphan;
+
+  assign orphan     = i_dropout.start && !i_valid && pend_valid_r;
   assign mid_count  = (i_count + COUNT_W'(i_parity)) >> 1;
   assign drop_first = i_parity && i_count != '0 && !pend_valid_r;
-  assign new_count  = i_valid ? NEW_W'(mid_count - COUNT_W'(drop_first)) : '0;
+  assign new_count  = i_valid ? NEW_W'(mid_count - COUNT_W'(drop_first)) : NEW_W'(orphan);
 
   sym_t              cand_on  [VEC_SYMS+1];
   sym_t              cand_mid [VEC_SYMS+1];
@@ -75,9 +82,9 @@ module rdm_compact
 
   for (genvar s = 0; s <= VEC_SYMS; s++) begin : g_cand
     if (s == 0) begin : g_first
-      assign cand_on[s]   = i_parity ? pend_pt_r : i_pts[0];
-      assign cand_mid[s]  = i_parity ? i_pts[0] : i_pts[1];
-      assign cand_freq[s] = i_parity ? pend_freq_r : i_freq;
+      assign cand_on[s]   = (i_parity || orphan) ? pend_pt_r : i_pts[0];
+      assign cand_mid[s]  = orphan ? '0 : i_parity ? i_pts[0] : i_pts[1];
+      assign cand_freq[s] = (i_parity || orphan) ? pend_freq_r : i_freq;
     end else if (s < VEC_SYMS) begin : g_mid
       assign cand_on[s]   = i_parity ? i_pts[2*s-1] : i_pts[2*s];
       assign cand_mid[s]  = i_parity ? i_pts[2*s] : i_pts[2*s+1];
@@ -190,8 +197,12 @@ module rdm_compact
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_valid <= 1'b0;
+      o_flush <= '0;
     end else begin
       o_valid <= emit;
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        o_flush[s] <= emit && total <= OCC_W'(unsigned'(s));
+      end
     end
   end
 
@@ -235,6 +246,8 @@ module rdm_compact
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r <= HOLD_OCC);
   a_flush_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_on && !emit_full |=> occ_r == '0);
+  a_flush_only_padding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush != '0 |-> o_valid);
   a_flush_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> flush_count_r <= FLUSH_LAST);
 `endif

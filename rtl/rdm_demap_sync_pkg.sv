@@ -102,4 +102,25 @@ package rdm_demap_sync_pkg;
     return $signed(shifted[SYM_W-1:0]);
   endfunction
 
+  // frame decisions and the header issue queue
+  localparam int SYNC_POS_W = 16;
+
+  typedef struct packed {
+    logic [SYNC_POS_W-1:0] start;
+    logic [FRAME_ID_W-1:0] id;
+    logic                  bank;
+    logic                  search;
+    logic                  slip;
+    logic [1:0]            refine;
+  } decision_t;
+
+  typedef struct packed {
+    logic [SYNC_POS_W-1:0] start;
+    logic [FRAME_ID_W-1:0] id;
+    logic                  search;
+    logic                  ignore;
+    logic                  old;
+    logic                  bank;
+  } issue_t;
+
 endpackage

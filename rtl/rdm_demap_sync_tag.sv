@@ -31,7 +31,8 @@ module rdm_demap_sync_tag
     output sym_tag_t [      WORD_SYMS-1:0] o_tags,
     output logic     [        BEATS_W-1:0] o_beats,
     output logic                           o_abort,
-    output logic                           o_late
+    output logic                           o_late,
+    output logic     [                2:0] o_cut
 );
 
   typedef struct packed {
@@ -218,11 +219,15 @@ module rdm_demap_sync_tag
     end
   end
 
+  // frames newly trimmed by a cut, for the cut count
+  logic [2:0] cut_frames_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r    <= '0;
-      cur_open_r <= 1'b0;
-      cur_cut_r  <= 1'b0;
+      count_r      <= '0;
+      cur_open_r   <= 1'b0;
+      cur_cut_r    <= 1'b0;
+      cut_frames_r <= '0;
     end else begin
       logic   [COUNT_W-1:0] count;
       frame_t               entry        [DEPTH];
@@ -233,8 +238,10 @@ module rdm_demap_sync_tag
       logic                 current_open;
       trim_t                trimmed;
       logic   [COUNT_W-1:0] kept;
+      logic   [        2:0] newly;
 
       count = count_r;
+      newly = '0;
       current = cur_r;
       current_cut = cur_cut_r;
       current_open = cur_open_r;
@@ -278,6 +285,7 @@ module rdm_demap_sync_tag
           entry[count[INDEX_W-1:0]] = trimmed.frame;
           entry_slip[count[INDEX_W-1:0]] = i_slip;
           entry_cut[count[INDEX_W-1:0]] = (i_old || i_cut) && trimmed.cut;
+          if ((i_old || i_cut) && trimmed.cut) newly = newly + 3'd1;
           if (!(i_old || i_cut)) begin
             entry[count[INDEX_W-1:0]].length = i_length;
           end
@@ -290,6 +298,7 @@ module rdm_demap_sync_tag
       if (i_cut) begin
         if (current_open) begin
           trimmed = trim(current, i_cut_pos);
+          if (trimmed.cut && !current_cut) newly = newly + 3'd1;
           current = trimmed.frame;
           current_cut = current_cut || trimmed.cut;
         end
@@ -299,6 +308,9 @@ module rdm_demap_sync_tag
           if (COUNT_W'(unsigned'(i)) < count && trimmed.keep) begin
             kept = kept + COUNT_W'(1'b1);
           end
+          if (COUNT_W'(unsigned'(i)) < count && trimmed.cut && !entry_cut[i]) begin
+            newly = newly + 3'd1;
+          end
           entry[i] = trimmed.frame;
           entry_cut[i] = entry_cut[i] || trimmed.cut;
         end
@@ -306,6 +318,7 @@ module rdm_demap_sync_tag
       end
 
       count_r <= count;
+      cut_frames_r <= newly;
       cur_r <= current;
       cur_cut_r <= current_cut;
       cur_open_r <= current_open;
@@ -330,6 +343,7 @@ module rdm_demap_sync_tag
   assign o_beats = beats;
   assign o_abort = abort;
   assign o_late  = late;
+  assign o_cut   = cut_frames_r;
 
 `ifndef SYNTHESIS
   a_queue_no_overflow :

@@ -148,7 +148,8 @@ package rdm_pkg;
   localparam int DECIM_STAGES = 5;
   localparam int EQ_TAPS = 16;
   localparam int SLICER_LAT = 2;
-  localparam int FLUSH_WORDS = 256;
+  // the word delays after the compactor: synchronizer 100, carrier 160, equalizer 1, tracking 32
+  localparam int FLUSH_WORDS = 320;
   /* verilator lint_on UNUSEDPARAM */
   localparam int DECIM_SEL_W = 3;
 

@@ -346,6 +346,7 @@ module rdm_top
   logic                word_valid;
   sym_t [WORD_PTS-1:0] word_pts;
   logic [FREQ_W-1:0]   word_freq;
+  logic [WORD_SYMS-1:0] word_flush;
 
   rdm_compact #(
     .LANES   (LANES),
@@ -361,7 +362,8 @@ module rdm_top
     .i_freq   (interp_freq),
     .o_valid  (word_valid),
     .o_pts    (word_pts),
-    .o_freq   (word_freq)
+    .o_freq   (word_freq),
+    .o_flush  (word_flush)
   );
 
   // frame synchronizer
@@ -371,6 +373,7 @@ module rdm_top
   sym_tag_t [WORD_SYMS-1:0] sync_tags;
   logic [BEATS_W-1:0]       sync_beats;
   logic [31:0]              sync_out_sym;
+  logic [WORD_SYMS-1:0]     sync_flush;
   logic                     sync_next_valid;
   logic [31:0]              sync_next_sym;
   logic [13:0]              sync_frame_len;
@@ -393,11 +396,13 @@ module rdm_top
     .i_valid     (word_valid),
     .i_pts       (word_pts),
     .i_freq      (word_freq),
+    .i_flush     (word_flush),
     .o_valid     (sync_valid),
     .o_pts       (sync_pts),
     .o_freq      (sync_freq),
     .o_tags      (sync_tags),
     .o_beats     (sync_beats),
+    .o_flush     (sync_flush),
     .o_out_sym   (sync_out_sym),
     .o_next_valid(sync_next_valid),
     .o_next_sym  (sync_next_sym),
@@ -428,6 +433,7 @@ module rdm_top
     .i_arm_sym       (sync_arm_sym),
     .i_out_valid     (sync_valid),
     .i_out_sym       (sync_out_sym),
+    .i_out_flush     (sync_flush),
     .i_place_valid   (place_valid),
     .i_strobe_cnt    (place_strobe_cnt),
     .i_count         (place_count),

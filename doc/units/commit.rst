@@ -50,6 +50,7 @@ Port                     Direction  Use
 ``i_arm``, ``i_arm_sym`` in         ``rdm_demap_sync`` ``o_arm``, ``o_arm_sym``
 ``i_out_valid``          in         ``rdm_demap_sync`` ``o_valid``
 ``i_out_sym``            in         ``rdm_demap_sync`` ``o_out_sym``
+``i_out_flush``          in         ``rdm_demap_sync`` ``o_flush``
 ``i_place_valid``        in         ``rdm_ictl`` ``o_place_valid``
 ``i_strobe_cnt``         in         ``rdm_ictl`` ``o_strobe_cnt``
 ``i_count``              in         ``rdm_ictl`` ``o_count``
@@ -82,11 +83,11 @@ Symbols and strobes
 each on-time instant with the mid-symbol instant after it, and
 ``rdm_demap_sync`` numbers the symbols of its input words from 0 after reset
 (``o_next_sym``, ``o_arm_sym`` and ``o_out_sym`` are such numbers, 32 bits,
-modulo 2^32). The on-time instant of symbol s is therefore strobe 2s. A
-dropout breaks this relation, because the compactor's flush words are numbered
-as symbols but have no strobes. From the first ``i_dropout.start`` after reset
-on, the unit treats the mapping as unknown and applies every commit at once
-(see below) until the next reset.
+modulo 2^32). The on-time instant of symbol s is therefore strobe 2s. The
+relation holds across a dropout, because the compactor flags its padding and
+zero words, which have no strobes, and the synchronizer leaves flagged symbols
+out of its symbol numbers, while an on-time point left without its mid-symbol
+point at the dropout still becomes a symbol.
 
 Request and status
 ------------------
@@ -106,16 +107,16 @@ Field            Meaning
 ===============  ================================================================
 
 A commit starts in clock t (``i_req`` in clock t, or the end of the previous
-commit) and is immediate when, in clock t, ``i_sync_lock`` is low, the mapping
-is unknown, or ``i_decim.stages`` differs from ``i_decim_active.stages``.
+commit) and is immediate when, in clock t, ``i_sync_lock`` is low or
+``i_decim.stages`` differs from ``i_decim_active.stages``.
 
 Immediate commit
 ----------------
 
-Every strobe of ``o_apply`` is high in clock t + 1. When the synchronizer was
-in lock in clock t, or the decimation changes, ``o_sync_cut`` is also high in
-clock t + 1, so the frame in progress is closed as aborted and the
-synchronizer searches again. A commit without a change of decimation then
+Every strobe of ``o_apply`` is high in clock t + 1. When the decimation
+changes, ``o_sync_cut`` is also high in clock t + 1, so the frame in progress
+is closed as aborted and the synchronizer searches again. An immediate commit
+without a change of decimation is made only out of lock and never cuts. A commit without a change of decimation then
 has ``done`` set in clock t + 1.
 
 A change of decimation also pulses ``o_decim_flush`` and ``o_rescale`` in
@@ -183,9 +184,11 @@ bank group applies at once and the new bank starts at the frame after the
 slip, which the slip rule drops.
 
 Completion. ``other`` applies in the first clock in which it is the only group
-left, ``i_out_valid`` is high and ``i_out_sym`` + 8 > P (as a signed 32-bit
-difference), that is when the word holding the target start leaves the
-synchronizer. ``done`` is set with it.
+left, ``i_out_valid`` is high and ``i_out_sym`` + n > P (as a signed 32-bit
+difference), where n is the number of zero bits of ``i_out_flush``, that is
+when the word holding the target start leaves the synchronizer. Flush symbols
+are never counted, so a partial or zero word of a flush never completes a
+commit for a later start. ``done`` is set with it.
 
 Loss of lock or a dropout (``i_dropout.active``) while a commit is being
 placed applies every group that is left at once and ends the commit. The
@@ -195,8 +198,7 @@ step.
 Reset
 -----
 
-Reset clears the state, ``pending``, ``done``, the unknown-mapping flag and
-every output. The first clock after reset accepts a request.
+Reset clears the state, ``pending``, ``done`` and every output. The first clock after reset accepts a request.
 
 Assertions
 ----------
@@ -209,10 +211,7 @@ within 8 clocks of its strobe.
 Limitations
 -----------
 
-The mapping from symbols to strobes is lost at the first dropout, and from
-then on every commit applies at once, with the frame in progress dropped when
-the synchronizer is in lock. Restoring it needs the compactor to report the
-padding of its flush words. A timing slip between the decision and the target
+A timing slip between the decision and the target
 moves the target frame by one symbol, and that frame is dropped by the slip
 rule anyway.
 
@@ -239,10 +238,16 @@ Run               Content
                   ``done`` only after the second
 ``decim``         flush, rescale with shift 2, cut, and the hold of 64 placements
 ``lock_loss``     loss of lock in flight applies the rest at once
-``dropout``       a commit in lock after a dropout is immediate with a cut
+``dropout``       a dropout, loss and regain of lock, then a commit in lock,
+                  which must be placed by the rule with no cut, with 3 output
+                  words of 4 symbols before the target and 4 flush symbols
+                  planted at the output that must not apply ``other``
 ``reset_mid``     reset with a commit in flight, then a commit in lock
 ``watchdog``      ``rdm_dropout``, see its chapter
 ================  ==============================================================
+
+The ``dropout_flip`` run of ``dv/unit/sync`` checks the synchronizer side of
+a commit after a dropout (see its chapter).
 
 Not run: the unit inside ``rdm_top`` with the real synchronizer and
 controller, and the exactness of a rate switch through the whole chain.

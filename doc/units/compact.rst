@@ -53,6 +53,10 @@ Ports
      - out
      - ``FREQ_W`` bits
      - tag of the vector that held the on-time point of symbol 0
+   * - ``o_flush[s]``
+     - out
+     - ``WORD_SYMS`` bits
+     - symbol ``s`` of the word is a flush symbol (padding or zero word)
 
 Pairing
 -------
@@ -121,23 +125,35 @@ Flush after a dropout
 Every unit downstream advances only on valid words, so the words of the last
 frames before a dropout would stay in the delay lines of the chain until the
 input returns. The compactor therefore pushes them out. ``i_dropout.start``
-clears the pending on-time point, so no symbol pairs across the gap, and starts
-a flush. In every clock of the flush in which ``i_valid`` is low, one word
-leaves:
+starts a flush and ends the pairing of the pending on-time point, so no symbol
+pairs across the gap. When ``i_valid`` is low in the clock of the start and an
+on-time point is pending, that point becomes a symbol of its own with a zero
+mid-symbol point (0 + j0) and is appended to the buffer as a vector's symbols
+are. This keeps the symbols equal in number to the on-time instants, because
+the point has an instant number in ``rdm_ictl``. With ``i_valid`` high in the
+clock of the start, the vector is paired as usual and the on-time point it
+leaves pending is discarded. The mid-symbol point that follows the gap finds
+no pending point and is discarded by the pairing rules.
+
+In every clock of the flush in which ``i_valid`` is low, one word leaves:
 
 * a word of the first 8 buffered symbols, if 8 or more are buffered (this
   happens only when the start meets a vector still in the pairing stage),
 * otherwise, if any symbols are buffered, a partial word of them, followed by
-  zero points (0 + j0) in the remaining symbol positions, which empties the
-  buffer,
-* otherwise a zero word, all of whose points are zero.
+  padding symbols whose points are zero in the remaining symbol positions,
+  which empties the buffer,
+* otherwise a zero word of 8 padding symbols.
 
-The flush ends after ``FLUSH_WORDS`` (256) zero words, or at the first clock in
+The flush ends after ``FLUSH_WORDS`` (320) zero words, or at the first clock in
 which ``i_valid`` is high, which is then handled as usual. A new start restarts
-the flush and its count. The padding points and zero words carry no tag of their
-own. They reach the synchronizer as ordinary symbols while it is in search after
-the dropout, so they are tagged ``FLD_NONE`` there. ``o_freq`` of a partial word
-is the tag of its symbol 0, and a zero word leaves ``o_freq`` unchanged.
+the flush and its count. ``o_flush[s]`` is 1 for every padding symbol and 0 for
+every symbol taken from the buffer, including the symbol made of a pending
+point, and it is 0 while ``o_valid`` is low. Padding symbols occupy the last
+positions of a word, so a word holds its buffered symbols in positions 0 to
+n - 1 and padding in positions n to 7. Downstream units leave flagged symbols
+out of their symbol counts, because they have no instant in ``rdm_ictl``.
+``o_freq`` of a partial word is the tag of its symbol 0, and a zero word leaves
+``o_freq`` unchanged.
 
 With ``start`` sampled on edge t, the flush is active in the clock after edge t
 and its first word is on the output after edge t+1, 2 clocks after the clock of
@@ -152,6 +168,26 @@ the pairing logic, which takes one clock, and the buffer update and the output
 register take the second.
 
 Reset clears the pending point, empties the buffer, ends any flush and holds
-``o_valid`` at 0.
+``o_valid`` and ``o_flush`` at 0.
 The symbol data in the buffer and the output registers are not reset, and
 ``o_pts`` and ``o_freq`` are undefined while ``o_valid`` is low.
+
+Verification
+------------
+
+``dv/unit/compact`` checks every output word against a model of the pairing
+and flush rules above, in both builds (``_gw`` runs with 16 lanes, ``_tm``
+runs with 4 lanes).
+
+============  ================================================================
+Run           Content
+============  ================================================================
+``random``    random vector sizes and gaps, every word and its cycle
+``full``      mostly full vectors
+``breaks``    broken on-time/mid-symbol alternation, discards
+``flush``     60 dropouts with short and long gaps: partial words, zero words,
+              ``o_flush`` of every symbol, pending points made into symbols,
+              and the k-th symbol without a flush flag holds instant 2k
+``reset``     reset with symbols held or a flush running, then a vector in the
+              first clock after reset
+============  ================================================================

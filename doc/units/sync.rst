@@ -59,23 +59,24 @@ Ports
      - ``dropout_t`` from ``rdm_dropout``
    * - ``i_cut``
      - in
-     - cut pulse from ``rdm_commit`` (decimation change or commit without a
-       known strobe mapping)
+     - cut pulse from ``rdm_commit`` (commit of a decimation change)
    * - ``i_arm_hold``
      - in
      - from ``rdm_commit``, no frame is armed while it is high
-   * - ``i_valid``, ``i_pts``, ``i_freq``
+   * - ``i_valid``, ``i_pts``, ``i_freq``, ``i_flush``
      - in
-     - words from ``rdm_compact``, at most one per clock
-   * - ``o_valid``, ``o_pts``, ``o_freq``
+     - words from ``rdm_compact``, at most one per clock, with the flush flag
+       of each of the 8 symbols
+   * - ``o_valid``, ``o_pts``, ``o_freq``, ``o_flush``
      - out
-     - the input word 100 words earlier
+     - the input word 100 words earlier, with its flush flags
    * - ``o_tags``, ``o_beats``
      - out
      - tags of the 8 output symbols and the beat count of the word
    * - ``o_out_sym``
      - out
-     - symbol number of output symbol 0, registered with ``o_tags``
+     - symbol number of the first output symbol without a flush flag, or of
+       the next such symbol, registered with ``o_tags``
    * - ``o_next_valid``, ``o_next_sym``
      - out
      - the flywheel has a next start to arm, and its symbol number
@@ -98,15 +99,20 @@ frame starts are kept as such positions. The counter wraps after 8,192
 words, and every comparison of two positions is made on their 16-bit
 difference.
 
-A 32-bit symbol number counts the same way from 0 after reset. The commit
-sequencer sees every start as a symbol number: ``o_next_sym`` and
-``o_arm_sym`` extend a 16-bit position p to sym + (p - pos), with the
-difference read as signed, where sym and pos are the counters for the next
-input word.
+A 32-bit symbol number starts at 0 after reset and adds, on every input word,
+the number of its symbols whose ``i_flush`` bit is 0. Flush symbols have no
+instant in ``rdm_ictl``, so symbol number s is the symbol of on-time instant
+2s, also after a dropout. The commit sequencer sees every start as a symbol
+number: ``o_next_sym`` and ``o_arm_sym`` extend a 16-bit position p to
+sym + (p - pos), with the difference read as signed, where sym and pos are the
+counters for the next input word. Predicted starts lie ahead of the input,
+where no flush symbols are known, so the extension is exact.
 
 The outputs are registered on the clock of an input word. When input word n
-arrives, the output registers take word n - 100 with its tags, and
-``o_valid`` is asserted in the following clock. ``o_valid`` stays low for
+arrives, the output registers take word n - 100 with its tags and flush flags,
+and ``o_valid`` is asserted in the following clock. ``o_out_sym`` of an output
+word is the number of symbols without a flush flag in all earlier output words
+since reset, and ``o_flush`` is 0 while ``o_valid`` is low. ``o_valid`` stays low for
 the first 100 words after reset, while the delay line fills, and no frame is
 searched for during that time. ``o_freq`` is ``i_freq`` of the same word.
 The latency from ``i_valid`` of word n to ``o_valid`` of word n is therefore
@@ -152,8 +158,8 @@ with an unsigned 16 x 16 product. A noiseless unique word gives P = E, so
 ``search_thresh`` is the fraction of the ideal peak (0x8000 is one half).
 
 A search hit is not taken while ``i_dropout.active`` is high, while any of
-the last 24 input words held an on-time point with both rails zero (flush
-words after a dropout, whose windows could pass on a few real symbols), or,
+the last 24 input words held a symbol with its ``i_flush`` bit set (a window
+that holds flush symbols and a few real ones could pass on those alone), or,
 for 512 symbols after a cut, when the candidate start lies before the cut.
 
 The 8 candidates of a word are evaluated together once the word that holds
@@ -442,6 +448,10 @@ Every frame placed before the cut is handled against C:
   there is tagged as a data symbol, ``FLD_DATA`` or ``FLD_DROP``),
 - a frame that starts at or after C is removed.
 
+Padding symbols of the compactor's partial word lie before C, so they carry
+the tags of the frame that the cut trims, and the last of them carries its
+``eof`` and ``aborted``. Every flush symbol at or after C is ``FLD_NONE``.
+
 A frame whose header ends after C is dropped, with no header event and no
 ``hdr_known``. A frame that was not yet decided at the cut (its unique-word
 check had not returned) is never placed, so its symbols stay ``FLD_NONE``.
@@ -449,6 +459,18 @@ Frames that were decided before the cut but reach the record queue after it
 are handled the same way. The words keep moving, so the frames received
 whole before the cut leave the synchronizer whole, pushed out by the flush
 words. A search after the cut starts no frame before C.
+
+Every frame that a cut drops counts once in ``cut``. These are the frames
+that start before C and end after it, whether decided (trimmed) or not (a
+frame whose check had not returned, never placed), and the predicted frames
+that start before C and were not yet armed or decided. A frame that ends at or
+before C, and a frame that starts at or after C, is not counted. Since every
+frame is longer than a word, a cut normally counts one frame. The count of an
+undecided frame is taken in the clock of the cut, that of a decided frame in
+the clock in which its record is trimmed (the clock of the cut, or the clock in
+which a record decided before the cut reaches the record queue). Counts wait in
+a register and leave as one-clock ``cut`` pulses, one per clock, starting one
+clock after they are taken.
 
 Status and events
 -----------------
@@ -476,7 +498,7 @@ Events are registered one-clock pulses. ``frame_ok``, ``hdr_fail`` and
 ``hdr_mismatch`` come one clock after the decoder output. ``uw_miss``,
 ``slip``, ``slip_drop``, ``lock_loss`` and ``lock_gain`` come one clock after
 the decision. A second ``slip_drop`` in the same clock is delayed by one
-clock.
+clock. ``cut`` follows the rule of the previous section.
 
 Implementation
 --------------
@@ -487,7 +509,15 @@ Implementation
    * - Module
      - Function
    * - ``rdm_demap_sync``
-     - position counter, state machine, flywheel, frame records, outputs
+     - position and symbol counters, state machine, header results, decisions
+   * - ``rdm_demap_sync_issue``
+     - last decision, frequency estimate w_hat and the header issue queue
+   * - ``rdm_demap_sync_search``
+     - search peak of a word, flush hold and cut block
+   * - ``rdm_demap_sync_fly``
+     - flywheel chain, armed checks and the check outcome
+   * - ``rdm_demap_sync_out``
+     - output delay line, output registers, output symbol number and events
    * - ``rdm_demap_sync_corr``
      - differential products and the 8-offset search correlator
    * - ``rdm_demap_sync_coh``
@@ -521,8 +551,8 @@ the single port is never asked for two accesses in one word.
      - 16 x 512
    * - header tap, on-time points
      - 32 x 512
-   * - output, all points and frequency
-     - 64 x 1,088 (64 x 576 in the telemetry build)
+   * - output, all points, frequency and flush flags
+     - 64 x 1,104 (64 x 592 in the telemetry build)
    * - code-bit hold in the header engine
      - 16 x 184
 
@@ -565,7 +595,16 @@ Each checks the tags up to the cut, that every word of the flush carries
 decision, the first two runs) or trimmed with ``eof`` and ``aborted`` on its
 last symbol (the last two runs, required), one ``lock_loss``, no header
 failure or unique-word miss, and that the synchronizer relocks by search.
-``cut_data`` does the same through ``i_cut`` without flush words.
+``cut_data`` does the same through ``i_cut`` without flush words. The flush
+words carry ``i_flush``, and these runs also check one ``cut`` pulse,
+``o_flush`` of every output word, ``o_out_sym`` of every output word against
+the count of earlier words without flush flags, and that every ``o_next_sym``
+is a frame start of the stream numbered without flush symbols.
+``dropout_flip`` adds to the ``dropout_data`` run a bank flip as the commit
+sequencer makes it, with the chain held when ``o_next_sym`` equals the start
+of frame 9 after the flush, and checks that the new bank starts exactly at
+that frame. Every other run checks that ``cut`` never pulses and that
+``o_out_sym`` counts 8 symbols per word.
 ``bank_flip`` holds the chain with ``i_arm_hold`` when ``o_next_sym`` reaches
 the start of frame 6, flips ``i_bank`` and releases the hold, as the commit
 sequencer does, and checks that no frame is armed during the hold and that

@@ -32,6 +32,7 @@ module tb_commit;
   logic [31:0] arm_sym;
   logic out_valid;
   logic [31:0] out_sym;
+  logic [WORD_SYMS-1:0] out_flush;
   logic place_valid;
   logic [31:0] strobe_cnt;
   logic [COUNT_W-1:0] count;
@@ -70,6 +71,7 @@ module tb_commit;
       .i_arm_sym       (arm_sym),
       .i_out_valid     (out_valid),
       .i_out_sym       (out_sym),
+      .i_out_flush     (out_flush),
       .i_place_valid   (place_valid),
       .i_strobe_cnt    (strobe_cnt),
       .i_count         (count),
@@ -146,6 +148,15 @@ module tb_commit;
 
   localparam longint FIRST = 1000;
 
+  // Flush words planted at the output just before the target: the word holds the
+  // last 4 symbols before the target and 4 flush symbols, so it must not count as
+  // the word that holds the target.
+  bit plant;
+  int plant_left;
+  longint plant_target;
+  logic [WORD_SYMS-1:0] other_flush;
+  longint other_sym;
+
   function automatic longint sync_input();
     return placed / 2 - SYNC_LAG;
   endfunction
@@ -167,6 +178,8 @@ module tb_commit;
       next_sym = 32'(FIRST);
       out_valid = 1'b0;
       out_sym = '0;
+      out_flush = '0;
+      plant_target = 64'h7fff_ffff_ffff;
     end else begin
       longint n;
 
@@ -203,6 +216,13 @@ module tb_commit;
       next_valid = lock;
       out_valid = 1'b1;
       out_sym = 32'(sync_input() - OUT_LAG);
+      out_flush = '0;
+      if (plant && ictl_switch) plant_target = longint'(switch_strobe) / 2;
+      if (plant && plant_left > 0 && sync_input() - OUT_LAG + WORD_SYMS > plant_target) begin
+        out_sym = 32'(plant_target - 4);
+        out_flush = 8'hf0;
+        plant_left--;
+      end
     end
   end
 
@@ -260,8 +280,13 @@ module tb_commit;
       if (apply.mfilt) fired[3] = cycles;
       if (apply.ted) fired[2] = cycles;
       if (apply.bank) fired[1] = cycles;
-      if (apply.other) fired[0] = cycles;
+      if (apply.other) begin
+        fired[0] = cycles;
+        other_flush = out_flush;
+        other_sym = longint'(out_sym);
+      end
       check((apply & seen) == '0, "a group applied twice");
+      check(!sync_cut, "a commit in lock cut the frame");
       seen = seen | apply;
     end
     check(stat.done, "commit in lock never finished");
@@ -304,6 +329,8 @@ module tb_commit;
 
   initial begin
     errors = 0;
+    plant = 1'b0;
+    plant_left = 0;
     if (!$value$plusargs("test=%s", test)) test = "unlocked";
     reset_all();
     repeat (3) @(negedge clk);
@@ -377,12 +404,23 @@ module tb_commit;
       "dropout": begin
         lock = 1'b1;
         repeat (200) @(negedge clk);
+        // the dropout cuts the frame in progress and the synchronizer relocks later
         dropout = '{start: 1'b1, active: 1'b1};
+        lock = 1'b0;
         @(negedge clk);
+        dropout.start = 1'b0;
+        repeat (20) @(negedge clk);
         dropout = '0;
-        repeat (5) @(negedge clk);
-        pulse_req();
-        check(apply == '1 && sync_cut, "commit after a dropout is not immediate with a cut");
+        repeat (300) @(negedge clk);
+        lock = 1'b1;
+        repeat (200) @(negedge clk);
+        plant = 1'b1;
+        plant_left = 3;
+        locked_commit(100, target);
+        check(plant_left == 0, "flush words were not planted before the target");
+        check(other_flush == '0 && other_sym + WORD_SYMS > target,
+              $sformatf("other applied at output symbol %0d flags %b, target %0d", other_sym,
+                        other_flush, target));
       end
       "reset_mid": begin
         lock = 1'b1;

@@ -20,6 +20,7 @@ module tb_compact_core
   logic                out_valid;
   sym_t [WORD_PTS-1:0] out_pts;
   logic [  FREQ_W-1:0] out_freq;
+  logic [WORD_SYMS-1:0] out_flush;
   dropout_t            dropout;
 
   rdm_compact #(
@@ -36,7 +37,8 @@ module tb_compact_core
       .i_freq  (freq),
       .o_valid (out_valid),
       .o_pts   (out_pts),
-      .o_freq  (out_freq)
+      .o_freq  (out_freq),
+      .o_flush (out_flush)
   );
 
   // a symbol as the pairing rules of the specification define it
@@ -45,6 +47,7 @@ module tb_compact_core
     int mid_id;
     logic [FREQ_W-1:0] freq;
     bit zero;
+    bit mid_zero;
   } symbol_t;
 
   class word_item;
@@ -65,6 +68,7 @@ module tb_compact_core
   int pad_symbols;
   int zero_words;
   int flushes;
+  int orphans;
   bit no_order;
   symbol_t model_q[$];
   word_item expect_q[$];
@@ -93,7 +97,7 @@ module tb_compact_core
         pend_freq = tag;
       end else if (pend_valid) begin
         if (j == 0) split_pairs++;
-        model_q.push_back('{pend_id, ids[j], pend_freq, 1'b0});
+        model_q.push_back('{pend_id, ids[j], pend_freq, 1'b0, 1'b0});
         symbols_in++;
         pend_valid = 1'b0;
       end else begin
@@ -138,6 +142,11 @@ module tb_compact_core
       errors++;
     end
     for (int s = 0; s < WORD_SYMS; s++) begin
+      if (out_flush[s] != item.syms[s].zero) begin
+        $error("word %0d symbol %0d: flush flag %0b, expected %0b", words_out, s, out_flush[s],
+               item.syms[s].zero);
+        errors++;
+      end
       want = item.syms[s].zero ? '0 : point_of(item.syms[s].on_id);
       if (out_pts[s*PAIR_PTS] != want) begin
         $error("word %0d symbol %0d: on-time point %h, expected id %0d", words_out, s,
@@ -145,7 +154,7 @@ module tb_compact_core
         errors++;
       end
       if (PAIR_PTS == 2) begin
-        want = item.syms[s].zero ? '0 : point_of(item.syms[s].mid_id);
+        want = (item.syms[s].zero || item.syms[s].mid_zero) ? '0 : point_of(item.syms[s].mid_id);
         if (out_pts[2*s+1] != want) begin
           $error("word %0d symbol %0d: mid-symbol point %h, expected id %0d", words_out, s,
                  out_pts[2*s+1], item.syms[s].mid_id);
@@ -175,15 +184,34 @@ module tb_compact_core
     end
   end
 
+  // instant numbering carries on across dropouts and restarts at reset, as in rdm_ictl
+  int instant;
+  bit kind;
+
+  // the k-th symbol without the flush flag holds on-time instant 2k, across dropouts too
+  int map_next;
+  bit map_check;
+
+  always @(negedge i_clk) begin
+    if (i_enable && rst_n && out_valid && map_check) begin
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        if (!out_flush[s]) begin
+          if (out_pts[s*PAIR_PTS] != point_of(map_next)) begin
+            $error("unflagged symbol %0d: on-time point %h, expected instant %0d", map_next / 2,
+                   out_pts[s*PAIR_PTS], map_next);
+            errors++;
+          end
+          map_next += 2;
+        end
+      end
+    end
+  end
+
   task automatic run(int vectors, int gap_percent, int full_percent, int break_percent);
-    int instant;
-    bit kind;
     int n;
     int ids[];
     logic [FREQ_W-1:0] tag;
     ids = new[LANES];
-    instant = 0;
-    kind = 1'b0;
     for (int v = 0; v < vectors; v++) begin
       @(negedge i_clk);
       while ($urandom_range(
@@ -234,6 +262,12 @@ module tb_compact_core
     valid = 1'b0;
     dropout.start = 1'b1;
     dropout.active = 1'b1;
+    // a pending on-time point leaves as a symbol of its own with a zero mid point
+    if (pend_valid) begin
+      model_q.push_back('{pend_id, 0, pend_freq, 1'b0, 1'b1});
+      symbols_in++;
+      orphans++;
+    end
     pend_valid = 1'b0;
     flushes++;
     zeros = 0;
@@ -248,7 +282,7 @@ module tb_compact_core
           if (model_q.size() > 0) begin
             item.syms[s] = model_q.pop_front();
           end else begin
-            item.syms[s] = '{0, 0, '0, 1'b1};
+            item.syms[s] = '{0, 0, '0, 1'b1, 1'b0};
             if (!item.all_zero) pad_symbols++;
           end
         end
@@ -277,6 +311,8 @@ module tb_compact_core
     end
     model_q.delete();
     pend_valid = 1'b0;
+    instant = 0;
+    kind = 1'b0;
     repeat ($urandom_range(1, 3)) begin
       @(negedge i_clk);
       if (out_valid) begin
@@ -323,6 +359,11 @@ module tb_compact_core
     flushes = 0;
     resets = 0;
     no_order = 1'b0;
+    orphans = 0;
+    instant = 0;
+    kind = 1'b0;
+    map_next = 0;
+    map_check = 1'b0;
     dropout = '0;
     next_on_id = 0;
     pend_valid = 1'b0;
@@ -339,6 +380,7 @@ module tb_compact_core
         "full":   run(5000, 0, 90, 0);
         "flush": begin
           no_order = 1'b1;
+          map_check = 1'b1;
           run_flush(60);
         end
         "reset": begin
@@ -362,15 +404,15 @@ module tb_compact_core
         errors++;
       end
       if (full_vectors == 0 || empty_vectors == 0 || split_pairs == 0 || (breaks && discards == 0)
-          || (test == "flush" && (zero_words < FLUSH_WORDS || pad_symbols == 0))) begin
+          || (test == "flush" && (zero_words < FLUSH_WORDS || pad_symbols == 0 || orphans == 0))) begin
         $error("stimulus missed a case: %0d full, %0d empty vectors, %0d split pairs, %0d discards",
                full_vectors, empty_vectors, split_pairs, discards);
         errors++;
       end
       $display(
-          "lanes %0d test %s: %0d vectors (%0d full, %0d empty), %0d symbols, %0d words, %0d split pairs, %0d discards, %0d flushes, %0d zero words, %0d pad symbols",
+          "lanes %0d test %s: %0d vectors (%0d full, %0d empty), %0d symbols, %0d words, %0d split pairs, %0d discards, %0d flushes, %0d orphans, %0d zero words, %0d pad symbols",
           LANES, test, vectors_in, full_vectors, empty_vectors, symbols_in, words_out, split_pairs,
-          discards, flushes, zero_words, pad_symbols);
+          discards, flushes, orphans, zero_words, pad_symbols);
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED");
       $finish;

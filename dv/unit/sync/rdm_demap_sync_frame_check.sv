@@ -14,6 +14,7 @@ module rdm_demap_sync_frame_check;
   sym_t       [GW_WORD_PTS-1:0] gw_pts;
   sym_t       [TM_WORD_PTS-1:0] tm_pts;
   logic       [     FREQ_W-1:0] in_freq;
+  logic       [  WORD_SYMS-1:0] in_flush;
   dropout_t                     dropout;
   logic                         cut;
   logic                         arm_hold;
@@ -26,6 +27,7 @@ module rdm_demap_sync_frame_check;
   sync_stat_t                   gw_stat;
   sync_evt_t                    gw_evt;
   logic       [           31:0] gw_out_sym;
+  logic       [  WORD_SYMS-1:0] gw_out_flush;
   logic                         gw_next_valid;
   logic       [           31:0] gw_next_sym;
   logic       [           13:0] gw_frame_len;
@@ -40,6 +42,7 @@ module rdm_demap_sync_frame_check;
   sync_stat_t                   tm_stat;
   sync_evt_t                    tm_evt;
   logic       [           31:0] tm_out_sym;
+  logic       [  WORD_SYMS-1:0] tm_out_flush;
   logic                         tm_next_valid;
   logic       [           31:0] tm_next_sym;
   logic       [           13:0] tm_frame_len;
@@ -60,11 +63,13 @@ module rdm_demap_sync_frame_check;
       .i_valid    (in_valid),
       .i_pts      (gw_pts),
       .i_freq     (in_freq),
+      .i_flush    (in_flush),
       .o_valid    (gw_valid),
       .o_pts      (gw_out_pts),
       .o_freq     (gw_freq),
       .o_tags     (gw_tags),
       .o_beats    (gw_beats),
+      .o_flush    (gw_out_flush),
       .o_out_sym  (gw_out_sym),
       .o_next_valid(gw_next_valid),
       .o_next_sym (gw_next_sym),
@@ -89,11 +94,13 @@ module rdm_demap_sync_frame_check;
       .i_valid    (in_valid),
       .i_pts      (tm_pts),
       .i_freq     (in_freq),
+      .i_flush    (in_flush),
       .o_valid    (tm_valid),
       .o_pts      (tm_out_pts),
       .o_freq     (tm_freq),
       .o_tags     (tm_tags),
       .o_beats    (tm_beats),
+      .o_flush    (tm_out_flush),
       .o_out_sym  (tm_out_sym),
       .o_next_valid(tm_next_valid),
       .o_next_sym (tm_next_sym),
@@ -109,6 +116,7 @@ module rdm_demap_sync_frame_check;
   initial begin
     rst_n    = 1'b0;
     in_valid = 1'b0;
+    in_flush = '0;
     dropout  = '0;
     cut      = 1'b0;
     arm_hold = 1'b0;
@@ -191,6 +199,7 @@ module rdm_demap_sync_frame_check;
   int flip_sym;
   int flip_wait;
   bit flip_seen_hold;
+  bit flip_start_seen;
 
   always @(negedge clk) begin
     if (rst_n && flip_sym >= 0 && checking) begin
@@ -231,6 +240,16 @@ module rdm_demap_sync_frame_check;
           errors++;
         end
         if (gw_tags[s] !== tm_tags[s]) errors++;
+        // after the flush, a bank flip placed by symbol number starts exactly at its frame
+        if (flip_sym >= 0 && out_words > cut_word + flush_words) begin
+          int t;
+          t = WORD_SYMS * nonflush(out_words) + s;
+          if (gw_tags[s].field != FLD_NONE && gw_tags[s].bank != (t >= flip_sym)) begin
+            if (errors < 20) $display("symbol %0d after the cut: bank %0b", t, gw_tags[s].bank);
+            errors++;
+          end
+          if (t == flip_sym && gw_tags[s].sof && gw_tags[s].bank) flip_start_seen = 1'b1;
+        end
         if (gw_tags[s].sof) resumed_sof++;
         if (gw_tags[s].field == FLD_DATA) resumed_data++;
       end
@@ -265,6 +284,52 @@ module rdm_demap_sync_frame_check;
     end
   end
 
+  // Symbol numbers leave out flush symbols: the output word w is preceded by
+  // nonflush(w) words of the stream, and every predicted start is a frame start
+  // of the stream.
+  function automatic int nonflush(int w);
+    if (cut_word < 0 || w <= cut_word + 1) return w;
+    return (w - flush_words > cut_word + 1) ? w - flush_words : cut_word + 1;
+  endfunction
+
+  int sym_errors;
+
+  always @(posedge clk) begin
+    if (checking && rst_n && gw_valid) begin
+      if (gw_out_sym !== 32'(WORD_SYMS * nonflush(out_words)) || tm_out_sym !== gw_out_sym) begin
+        if (sym_errors < 5) begin
+          $display("word %0d: out symbol %0d (telemetry %0d), expected %0d", out_words,
+                   gw_out_sym, tm_out_sym, WORD_SYMS * nonflush(out_words));
+        end
+        sym_errors++;
+        errors++;
+      end
+      if (gw_out_flush !== ((cut_word >= 0 && out_words > cut_word && out_words <= cut_word
+          + flush_words) ? '1 : '0) || tm_out_flush !== gw_out_flush) begin
+        if (sym_errors < 5) $display("word %0d: flush flags %b", out_words, gw_out_flush);
+        sym_errors++;
+        errors++;
+      end
+    end
+    if (checking && rst_n && cut_word >= 0 && gw_next_valid) begin
+      bit found;
+      found = 1'b0;
+      foreach (sc.placed[f]) begin
+        if (gw_next_sym == 32'(sc.placed[f].start)) found = 1'b1;
+      end
+      // the flywheel runs on past the last frame of the stream
+      if (int'(gw_next_sym) > sc.placed[$].start
+          && (int'(gw_next_sym) - sc.placed[$].start) % frame_length(sc.fmt) == 0) begin
+        found = 1'b1;
+      end
+      if (!found || tm_next_sym !== gw_next_sym) begin
+        if (sym_errors < 5) $display("next start %0d is no frame start", gw_next_sym);
+        sym_errors++;
+        errors++;
+      end
+    end
+  end
+
   // the synchronous reset clears the outputs from the second clock of reset on
   logic rst_q = 1'b1;
 
@@ -290,6 +355,7 @@ module rdm_demap_sync_frame_check;
       seen.hdr_mismatch += int'(gw_evt.hdr_mismatch);
       seen.lock_gain += int'(gw_evt.lock_gain);
       seen.lock_loss += int'(gw_evt.lock_loss);
+      seen.cut += int'(gw_evt.cut);
       if (trace && (gw_evt.frame_ok || gw_evt.hdr_fail || gw_evt.hdr_mismatch || gw_evt.uw_miss
           || gw_evt.slip || gw_evt.lock_gain || gw_evt.lock_loss)) begin
         $display("%0t events ok %b fail %b mismatch %b miss %b slip %b gain %b loss %b", $time,
@@ -446,7 +512,7 @@ module rdm_demap_sync_frame_check;
         sc.fmt = '{uw_len: 32, data_len: 250, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
         sc.add_frames(12);
       end
-      "dropout_uw", "dropout_hdr", "dropout_data", "dropout_pilot", "cut_data": begin
+      "dropout_uw", "dropout_hdr", "dropout_data", "dropout_pilot", "cut_data", "dropout_flip": begin
         sc.fmt = '{uw_len: 32, data_len: 300, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
         sc.add_frames(12);
       end
@@ -529,6 +595,7 @@ module rdm_demap_sync_frame_check;
       sent.push_back(word);
       in_freq  <= FREQ_W'(w);
       in_valid <= 1'b1;
+      in_flush <= (w > last && w <= last + zeros) ? '1 : '0;
       if (is_dropout) begin
         dropout.start  <= w == last;
         dropout.active <= w >= last && w < last + 4;
@@ -538,6 +605,7 @@ module rdm_demap_sync_frame_check;
       @(posedge clk);
     end
     in_valid <= 1'b0;
+    in_flush <= '0;
     dropout  <= '0;
     cut      <= 1'b0;
   endtask
@@ -577,6 +645,7 @@ module rdm_demap_sync_frame_check;
     lcg gaps;
     int words;
     errors          = 0;
+    sym_errors      = 0;
     out_words       = 0;
     symbols_checked = 0;
     seen            = '{default: 0};
@@ -619,7 +688,9 @@ module rdm_demap_sync_frame_check;
     flip_sym = -1;
     flip_wait = 0;
     flip_seen_hold = 1'b0;
+    flip_start_seen = 1'b0;
     if (test == "bank_flip") flip_sym = sc.placed[6].start;
+    if (test == "dropout_flip") flip_sym = sc.placed[9].start;
     checking = 1'b1;
     cut_word = -1;
     cut_frame_start = -1;
@@ -645,13 +716,18 @@ module rdm_demap_sync_frame_check;
       drive_cut(words, cut_word, flush_words, test.substr(0, 7) == "dropout_", gaps);
       repeat (20) @(posedge clk);
       if (seen.lock_loss != 1 || seen.lock_gain != 2 || seen.hdr_fail != 0 || seen.uw_miss != 0
-          || seen.slip != 0) begin
-        $display("cut events: loss %0d gain %0d fail %0d miss %0d slip %0d", seen.lock_loss,
-                 seen.lock_gain, seen.hdr_fail, seen.uw_miss, seen.slip);
+          || seen.slip != 0 || seen.cut != 1) begin
+        $display("cut events: loss %0d gain %0d fail %0d miss %0d slip %0d cut %0d",
+                 seen.lock_loss, seen.lock_gain, seen.hdr_fail, seen.uw_miss, seen.slip, seen.cut);
         errors++;
       end
       if (test != "dropout_uw" && test != "dropout_hdr" && cut_frame_mode != 1) begin
         $display("the frame at the cut was not placed");
+        errors++;
+      end
+      if (test == "dropout_flip" && !(flip_seen_hold && flip_start_seen)) begin
+        $display("bank flip after the dropout: hold %0b, new bank at the frame start %0b",
+                 flip_seen_hold, flip_start_seen);
         errors++;
       end
       if (resumed_sof < 2 || resumed_data == 0) begin
@@ -684,6 +760,7 @@ module rdm_demap_sync_frame_check;
     compare("hdr_mismatch", seen.hdr_mismatch, sc.counts.hdr_mismatch, sc.counts.hdr_mismatch);
     compare("lock_gain", seen.lock_gain, sc.counts.lock_gain, sc.counts.lock_gain);
     compare("lock_loss", seen.lock_loss, sc.counts.lock_loss, sc.counts.lock_loss);
+    compare("cut", seen.cut, sc.counts.cut, sc.counts.cut);
     $display("%s: %0d frames placed, %0d symbols checked, %0d errors", test, sc.placed.size(),
              symbols_checked, errors);
     result = errors;

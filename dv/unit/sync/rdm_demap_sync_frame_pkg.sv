@@ -66,6 +66,7 @@ package rdm_demap_sync_frame_pkg;
     int hdr_mismatch;
     int lock_gain;
     int lock_loss;
+    int cut;
   } counts_t;
 
   function automatic int pilot_period(format_t f);
