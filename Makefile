@@ -46,7 +46,7 @@ test-top:
 
 test-long:
 	@set -e; for d in $(LONG_DIRS); do \
-	  dv/scripts/run_unit.sh $$d $(BUILD)/long/$$(basename $$d) $$d/runs_long; \
+	  dv/scripts/run_unit.sh $$d $(BUILD)/long/$$(basename $$d) long; \
 	done
 
 synth: $(addprefix synth-,$(BUILDS))

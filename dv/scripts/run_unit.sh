@@ -1,16 +1,18 @@
 #!/usr/bin/env bash
 # Build one testbench directory with Verilator and run every line of its runs file.
-# usage: run_unit.sh DIR BUILD_DIR [RUNS_FILE]
+# usage: run_unit.sh DIR BUILD_DIR [long]
+# The runs are those of DIR/runs and the other runs_* lists beside it, or with "long" those of
+# DIR/runs_long and the runs_long_* lists.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 dir=$(cd "$1" && pwd)
 mkdir -p "$2"
 out=$(cd "$2" && pwd)
-runs=${3:-}
-if [ -z "$runs" ]; then
-  # the main list and any extra lists beside it (runs_ctrl and the like)
-  runs="$out/runs.all"
-  cat "$dir/runs" $(ls "$dir"/runs_* 2>/dev/null | grep -v '/runs_long$') >"$runs"
+runs="$out/runs.all"
+if [ "${3:-}" = long ]; then
+  cat "$dir"/runs_long* >"$runs"
+else
+  cat "$dir/runs" $(ls "$dir"/runs_* 2>/dev/null | grep -v '/runs_long') >"$runs"
 fi
 cd "$root" || exit 1
 name=$(basename "$dir")
