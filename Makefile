@@ -5,12 +5,13 @@ TOP_telemetry := rdm_telemetry
 UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/runs)))
 UNITS := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))
 TOP_TB := dv/top
+TOP_JOBS ?= 3
 
 
 LONG_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/runs_long dv/top/*/runs_long))))
 
 .PHONY: all lint lint-verilator lint-slang elab test test-units test-top test-long mutants synth clean
-.PHONY: $(addprefix test-,$(UNITS))
+.PHONY: $(addprefix test-,$(UNITS)) $(addprefix test-top-,$(BUILDS))
 
 all: lint elab test
 
@@ -39,10 +40,11 @@ test-units: $(addprefix test-,$(UNITS))
 $(addprefix test-,$(UNITS)): test-%:
 	@dv/scripts/run_unit.sh dv/unit/$* $(BUILD)/unit/$*
 
-test-top:
-	@set -e; for b in $(BUILDS); do \
-	  dv/scripts/run_unit.sh $(TOP_TB)/$$b $(BUILD)/top/$$b; \
-	done
+test-top: $(addprefix test-top-,$(BUILDS))
+
+# top-level runs are long, so several of them run side by side
+test-top-%:
+	@RUN_JOBS=$(TOP_JOBS) dv/scripts/run_unit.sh $(TOP_TB)/$* $(BUILD)/top/$*
 
 test-long:
 	@set -e; for d in $(LONG_DIRS); do \

@@ -32,17 +32,34 @@ if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-s
   exit 1
 fi
 
+# runs go RUN_JOBS at a time, each writing its exit code beside its log
+run_one() {
+  local run=$1
+  shift
+  (cd "$root" && timeout "${RUN_TIMEOUT:-900}" "$out/obj/tb_$name" +verilator+rand+reset+2 +verilator+seed+7 "$@") \
+    >"$out/$run.log" 2>&1
+  echo $? >"$out/$run.rc"
+}
+
+order=()
+while read -r run args; do
+  case "$run" in ''|'#'*) continue ;; esac
+  order+=("$run")
+  rm -f "$out/$run.rc"
+  while [ "$(jobs -rp | wc -l)" -ge "${RUN_JOBS:-1}" ]; do wait -n; done
+  # shellcheck disable=SC2086
+  run_one "$run" $args &
+done <"$runs"
+wait
+
 pass=0
 fail=0
 xfail=0
-while read -r run args; do
-  case "$run" in ''|'#'*) continue ;; esac
+for run in "${order[@]}"; do
   log="$out/$run.log"
-  # shellcheck disable=SC2086
-  (cd "$root" && timeout "${RUN_TIMEOUT:-900}" "$out/obj/tb_$name" +verilator+rand+reset+2 +verilator+seed+7 $args) >"$log" 2>&1
-  rc=$?
+  rc=$(cat "$out/$run.rc" 2>/dev/null || echo 255)
   ok=0
-  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then ok=1; fi
+  if [ "$rc" -eq 0 ] && grep -q "TEST PASSED" "$log"; then ok=1; fi
   is_known=0
   if [ -f "$known" ] && grep -qx "$name/$run" "$known"; then is_known=1; fi
   if [ $ok -eq 1 ] && [ $is_known -eq 1 ]; then
@@ -59,7 +76,7 @@ while read -r run args; do
     tail -n 15 "$log"
     fail=$((fail + 1))
   fi
-done <"$runs"
+done
 
 [ $xfail -eq 0 ] || echo "$name: $xfail known failures, listed in the known-issues list"
 echo "$name: $pass passed, $fail failed"
