@@ -29,8 +29,12 @@ module rdm_ted
   localparam int ESUM_W = GSUM_W + 2;
   localparam int AVG_SHIFT = 10;
   localparam int ERR_W = ESUM_W - AVG_SHIFT;
+  localparam int SMOOTH = 32 / LANES;
+  localparam int SMOOTH_SHIFT = $clog2(SMOOTH);
+  localparam logic [6:0] KP_SHIFT_ADD = 7'(SMOOTH_SHIFT);
+  localparam int PSUM_W = ERR_W + SMOOTH_SHIFT;
   localparam int MANT_W = 16;
-  localparam int GPROD_W = ERR_W + MANT_W + 1;
+  localparam int GPROD_W = PSUM_W + MANT_W + 1;
   localparam int GAIN_UP = 32;
   localparam int WIDE_W = GPROD_W + GAIN_UP;
   localparam int ACC_W = 50;
@@ -242,6 +246,29 @@ module rdm_ted
 
   assign esum_rounded = ERR_W'((esum4_r + (ESUM_W'(1) <<< (AVG_SHIFT - 1))) >>> AVG_SHIFT);
 
+  // proportional moving sum over 32 samples
+  // With few symbols per vector c jumps with the detector self-noise, and an instant on a lane
+  // boundary then moves to the next vector whenever c is large, which turns the jumps into a
+  // phase drift that depends on the lane alignment. The sum removes most of the jumps.
+  logic signed [PSUM_W-1:0] psum5_r;
+  logic signed [PSUM_W-1:0] hist_sum_r;
+  logic signed [ERR_W-1:0] hist_r[SMOOTH-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_cfg.clear || i_dropout.active) begin
+      hist_sum_r <= '0;
+      for (int k = 0; k < SMOOTH - 1; k++) hist_r[k] <= '0;
+    end else if (valid4_r) begin
+      hist_sum_r <= hist_sum_r + PSUM_W'(esum_rounded) - PSUM_W'(hist_r[SMOOTH-2]);
+      hist_r[0]  <= esum_rounded;
+      for (int k = 1; k < SMOOTH - 1; k++) hist_r[k] <= hist_r[k-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    psum5_r <= PSUM_W'(esum_rounded) + hist_sum_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid5_r <= 1'b0;
@@ -268,7 +295,7 @@ module rdm_ted
   end
 
   always_ff @(posedge i_clk) begin
-    kp_prod6_r <= GPROD_W'(err5_r) * GPROD_W'($signed({1'b0, i_cfg.kp_mant}));
+    kp_prod6_r <= GPROD_W'(psum5_r) * GPROD_W'($signed({1'b0, i_cfg.kp_mant}));
     ki_prod6_r <= GPROD_W'(err5_r) * GPROD_W'($signed({1'b0, i_cfg.ki_mant}));
   end
 
@@ -279,7 +306,7 @@ module rdm_ted
   logic signed [WIDE_W-1:0] kp_wide;
   logic signed [WIDE_W-1:0] ki_wide;
 
-  assign kp_wide = $signed({kp_prod6_r, {GAIN_UP{1'b0}}}) >>> i_cfg.kp_exp;
+  assign kp_wide = $signed({kp_prod6_r, {GAIN_UP{1'b0}}}) >>> (7'(i_cfg.kp_exp) + KP_SHIFT_ADD);
   assign ki_wide = $signed({ki_prod6_r, {GAIN_UP{1'b0}}}) >>> i_cfg.ki_exp;
 
   always_ff @(posedge i_clk) begin
@@ -612,6 +639,11 @@ module rdm_ted
   )) && (diff_shifted >= -$signed(
       sum_shifted
   ) - 1));
+
+  a_hist_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hist_sum_r <= PSUM_W'(SMOOTH - 1) * PSUM_W'(ERR_MAX))
+      && (hist_sum_r >= -PSUM_W'(SMOOTH - 1) * PSUM_W'(ERR_MAX)));
 
   a_sd_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cfg.comp_sd[15]);

@@ -19,6 +19,7 @@ WIN = D_T - INNER
 ZETA = 2.0
 BL_CORR = 5.5
 AVG_SHIFT = 10
+SMOOTH = 32 // LANES  # vectors in the proportional moving sum
 
 
 def rc(t, beta):
@@ -60,7 +61,8 @@ def open_loop(w, gp, gi, ratio, n_inst):
     kp, ki = gp / n_inst, gi / n_inst
     # the detector sees a vector half a vector after the step that placed it
     plant = n_inst * z1 ** (STEP_STAGES + 1) * (z1 / (1 - z1) + 0.5)
-    ctrl = (kp + ki / (1 - z1)) * z1 ** (INTERP_LAT + TED_STAGES)
+    smooth = (1 - z1 ** SMOOTH) / (SMOOTH * (1 - z1))
+    ctrl = (kp * smooth + ki / (1 - z1)) * z1 ** (INTERP_LAT + TED_STAGES)
     inner = 1 + kp * n_inst * z1 ** INNER * (1 - z1 ** WIN) / (1 - z1)
     return ratio * plant * ctrl / inner
 
@@ -73,7 +75,11 @@ def char_poly(gp, gi, ratio, n_inst):
     inner = P.polyadd([1.0], kp * n_inst * P.polymul(np.r_[np.zeros(INNER), 1.0], np.ones(WIN)))
     lhs = P.polymul(P.polymul(one_x, one_x), inner)
     # plant n x^3 (x / (1 - x) + 1/2) = n x^3 (1 + x) / (2 (1 - x))
-    rhs = ratio * n_inst * 0.5 * P.polymul(np.r_[np.zeros(D_T - 1), 1.0, 1.0], [kp + ki, -kp])
+    # (kp * moving average) (1 - x) + ki = kp / SMOOTH (1 - x^SMOOTH) + ki
+    filt = np.zeros(SMOOTH + 1)
+    filt[0] = ki + kp / SMOOTH
+    filt[SMOOTH] = -kp / SMOOTH
+    rhs = ratio * n_inst * 0.5 * P.polymul(np.r_[np.zeros(D_T - 1), 1.0, 1.0], filt)
     return P.polyadd(lhs, rhs)
 
 

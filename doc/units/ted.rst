@@ -87,9 +87,19 @@ Loop filter
 -----------
 
 The proportional value ``P`` and the integrator ``I`` are signed 50-bit values
-in units of 2^-48 samples per step. For each update with vector error ``e``:
+in units of 2^-48 samples per step. The proportional path takes the moving sum
+``E`` of the vector errors of the last ``M`` vectors that produced an update,
+this one included, where ``M = 32 / LANES`` (2 in the gateway build, 8 in the
+telemetry build, so the sum spans 32 samples), and divides it by ``M`` with
+the exponent shift. Vectors with ``n`` = 0 do not enter the sum. The history
+behind ``E`` is cleared (to zeros) by reset, by ``clear`` and in every cycle
+with ``i_dropout.active`` high, and it is filled while ``hold`` is set. A
+vector presented in cycle t forms its ``E`` at edge t + 5 from the history as
+it stood before that edge and then enters the history, unless a clear or
+dropout in cycle t + 4 empties it at the same edge. For each update with
+vector error ``e``:
 
-- ``a = sat_50(floor(e * kp_mant * 2^32 / 2^kp_exp))``,
+- ``a = sat_50(floor(E * kp_mant * 2^32 / 2^(kp_exp + log2 M)))``,
 - ``b = sat_50(floor(e * ki_mant * 2^32 / 2^ki_exp))``,
 - ``P = a``, ``I = sat_50(I + b)``.
 
@@ -158,7 +168,7 @@ operands, carried state                1             differences ``p - y``
 products                               2             two 16x17 multiplies each
 partial sums                           3             groups of four lanes
 vector sum and ``n``                   4             up to four partial sums
-vector error                           5             ``e``, rounded ``S``
+vector error                           5             ``e``, rounded ``S``, ``E``
 gain mantissas                         6             ``e * kp_mant``, ``e * ki_mant``
 exponent shifts                        7             ``a``, ``b``
 integrator                             8             ``P``, ``I``
@@ -173,7 +183,8 @@ window is presented in cycle t, ``lock_metric`` changes in cycle t + 7 and
 ``lock`` with its event in cycle t + 9. The lock detector is not part of the
 loop.
 
-All loop state is reset: ``F``, ``P``, ``I``, ``o_corr``, the stage valid bits,
+All loop state is reset: ``F``, ``P``, ``I``, the history of ``E``,
+``o_corr``, the stage valid bits,
 the lock detector's counters and sums, ``lock``, ``lock_metric`` and the
 events are 0 after reset. The carried interpolants and the pipeline data are
 not reset.
@@ -214,26 +225,27 @@ detector, the interpolants reach the detector 10 clocks after the placement,
 and the detector and filter take 9, so D_T = 22 clocks (147 symbols at 2.4
 Gbaud). The compensator removes all of it from the proportional path except
 its own recursion of 2 clocks (13.3 symbols) and the per-vector hold of the
-vector error. The integrator sees the full delay, which is why the damping
-is 2.
+vector error. The proportional moving sum adds (M - 1) / 2 clocks on average
+to the proportional path (half a clock in the gateway build). The integrator
+sees the full delay, which is why the damping is 2.
 
 The figures below come from ``scripts/timing_loop.py``, which models the loop
-clock by clock with these delays, the half-vector offset between a step and
-the detector's view of it, and the register values of the programming steps
-above. The K error is that of the programmed gain against the true detector
+clock by clock with these delays, the moving sum, the half-vector offset
+between a step and the detector's view of it, and the register values of the
+programming steps above. The K error is that of the programmed gain against the true detector
 gain, so 25% high makes the loop gain 20% low and 25% low makes it 33% high.
 
 ========  ===========  ============  ================  ===================
 B_L*T     K error      phase margin  computed B_L*T    largest pole radius
 ========  ===========  ============  ================  ===================
-1e-2      none         43 deg        0.0089 (-11%)     0.982
-1e-2      25% high     46 deg        0.0060 (-40%)     0.978
-1e-2      25% low      36 deg        0.0167 (+67%)     0.985
-1e-2      11% high     45 deg        0.0073 (-27%)     0.977
-1e-2      11% low      41 deg        0.0112 (+12%)     0.984
-1e-3      none         68 deg        0.00101 (+1%)     0.998
-1e-3      25% high     70 deg        0.00076 (-24%)    0.998
-1e-3      25% low      63 deg        0.00152 (+52%)    0.998
+1e-2      none         42 deg        0.0088 (-12%)     0.982
+1e-2      25% high     45 deg        0.0059 (-41%)     0.977
+1e-2      25% low      34 deg        0.0168 (+68%)     0.985
+1e-2      11% high     44 deg        0.0073 (-27%)     0.979
+1e-2      11% low      39 deg        0.0112 (+12%)     0.984
+1e-3      none         67 deg        0.00101 (+1%)     0.998
+1e-3      25% high     69 deg        0.00076 (-24%)    0.998
+1e-3      25% low      62 deg        0.00153 (+53%)    0.998
 1e-4      none         83 deg        0.000100 (0%)     0.9998
 ========  ===========  ============  ================  ===================
 
@@ -241,7 +253,7 @@ The phase margin is the smallest angular distance of the loop gain from -1 at
 any unity-gain crossing. With a damping of 1 or less, the integrator, which
 sees the full D_T, makes the loop at 1e-2 unstable or nearly so, and this is
 why the damping is 2 at every bandwidth. The loop stays stable with K off by
-25% either way, but its noise bandwidth at 1e-2 then moves by -40% to +67%.
+25% either way, but its noise bandwidth at 1e-2 then moves by -41% to +68%.
 The 20% bandwidth target therefore relies on the in-band gain control holding
 the detector gain to its stated 11%.
 
@@ -256,9 +268,9 @@ fed the integrator as well, the same offset would leave about 1.9% of T.
 Measured results
 ----------------
 
-The closed-loop testbench runs both builds at sps 2.4 (one vector
-per clock) on a raised-cosine QPSK waveform of roll-off 0.2 with Es = 2^24 at
-the interpolator output and AWGN, and measures the timing error of every
+The closed-loop testbench runs both builds at sps 2.4 (one vector per clock)
+unless a run says otherwise, on a raised-cosine QPSK waveform of roll-off 0.2
+with Es = 2^24 at the interpolator output and AWGN, and measures the timing error of every
 on-time instant against the channel's true delay. The in-band level is held
 constant, so the runs leave out the in-band gain spread. The noise bandwidth
 is measured from the response to channel-delay steps of 0.05 T, taken as the
@@ -268,32 +280,33 @@ the noise floor of the response tail subtracted.
 =================================================  ==================================
 Run                                                Result
 =================================================  ==================================
-lock, B_L*T 1e-2, 200 ppm, 20 dB, K 25% high       locked after about 1,100 symbols,
-                                                   rms 1.1% of T, mean 0.022% of T
+lock, B_L*T 1e-2, 200 ppm, 20 dB, K 25% high       locked after about 1,070 symbols,
+                                                   rms 0.99% of T, mean 0.001% of T
+                                                   (``lock_k25``)
 lock, same, K 25% low                              locked after about 730 symbols,
-                                                   rms 2.1% of T, mean 0.011% of T
-mean error, 200 ppm, 20 dB, B_L*T 1e-2             -0.006% of T
-mean error, 200 ppm, 20 dB, B_L*T 1e-3             -0.029% of T (rms 0.30% of T)
-measured B_L*T at 1e-2, 20 dB                      0.0099 (-1%)
-measured B_L*T at 1e-2, 6 dB, same registers       0.0106 (+6%), 398 steps
-measured B_L*T at 1e-2, telemetry (L = 4), 20 dB   0.0137 (+37%), outside the 20%
-                                                   target
+                                                   rms 1.8% of T, mean -0.002% of T
+mean error, 200 ppm, 20 dB, B_L*T 1e-2             -0.012% of T (``ppm200``)
+mean error, 200 ppm, 20 dB, B_L*T 1e-3             -0.027% of T (rms 0.29% of T)
+measured B_L*T at 1e-2, 20 dB                      0.0087 (-13%) (``bl_20db``)
+measured B_L*T at 1e-2, 6 dB, same registers       0.0100 (0%), 398 steps (``bl_6db``)
+measured B_L*T at 1e-2, telemetry (L = 4), 20 dB   0.0106 (+6%) (``bl_tm_20db``)
 =================================================  ==================================
 
 The timing error after lock at B_L*T 1e-3 is measured on every on-time instant
 of 33,000 symbols against the channel's true delay, from clock 40,000 in the
 telemetry build and clock 20,000 in the gateway build, with a noisy and a
-noiseless loop on the same symbols. The target is 1% of T.
+noiseless loop on the same symbols (``jit_tm_*`` and ``jit_gw_*``). The
+target is 1% of T.
 
 =============  =======  ===================  ===================
 Build          Offset   rms at 20 dB         rms without noise
 =============  =======  ===================  ===================
-telemetry      0 ppm    0.54% of T           0.47% of T
-telemetry      100 ppm  0.51% of T           0.45% of T
-telemetry      200 ppm  0.50% of T           0.39% of T
-gateway        0 ppm    0.36% of T           0.19% of T
-gateway        100 ppm  0.27% of T           0.19% of T
-gateway        200 ppm  0.31% of T           0.19% of T
+telemetry      0 ppm    0.29% of T           0.11% of T
+telemetry      100 ppm  0.28% of T           0.11% of T
+telemetry      200 ppm  0.29% of T           0.11% of T
+gateway        0 ppm    0.33% of T           0.14% of T
+gateway        100 ppm  0.25% of T           0.14% of T
+gateway        200 ppm  0.28% of T           0.14% of T
 =============  =======  ===================  ===================
 
 Detector form
@@ -307,55 +320,93 @@ deviation stands. The figures for each form are:
 ======================================  ==========================  ===========================
 Measurement                             Sum (this unit)             Per-clock average
 ======================================  ==========================  ===========================
-telemetry rms timing error, 1e-3,       0.54%, 0.51%, 0.50% of T    0.84%, 1.05%, 1.14% of T
+telemetry rms timing error, 1e-3,       0.29%, 0.28%, 0.29% of T    0.84%, 1.05%, 1.14% of T
 20 dB, 0, 100, 200 ppm                  (``jit_tm_*`` runs)         (same runs on an earlier
                                                                     averaging variant of the
-                                                                    unit, not in the tree)
-telemetry B_L*T at 1e-2, 20 dB          0.0137 (+37%)               not measured
+                                                                    unit without the moving
+                                                                    sum, not in the tree)
+telemetry B_L*T at 1e-2, 20 dB          0.0106 (+6%)                not measured
                                         (``bl_tm_20db``)
-gateway B_L*T at 1e-2, 20 dB            0.0099 (-1%) (``bl_20db``)  not measured
+gateway B_L*T at 1e-2, 20 dB            0.0087 (-13%)               not measured
+                                        (``bl_20db``)
 ======================================  ==========================  ===========================
 
-Noise bandwidth at few symbols per vector
------------------------------------------
+Proportional moving sum
+-----------------------
 
-The telemetry build misses the 20% bandwidth target at 1e-2, and the cause
-is not specific to that build. The excess grows as the symbols per vector v
-fall:
+The Gardner error of one symbol carries a large self-noise, mostly at high
+frequency, and a vector with few symbols passes it almost whole through
+``kp`` into c, so c jumps from one vector to the next. The controller gives a
+vector's correction to every step that starts in that vector, and an instant
+that lies on a lane boundary moves into the next vector when c is large,
+taking the next correction instead. The number of steps that receive a
+correction therefore falls as the correction rises, which turns the jumps
+into a phase drift of about half the mean ``|c|`` for each instant on a
+boundary. The drift exists only while instants lie within the spread of c
+from a lane boundary, so it depends on the alignment of the instants to the
+lanes and changes whenever the loop moves them. Without the moving sum, a
+step of the channel delay that moved the instants off a boundary changed
+that drift, and the integrator absorbed it with a step-response overshoot of
+about 1.5 and up to 40% excess bandwidth. With the instants halfway between
+boundaries (a channel delay of 0.2 samples at sps 2.4) the bandwidth was 28%
+low. A clock offset sweeps the alignment and averages the drift out, which is
+why the 30 ppm runs were within the target before the change. The greater sensitivity of the Gardner error to the
+mid-symbol instant alone (2.57 per T against 0.62 per T for a common shift,
+printed by ``scripts/timing_loop.py``) is not the cause, because its effect
+does not depend on the alignment.
 
-=======================================  ==========  ==================  ================
-Run (``dv/unit/loop``)                   v           measured B_L*T      file
-=======================================  ==========  ==================  ================
-``bl_20db`` (gateway, sps 2.4)           6.67        0.0099 (-1%)        ``runs``
-``bl_gw_sps48`` (gateway, sps 4.8)       3.33        0.0140 (+40%)       ``runs_long``
-``bl_tm_20db`` (telemetry, sps 2.4)      1.67        0.0137 (+37%)       ``runs``
-``bl_tm_20db_ramp4`` (same, 4-symbol     1.67        0.0138 (+38%)       ``runs_long``
-delay ramp in place of the step)
-``bl_tm_sps32`` (telemetry, sps 3.2)     1.25        0.0109 (+9%)        ``runs_long``
-=======================================  ==========  ==================  ================
+The moving sum over 32 samples cuts the jumps of c, because the self-noise of
+consecutive symbols largely cancels over 7 to 13 symbols. The integrator takes
+the vector error alone, the registers and the programming are unchanged,
+and the loop analysis above includes the sum.
 
-In every case with v below about 3.5 the step response overshoots to about
-1.45 and then decays with the time constant of the integrator zero, where the
-loop model above predicts 1.12 to 1.24, so the integrator is charged about
-four times more than the linear loop predicts. The ramp run shows that a
-delay step landing between the instants of one symbol error is not the
-cause. The excess follows the symbols per vector and not the build, so it is
-not in the telemetry RTL. One candidate is that the Gardner error is about
-four times more sensitive to the mid-symbol instant alone (2.57 per T for
-roll-off 0.2, printed by ``scripts/timing_loop.py``) than to a common shift
-of its three instants (0.62 per T), so it reacts to a change of step between
-the two halves of a symbol, which the loop analysis, with the detector as a
-pure gain on the timing, leaves out. This was not confirmed. The cause is
-open and no fix is in the unit. The bandwidth at 1e-3 and 1e-4 was not
-measured in either build, because the step method needs runs of several
-million clocks there.
+The runs are in ``dv/unit/loop``, at 20 dB with delay steps of 0.05 T, 0 ppm
+and zero channel delay unless the condition says otherwise. Before is the
+unit without the moving sum, after is the unit as it stands. Every figure in
+the after column is within the 20% target.
+
+=======================  ================================  =================  =================
+Run                      Condition                         Before             After
+=======================  ================================  =================  =================
+``bl_tm_20db``           telemetry, sps 2.4, 1e-2          0.0137 (+37%)      0.0106 (+6%)
+``bl_tm_1e3``            telemetry, sps 2.4, 1e-3          0.00114 (+14%)     0.00102 (+2%)
+``bl_tm_1e4``            telemetry, sps 2.4, 1e-4          0.000109 (+9%)     0.000101 (+1%)
+``bl_20db``              gateway, sps 2.4, 1e-2            0.0099 (-1%)       0.0087 (-13%)
+``bl_gw_1e3``            gateway, sps 2.4, 1e-3            0.00107 (+7%)      0.00104 (+4%)
+``bl_gw_1e4``            gateway, sps 2.4, 1e-4            0.000111 (+11%)    0.000107 (+7%)
+``bl_gw_sps48``          gateway, sps 4.8, 1e-2            0.0140 (+40%)      0.0113 (+13%)
+``bl_tm_sps32``          telemetry, sps 3.2, 1e-2          0.0109 (+9%)       0.0114 (+14%)
+``bl_tm_20db_ramp4``     telemetry, 4-symbol delay ramp    0.0138 (+38%)      0.0106 (+6%)
+``bl_tm_6db``            telemetry, 6 dB                   0.00988 (-1%)      0.0110 (+10%)
+``bl_tm_midgrid``        telemetry, channel delay          0.00724 (-28%)     0.00971 (-3%)
+                         0.0833 T (0.2 samples)
+``bl_gw_midgrid``        gateway, same delay               0.00798 (-20%)     0.00813 (-19%)
+``bl_tm_step15``         telemetry, steps of 0.15 T        0.00732 (-27%)     0.00816 (-18%)
+``bl_tm_drift``          telemetry, 30 ppm                 0.00919 (-8%)      0.00983 (-2%)
+``bl_tm_sps32_drift``    telemetry, sps 3.2, 30 ppm        0.00965 (-4%)      0.0101 (+1%)
+``bl_tm_1e3_drift``      telemetry, 1e-3, 30 ppm           0.00103 (+3%)      0.00102 (+2%)
+``bl_tm_1e4_drift``      telemetry, 1e-4, 30 ppm           0.0000981 (-2%)    0.000100 (0%)
+``bl_gw_drift``          gateway, 30 ppm                   0.00845 (-16%)     0.00851 (-15%)
+``bl_gw_sps48_drift``    gateway, sps 4.8, 30 ppm          0.00899 (-10%)     0.00922 (-8%)
+``bl_gw_1e3_drift``      gateway, 1e-3, 30 ppm             0.00103 (+3%)      0.00103 (+3%)
+``bl_gw_1e4_drift``      gateway, 1e-4, 30 ppm             0.000101 (+1%)     0.000101 (+1%)
+=======================  ================================  =================  =================
+
+The step response after the change peaks at 1.22 in ``bl_tm_20db`` and 1.18
+in ``bl_tm_drift``, against 1.12 to 1.24 in the loop model. The runs at 1e-2
+with 98 steps (``bl_20db``, ``bl_gw_sps48``) carry a noise floor of about a
+tenth of the figure. The gateway runs sit near the model's -12% at every
+alignment because a gateway vector already holds 3 to 7 symbols. The testbench
+also prints the response of the stepped loop against its own error before
+each rising step, without the reference loop, and it matches the difference,
+so the figures describe the loop and not the measurement.
 
 The ``dropout_tm`` and ``dropout_gw`` runs lock both loops at 200 ppm and
 B_L*T 1e-3, then remove the vectors of loop A for 3,000 clocks with
 ``i_dropout`` active. The integrator is the same before and after the gap in
 both builds (checked), and over the last quarter of the run the timing error
-is -0.037% of T mean and 0.29% of T rms in the telemetry build, 0.003% and
-0.56% of T in the gateway build, with the lock detector locked. The sample
+is 0.003% of T mean and 0.27% of T rms in the telemetry build, -0.037% and
+0.27% of T in the gateway build, with the lock detector locked. The sample
 time of the testbench stops with the vectors, so the gap adds no timing jump.
 
 Not run: the loop at decimated rates with idle clocks between vectors, the
@@ -373,4 +424,8 @@ every 2,000 vectors and checks that the detector counts exactly one error per
 on-time interpolant after the first. The ``filter`` run changes the gains,
 ``comp_sd``, ``hold`` and ``clear`` at random and drives W over its range, so
 the saturations and the lock detector's hysteresis are exercised. The
-closed-loop runs are described under measured results above.
+closed-loop runs are described under measured results above. In the ``bl``
+mode of ``dv/unit/loop`` the options ``+blt``, ``+step_size``,
+``+step_period``, ``+ppm`` and ``+delay`` (channel delay in T) set the
+programmed bandwidth, the step and the channel, and the runs at 1e-3 and 1e-4,
+the 30 ppm runs and the alignment runs are in ``runs_long``.

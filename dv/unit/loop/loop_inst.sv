@@ -12,7 +12,6 @@ module loop_inst
   localparam int SPAN = 8;
   localparam int TABLE_RES = 256;
   localparam int RING = 64;
-  localparam int MAX_VEC = 400000;
 
   // set by the testbench before reset is released
   real sps_nominal;
@@ -232,11 +231,12 @@ module loop_inst
   sym_t [LANES-1:0] p_pts[INTERP_LAT+1];
 
   // measurements per vector
-  real vec_err[MAX_VEC];
-  bit vec_has[MAX_VEC];
-  real vec_step[MAX_VEC];
-  real vec_sq[MAX_VEC];
-  int vec_on[MAX_VEC];
+  longint max_vec;
+  real vec_err[];
+  bit vec_has[];
+  real vec_step[];
+  real vec_sq[];
+  int vec_on[];
   longint n_vec;
   longint cyc;
   real sum_err;
@@ -279,7 +279,7 @@ module loop_inst
         p_pts[0][j] = '0;
       end
     end
-    if (v < MAX_VEC) begin
+    if (v < max_vec) begin
       vec_has[v]  = n_on > 0;
       vec_err[v]  = n_on > 0 ? acc / n_on : 0.0;
       // a step counts from the first vector placed after its ramp
@@ -290,6 +290,14 @@ module loop_inst
   endtask
 
   task automatic init_tables();
+    // one vector per clock at most
+    if (!$value$plusargs("cycles=%d", max_vec)) max_vec = 20000;
+    max_vec += 16;
+    vec_err  = new[max_vec];
+    vec_has  = new[max_vec];
+    vec_step = new[max_vec];
+    vec_sq   = new[max_vec];
+    vec_on   = new[max_vec];
     for (int i = 0; i < 2 * SPAN * TABLE_RES + 2; i++) begin
       pulse[i] = rc(real'(i) / TABLE_RES - SPAN);
     end

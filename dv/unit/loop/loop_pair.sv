@@ -74,7 +74,7 @@ module loop_pair
       end
     end
     cfg.lock_win = 4'd6;
-    cfg.lock_on = 16'(longint'(0.2 / 16.0 * 65536.0));
+    cfg.lock_on  = 16'(longint'(0.2 / 16.0 * 65536.0));
     cfg.lock_off = 16'(longint'(0.2 / 32.0 * 65536.0));
     $display("B_L*T %g, K %.2f: gp %.4g gi %.4g kp %0d/2^%0d ki %0d/2^%0d G %.5g comp_sd %04h", blt,
              k_prog, gp, gi, cfg.kp_mant, cfg.kp_exp, cfg.ki_mant, cfg.ki_exp, g, cfg.comp_sd);
@@ -213,8 +213,8 @@ module loop_pair
   real mean_a, rms_a, swing_a, mean_b, rms_b, swing_b;
   longint lock_a, lock_b, nvec;
   real syms_per_vec;
-  int  step_period;
-  int  span;
+  int step_period;
+  int span;
   real step_size;
   real ramp_syms;
   longint drop_from;
@@ -223,7 +223,9 @@ module loop_pair
   // the response to the channel-delay steps is the difference between loop A (stepped) and
   // loop B (same symbols and noise, no steps); the noise floor of h is taken from the tail
   task automatic analyse_bl();
-    real r_sum[];
+    real r_sum [];
+    real r_own [];
+    int  n_own;
     real s_prev, s_now, h, h2, tail2, delta, meas;
     int n_steps;
     int resp;
@@ -232,12 +234,21 @@ module loop_pair
     resp = step_period - 20;
     sig_len = step_period * 6 / 10;
     r_sum = new[resp];
+    r_own = new[resp];
     foreach (r_sum[i]) r_sum[i] = 0.0;
+    foreach (r_own[i]) r_own[i] = 0.0;
     n_steps = 0;
+    n_own   = 0;
     for (longint v = 1000; v + resp < nvec; v++) begin
       if (u_a.vec_step[v] != u_a.vec_step[v-1]) begin
         delta = (u_a.vec_step[v] - u_a.vec_step[v-1]) / u_a.t_sym;
         for (int i = 0; i < resp; i++) r_sum[i] += (u_a.vec_err[v+i] - u_b.vec_err[v+i]) / (-delta);
+        // loop A against its own error before a rising step, without loop B
+        if (delta > 0.0) begin
+          for (int i = 0; i < resp; i++)
+          r_own[i] += (u_a.vec_err[v+i] - u_a.vec_err[v-1]) / (-delta);
+          n_own++;
+        end
         n_steps++;
       end
     end
@@ -259,7 +270,12 @@ module loop_pair
     tail2 = tail2 * sig_len / (resp - sig_len);
     meas  = (h2 - tail2) / (2.0 * syms_per_vec * blk);
     for (int i = 0; i < resp; i += 40)
-      $display("loop bl: step response at %0d vectors %.4f", i, 1.0 - r_sum[i] / n_steps);
+      $display(
+          "loop bl: step response at %0d vectors %.4f (loop A alone, rising steps %.4f)",
+          i,
+          1.0 - r_sum[i] / n_steps,
+          1.0 - r_own[i] / n_own
+      );
     $display(
         "loop bl: Es/N0 %.0f dB, programmed B_L*T %g, measured B_L*T %.4g (%.1f%%) from %0d steps, noise floor %.4g",
         esn0, blt_a, meas, 100.0 * (meas / blt_a - 1.0), n_steps,
@@ -276,7 +292,7 @@ module loop_pair
     if (!$value$plusargs("sps=%f", sps)) sps = 2.4;
     if (!$value$plusargs("ramp=%f", ramp_syms)) ramp_syms = 0.0;
     drop_from = -1;
-    drop_len  = 0;
+    drop_len = 0;
     syms_per_vec = LANES / sps;
     span = int'(1000.0 / syms_per_vec);
     case (mode)
@@ -300,8 +316,10 @@ module loop_pair
       "bl": begin
         if (!$value$plusargs("blt=%f", blt_a)) blt_a = 1e-2;
         blt_b = blt_a;
-        ppm = 0.0;
-        delay0 = 0.0;
+        if (!$value$plusargs("ppm=%f", ppm)) ppm = 0.0;
+        ppm = ppm * 1e-6;
+        if (!$value$plusargs("delay=%f", delay0)) delay0 = 0.0;
+        delay0 = delay0 * sps;
         if (!$value$plusargs("step_period=%d", step_period)) step_period = 600;
         if (!$value$plusargs("step_size=%f", step_size)) step_size = 0.05;
         setup(blt_a, 1.0, step_size, step_period, 303, "a");
@@ -347,7 +365,7 @@ module loop_pair
     if (rst_n && mode == "dropout" && u_a.drop_from >= 0) begin
       if (u_a.cyc == u_a.drop_from + 20) begin
         integ_before = longint'(u_a.ted_stat.integ);
-        integ_held = 1'b1;
+        integ_held   = 1'b1;
       end
       if (u_a.cyc > u_a.drop_from + 20 && u_a.cyc < u_a.drop_from + u_a.drop_len) begin
         if (longint'(u_a.ted_stat.integ) != integ_before) integ_held = 1'b0;

@@ -90,6 +90,11 @@ module ted_env
   longint h_emid[HIST];
   ted_cfg_t h_cfg[HIST];
   longint h_wsum[HIST];
+  longint h_psum[HIST];
+
+  // proportional moving sum over the last SMOOTH vectors with errors
+  localparam int SMOOTH = 32 / LANES;
+  longint p_hist[$];
 
   // loop filter and lock detector model
   wide_t prop;
@@ -275,10 +280,11 @@ module ted_env
     if (h_vec[slot(u-8)] && h_n[slot(u-8)] > 0) begin
       cx = h_cfg[slot(u-3)];
       ch = h_cfg[slot(u-2)];
-      a  = (wide_t'(h_e[slot(u-8)]) * wide_t'(cx.kp_mant) * (wide_t'(1) <<< 32)) >>> ch.kp_exp;
-      b  = (wide_t'(h_e[slot(u-8)]) * wide_t'(cx.ki_mant) * (wide_t'(1) <<< 32)) >>> ch.ki_exp;
-      a  = sat_w(a, 50, sat_u);
-      b  = sat_w(b, 50, sat_u);
+      a = (wide_t'(h_psum[slot(u-8)]) * wide_t'(cx.kp_mant) * (wide_t'(1) <<< 32)) >>>
+          (ch.kp_exp + $clog2(SMOOTH));
+      b = (wide_t'(h_e[slot(u-8)]) * wide_t'(cx.ki_mant) * (wide_t'(1) <<< 32)) >>> ch.ki_exp;
+      a = sat_w(a, 50, sat_u);
+      b = sat_w(b, 50, sat_u);
       if (h_cfg[slot(u-1)].hold) begin
         prop  = 0;
         sat_u = 0;
@@ -294,6 +300,16 @@ module ted_env
       integ = 0;
       sat_u = 0;
       n_clear++;
+    end
+
+    // moving sum for the vector of cycle u - 5, then its history update or clear
+    h_psum[slot(u-5)] = h_e[slot(u-5)];
+    foreach (p_hist[k]) h_psum[slot(u-5)] += p_hist[k];
+    if (h_cfg[slot(u-1)].clear) begin
+      p_hist.delete();
+    end else if (h_vec[slot(u-5)] && h_n[slot(u-5)] > 0) begin
+      p_hist.push_front(h_e[slot(u-5)]);
+      if (p_hist.size() > SMOOTH - 1) void'(p_hist.pop_back());
     end
 
     if (corr !== CORR_W'(corr_model)) fail($sformatf("o_corr %0d expected %0d", corr, corr_model));
@@ -380,6 +396,7 @@ module ted_env
       dut_err_total = 0;
       prop = 0;
       integ = 0;
+      p_hist.delete();
       win_count = 0;
       diff_acc = 0;
       sum_acc = 0;
@@ -406,6 +423,7 @@ module ted_env
         h_e[k] = 0;
         h_cfg[k] = cfg;
         h_wsum[k] = 0;
+        h_psum[k] = 0;
       end
     end else if (!o_done) begin
       cyc++;
