@@ -1,0 +1,426 @@
+// probes of the control tests at unit boundaries, all with the units' own inputs
+
+// decimator against its model, from the first clock so the model sees every reset
+always @(posedge clk) begin
+  bit [383:0] vec;
+  int ev, sat;
+  ev = rdm_ctrl_decim(
+    LANES,
+    int'(rst_n),
+    int'(u_dut.u_top.u_decim.i_cfg.stages),
+    int'(u_dut.u_top.u_decim.i_flush),
+    int'(u_dut.u_top.u_decim.i_valid),
+    pack_vec(
+      u_dut.u_top.u_decim.i_vec
+    ),
+    vec,
+    sat
+  );
+  if (rst_n) begin
+    if (ev != 0 || u_dut.u_top.u_decim.o_valid)
+      b_decim.compare(ev == int'(u_dut.u_top.u_decim.o_valid) && (ev == 0 || vec == pack_vec(
+                      u_dut.u_top.u_decim.o_vec)), $sformatf(
+                      "cycle %0d valid %0d/%0d vec %h model %h",
+                      cycle,
+                      u_dut.u_top.u_decim.o_valid,
+                      ev,
+                      pack_vec(
+                          u_dut.u_top.u_decim.o_vec
+                      ),
+                      vec
+                      ));
+    if (sat != 0 || u_dut.u_top.u_decim.o_evt.sat != 0)
+      b_decim.compare(sat == int'(u_dut.u_top.u_decim.o_evt.sat), $sformatf(
+                      "cycle %0d saturations %0d, model %0d", cycle, u_dut.u_top.u_decim.o_evt.sat, sat
+                      ));
+  end
+end
+
+// saturation and clamp events as the register file receives them
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (ctl_sat_events[i]) ctl_sat_events[i] = 0;
+  end else begin
+    ctl_sat_events[0] += longint'(u_dut.u_top.u_regs.i_front_evt.dc_sat);
+    ctl_sat_events[1] += longint'(u_dut.u_top.u_regs.i_front_evt.iq_sat);
+    ctl_sat_events[2] += longint'(u_dut.u_top.u_regs.i_front_evt.agc_sat);
+    ctl_sat_events[3] += longint'(u_dut.u_top.u_regs.i_front_evt.loop_sat);
+    ctl_sat_events[4] += longint'(u_dut.u_top.u_regs.i_derot_evt.freq_sat);
+    ctl_sat_events[5] += longint'(u_dut.u_top.u_regs.i_derot_evt.mult_sat);
+    ctl_sat_events[6] += longint'(u_dut.u_top.u_regs.i_mfilt_evt.out_sat);
+    ctl_sat_events[7] += longint'(u_dut.u_top.u_regs.i_mfilt_evt.gain_sat);
+    ctl_sat_events[8] += longint'(u_dut.u_top.u_regs.i_mfilt_evt.loop_sat);
+    ctl_sat_events[9] += longint'(u_dut.u_top.u_regs.i_ictl_evt.clamp);
+    ctl_sat_events[10] += longint'(u_dut.u_top.u_regs.i_ted_evt.int_sat);
+    ctl_sat_events[21] += longint'(u_dut.u_top.u_regs.i_carrier_evt.rot_sat);
+    ctl_sat_events[23] += longint'(u_dut.u_top.u_regs.i_demap_evt.llr_sat);
+    ctl_sat_events[31] += longint'(u_dut.u_top.u_regs.i_decim_evt.sat);
+    ctl_sat_events[32] += longint'(u_dut.u_top.u_regs.i_fll_evt.freq_sat);
+    ctl_sat_events[33] += longint'(u_dut.u_top.u_regs.i_fll_evt.est_sat);
+    ctl_sat_events[37] += longint'(u_dut.u_top.u_regs.i_track_evt.int_sat);
+    ctl_sat_events[40] += longint'(u_dut.u_top.u_regs.i_eq_evt.tap_sat);
+    ctl_sat_events[41] += longint'(u_dut.u_top.u_regs.i_eq_evt.acc_sat);
+    ctl_sat_events[42] += longint'(u_dut.u_top.u_regs.i_demap_evt.nvar_sat);
+  end
+end
+
+// instants for the loop bandwidth, in converter samples: decimated sample m is input sample
+// 2^k m - 8 (2^k - 1) and matched-filter output n is decimated sample n - 24
+bit ctl_bw_on;
+bit ctl_bw_pending;
+real ctl_bw_drop_at;
+real ctl_bw_at;
+real ctl_bw_total;
+real ctl_bw_total_before;
+real ctl_bw_delta;
+
+function automatic void ctl_bw_instant(real p);
+  real n, span, scale;
+  scale = real'(1 << ctl_stages);
+  n = scale * (p - 24.0) - 8.0 * (scale - 1.0);
+  span = 45.0 * scale;
+  if (ctl_bw_pending && n >= ctl_bw_drop_at - span) begin
+    rdm_ctrl_bw_step(ctl_bw_delta);
+    ctl_bw_pending = 1'b0;
+    ctl_bw_at = ctl_bw_drop_at;
+  end
+  rdm_ctrl_bw_instant(n + (n >= ctl_bw_at ? ctl_bw_total : ctl_bw_total_before),
+                      (n - ctl_bw_at) ** 2 < span ** 2 ? 1 : 0);
+endfunction
+
+// placements: steps between instants, exact lane boundaries, timing error
+real ctl_prev_instant;
+bit ctl_prev_valid;
+typedef struct {
+  int count;
+  int parity;
+} ctl_place_t;
+ctl_place_t ctl_places[$];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ctl_prev_valid = 1'b0;
+    ctl_places.delete();
+  end else begin
+    if (u_dut.u_top.u_regs.i_dropout.start || u_dut.u_top.u_regs.i_dropout.active)
+      ctl_prev_valid = 1'b0;
+    if (u_dut.u_top.u_ictl.o_place_valid && u_dut.u_top.u_ictl.o_count != 0) begin
+      ctl_place_t p;
+      p.count  = int'(u_dut.u_top.u_ictl.o_count);
+      p.parity = int'(u_dut.u_top.u_ictl.o_parity);
+      ctl_places.push_back(p);
+      for (int j = 0; j < LANES; j++) begin
+        if (j < p.count) begin
+          real t, gap;
+          t = real'(u_dut.u_top.u_ictl.o_vec_seq) * LANES + real'(u_dut.u_top.u_ictl.o_base[j])
+              + real'(u_dut.u_top.u_ictl.o_mu[j]) / 65536.0;
+          if (ctl_prev_valid) begin
+            gap = t - ctl_prev_instant;
+            b_place.compare(gap > 1.0 - 2.0 ** -15 && gap < 2.5 + 2.0 ** -15, $sformatf(
+                            "cycle %0d instant %0d of vector %0d is %.6f samples after the one before",
+                            cycle,
+                            j,
+                            u_dut.u_top.u_ictl.o_vec_seq,
+                            gap
+                            ));
+          end
+          ctl_prev_instant = t;
+          ctl_prev_valid = 1'b1;
+          if (u_dut.u_top.u_ictl.o_base[j] == 0 && u_dut.u_top.u_ictl.o_mu[j] == 0)
+            ctl_boundary_instants++;
+          if (int'(u_dut.u_top.u_ictl.o_base[j]) == LANES - 1) ctl_last_lane_instants++;
+          if (((j & 1) ^ p.parity) == 0) begin
+            ctl_onetime_strobes++;
+            if (ctl_measure) rdm_dpi_instant(t * real'(1 << ctl_stages));
+            if (ctl_bw_on) ctl_bw_instant(t);
+          end
+        end
+      end
+    end
+  end
+end
+
+// interpolants against placements, and compactor symbols against interpolants, in order
+typedef struct {
+  sym_t pt;
+  bit   mid;
+} ctl_point_t;
+ctl_point_t ctl_points[$];
+bit ctl_resync;
+bit ctl_skip_zero;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ctl_points.delete();
+    ctl_resync = 1'b1;
+    ctl_skip_zero = 1'b0;
+    ctl_in_dropout = 1'b0;
+  end else begin
+    if (u_dut.u_top.u_regs.i_dropout.start) begin
+      ctl_dropouts_seen++;
+      ctl_in_dropout = 1'b1;
+    end
+
+    // interpolator output
+    if (u_dut.u_top.u_interp.o_valid && u_dut.u_top.u_interp.o_count != 0) begin
+      int count, parity;
+      count  = int'(u_dut.u_top.u_interp.o_count);
+      parity = int'(u_dut.u_top.u_interp.o_parity);
+      if (ctl_places.size() == 0) begin
+        b_strobe.compare(1'b0, $sformatf("cycle %0d %0d interpolants with no placement", cycle,
+                                         count));
+      end else begin
+        ctl_place_t p;
+        p = ctl_places.pop_front();
+        b_strobe.compare(p.count == count && p.parity == parity, $sformatf(
+                         "cycle %0d interpolants %0d parity %0d, placed %0d parity %0d",
+                         cycle,
+                         count,
+                         parity,
+                         p.count,
+                         p.parity
+                         ));
+      end
+      if (ctl_in_dropout && !u_dut.u_top.u_regs.i_dropout.active) begin
+        // first real interpolants after a dropout, earlier words were the flush
+        ctl_in_dropout = 1'b0;
+        ctl_resync = 1'b1;
+        ctl_skip_zero = 1'b1;
+        ctl_points.delete();
+      end
+      for (int j = 0; j < LANES; j++) begin
+        if (j < count) begin
+          ctl_point_t q;
+          q.pt  = u_dut.u_top.u_interp.o_pts[j];
+          q.mid = 1'((j & 1) ^ parity);
+          ctl_points.push_back(q);
+        end
+      end
+    end
+
+    // compactor output
+    if (u_dut.u_top.u_compact.o_valid) begin
+      bit zero;
+      zero = u_dut.u_top.u_compact.o_pts == '0;
+      if (ctl_in_dropout) begin
+        ctl_points.delete();
+      end else if (ctl_skip_zero && zero) begin
+      end else begin
+        ctl_skip_zero = 1'b0;
+        for (int s = 0; s < WORD_SYMS; s++) begin
+          sym_t on, mid;
+          bit ok;
+          // a leading mid-symbol point has no on-time partner
+          while (ctl_resync && ctl_points.size() != 0 && ctl_points[0].mid) void'(ctl_points.pop_front());
+          ctl_resync = 1'b0;
+          // a symbol is an on-time point and the mid-symbol point after it, in both builds
+          ok = ctl_points.size() >= 2 && !ctl_points[0].mid && ctl_points[1].mid;
+          if (ok) begin
+            on  = ctl_points.pop_front().pt;
+            mid = ctl_points.pop_front().pt;
+            if (WORD_PTS_TB == 2 * WORD_SYMS)
+              ok = on == u_dut.u_top.u_compact.o_pts[2*s] && mid == u_dut.u_top.u_compact.o_pts[2*s+1];
+            else ok = on == u_dut.u_top.u_compact.o_pts[s];
+          end
+          ctl_symbols_out++;
+          b_symbol.compare(ok, $sformatf("cycle %0d symbol %0d of a word differs from the strobes",
+                                         cycle, s));
+        end
+      end
+    end
+  end
+end
+
+// telemetry soft stream, each beat against the data symbols that reach the demapper
+typedef struct {
+  logic [255:0] data;
+  int count;
+  bit last;
+} ctl_soft_beat_t;
+ctl_soft_beat_t ctl_soft_in[$];
+ctl_soft_beat_t ctl_soft_out[$];
+longint ctl_soft_beats;
+longint ctl_soft_frames;
+longint ctl_soft_aborts;
+longint ctl_soft_partial;
+int ctl_soft_open;
+bit ctl_soft_on;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ctl_soft_in.delete();
+    ctl_soft_open = 0;
+  end else if (ctl_soft_on) begin
+    if (u_dut.u_top.u_demap.i_valid) begin
+      ctl_soft_beat_t b;
+      b.data  = '0;
+      b.count = 0;
+      b.last  = 1'b0;
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        if (u_dut.u_top.u_demap.i_tags[s].field == FLD_DATA) begin
+          b.data[32*b.count+:16] = u_dut.u_top.u_demap.i_syms[s].re;
+          b.data[32*b.count+16+:16] = u_dut.u_top.u_demap.i_syms[s].im;
+          b.count++;
+          if (u_dut.u_top.u_demap.i_tags[s].eof) b.last = 1'b1;
+        end
+      end
+      if (b.count != 0) ctl_soft_in.push_back(b);
+      if (ctl_soft_in.size() > 2048) void'(ctl_soft_in.pop_front());
+    end
+    if (u_dut.u_top.o_soft_tvalid && u_dut.u_top.i_soft_tready) begin
+      bit aborted, fill;
+      int found;
+      ctl_soft_beats++;
+      aborted = u_dut.u_top.o_soft_tuser[4];
+      fill = u_dut.u_top.o_soft_tdata == '0;
+      // whole frames may be missing, so the first beat of a frame may skip words
+      found = -1;
+      for (int i = 0; i < ctl_soft_in.size() && found < 0; i++) begin
+        if (ctl_soft_in[i].data == u_dut.u_top.o_soft_tdata
+            && ctl_soft_in[i].count == int'(u_dut.u_top.o_soft_tuser[3:0])
+            && ctl_soft_in[i].last == u_dut.u_top.o_soft_tlast)
+          found = i;
+        if (ctl_soft_open != 0) break;
+      end
+      if (found >= 0) begin
+        repeat (found + 1) void'(ctl_soft_in.pop_front());
+        b_soft.compare(1'b1, "");
+      end else if (fill && ctl_soft_open != 0) begin
+        // zero beats complete a frame cut by a dropout
+        ctl_soft_partial++;
+        b_soft.compare(1'b1, "");
+      end else begin
+        b_soft.compare(1'b0, $sformatf("cycle %0d soft beat %0d of a frame matches no data word",
+                                       cycle, ctl_soft_open));
+      end
+      ctl_soft_open++;
+      if (u_dut.u_top.o_soft_tlast) begin
+        ctl_soft_frames++;
+        if (aborted) ctl_soft_aborts++;
+        ctl_soft_open = 0;
+      end
+    end
+  end
+end
+
+// steps of the placed instants against the two steps of a committed rate switch, with the
+// loop correction that each placement used, and frame starts in instant numbers
+localparam int CTL_RING = 65536;
+logic signed [CORR_W-1:0] ctl_corr_hist[4];
+longint ctl_instants;
+longint ctl_ontime;
+longint ctl_ontime_global[CTL_RING];
+longint ctl_sync_words;
+longint ctl_frame_starts[$];
+real ctl_h_old;
+real ctl_h_new;
+bit ctl_switch_armed;
+longint ctl_switch_at;
+int ctl_switch_lane;
+int ctl_switch_count;
+longint ctl_switch_flicker;
+bit ctl_switch_seen;
+real ctl_last_pos;
+real ctl_last_old;
+real ctl_last_new;
+bit ctl_last_ok;
+
+function automatic real ctl_clamp_step(real s);
+  if (s < 1.0) return 1.0;
+  if (s > 2.5) return 2.5;
+  return s;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ctl_instants = 0;
+    ctl_ontime = 0;
+    ctl_sync_words = 0;
+    ctl_frame_starts.delete();
+    ctl_last_ok = 1'b0;
+    foreach (ctl_corr_hist[i]) ctl_corr_hist[i] = '0;
+  end else begin
+    // a placement in this cycle used the correction of three cycles ago
+    if (u_dut.u_top.u_ictl.o_place_valid && u_dut.u_top.u_ictl.o_count != 0) begin
+      real c, s_old, s_new;
+      int count, parity;
+      c = real'(ctl_corr_hist[2]) / 4294967296.0;
+      s_old = ctl_clamp_step(ctl_h_old + c);
+      s_new = ctl_clamp_step(ctl_h_new + c);
+      count = int'(u_dut.u_top.u_ictl.o_count);
+      parity = int'(u_dut.u_top.u_ictl.o_parity);
+      for (int j = 0; j < LANES; j++) begin
+        if (j < count) begin
+          real pos;
+          pos = real'(u_dut.u_top.u_ictl.o_vec_seq) * LANES + real'(u_dut.u_top.u_ictl.o_base[j])
+              + real'(u_dut.u_top.u_ictl.o_mu[j]) / 65536.0;
+          if (ctl_switch_armed && ctl_last_ok) begin
+            real gap;
+            bit is_new;
+            gap = pos - ctl_last_pos;
+            is_new = (gap - ctl_last_new) ** 2 < (gap - ctl_last_old) ** 2;
+            if (is_new && !ctl_switch_seen) begin
+              ctl_switch_seen = 1'b1;
+              ctl_switch_at = ctl_instants - 1;
+              ctl_switch_lane = j;
+              ctl_switch_count++;
+            end else if (!is_new && ctl_switch_seen) begin
+              ctl_switch_flicker++;
+            end
+          end
+          ctl_last_pos = pos;
+          // the step that leads to the next instant is this placement's
+          ctl_last_old = s_old;
+          ctl_last_new = s_new;
+          ctl_last_ok = 1'b1;
+          if (((j & 1) ^ parity) == 0) begin
+            ctl_ontime_global[ctl_ontime%CTL_RING] = ctl_instants;
+            ctl_ontime++;
+          end
+          ctl_instants++;
+        end
+      end
+    end
+    if (u_dut.u_top.u_regs.i_dropout.active) ctl_last_ok = 1'b0;
+    ctl_corr_hist[3] = ctl_corr_hist[2];
+    ctl_corr_hist[2] = ctl_corr_hist[1];
+    ctl_corr_hist[1] = ctl_corr_hist[0];
+    ctl_corr_hist[0] = u_dut.u_top.u_ictl.i_corr;
+
+    // frame starts at the synchronizer output, in symbols since reset
+    if (u_dut.u_top.u_sync.o_valid) begin
+      for (int s = 0; s < WORD_SYMS; s++)
+        if (u_dut.u_top.u_sync.o_tags[s].sof) ctl_frame_starts.push_back(8 * ctl_sync_words + s);
+      if (ctl_frame_starts.size() > 64) void'(ctl_frame_starts.pop_front());
+      ctl_sync_words++;
+    end
+  end
+end
+
+// data symbols at the demapper and frames at the ports since reset, for the counters
+longint ctl_data_syms;
+longint ctl_port_frames_rst;
+longint ctl_port_aborts_rst;
+longint ctl_soft_frames_rst;
+longint ctl_dropouts_rst;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ctl_data_syms = 0;
+    ctl_port_frames_rst = 0;
+    ctl_port_aborts_rst = 0;
+    ctl_soft_frames_rst = 0;
+    ctl_dropouts_rst = 0;
+  end else begin
+    if (u_dut.u_top.u_demap.i_valid)
+      for (int s = 0; s < WORD_SYMS; s++)
+        if (u_dut.u_top.u_demap.i_tags[s].field == FLD_DATA) ctl_data_syms++;
+    if (llr_if.tvalid && llr_if.tready && llr_if.tlast) begin
+      ctl_port_frames_rst++;
+      if (llr_if.tuser[4]) ctl_port_aborts_rst++;
+    end
+    if (u_dut.u_top.o_soft_tvalid && u_dut.u_top.i_soft_tready && u_dut.u_top.o_soft_tlast)
+      ctl_soft_frames_rst++;
+    if (u_dut.u_top.u_regs.i_dropout.start) ctl_dropouts_rst++;
+  end
+end

@@ -1,0 +1,1004 @@
+// port-level frame check of the LLR stream, written for cut and dropped frames
+typedef struct {
+  logic [FRAME_ID_W-1:0] id;
+  int beats;
+  logic [255:0] data[$];
+} ctl_in_frame_t;
+ctl_in_frame_t ctl_in_frames[$];
+int ctl_port_frame;
+int ctl_port_beat;
+int ctl_port_fill;
+longint ctl_port_frames;
+longint ctl_port_aborts;
+longint ctl_port_cut_beats;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ctl_in_frames.delete();
+    ctl_port_frame = -1;
+    ctl_port_beat  = 0;
+  end else begin
+    if (u_dut.u_top.u_obuf.i_valid) begin
+      beat_info_t info;
+      info = u_dut.u_top.u_obuf.i_info;
+      if (info.first) begin
+        ctl_in_frame_t f;
+        f.data.delete();
+        f.id = info.frame_id;
+        f.beats = info.beats == 0 ? 1 : int'(info.beats);
+        f.data.push_back(256'(u_dut.u_top.u_obuf.i_data));
+        ctl_in_frames.push_back(f);
+        if (ctl_in_frames.size() > 12) begin
+          void'(ctl_in_frames.pop_front());
+          if (ctl_port_frame >= 0) ctl_port_frame--;
+        end
+      end else if (ctl_in_frames.size() != 0 && ctl_in_frames[$].id == info.frame_id) begin
+        // an aborted end marker becomes padding unless it is the last reserved beat
+        if (!(info.last && info.aborted)
+            || (ctl_in_frames[$].data.size() + 1 == ctl_in_frames[$].beats && info.count != 0))
+          ctl_in_frames[$].data.push_back(256'(u_dut.u_top.u_obuf.i_data));
+      end
+    end
+
+    if (llr_if.tvalid && llr_if.tready) begin
+      bit ok;
+      ok = 1'b1;
+      if (ctl_port_beat == 0) begin
+        // a frame on the port starts with the first beat of a recent frame
+        ctl_port_frame = -1;
+        ctl_port_fill  = 0;
+        foreach (ctl_in_frames[i])
+          if (ctl_port_frame < 0 && ctl_in_frames[i].data[0] == llr_if.tdata) ctl_port_frame = i;
+        ok = ctl_port_frame >= 0;
+        if (ok) begin
+          // frames before it are gone
+          repeat (ctl_port_frame) void'(ctl_in_frames.pop_front());
+          ctl_port_frame = 0;
+        end
+      end else if (ctl_port_frame >= 0) begin
+        if (ctl_port_beat < ctl_in_frames[ctl_port_frame].data.size() && ctl_port_fill == 0) begin
+          ok = ctl_in_frames[ctl_port_frame].data[ctl_port_beat] == llr_if.tdata;
+        end else begin
+          ok = llr_if.tdata == '0;
+          ctl_port_fill++;
+        end
+      end
+      if (ctl_port_frame >= 0 && !llr_if.tlast && llr_if.tuser[4]) ok = 1'b0;
+      ctl_port_beat++;
+      if (llr_if.tlast) begin
+        ctl_port_frames++;
+        if (ctl_port_frame >= 0) begin
+          ok = ok && ctl_port_beat == ctl_in_frames[ctl_port_frame].beats;
+          ok = ok && (ctl_port_fill == 0 || llr_if.tuser[4]);
+          if (llr_if.tuser[4]) begin
+            ctl_port_aborts++;
+            ctl_port_cut_beats += ctl_port_fill;
+          end
+          void'(ctl_in_frames.pop_front());
+        end
+        b_port.compare(ok, $sformatf(
+                       "cycle %0d frame ends after %0d beats (%0d zero), abort %0d, %0d reserved",
+                       cycle,
+                       ctl_port_beat,
+                       ctl_port_fill,
+                       llr_if.tuser[4],
+                       ctl_port_frame >= 0 ? ctl_in_frames.size() : -1
+                       ));
+        ctl_port_beat  = 0;
+        ctl_port_frame = -1;
+      end else if (!ok) begin
+        b_port.compare(1'b0, $sformatf(
+                       "cycle %0d beat %0d of a frame (user %h) differs from its input, %0d input beats, port data %h",
+                       cycle,
+                       ctl_port_beat - 1,
+                       llr_if.tuser,
+                       ctl_port_frame >= 0 ? ctl_in_frames[ctl_port_frame].data.size() : -1,
+                       llr_if.tdata[63:0]
+                       ));
+      end
+    end
+  end
+end
+
+task automatic ctl_defaults();
+  ctl_bnt = loop_bnt;
+  // long enough that the drain before the counter check is no dropout
+  ctl_dropout_limit = 65535;
+  ctl_zero_gain = 1'b0;
+  ctl_delay = 40.0;
+  ctl_measure = 1'b0;
+  ctl_soft_on = LANES == TM_LANES;
+  if (test_name inside {"ctrl_dropout", "ctrl_irq", "ctrl_random", "ctrl_reset"})
+    ctl_dropout_limit = 1000;
+  void'($value$plusargs("dropout_limit=%d", ctl_dropout_limit));
+  if ($test$plusargs("no_probes")) probes_on = 1'b0;
+endtask
+
+// frames at the port, with room for the timing loop to lock first
+task automatic ctl_frames(int frames, real lock_symbols);
+  longint target, limit;
+  target = llr_sink.frames + frames;
+  limit = longint'(frames) * ctl_frame_clocks + longint'(lock_symbols * ctl_sps_in / real'(LANES))
+      + 5000;
+  while (llr_sink.frames < target && limit > 0) begin
+    @(posedge clk);
+    limit--;
+  end
+  if (llr_sink.frames < target) begin
+    logic [31:0] lock;
+    apb.read(REG_LOCK, lock);
+    fail($sformatf("%0d frames expected at the LLR port, %0d seen, LOCK 0x%08h", frames,
+                   llr_sink.frames - (target - frames), lock));
+  end
+endtask
+
+task automatic ctl_irq_check(int bit_index, bit expected, string what);
+  logic [31:0] status;
+  apb.read(REG_IRQ_STATUS, status);
+  if (status[bit_index] !== expected)
+    fail($sformatf("IRQ_STATUS bit %0d is %0d after %s, %0d expected", bit_index,
+                   status[bit_index], what, expected));
+endtask
+
+// rate of the run from +baud (Mbaud) and +stages, frames clean and timing error measured
+task automatic ctl_test_rate();
+  real baud;
+  int stages, frames;
+  real limit;
+  baud   = 2400.0;
+  stages = 0;
+  frames = 6;
+  limit  = 0.01;
+  void'($value$plusargs("baud=%f", baud));
+  void'($value$plusargs("stages=%d", stages));
+  void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("timing_limit=%f", limit));
+  ctl_start(baud * 1e6, stages, esn0_db, ctl_bnt);
+  ctl_frames(3, 20000.0);
+  // the loop settles for 20 / B_L*T symbols before the measurement
+  while (real'(ctl_ontime) < 20.0 / ctl_bnt) @(posedge clk);
+  rdm_dpi_sb_clear();
+  ctl_measure_timing(frames, limit);
+  $display("%.4g Mbaud: %0d frames aborted at the port", baud, rdm_dpi_sb_get("aborted"));
+  check_clean($sformatf("%.4g Mbaud", baud), frames - 1);
+  begin
+    logic [31:0] lock;
+    apb.read(REG_LOCK, lock);
+    if (lock[1:0] != 2'b11 || lock[5:4] != 2'd2)
+      fail($sformatf("LOCK reads 0x%08h with clean frames flowing", lock));
+  end
+  ctl_check_counters();
+endtask
+
+// instants exactly on lane boundaries and at the vector edge, with the loop correction at zero
+task automatic ctl_test_corner();
+  real sps_list[2] = '{2.5, 4.0};
+  ctl_zero_gain = 1'b1;
+  foreach (sps_list[i]) begin
+    longint boundary_before;
+    real r;
+    // on-time instants at L + 2Hi in matched-filter samples, which are converter samples
+    // 24 earlier, so the channel delay puts the symbol peaks on them
+    r = real'(LANES - 24);
+    r = r - sps_list[i] * $floor(r / sps_list[i]);
+    ctl_delay = 40.0 + r;
+    boundary_before = ctl_boundary_instants;
+    ctl_start(CTL_CLOCK_HZ * real'(LANES) / sps_list[i], 0, 100.0, ctl_bnt);
+    ctl_frames(3, 2000.0);
+    rdm_dpi_sb_clear();
+    // enough words for the synchronizer's position counter to wrap
+    ctl_frames(i == 0 ? 32 : 4, 0.0);
+    check_clean($sformatf("step %.2f", sps_list[i] / 2.0), i == 0 ? 31 : 3);
+    $display("step %.2f: %0d instants exactly on a lane boundary", sps_list[i] / 2.0,
+             ctl_boundary_instants - boundary_before);
+    if (ctl_boundary_instants == boundary_before) fail("no instant landed exactly on a lane boundary");
+  end
+  if (ctl_last_lane_instants == 0) fail("no instant in the last lane");
+endtask
+
+// sample index at which symbol pos of the first frame after the given sample starts
+function automatic real ctl_frame_sample(real after, int pos);
+  longint frame;
+  real period, start;
+  period = rdm_ctrl_symbol_period();
+  frame = longint'((after - rdm_ctrl_symbol_time(0)) / (period * rdm_dpi_frame_length())) + 1;
+  return rdm_ctrl_symbol_time(frame * rdm_dpi_frame_length() + pos);
+endfunction
+
+// the converter stops for the given number of clocks from the vector that holds sample t,
+// and the samples of that time are lost as on a real link
+task automatic ctl_dropout_at(real t, int clocks);
+  while (real'(rdm_dpi_samples()) + real'(LANES) < t) @(posedge clk);
+  smp.hold_low = 1'b1;
+  repeat (clocks) begin
+    @(posedge clk);
+    for (int l = 0; l < LANES; l++) begin
+      int re, im;
+      rdm_dpi_sample(re, im);
+    end
+  end
+  smp.hold_low = 1'b0;
+endtask
+
+function automatic int ctl_field_pos(string where);
+  int spacing;
+  spacing = 32 * (pilot_code + 1);
+  case (where)
+    "uw": return uw_len - 2;
+    "hdr": return uw_len + 48;
+    "pilot": return uw_len + 96 + spacing + 16;
+    "data_end": return uw_len + 96 + data_len + (pilot_en ? 32 * ((data_len - 1) / spacing) : 0) - 4;
+    default: return uw_len + 96 + spacing / 2;
+  endcase
+endfunction
+
+// dropouts in each field, during a stall, and after a frame received whole (R1)
+task automatic ctl_test_dropout();
+  string list[$];
+  string where;
+  logic [31:0] cnt_before, cnt_after, abort_before, abort_after, status;
+  real baud;
+  int stages, gap;
+  baud = LANES == TM_LANES ? 600.0 : 2400.0;
+  stages = 0;
+  gap = 3000;
+  void'($value$plusargs("baud=%f", baud));
+  void'($value$plusargs("stages=%d", stages));
+  void'($value$plusargs("gap=%d", gap));
+  if ($value$plusargs("where=%s", where)) list.push_back(where);
+  else list = '{"uw", "hdr", "data", "pilot", "stall", "data_end"};
+  obuf_check_on = 1'b0;
+  ctl_start(baud * 1e6, stages, esn0_db, ctl_bnt);
+  ctl_frames(4, 20000.0);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << IRQ_DROPOUT);
+  foreach (list[i]) begin
+    real t;
+    longint frames_before;
+    if (list[i] == "pilot" && !pilot_en) begin
+      fail("dropout in a pilot block needs +pilot_en=1");
+      continue;
+    end
+    rdm_dpi_sb_clear();
+    read_counter(CNT_DROPOUT, cnt_before);
+    read_counter(CNT_OBUF_FRAME_ABORT, abort_before);
+    apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+    t = ctl_frame_sample(real'(rdm_dpi_samples()), ctl_field_pos(list[i]));
+    frames_before = llr_sink.frames;
+    if (list[i] == "stall") begin
+      // output held through the dropout and past the buffer limit
+      fork
+        begin
+          while (real'(rdm_dpi_samples()) + 4 * ctl_frame_clocks * LANES < t) @(posedge clk);
+          llr_sink.stall(gap + 2 * int'(ctl_frame_clocks));
+        end
+      join_none
+    end
+    ctl_dropout_at(t, gap);
+    @(negedge clk);
+    if (u_dut.o_irq !== 1'b1) fail($sformatf("dropout in %s raised no interrupt", list[i]));
+    @(posedge clk);
+    ctl_frames(4, 20000.0);
+    read_counter(CNT_DROPOUT, cnt_after);
+    read_counter(CNT_OBUF_FRAME_ABORT, abort_after);
+    apb.read(REG_IRQ_STATUS, status);
+    $display("dropout in %s: %0d frames out, %0d aborted at the port (counter %0d), %0d matched with %0d bit errors, %0d unmatched, %0d structure errors",
+             list[i], llr_sink.frames - frames_before, rdm_dpi_sb_get("aborted"),
+             abort_after - abort_before, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("bit_errors"),
+             rdm_dpi_sb_get("unmatched"), rdm_dpi_sb_get("structure_errors"));
+    if (cnt_after - cnt_before != 1)
+      fail($sformatf("dropout in %s counted %0d times", list[i], cnt_after - cnt_before));
+    if (!status[IRQ_DROPOUT]) fail($sformatf("dropout in %s left IRQ_STATUS.DROPOUT clear", list[i]));
+    if (longint'(abort_after - abort_before) != rdm_dpi_sb_get("aborted"))
+      fail($sformatf("dropout in %s: %0d aborted frames at the port, counter %0d", list[i],
+                     rdm_dpi_sb_get("aborted"), abort_after - abort_before));
+    // before its data the frame in reception is not admitted, and the frame before it ended
+    // whole ahead of the gap
+    if (rdm_dpi_sb_get("aborted") > ((list[i] == "uw" || list[i] == "hdr") ? 0 : 1))
+      fail($sformatf("dropout in %s aborted %0d frames, %0d zero beats added", list[i],
+                     rdm_dpi_sb_get("aborted"), ctl_port_cut_beats));
+    if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0
+        || rdm_dpi_sb_get("bit_errors") != 0)
+      fail($sformatf("dropout in %s: a frame after it is spliced, damaged or partial", list[i]));
+    if (rdm_dpi_sb_get("frames") < 3) fail($sformatf("no re-acquisition after the dropout in %s", list[i]));
+    rdm_dpi_sb_cut();
+  end
+  ctl_r1();
+endtask
+
+// R1: frame E ends before the dropout and leaves whole, frame F is cut, nothing is spliced
+task automatic ctl_r1();
+  real t;
+  longint frame_e, clean_at_gap, clean_after_gap;
+  logic [31:0] abort_before, abort_after, drop_before, drop_after;
+  rdm_dpi_sb_clear();
+  ctl_frames(2, 0.0);
+  read_counter(CNT_OBUF_FRAME_ABORT, abort_before);
+  read_counter(CNT_OBUF_FRAME_DROP, drop_before);
+  t = ctl_frame_sample(real'(rdm_dpi_samples()), uw_len + 96 + data_len / 3);
+  frame_e = longint'((t - rdm_ctrl_symbol_time(0)) / (rdm_ctrl_symbol_period() * rdm_dpi_frame_length())) - 1;
+  // frame E is still in the chain when the gap starts, and the flush pushes it out whole
+  while (real'(rdm_dpi_samples()) + real'(LANES) < t) @(posedge clk);
+  clean_at_gap = rdm_dpi_sb_get("frames");
+  ctl_dropout_at(t, 3000);
+  clean_after_gap = rdm_dpi_sb_get("frames");
+  ctl_frames(4, 20000.0);
+  read_counter(CNT_OBUF_FRAME_ABORT, abort_after);
+  read_counter(CNT_OBUF_FRAME_DROP, drop_after);
+  $display("R1: frame E %0d, %0d clean frames left during the gap, %0d matched in all with %0d bit errors, %0d unmatched, %0d structure errors, %0d aborted, abort counter %0d, drop counter %0d",
+           frame_e, clean_after_gap - clean_at_gap, rdm_dpi_sb_get("frames"),
+           rdm_dpi_sb_get("bit_errors"), rdm_dpi_sb_get("unmatched"),
+           rdm_dpi_sb_get("structure_errors"), rdm_dpi_sb_get("aborted"),
+           abort_after - abort_before, drop_after - drop_before);
+  if (clean_after_gap == clean_at_gap) fail("R1: frame E did not leave whole during the gap");
+  if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0
+      || rdm_dpi_sb_get("bit_errors") != 0)
+    fail("R1: a frame around the dropout is spliced, damaged or partial");
+  if (rdm_dpi_sb_get("aborted") + longint'(drop_after - drop_before) > 1)
+    fail("R1: more than frame F was cut");
+endtask
+
+// the soft stream's ready is forced between edges, so that no flop and no assertion sees it
+// change on an edge
+task automatic ctl_soft_ready(bit ready);
+  if (LANES != TM_LANES) return;
+  @(negedge clk);
+  if (!ready) force u_dut.u_top.i_soft_tready = 1'b0;
+  else release u_dut.u_top.i_soft_tready;
+  @(posedge clk);
+endtask
+
+// stalls at the buffer limit at the top beat rate, then stalls that must drop whole frames
+task automatic ctl_test_stall();
+  logic [31:0] drops_before, drops_after, soft_before, soft_after;
+  longint lost;
+  real baud;
+  bit soft_stream;
+  baud = LANES == TM_LANES ? 600.0 : 2400.0;
+  void'($value$plusargs("baud=%f", baud));
+  soft_stream = LANES == TM_LANES;
+  ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
+  ctl_frames(4, 20000.0);
+  rdm_dpi_sb_clear();
+  read_counter(CNT_OBUF_FRAME_DROP, drops_before);
+  read_counter(CNT_SOFT_DROP, soft_before);
+
+  // 256-clock stalls, at a frame's first beat and at random points
+  for (int i = 0; i < 8; i++) begin
+    if (i % 2 == 0) begin
+      longint limit;
+      limit = 2 * ctl_frame_clocks;
+      while (!(u_dut.u_top.u_obuf.i_valid && u_dut.u_top.u_obuf.i_info.first) && limit > 0) begin
+        @(posedge clk);
+        limit--;
+      end
+      if (limit == 0) fail("no frame reached the output buffer for the stall");
+    end else begin
+      repeat ($urandom_range(1, int'(ctl_frame_clocks))) @(posedge clk);
+    end
+    // ready low on exactly 256 edges in both streams
+    llr_sink.stall(256);
+    ctl_soft_ready(1'b0);
+    repeat (LANES == TM_LANES ? 255 : 256) @(posedge clk);
+    ctl_soft_ready(1'b1);
+    repeat (1600) @(posedge clk);
+  end
+  ctl_frames(2, 0.0);
+  read_counter(CNT_OBUF_FRAME_DROP, drops_after);
+  read_counter(CNT_SOFT_DROP, soft_after);
+  $display("256-clock stalls: %0d LLR frames dropped, %0d soft frames dropped", drops_after - drops_before,
+           soft_after - soft_before);
+  if (drops_after != drops_before) fail("a 256-clock stall dropped an LLR frame");
+  if (soft_stream && soft_after != soft_before) fail("a 256-clock stall dropped a soft frame");
+  check_clean("256-clock stalls", 4);
+
+  // stalls past the buffer drop whole frames and count them
+  for (int i = 0; i < 3; i++) begin
+    int len;
+    longint frames_before;
+    len = 512 + i * int'(2 * ctl_frame_clocks);
+    rdm_dpi_sb_clear();
+    read_counter(CNT_OBUF_FRAME_DROP, drops_before);
+    read_counter(CNT_SOFT_DROP, soft_before);
+    llr_sink.stall(len);
+    ctl_soft_ready(1'b0);
+    repeat (len) @(posedge clk);
+    ctl_soft_ready(1'b1);
+    ctl_frames(4, 0.0);
+    read_counter(CNT_OBUF_FRAME_DROP, drops_after);
+    read_counter(CNT_SOFT_DROP, soft_after);
+    lost = rdm_dpi_sb_get("lost");
+    $display("stall of %0d clocks: %0d LLR frames dropped (%0d missing at the port), %0d soft frames dropped",
+             len, drops_after - drops_before, lost, soft_after - soft_before);
+    if (rdm_dpi_sb_get("structure_errors") != 0) fail("partial frame after a long stall");
+    if (longint'(drops_after - drops_before) != lost)
+      fail("dropped frames differ from the frames missing at the port");
+    if (i > 0 && drops_after == drops_before) fail("a stall of two frames dropped nothing");
+    if (soft_stream && i > 0 && soft_after == soft_before) fail("a stall of two frames dropped no soft frame");
+  end
+  $display("soft stream: %0d beats, %0d frames checked, %0d aborted", ctl_soft_beats,
+           ctl_soft_frames, ctl_soft_aborts);
+  if (soft_stream && ctl_soft_frames == 0) fail("no soft frame checked");
+  ctl_check_counters();
+endtask
+
+// capture words as the register file receives them, and the edge of each arming write
+typedef struct {
+  sym_t [WORD_SYMS-1:0] syms;
+  logic [WORD_SYMS-1:0] sof;
+} ctl_cap_word_t;
+ctl_cap_word_t ctl_cap_log[$];
+bit ctl_cap_logging;
+bit ctl_cap_armed_now;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ctl_cap_logging = 1'b0;
+  end else begin
+    if (ctl_cap_logging && u_dut.u_top.u_regs.i_cap_valid && ctl_cap_log.size() < 2 * CAP_SYMS) begin
+      ctl_cap_word_t w;
+      w.syms = u_dut.u_top.u_regs.i_cap_syms;
+      for (int s = 0; s < WORD_SYMS; s++) w.sof[s] = u_dut.u_top.u_regs.i_cap_tags[s].sof;
+      ctl_cap_log.push_back(w);
+    end
+    // the write that completes on this edge arms the capture, words from the next edge on count
+    if (apb_if.psel && apb_if.penable && apb_if.pready && apb_if.pwrite
+        && apb_if.paddr == ADDR_CAP_CTRL && apb_if.pwdata[0] && apb_if.pstrb[0]) begin
+      ctl_cap_log.delete();
+      ctl_cap_logging = 1'b1;
+    end
+  end
+end
+
+// one APB access, with its length in clocks from the setup phase to completion
+task automatic ctl_access(bit write, logic [15:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+                          output bit err, output int clocks);
+  longint start;
+  start = cycle;
+  apb.access(write, addr, wdata, write ? 4'hF : 4'h0, rdata, err);
+  clocks = int'(cycle - start);
+endtask
+
+// capture against the logged words, from word first and lane offset
+task automatic ctl_capture_compare(int first, string what);
+  logic [31:0] data;
+  bit err;
+  int clocks, bad, wait_bad;
+  bad = 0;
+  wait_bad = 0;
+  if (ctl_cap_log.size() < first + CAP_SYMS / WORD_SYMS) begin
+    fail($sformatf("%s: %0d words logged, %0d needed", what, ctl_cap_log.size(),
+                   first + CAP_SYMS / WORD_SYMS));
+    return;
+  end
+  for (int n = 0; n < CAP_SYMS; n++) begin
+    sym_t want;
+    ctl_access(1'b0, ADDR_CAP_DATA + 16'(4 * n), '0, data, err, clocks);
+    want = ctl_cap_log[first+n/WORD_SYMS].syms[n%WORD_SYMS];
+    if (err || data !== {want.re, want.im}) begin
+      bad++;
+      if (bad <= 4)
+        $display("%s: symbol %0d reads 0x%08h err %0d, 0x%04h%04h expected", what, n, data, err,
+                 want.re, want.im);
+    end
+    if (clocks != 3) wait_bad++;
+  end
+  b_capture.compare(bad == 0, $sformatf("%s: %0d of %0d symbols differ", what, bad, CAP_SYMS));
+  b_capture.compare(wait_bad == 0, $sformatf("%s: %0d reads without exactly one wait state",
+                                             what, wait_bad));
+  $display("%s: %0d symbols read back, %0d differ", what, CAP_SYMS, bad);
+endtask
+
+task automatic ctl_capture_wait(string what, output logic [31:0] status);
+  int rows_prev, clocks;
+  logic [31:0] data;
+  bit err;
+  bit seen_error;
+  rows_prev = 0;
+  seen_error = 1'b0;
+  for (int i = 0; i < 4000; i++) begin
+    apb.read(ADDR_CAP_STATUS, status);
+    if (status[1]) break;
+    if (int'(status[24:16]) < rows_prev) fail($sformatf("%s: ROWS went back", what));
+    rows_prev = int'(status[24:16]);
+    // the window is closed while the capture fills
+    if (!seen_error && status[0] && !status[2] && rows_prev > 10) begin
+      ctl_access(1'b0, ADDR_CAP_DATA + 16'h40, '0, data, err, clocks);
+      if (!err || data !== '0 || clocks != 2)
+        fail($sformatf("%s: read while filling gave err %0d data 0x%08h in %0d clocks", what, err,
+                       data, clocks));
+      seen_error = 1'b1;
+    end
+    repeat (8) @(posedge clk);
+  end
+  if (!status[1]) fail($sformatf("%s: capture not available, CAP_STATUS 0x%08h", what, status));
+  if (!seen_error) fail($sformatf("%s: no read made while the capture filled", what));
+  if (status[0] || status[2] || status[24:16] != 0)
+    fail($sformatf("%s: CAP_STATUS 0x%08h once done", what, status));
+endtask
+
+task automatic ctl_test_capture();
+  logic [31:0] status, data;
+  bit err;
+  int clocks, first;
+  ctl_start(LANES == TM_LANES ? 600.0e6 : 2400.0e6, 0, esn0_db, ctl_bnt);
+  ctl_frames(3, 20000.0);
+
+  // nothing to read before a capture
+  apb.check(ADDR_CAP_STATUS, 32'h0);
+  ctl_access(1'b0, ADDR_CAP_DATA, '0, data, err, clocks);
+  if (!err || data !== '0 || clocks != 2)
+    fail($sformatf("capture read before any capture: err %0d data 0x%08h, %0d clocks", err, data,
+                   clocks));
+  apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+  apb.write(REG_IRQ_ENABLE, 32'h0);
+
+  // armed at once
+  apb.write(ADDR_CAP_CTRL, 32'h1);
+  ctl_capture_wait("capture at once", status);
+  ctl_irq_check(IRQ_CAPTURE_DONE, 1'b1, "a capture");
+  ctl_cap_logging = 1'b0;
+  ctl_capture_compare(0, "capture at once");
+
+  // armed at a frame start
+  apb.write(ADDR_CAP_CTRL, 32'h3);
+  apb.read(ADDR_CAP_STATUS, status);
+  if (!status[0]) fail($sformatf("CAP_STATUS 0x%08h after arming at a frame start", status));
+  ctl_capture_wait("capture at a frame start", status);
+  ctl_cap_logging = 1'b0;
+  first = -1;
+  foreach (ctl_cap_log[i]) if (first < 0 && ctl_cap_log[i].sof != 0) first = i;
+  if (first < 0) begin
+    fail("no frame start in the logged words");
+  end else begin
+    int lane;
+    lane = 0;
+    for (int s = WORD_SYMS - 1; s >= 0; s--) if (ctl_cap_log[first].sof[s]) lane = s;
+    if (int'(status[6:4]) != lane)
+      fail($sformatf("SOF_LANE %0d, frame start in lane %0d", status[6:4], lane));
+    ctl_capture_compare(first, "capture at a frame start");
+  end
+
+  // a new arming discards the capture, and a reset in mid-capture leaves it idle
+  apb.write(ADDR_CAP_CTRL, 32'h1);
+  ctl_access(1'b0, ADDR_CAP_DATA, '0, data, err, clocks);
+  if (!err) fail("capture window readable after a new arming");
+  repeat (200) @(posedge clk);
+  ctl_reset_first_cycle("capture filling", ADDR_CAP_STATUS, 32'h0);
+  ctl_access(1'b0, ADDR_CAP_DATA, '0, data, err, clocks);
+  if (!err) fail("capture window readable after a reset in mid-capture");
+  ctl_program();
+  rdm_dpi_sb_clear();
+  ctl_frames(4, 20000.0);
+  check_clean("after the capture reset", 2);
+endtask
+
+// reset in mid-traffic, then an APB read and a sample vector in the first cycle after it
+task automatic ctl_reset_first_cycle(string what, logic [15:0] addr, logic [31:0] expected);
+  logic [31:0] data;
+  bit err;
+  rst_n <= 1'b0;
+  repeat (4) @(posedge clk);
+  // the converter runs again from the last reset cycle, so a vector is there in the first
+  smp.enable = 1'b1;
+  smp.hold_low = 1'b0;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  rdm_dpi_sb_cut();
+  fork
+    apb.access(1'b0, addr, '0, 4'h0, data, err);
+    begin
+      @(posedge clk);
+      if (!smp_if.valid) fail($sformatf("%s: no sample vector in the first cycle after reset", what));
+    end
+  join
+  if (err || data !== expected)
+    fail($sformatf("%s: read of 0x%04h in the first cycle after reset gave 0x%08h err %0d", what,
+                   addr, data, err));
+endtask
+
+// each interrupt source raised while masked, then enabled and cleared
+task automatic ctl_irq_source(int bit_index, string what, bit recurring);
+  logic [31:0] status;
+  apb.read(REG_IRQ_STATUS, status);
+  if (!status[bit_index]) begin
+    fail($sformatf("interrupt %s: IRQ_STATUS bit %0d not set (0x%08h)", what, bit_index, status));
+    return;
+  end
+  // o_irq is sampled between edges, after the edge that wrote a register
+  @(negedge clk);
+  if (u_dut.o_irq !== 1'b0) fail($sformatf("interrupt %s: o_irq high while masked", what));
+  apb.write(REG_IRQ_ENABLE, 32'h1 << bit_index);
+  @(negedge clk);
+  if (u_dut.o_irq !== 1'b1) fail($sformatf("interrupt %s: o_irq low once enabled", what));
+  apb.write(REG_IRQ_STATUS, 32'h1 << bit_index);
+  apb.read(REG_IRQ_STATUS, status);
+  @(negedge clk);
+  if (!recurring && status[bit_index]) fail($sformatf("interrupt %s: bit not cleared", what));
+  if (!recurring && u_dut.o_irq !== 1'b0) fail($sformatf("interrupt %s: o_irq high after the clear", what));
+  apb.write(REG_IRQ_ENABLE, 32'h0);
+  @(negedge clk);
+  if (u_dut.o_irq !== 1'b0) fail($sformatf("interrupt %s: o_irq high once masked again", what));
+  @(posedge clk);
+  $display("interrupt %s (bit %0d): set, masked, enabled and cleared", what, bit_index);
+endtask
+
+task automatic ctl_test_irq();
+  logic [31:0] status;
+  bit ok;
+  ctl_start(LANES == TM_LANES ? 600.0e6 : 2400.0e6, 0, esn0_db, ctl_bnt);
+  apb.write(REG_IRQ_ENABLE, 32'h0);
+  ctl_frames(4, 20000.0);
+  ctl_irq_source(IRQ_TIMING_LOCK, "timing lock", 1'b0);
+  ctl_irq_source(IRQ_FRAME_LOCK, "frame lock", 1'b0);
+  ctl_irq_source(14, "MER done", 1'b1);
+
+  // commit done
+  apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+  ctl_commit_wait(4 * ctl_frame_clocks + 5000, ok);
+  if (!ok) fail("commit in lock did not complete");
+  ctl_irq_source(IRQ_COMMIT_DONE, "commit done", 1'b0);
+
+  // dropout, frame loss and the aborted frame, cut at its end so that it was admitted
+  apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+  ctl_dropout_at(ctl_frame_sample(real'(rdm_dpi_samples()), ctl_field_pos("data_end")), 3000);
+  ctl_frames(3, 20000.0);
+  ctl_irq_source(IRQ_DROPOUT, "dropout", 1'b0);
+  ctl_irq_source(IRQ_FRAME_LOSS, "frame loss", 1'b0);
+  ctl_irq_source(IRQ_OBUF_ABORT, "aborted frame", 1'b0);
+
+  // a stall past the buffer
+  apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+  llr_sink.stall(int'(3 * ctl_frame_clocks));
+  ctl_frames(3, 0.0);
+  ctl_irq_source(IRQ_OBUF_DROP, "frame dropped at the buffer", 1'b0);
+  ctl_irq_source(IRQ_FRAME_DROP, "frame dropped", 1'b0);
+
+  // capture done
+  apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+  apb.write(ADDR_CAP_CTRL, 32'h1);
+  begin
+    logic [31:0] cap;
+    int polls;
+    polls = 0;
+    do begin
+      repeat (64) @(posedge clk);
+      apb.read(ADDR_CAP_STATUS, cap);
+      polls++;
+    end while (!cap[1] && polls < 4000);
+  end
+  ctl_irq_source(IRQ_CAPTURE_DONE, "capture done", 1'b0);
+
+  // a header that disagrees with the committed modulation
+  apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+  apb.write(REG_FRAME_MODE, {11'h0, 5'(pilot_code), 7'h0, 1'(pilot_en), 6'h0, 2'(MOD_8PSK)});
+  ctl_commit_wait(4 * ctl_frame_clocks + 5000, ok);
+  repeat (4 * ctl_frame_clocks) @(posedge clk);
+  ctl_irq_source(5, "header mismatch", 1'b1);
+
+  // saturation from a converter level far above full scale
+  apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+  smp.enable = 1'b0;
+  rdm_dpi_chan_set("level", 4096.0);
+  rdm_dpi_start();
+  smp.enable = 1'b1;
+  repeat (2000) @(posedge clk);
+  ctl_irq_source(IRQ_SATURATION, "saturation", 1'b1);
+  $display("not raised here: HDR_FAIL, TIMING_SLIP, SLIP_DROP, CYCLE_SLIP, UW_MISS, TIMING_LOSS");
+  apb.read(REG_IRQ_STATUS, status);
+  if (status[31:IRQ_BITS] != 0) fail($sformatf("IRQ_STATUS 0x%08h has bits above %0d", status, IRQ_BITS - 1));
+endtask
+
+// resets while a capture fills, a commit is in flight, a dropout is under way and the output
+// is stalled
+task automatic ctl_test_reset();
+  string cases[4] = '{"capture", "commit", "dropout", "stall"};
+  ctl_start(LANES == TM_LANES ? 600.0e6 : 2400.0e6, 0, esn0_db, ctl_bnt);
+  foreach (cases[i]) begin
+    logic [31:0] status;
+    ctl_frames(4, 20000.0);
+    case (cases[i])
+      "capture": begin
+        apb.write(ADDR_CAP_CTRL, 32'h1);
+        repeat (300) @(posedge clk);
+        ctl_reset_first_cycle("reset while a capture fills", ADDR_CAP_STATUS, 32'h0);
+      end
+      "commit": begin
+        apb.write(REG_ICTL_STEP_LO, 32'h3333_3334);
+        apb.write(REG_CTRL, CTRL_COMMIT);
+        repeat (2) @(posedge clk);
+        apb.read(REG_COMMIT_STATUS, status);
+        if (status[0] == 1'b0 && status[COMMIT_IN_FLIGHT_BIT] == 1'b0)
+          fail($sformatf("commit in lock shows neither pending nor in flight (0x%08h)", status));
+        ctl_reset_first_cycle("reset while a commit is in flight", REG_COMMIT_STATUS, 32'h0);
+        apb.check(REG_ICTL_STEP_LO, 32'h3333_3333);
+      end
+      "dropout": begin
+        // the converter stays silent past the limit, and the reset comes during the dropout
+        smp.hold_low = 1'b1;
+        repeat (2500) begin
+          @(posedge clk);
+          for (int l = 0; l < LANES; l++) begin
+            int re, im;
+            rdm_dpi_sample(re, im);
+          end
+        end
+        ctl_reset_first_cycle("reset during a dropout", ADDR_DROPOUT, 32'd4096);
+      end
+      "stall": begin
+        llr_sink.stall(3000);
+        repeat (1000) @(posedge clk);
+        ctl_reset_first_cycle("reset while the output is stalled", REG_OBUF_LEVEL, 32'h0);
+        llr_sink.stall(0);
+      end
+    endcase
+    ctl_program();
+    rdm_dpi_sb_clear();
+    ctl_frames(5, 20000.0);
+    check_clean($sformatf("after the reset with %s", cases[i]), 3);
+  end
+endtask
+
+// random formats, rates, stalls and dropouts on a fixed seed
+task automatic ctl_test_random();
+  int segments;
+  longint unsigned uw_table[3] = '{64'h1ACFFC1D, 64'hEB90, 64'h034776C7272895B0};
+  int uw_len_table[3] = '{32, 16, 64};
+  real baud_gw[5] = '{2400.0, 1200.0, 900.0, 600.0, 300.0};
+  real baud_tm[5] = '{600.0, 450.0, 300.0, 200.0, 150.0};
+  segments = 3;
+  void'($value$plusargs("segments=%d", segments));
+  obuf_check_on = 1'b0;
+  for (int g = 0; g < segments; g++) begin
+    int u, stages, events;
+    real baud, sps;
+    logic [31:0] drops_before, drops_after;
+    u = $urandom(seed + g) % 3;
+    uw = uw_table[u];
+    uw_len = uw_len_table[u];
+    data_len = $urandom_range(200, 2048);
+    pilot_en = $urandom_range(0, 1);
+    pilot_code = $urandom_range(0, 31);
+    baud = LANES == TM_LANES ? baud_tm[$urandom_range(0, 4)] : baud_gw[$urandom_range(0, 4)];
+    sps = CTL_CLOCK_HZ * real'(LANES) / (baud * 1e6);
+    stages = 0;
+    while (sps / real'(1 << stages) > 4.8) stages++;
+    if (stages > 0 && sps / real'(1 << stages) < 2.4) stages--;
+    $display("segment %0d: uw %0d, data %0d, pilots %0d code %0d, %.1f Mbaud, decimation %0d", g,
+             uw_len, data_len, pilot_en, pilot_code, baud, 1 << stages);
+    ctl_start(baud * 1e6, stages, esn0_db, ctl_bnt);
+    ctl_frames(3, 20000.0);
+    rdm_dpi_sb_clear();
+    read_counter(CNT_OBUF_FRAME_DROP, drops_before);
+    events = $urandom_range(2, 4);
+    for (int e = 0; e < events; e++) begin
+      int kind;
+      kind = $urandom_range(0, 2);
+      if (kind == 0) begin
+        llr_sink.stall($urandom_range(16, 256));
+        repeat ($urandom_range(1500, 3000)) @(posedge clk);
+      end else if (kind == 1) begin
+        llr_sink.stall($urandom_range(300, 3 * int'(ctl_frame_clocks)));
+        ctl_frames(2, 0.0);
+      end else begin
+        ctl_dropout_at(ctl_frame_sample(real'(rdm_dpi_samples()), $urandom_range(0, rdm_dpi_frame_length() - 1)),
+                       $urandom_range(ctl_dropout_limit + 10, 3 * ctl_dropout_limit));
+        ctl_frames(3, 20000.0);
+      end
+    end
+    ctl_frames(3, 0.0);
+    read_counter(CNT_OBUF_FRAME_DROP, drops_after);
+    $display("segment %0d: %0d frames clean, %0d aborted, %0d dropped at the buffer, %0d unmatched, %0d structure errors, %0d bit errors",
+             g, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("aborted"), drops_after - drops_before,
+             rdm_dpi_sb_get("unmatched"), rdm_dpi_sb_get("structure_errors"),
+             rdm_dpi_sb_get("bit_errors"));
+    if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0
+        || rdm_dpi_sb_get("bit_errors") != 0)
+      fail($sformatf("segment %0d: damaged, spliced or partial frame", g));
+    ctl_check_counters();
+  end
+endtask
+
+// instant number of the frame start that a committed switch must hit, by its distance from
+// the request in symbols
+function automatic longint ctl_frame_instant(longint symbol);
+  if (symbol < 0 || symbol >= ctl_ontime || ctl_ontime - symbol >= CTL_RING) return -1;
+  return ctl_ontime_global[symbol%CTL_RING];
+endfunction
+
+// one committed step change in lock, requested lead symbols before a frame start
+task automatic ctl_commit_step(real h_new, int lead, string what, output bit in_vector);
+  logic [33:0] step;
+  longint request_symbol, target, frame_start, limit;
+  int distance;
+  bit ok;
+  real t;
+  step = ctl_step_value(2.0 * h_new);
+  apb.write(REG_ICTL_STEP_LO, step[31:0]);
+  apb.write(REG_ICTL_STEP_HI, {30'h0, step[33:32]});
+  ctl_switch_seen = 1'b0;
+  ctl_switch_armed = 1'b1;
+  ctl_h_new = h_new;
+
+  // request timed against a frame start in symbols at the controller, predicted from the
+  // last start seen at the synchronizer
+  if (ctl_frame_starts.size() == 0) begin
+    fail($sformatf("%s: no frame start seen", what));
+    return;
+  end
+  target = ctl_frame_starts[$];
+  while (target - lead < ctl_ontime + 8) target += rdm_dpi_frame_length();
+  while (ctl_ontime < target - lead) @(posedge clk);
+  request_symbol = ctl_ontime;
+  ctl_commit_wait(6 * ctl_frame_clocks + 5000, ok);
+  if (!ok) fail($sformatf("%s: commit in lock not done within six frames", what));
+  limit = 4 * ctl_frame_clocks;
+  while (!ctl_switch_seen && limit > 0) begin
+    @(posedge clk);
+    limit--;
+  end
+  ctl_switch_armed = 1'b0;
+  if (!ctl_switch_seen) begin
+    fail($sformatf("%s: the step never changed", what));
+    return;
+  end
+
+  // the switch instant against the frame starts seen at the synchronizer
+  target = -1;
+  frame_start = -1;
+  repeat (2 * ctl_frame_clocks) @(posedge clk);
+  foreach (ctl_frame_starts[i]) begin
+    longint g;
+    g = ctl_frame_instant(ctl_frame_starts[i]);
+    if (g >= 0 && g - ctl_switch_at <= 1 && ctl_switch_at - g <= 1) begin
+      target = g;
+      frame_start = ctl_frame_starts[i];
+    end
+  end
+  distance = frame_start < 0 ? -1 : int'(frame_start - request_symbol);
+  in_vector = ctl_switch_lane > 0 && ctl_switch_lane < LANES - 1;
+  $display("%s: switch after instant %0d (lane %0d), frame start at instant %0d, %0d symbols after the request, %0d steps back",
+           what, ctl_switch_at, ctl_switch_lane, target, distance, ctl_switch_flicker);
+  if (target < 0) fail($sformatf("%s: the step changed away from every frame start", what));
+  else if (ctl_switch_at != target + CTL_SWITCH_OFFSET)
+    fail($sformatf("%s: switch after instant %0d, frame start at %0d", what, ctl_switch_at, target));
+  if (ctl_switch_flicker != 0) fail($sformatf("%s: the old step came back", what));
+  // the synchronizer may have armed the next frames already, so up to two later starts
+  if (frame_start >= 0 && (distance < CTL_MIN_LEAD - 24
+                           || distance >= CTL_MIN_LEAD + 3 * rdm_dpi_frame_length()))
+    fail($sformatf("%s: switched %0d symbols after the request, lead %0d symbols", what,
+                   distance, CTL_MIN_LEAD));
+  ctl_switch_flicker = 0;
+  ctl_h_old = h_new;
+endtask
+
+// rate changes committed in lock, with and without a change of decimation
+task automatic ctl_test_commit();
+  real h;
+  bit in_vector, any_inside;
+  logic [31:0] status, drops;
+  string cases[$];
+  string only;
+  if ($value$plusargs("case=%s", only)) cases.push_back(only);
+  else cases = '{"rate", "decim"};
+  foreach (cases[c]) begin
+    if (cases[c] == "rate") begin
+      ctl_start(LANES == TM_LANES ? 600.0e6 : 2400.0e6, 0, esn0_db, ctl_bnt);
+      ctl_frames(4, 20000.0);
+      rdm_dpi_sb_clear();
+      h = ctl_sps / 2.0;
+      ctl_h_old = h;
+      any_inside = 1'b0;
+      // steps 2^-13 apart, far enough to tell apart through the truncated mu
+      for (int i = 0; i < 6; i++) begin
+        int lead;
+        lead = i < 3 ? 3 * rdm_dpi_frame_length() / 4 : $urandom_range(4, CTL_MIN_LEAD - 1);
+        ctl_commit_step(i % 2 == 0 ? h + 2.0 ** -13 : h, lead,
+                        $sformatf("commit %0d, requested %0d symbols ahead", i, lead), in_vector);
+        any_inside |= in_vector;
+      end
+      if (!any_inside) fail("no switch instant fell inside a vector");
+
+      // back-to-back requests, the second waits for the first
+      apb.write(REG_CTRL, CTRL_COMMIT);
+      repeat (2) @(posedge clk);
+      apb.read(REG_COMMIT_STATUS, status);
+      if (status[COMMIT_IN_FLIGHT_BIT] !== 1'b1 || status[1] !== 1'b0)
+        fail($sformatf("commit in lock: COMMIT_STATUS 0x%08h, in flight expected", status));
+      apb.write(REG_CTRL, CTRL_COMMIT);
+      apb.write(REG_CTRL, CTRL_COMMIT);
+      apb.read(REG_COMMIT_STATUS, status);
+      $display("back-to-back requests: COMMIT_STATUS 0x%08h", status);
+      if (status[0] !== 1'b1 || status[COMMIT_IN_FLIGHT_BIT] !== 1'b1)
+        fail($sformatf("second request in lock: COMMIT_STATUS 0x%08h, pending and in flight expected",
+                       status));
+      begin
+        bit ok;
+        ctl_commit_wait(8 * ctl_frame_clocks + 5000, ok);
+        if (!ok) fail("back-to-back commits never completed");
+      end
+      ctl_frames(3, 0.0);
+      check_clean("rate commits in lock", 10);
+    end else begin
+      // 600 Mbaud in the gateway, 150 Mbaud in the telemetry build, decimation one step up and back
+      real baud;
+      int k;
+      baud = LANES == TM_LANES ? 150.0e6 : 600.0e6;
+      k = 1;
+      ctl_start(baud, k, esn0_db, ctl_bnt);
+      ctl_frames(4, 20000.0);
+      for (int i = 0; i < 2; i++) begin
+        bit ok;
+        longint frames_before;
+        k = i == 0 ? 2 : 1;
+        ctl_stages = k;
+        ctl_sps = ctl_sps_in / real'(1 << k);
+        rdm_dpi_sb_clear();
+        ctl_program_rate(ctl_sps, k, ctl_bnt);
+        frames_before = llr_sink.frames;
+        ctl_commit_wait(8 * ctl_frame_clocks + 5000, ok);
+        if (!ok) fail($sformatf("commit to decimation %0d not done", 1 << k));
+        ctl_frames(6, 20000.0);
+        read_counter(CNT_OBUF_FRAME_DROP, drops);
+        $display("commit to decimation %0d: %0d clean frames, %0d aborted, %0d lost, %0d unmatched, %0d structure errors",
+                 1 << k, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("aborted"), rdm_dpi_sb_get("lost"),
+                 rdm_dpi_sb_get("unmatched"), rdm_dpi_sb_get("structure_errors"));
+        if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0
+            || rdm_dpi_sb_get("bit_errors") != 0)
+          fail($sformatf("commit to decimation %0d: a damaged or partial frame left the block", 1 << k));
+        if (rdm_dpi_sb_get("frames") < 3)
+          fail($sformatf("commit to decimation %0d: no clean frames after it", 1 << k));
+      end
+    end
+  end
+endtask
+
+// loop noise bandwidth from the response to timing steps made by dropping converter samples
+task automatic ctl_test_bandwidth();
+  real baud, delta, blt, floor_blt, settled;
+  int stages, steps, len, drop;
+  longint vectors0, mark;
+  baud = 37.5;
+  stages = 5;
+  steps = 20;
+  len = 16000;
+  void'($value$plusargs("baud=%f", baud));
+  void'($value$plusargs("stages=%d", stages));
+  void'($value$plusargs("steps=%d", steps));
+  void'($value$plusargs("response=%d", len));
+  ctl_start(baud * 1e6, stages, esn0_db, ctl_bnt);
+  vectors0 = smp.vectors;
+  ctl_frames(3, 20000.0);
+  drop = int'(0.2 * ctl_sps_in + 0.5);
+  delta = real'(drop) / rdm_ctrl_symbol_period();
+  rdm_ctrl_bw_reset(len);
+  ctl_bw_total = 0.0;
+  ctl_bw_total_before = 0.0;
+  ctl_bw_at = 1e18;
+  ctl_bw_on = 1'b1;
+  for (int m = 0; m < steps; m++) begin
+    mark = ctl_ontime;
+    while (ctl_ontime < mark + (m == 0 ? 4000 : len + 2000)) @(posedge clk);
+    // the next vector starts drop samples later in the channel
+    ctl_bw_drop_at = real'((smp.vectors - vectors0) * LANES);
+    ctl_bw_total_before = ctl_bw_total;
+    repeat (drop) begin
+      int re, im;
+      rdm_dpi_sample(re, im);
+    end
+    ctl_bw_total += real'(drop);
+    ctl_bw_delta = delta;
+    ctl_bw_pending = 1'b1;
+  end
+  mark = ctl_ontime;
+  while (ctl_ontime < mark + len + 100) @(posedge clk);
+  ctl_bw_on = 1'b0;
+  blt = rdm_ctrl_bw_result(4, 0);
+  floor_blt = rdm_ctrl_bw_result(4, 1);
+  settled = rdm_ctrl_bw_result(4, 3);
+  $display("loop bandwidth at %.4g Mbaud, Es/N0 %.1f dB: programmed B_L*T %.3g, measured %.4g (%.1f%%), noise floor %.3g, %0d steps of %.3f T, response %.3f after %0d symbols",
+           baud, esn0_db, ctl_bnt, blt, 100.0 * (blt / ctl_bnt - 1.0), floor_blt,
+           int'(rdm_ctrl_bw_result(4, 2)), delta, settled, len * 6 / 10);
+  if (blt < 0.8 * ctl_bnt || blt > 1.2 * ctl_bnt)
+    fail("measured B_L*T outside 20% of the programmed value");
+  if (settled < 0.9 || settled > 1.1) fail("timing step response has not settled");
+endtask
