@@ -213,7 +213,10 @@ other      ``DROPOUT``, ``SYNC_*``, ``CARRIER_CTRL``,          ``o_ictl_cfg.drop
 sequencer's ``i_commit_stat`` (``PENDING``, ``IN_FLIGHT``, ``DONE``) as it is at
 the edge that ends the setup phase, and ``BANK`` is the current ``o_bank``.
 ``IRQ_STATUS.COMMIT_DONE`` is set by every rising edge of ``i_commit_stat.done``
-through the event register stage below. Requests that meet an earlier commit
+through the event register stage below. ``DONE`` falls within two clocks after
+the write of ``CTRL.COMMIT``, so a read of ``COMMIT_STATUS`` in those two clocks
+can still show the previous commit's ``DONE``; software waits for the
+interrupt or reads ``PENDING`` and ``IN_FLIGHT`` first. Requests that meet an earlier commit
 are queued or merged by the sequencer as its chapter states.
 
 The frame configuration is banked. ``o_frame_cfg[o_bank]`` is the active bank, the

@@ -77,6 +77,7 @@ module rdm_commit
   state_e state_r;
   logic   pending_r;
   logic   done_r;
+  logic   finish_r;
   logic   decim_change;
   logic   start;
   logic   immediate;
@@ -193,6 +194,7 @@ module rdm_commit
       state_r         <= ST_IDLE;
       pending_r       <= 1'b0;
       done_r          <= 1'b0;
+      finish_r        <= 1'b0;
       left_r          <= '0;
       bank_wait_r     <= 1'b0;
       bank_from_r     <= 1'b0;
@@ -212,6 +214,10 @@ module rdm_commit
       o_decim_flush <= 1'b0;
       o_rescale     <= 1'b0;
       o_sync_cut    <= 1'b0;
+      finish_r      <= 1'b0;
+
+      // an immediate commit shows done one clock after its start, so done always rises again
+      if (finish_r) done_r <= 1'b1;
 
       if (i_req) begin
         pending_r <= 1'b1;
@@ -236,7 +242,7 @@ module rdm_commit
                 hold_r <= HOLD_W'(HOLD_VECTORS);
                 state_r <= ST_HOLD;
               end else begin
-                done_r <= 1'b1;
+                finish_r <= 1'b1;
               end
               o_sync_cut <= i_sync_lock || decim_change;
             end else begin

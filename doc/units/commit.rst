@@ -117,7 +117,9 @@ Every strobe of ``o_apply`` is high in clock t + 1. When the decimation
 changes, ``o_sync_cut`` is also high in clock t + 1, so the frame in progress
 is closed as aborted and the synchronizer searches again. An immediate commit
 without a change of decimation is made only out of lock and never cuts. A commit without a change of decimation then
-has ``done`` set in clock t + 1.
+has ``done`` low in clock t + 1 and set in clock t + 2, so ``done`` falls and
+rises again even when the request came while ``done`` was set, and every
+commit raises the commit-done interrupt.
 
 A change of decimation also pulses ``o_decim_flush`` and ``o_rescale`` in
 clock t + 1, with ``o_rescale_shift`` equal to the new stages minus the old

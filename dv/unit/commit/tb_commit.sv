@@ -342,9 +342,14 @@ module tb_commit;
         @(negedge clk);
         req = 1'b0;
         check(apply == '1 && !sync_cut, "unlocked commit is not immediate");
+        check(!stat.done && !stat.pending && !stat.in_flight, "status while an unlocked commit applies");
+        @(negedge clk);
         check(stat.done && !stat.pending && !stat.in_flight, "status after an unlocked commit");
+        // a second commit makes done fall and rise again, so its interrupt is raised
         pulse_req();
-        check(apply == '1, "second unlocked commit");
+        check(apply == '1 && !stat.done, "second unlocked commit");
+        @(negedge clk);
+        check(stat.done, "done after the second unlocked commit");
       end
       "lead": begin
         lock = 1'b1;
