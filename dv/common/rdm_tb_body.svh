@@ -10,6 +10,7 @@ rdm_smp_driver smp;
 rdm_axis_sink llr_sink;
 
 string test_name;
+string run_name;
 longint unsigned cycle;
 longint unsigned max_cycles;
 bit probes_on;
@@ -154,7 +155,7 @@ always @(posedge clk) begin
     bit [511:0] pts;
     bit [63:0] base, wsum;
     bit [255:0] mu;
-    int ev, count, parity, freq, vec_seq, strobe_cnt, clamp;
+    int ev, count, parity, freq, vec_seq, strobe_cnt, clamp, switch_done;
     longint corr;
 
     // front end
@@ -187,6 +188,8 @@ always @(posedge clk) begin
       int'(rst_n),
       128'(u_dut.u_top.u_derot.i_cfg),
       int'(u_dut.u_top.u_derot.i_fll_freq),
+      int'(u_dut.u_top.u_derot.i_rescale),
+      int'(u_dut.u_top.u_derot.i_rescale_shift),
       int'(u_dut.u_top.u_derot.i_valid),
       pack_vec(
         u_dut.u_top.u_derot.i_vec
@@ -245,6 +248,10 @@ always @(posedge clk) begin
       64'(u_dut.u_top.u_ictl.i_cfg.step),
       int'(u_dut.u_top.u_ictl.i_valid),
       64'(signed'(u_dut.u_top.u_ictl.i_corr)),
+      int'(u_dut.u_top.u_ictl.i_dropout.active),
+      int'(u_dut.u_top.u_ictl.i_switch),
+      64'(u_dut.u_top.u_ictl.i_switch_step),
+      int'(u_dut.u_top.u_ictl.i_switch_strobe),
       count,
       parity,
       base,
@@ -252,7 +259,8 @@ always @(posedge clk) begin
       vec_seq,
       strobe_cnt,
       clamp,
-      wsum
+      wsum,
+      switch_done
     );
     if (rst_n) begin
       bit ok;
@@ -263,7 +271,8 @@ always @(posedge clk) begin
             && base == 64'(u_dut.u_top.u_ictl.o_base) && mu == 256'(u_dut.u_top.u_ictl.o_mu)
             && vec_seq == int'(u_dut.u_top.u_ictl.o_vec_seq)
             && strobe_cnt == int'(u_dut.u_top.u_ictl.o_strobe_cnt)
-            && clamp == int'(u_dut.u_top.u_ictl.o_evt.clamp);
+            && clamp == int'(u_dut.u_top.u_ictl.o_evt.clamp)
+            && switch_done == int'(u_dut.u_top.u_ictl.o_switch_done);
       end
       if (ev != 0 || u_dut.u_top.u_ictl.o_place_valid)
         b_ictl.compare(ok, $sformatf(
@@ -326,7 +335,20 @@ always @(posedge clk) begin
     corr = rdm_dpi_ted(
       LANES,
       int'(rst_n),
-      192'(u_dut.u_top.u_ted.i_cfg),
+      192'({
+        u_dut.u_top.u_ted.i_cfg.kp_mant,
+        u_dut.u_top.u_ted.i_cfg.kp_exp,
+        u_dut.u_top.u_ted.i_cfg.ki_mant,
+        u_dut.u_top.u_ted.i_cfg.ki_exp,
+        16'h0,
+        u_dut.u_top.u_ted.i_cfg.comp_sd,
+        u_dut.u_top.u_ted.i_cfg.hold,
+        u_dut.u_top.u_ted.i_cfg.clear,
+        36'h0
+      }),
+      int'(u_dut.u_top.u_ted.i_hold),
+      int'(u_dut.u_top.u_ted.i_dropout.start),
+      int'(u_dut.u_top.u_ted.i_dropout.active),
       int'(u_dut.u_top.u_ted.i_valid),
       int'(u_dut.u_top.u_ted.i_count),
       int'(u_dut.u_top.u_ted.i_parity),
@@ -343,6 +365,7 @@ always @(posedge clk) begin
     ev = rdm_dpi_compact(
       WORD_PTS_TB,
       int'(rst_n),
+      int'(u_dut.u_top.u_compact.i_dropout.start),
       int'(u_dut.u_top.u_compact.i_valid),
       int'(u_dut.u_top.u_compact.i_count),
       int'(u_dut.u_top.u_compact.i_parity),
@@ -372,6 +395,12 @@ end
 function automatic void report_boundaries();
   rdm_boundary all[$];
   if (!units_on) $display("unit boundary models switched off in this run");
+`ifndef RDM_TB_EQ_PROBE
+  $display("equalizer boundary not probed in this build");
+`endif
+`ifndef RDM_TB_TRACK_PROBE
+  $display("tracking section boundary not probed in this build");
+`endif
   all = '{
       b_front,
       b_derot,
@@ -384,6 +413,8 @@ function automatic void report_boundaries();
       b_sync_delay,
       b_sync_tags,
       b_carrier_tags,
+      b_eq,
+      b_track,
       b_demap,
       b_obuf
   };
@@ -392,9 +423,11 @@ function automatic void report_boundaries();
     if (all[i].mismatches != 0) fail($sformatf("%s boundary differs from its model", all[i].name));
   end
   $display("frames cut short by the next frame start at the synchronizer: %0d", sync_short);
+  $display("frames closed as aborted by the carrier tracking section: %0d", carrier_aborts);
   $display("not compared bit by bit: synchronizer decisions (only the word delay and the tag");
-  $display("structure are checked), carrier feedforward rotation (only tags and beats), the");
-  $display("telemetry soft-symbol buffer, status and event outputs");
+  $display("structure are checked), carrier recovery and equalizer points (only tags and beats,");
+  $display("and the mer of the final soft symbols against the channel), the telemetry");
+  $display("soft-symbol buffer, status and event outputs");
 endfunction
 
 // demapper boundary against its model
@@ -405,6 +438,7 @@ typedef struct {
 } dm_beat_t;
 dm_beat_t dm_queue[$];
 longint dm_checked;
+localparam int DEMAP_LAT_TB = 17;
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -418,20 +452,22 @@ always @(posedge clk) begin
         tag = u_dut.u_top.u_demap.i_tags[s];
         rdm_dpi_dm_sym(s, int'(u_dut.u_top.u_demap.i_syms[s].re),
                        int'(u_dut.u_top.u_demap.i_syms[s].im), int'(tag.field), int'(tag.eof),
-                       int'(tag.aborted), int'(tag.frame_id));
+                       int'(tag.aborted), int'(tag.frame_id),
+                       int'(u_dut.u_top.u_demap.i_frame_cfg[tag.bank].modulation));
       end
       if (rdm_dpi_dm_word(
               int'(u_dut.u_top.u_demap.i_beats),
               int'(u_dut.u_top.u_demap.i_cfg.mer_win),
               int'(u_dut.u_top.u_demap.i_cfg.nvar_override),
-              int'(u_dut.u_top.u_demap.i_cfg.nvar)
+              int'(u_dut.u_top.u_demap.i_cfg.nvar),
+              int'(u_dut.u_top.u_demap.i_cfg.ring1),
+              int'(u_dut.u_top.u_demap.i_cfg.ring2),
+              int'(LANES == GW_LANES ? GW_HAS_APSK : TM_HAS_APSK)
           ) != 0) begin
-        b.due = cycle + 15;
+        b.due = cycle + DEMAP_LAT_TB;
         b.llr = '0;
-        for (int j = 0; j < rdm_dpi_dm_get("count"); j++) begin
-          b.llr[30*j+:6]   = 6'(rdm_dpi_dm_llr(j, 0));
-          b.llr[30*j+6+:6] = 6'(rdm_dpi_dm_llr(j, 1));
-        end
+        for (int j = 0; j < rdm_dpi_dm_get("count"); j++)
+        for (int k = 0; k < LLR_PER_SYM; k++) b.llr[30*j+6*k+:6] = 6'(rdm_dpi_dm_llr(j, k));
         b.info.count = SYM_CNT_W'(rdm_dpi_dm_get("count"));
         b.info.first = 1'(rdm_dpi_dm_get("first"));
         b.info.last = 1'(rdm_dpi_dm_get("last"));
@@ -555,9 +591,10 @@ always @(posedge clk) begin
           first_lane = s;
         end
         if (want == FLD_DATA) sync_data_seen++;
-        // a frame cut short by the next start ends with eof on a data-type symbol
-        if (tag.eof && !last_data && sync_q >= int'(f.uw_len) + HDR_SYMS
-            && (tag.field == FLD_DATA || tag.field == FLD_DROP)) begin
+        // a frame cut short by the next start ends with eof on a data-type symbol, and a
+        // dropout closes the open frame with an aborted eof on any symbol
+        if (tag.eof && !last_data && ((sync_q >= int'(f.uw_len) + HDR_SYMS
+            && (tag.field == FLD_DATA || tag.field == FLD_DROP)) || tag.aborted)) begin
           want = tag.field;
           last_data = 1'b1;
           sync_short++;
@@ -599,77 +636,263 @@ always @(posedge clk) begin
   end
 end
 
-// carrier feedforward section, tags and beats unchanged and in order
+// carrier recovery (and the equalizer in the gateway), tags and beats unchanged and in
+// order from the synchronizer output to the demapper input
 typedef struct {
   sym_tag_t [WORD_SYMS-1:0] tags;
   logic [BEATS_W-1:0] beats;
 } tag_word_t;
 tag_word_t carrier_words[$];
 rdm_boundary b_carrier_tags = new("car-tag");
+longint carrier_aborts;
 
 always @(posedge clk) begin
   if (!rst_n) begin
     carrier_words.delete();
   end else if (units_on) begin
-    if (u_dut.u_top.u_carrier_ff.i_valid) begin
+    if (u_dut.u_top.u_sync.o_valid) begin
       tag_word_t w;
-      w.tags  = u_dut.u_top.u_carrier_ff.i_tags;
-      w.beats = u_dut.u_top.u_carrier_ff.i_beats;
+      w.tags  = u_dut.u_top.u_sync.o_tags;
+      w.beats = u_dut.u_top.u_sync.o_beats;
       carrier_words.push_back(w);
     end
-    if (u_dut.u_top.u_carrier_ff.o_valid) begin
+    if (u_dut.u_top.u_demap.i_valid) begin
       if (carrier_words.size() == 0) begin
         b_carrier_tags.compare(1'b0, $sformatf("cycle %0d word out with none in", cycle));
       end else begin
         tag_word_t w;
+        sym_tag_t [WORD_SYMS-1:0] seen;
         w = carrier_words.pop_front();
-        b_carrier_tags.compare(
-            w.tags == u_dut.u_top.u_carrier_ff.o_tags
-                                 && w.beats == u_dut.u_top.u_carrier_ff.o_beats,
-            $sformatf("cycle %0d tags or beats changed", cycle));
+        seen = u_dut.u_top.u_demap.i_tags;
+        // the tracking section may close a slipped frame by setting aborted on its eof
+        for (int s = 0; s < WORD_SYMS; s++)
+        if (w.tags[s].eof && seen[s].aborted && !w.tags[s].aborted) begin
+          seen[s].aborted = 1'b0;
+          carrier_aborts++;
+        end
+        b_carrier_tags.compare(w.tags == seen && w.beats == u_dut.u_top.u_demap.i_beats,
+                               $sformatf("cycle %0d tags or beats changed", cycle));
       end
     end
   end
 end
 
-// output buffer admission model and port order
+// equalizer boundary against its model, built where the top defines RDM_TB_EQ_PROBE with the
+// instance path of rdm_eq
+rdm_boundary b_eq = new("eq");
+`ifdef RDM_TB_EQ_PROBE
+always @(posedge clk) begin
+  if (units_on) begin
+    bit [255:0] syms;
+    bit [127:0] tags_in, tags_out, tags_dut;
+    int ev;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      tags_in[13*s+:13]  = `RDM_TB_EQ_PROBE.i_tags[s];
+      tags_dut[13*s+:13] = `RDM_TB_EQ_PROBE.o_tags[s];
+    end
+    tags_in[127:104]  = '0;
+    tags_dut[127:104] = '0;
+    ev = rdm_dpi_eq(
+      int'(rst_n),
+      int'(`RDM_TB_EQ_PROBE.i_valid),
+      512'(`RDM_TB_EQ_PROBE.i_pts),
+      tags_in,
+      int'(`RDM_TB_EQ_PROBE.i_beats),
+      64'(`RDM_TB_EQ_PROBE.i_cfg),
+      int'(`RDM_TB_EQ_PROBE.i_frame_cfg[0].modulation),
+      int'(`RDM_TB_EQ_PROBE.i_frame_cfg[1].modulation),
+      int'(`RDM_TB_EQ_PROBE.i_frame_cfg[0].uw_len),
+      int'(`RDM_TB_EQ_PROBE.i_frame_cfg[1].uw_len),
+      longint'(`RDM_TB_EQ_PROBE.i_frame_cfg[0].uw),
+      longint'(`RDM_TB_EQ_PROBE.i_frame_cfg[1].uw),
+      int'(`RDM_TB_EQ_PROBE.i_demap_cfg.ring1),
+      int'(`RDM_TB_EQ_PROBE.i_demap_cfg.ring2),
+      int'(`RDM_TB_EQ_PROBE.i_timing_lock),
+      int'(`RDM_TB_EQ_PROBE.i_frame_lock),
+      longint'(`RDM_TB_EQ_PROBE.i_mer_sig),
+      longint'(`RDM_TB_EQ_PROBE.i_mer_err),
+      int'(`RDM_TB_EQ_PROBE.i_mer_done),
+      int'(`RDM_TB_EQ_PROBE.i_dropout.active),
+      int'(`RDM_TB_EQ_PROBE.i_track_phase),
+      syms,
+      tags_out
+    );
+    if (rst_n) begin
+      bit ok;
+      ok = ev == int'(`RDM_TB_EQ_PROBE.o_valid);
+      if (ok && ev != 0)
+        ok = syms == 256'(`RDM_TB_EQ_PROBE.o_syms) && tags_out == tags_dut
+            && rdm_dpi_eq_get("beats") == int'(`RDM_TB_EQ_PROBE.o_beats);
+      ok = ok && rdm_dpi_eq_get("dd") == int'(`RDM_TB_EQ_PROBE.o_stat.dd)
+          && rdm_dpi_eq_get("adapting") == int'(`RDM_TB_EQ_PROBE.o_stat.adapting)
+          && rdm_dpi_eq_get("frozen") == int'(`RDM_TB_EQ_PROBE.o_stat.frozen)
+          && rdm_dpi_eq_get("tap_re") == int'(`RDM_TB_EQ_PROBE.o_stat.tap.re)
+          && rdm_dpi_eq_get("tap_im") == int'(`RDM_TB_EQ_PROBE.o_stat.tap.im)
+          && rdm_dpi_eq_get("restart") == int'(`RDM_TB_EQ_PROBE.o_evt.restart)
+          && rdm_dpi_eq_get("uw_restart") == int'(`RDM_TB_EQ_PROBE.o_evt.uw_restart)
+          && rdm_dpi_eq_get("tap_sat") == int'(`RDM_TB_EQ_PROBE.o_evt.tap_sat)
+          && rdm_dpi_eq_get("acc_sat") == int'(`RDM_TB_EQ_PROBE.o_evt.acc_sat);
+      if (ev != 0 || `RDM_TB_EQ_PROBE.o_valid || !ok)
+        b_eq.compare(ok, $sformatf(
+                     "cycle %0d valid %0d/%0d dd %0d/%0d syms %h model %h",
+                     cycle,
+                     `RDM_TB_EQ_PROBE.o_valid,
+                     ev,
+                     `RDM_TB_EQ_PROBE.o_stat.dd,
+                     rdm_dpi_eq_get("dd"),
+                     256'(`RDM_TB_EQ_PROBE.o_syms),
+                     syms
+                     ));
+    end
+  end
+end
+`endif
+
+// tracking section boundary against its model, built where the top defines
+// RDM_TB_TRACK_PROBE with the instance path of rdm_carrier_track
+rdm_boundary b_track = new("track");
+`ifdef RDM_TB_TRACK_PROBE
+always @(posedge clk) begin
+  if (units_on) begin
+    bit [255:0] syms;
+    bit [127:0] tags_in, tags_out, tags_dut;
+    int ev;
+    tags_in  = '0;
+    tags_dut = '0;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      tags_in[13*s+:13]  = `RDM_TB_TRACK_PROBE.i_tags[s];
+      tags_dut[13*s+:13] = `RDM_TB_TRACK_PROBE.o_tags[s];
+    end
+    ev = rdm_dpi_track(
+      int'(rst_n),
+      int'(`RDM_TB_TRACK_PROBE.i_valid),
+      256'(`RDM_TB_TRACK_PROBE.i_syms),
+      tags_in,
+      int'(`RDM_TB_TRACK_PROBE.i_beats),
+      32'(`RDM_TB_TRACK_PROBE.i_cfg),
+      int'(`RDM_TB_TRACK_PROBE.i_frame_cfg[0].modulation),
+      int'(`RDM_TB_TRACK_PROBE.i_frame_cfg[1].modulation),
+      int'(`RDM_TB_TRACK_PROBE.i_frame_cfg[0].uw_len),
+      int'(`RDM_TB_TRACK_PROBE.i_frame_cfg[1].uw_len),
+      longint'(`RDM_TB_TRACK_PROBE.i_frame_cfg[0].uw),
+      longint'(`RDM_TB_TRACK_PROBE.i_frame_cfg[1].uw),
+      int'(`RDM_TB_TRACK_PROBE.i_demap_cfg.ring1),
+      int'(`RDM_TB_TRACK_PROBE.i_demap_cfg.ring2),
+      int'(LANES == GW_LANES ? GW_HAS_APSK : TM_HAS_APSK),
+      int'(`RDM_TB_TRACK_PROBE.i_dropout.start),
+      int'(`RDM_TB_TRACK_PROBE.i_dropout.active),
+      syms,
+      tags_out
+    );
+    if (rst_n) begin
+      bit ok;
+      ok = ev == int'(`RDM_TB_TRACK_PROBE.o_valid);
+      if (ok && ev != 0)
+        ok = syms == 256'(`RDM_TB_TRACK_PROBE.o_syms) && tags_out == tags_dut
+            && rdm_dpi_track_get("beats") == int'(`RDM_TB_TRACK_PROBE.o_beats);
+      ok = ok && rdm_dpi_track_get("phase") == int'(`RDM_TB_TRACK_PROBE.o_phase)
+          && rdm_dpi_track_get("freq") == int'(`RDM_TB_TRACK_PROBE.o_stat.freq)
+          && rdm_dpi_track_get("uw_error") == int'(`RDM_TB_TRACK_PROBE.o_stat.uw_error)
+          && rdm_dpi_track_get("slip") == int'(`RDM_TB_TRACK_PROBE.o_evt.slip)
+          && rdm_dpi_track_get("slip_abort") == int'(`RDM_TB_TRACK_PROBE.o_evt.slip_abort);
+      if (ev != 0 || `RDM_TB_TRACK_PROBE.o_valid || !ok)
+        b_track.compare(ok, $sformatf(
+                        "cycle %0d valid %0d/%0d phase %0d/%0d syms %h model %h",
+                        cycle,
+                        `RDM_TB_TRACK_PROBE.o_valid,
+                        ev,
+                        `RDM_TB_TRACK_PROBE.o_phase,
+                        rdm_dpi_track_get("phase"),
+                        256'(`RDM_TB_TRACK_PROBE.o_syms),
+                        syms
+                        ));
+    end
+  end
+end
+`endif
+
+// final soft symbols against the channel's symbols
+bit mer_on;
+always @(posedge clk) begin
+  if (rst_n && mer_on && u_dut.u_top.u_demap.i_valid) begin
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      sym_tag_t tag;
+      tag = u_dut.u_top.u_demap.i_tags[s];
+      rdm_dpi_mer_sym(int'(u_dut.u_top.u_demap.i_syms[s].re),
+                      int'(u_dut.u_top.u_demap.i_syms[s].im), int'(tag.field), int'(tag.eof));
+    end
+  end
+end
+
+// output buffer admission model and port order, a record is a beat or a pad of zero beats
 typedef struct {
   logic [255:0] data;
   logic [4:0] user;
   logic last;
+  int pad;
+  bit row_end;
 } port_beat_t;
 port_beat_t obuf_queue[$];
 int obuf_used;
 int obuf_slot;
-int obuf_rows_open;
 bit obuf_open;
 logic [FRAME_ID_W-1:0] obuf_open_id;
 int obuf_open_left;
+int obuf_open_rows;
+int obuf_open_records;
+int obuf_dropout_count;
 longint obuf_admitted;
 longint obuf_dropped;
-longint obuf_out_slot;
 longint obuf_checked;
+localparam int OBUF_DROPOUT_WAIT = 1024;
+
+function automatic void obuf_store(port_beat_t b);
+  b.row_end = 1'b0;
+  obuf_queue.push_back(b);
+  obuf_open_records++;
+  // a row ends with its second record or with the frame's last one
+  if (obuf_open_records % 2 == 0 || b.last) obuf_queue[$].row_end = 1'b1;
+endfunction
+
+// the frame closes, its unused rows return at once
+function automatic void obuf_close();
+  obuf_open = 1'b0;
+  obuf_used -= obuf_open_rows - (obuf_open_records + 1) / 2;
+endfunction
+
+function automatic void obuf_pad();
+  port_beat_t b;
+  b.data = '0;
+  b.user = {1'b1, 4'd8};
+  b.last = 1'b1;
+  b.pad  = obuf_open_left;
+  obuf_store(b);
+  obuf_close();
+endfunction
 
 always @(posedge clk) begin
   if (!rst_n) begin
     obuf_queue.delete();
     obuf_used = 0;
     obuf_open = 1'b0;
-    obuf_out_slot = 0;
+    obuf_dropout_count = 0;
   end else if (probes_on && obuf_check_on) begin
     int used_before;
     used_before = obuf_used;
 
-    // port side
+    // port side, a pad record leaves as zero beats with tlast and the abort flag on the last
     if (llr_if.tvalid && llr_if.tready) begin
       if (obuf_queue.size() == 0) begin
         b_obuf.compare(1'b0, $sformatf("cycle %0d beat on the port with none stored", cycle));
       end else begin
         port_beat_t b;
-        b = obuf_queue.pop_front();
+        bit last_of_record;
+        b = obuf_queue[0];
+        last_of_record = b.pad <= 1;
         obuf_checked++;
         b_obuf.compare(
-            llr_if.tdata === b.data && llr_if.tuser === b.user && llr_if.tlast === b.last,
+            llr_if.tdata === b.data && llr_if.tuser === (last_of_record ? b.user : 5'd8)
+            && llr_if.tlast === (last_of_record ? b.last : 1'b0),
             $sformatf(
             "cycle %0d port beat user %h last %b, model user %h last %b",
             cycle,
@@ -678,17 +901,17 @@ always @(posedge clk) begin
             b.user,
             b.last
             ));
-        // a row leaves with slot 1 or with a frame's last beat in slot 0
-        if (obuf_out_slot == 1 || b.last) begin
-          obuf_used--;
-          obuf_out_slot = 0;
+        if (last_of_record) begin
+          void'(obuf_queue.pop_front());
+          if (b.row_end) obuf_used--;
         end else begin
-          obuf_out_slot = 1;
+          obuf_queue[0].pad--;
         end
       end
     end
 
     // input side, admission on the used count at the start of the clock
+    if (u_dut.u_top.u_obuf.i_dropout.start) obuf_dropout_count = 0;
     if (u_dut.u_top.u_obuf.i_valid) begin
       beat_info_t info;
       port_beat_t b;
@@ -696,26 +919,39 @@ always @(posedge clk) begin
       b.data = 256'(u_dut.u_top.u_obuf.i_data);
       b.user = {info.aborted & info.last, info.count};
       b.last = info.last;
+      b.pad  = 0;
       if (info.first) begin
         int need;
+        if (obuf_open) obuf_pad();
         need = (info.beats == 0) ? 1 : (int'(info.beats) + 1) / 2;
         if (used_before + need <= 256) begin
           obuf_used += need;
           obuf_open = 1'b1;
           obuf_open_id = info.frame_id;
-          obuf_open_left = 2 * need;
+          obuf_open_left = info.beats == 0 ? 1 : int'(info.beats);
+          obuf_open_rows = need;
+          obuf_open_records = 0;
           obuf_admitted++;
         end else begin
-          obuf_open = 1'b0;
           obuf_dropped++;
         end
       end
-      if (obuf_open && info.frame_id == obuf_open_id && obuf_open_left > 0) begin
-        obuf_queue.push_back(b);
-        obuf_open_left--;
-        if (info.last) obuf_open = 1'b0;
+      if (obuf_open && info.frame_id == obuf_open_id) begin
+        if (info.last && info.aborted && (obuf_open_left > 1 || info.count == 0)) begin
+          obuf_pad();
+        end else begin
+          obuf_open_left--;
+          if (!info.last && obuf_open_left == 0) b.user[4] = 1'b1;
+          if (obuf_open_left == 0) b.last = 1'b1;
+          obuf_store(b);
+          if (b.last) obuf_close();
+        end
       end
+    end else if (obuf_open && obuf_dropout_count == OBUF_DROPOUT_WAIT) begin
+      obuf_pad();
     end
+    if (!u_dut.u_top.u_obuf.i_dropout.active) obuf_dropout_count = 0;
+    else if (obuf_dropout_count < OBUF_DROPOUT_WAIT) obuf_dropout_count++;
   end
 end
 
@@ -728,6 +964,10 @@ task automatic reset_block(int cycles);
 endtask
 
 // frame format and loop settings of the run
+int modulation;
+logic [15:0] ring1;
+logic [15:0] ring2;
+logic [31:0] eq_ctrl;
 int uw_len;
 longint unsigned uw;
 int data_len;
@@ -791,8 +1031,35 @@ task automatic program_loop();
   apb.write(REG_TED_COMP, {
             signed_digits(real'(kp_mant) * 2.0 ** (-16 - kp_exp) * k * v) [15:0], 16'(int'(k + 0.5))
             });
+  // lock detector thresholds from the roll-off, on at 2^16 roll-off / 16, off at half that
+  apb.write(REG_TED_LOCK, {16'(int'(65536.0 * rolloff / 32.0)), 16'(int'(65536.0 * rolloff / 16.0))});
   $display("loop b_l*t %.1e: K %.1f, kp 0x%04h/%0d, ki 0x%04h/%0d", loop_bnt, k, kp_mant, kp_exp,
            ki_mant, ki_exp);
+endtask
+
+// carrier loops as software sets them from the samples per symbol and the pilot spacing
+task automatic program_carrier();
+  logic [31:0] track_gain;
+  real sps, wrap;
+  int pull_shift, track_shift, limit;
+  sps = 2.4;
+  // pull-in gain sps 2^(3 - pull_shift) near 0.8, tracking gain sps 2^(4 - track_shift) near 0.2
+  pull_shift = 3 + int'($ln(sps / 0.8) / $ln(2.0));
+  track_shift = 4 + int'($ln(sps / 0.2) / $ln(2.0));
+  void'($value$plusargs("pull_shift=%d", pull_shift));
+  void'($value$plusargs("track_shift=%d", track_shift));
+  // three quarters of the limit 2^22 / (6 (P + 32)) that the pilot spacing allows
+  wrap = 4194304.0 / (6.0 * real'(32 * (pilot_code + 1) + 32));
+  limit = pilot_en ? int'(0.75 * wrap) : 512;
+  void'($value$plusargs("interp_limit=%d", limit));
+  apb.write(REG_FLL_GAIN, {19'h0, 5'(track_shift), 3'h0, 5'(pull_shift)});
+  apb.write(REG_FLL_LIMIT, 32'(limit));
+  // tracking loop at a noise bandwidth of 1e-3 per symbol (kp_shift 0, ki_shift 7)
+  track_gain = {19'h0, 5'd7, 3'h0, 5'd0};
+  void'($value$plusargs("track_gain=%h", track_gain));
+  apb.write(REG_TRACK_GAIN, track_gain);
+  $display("carrier loops: pull_shift %0d, track_shift %0d, interp_limit %0d", pull_shift,
+           track_shift, limit);
 endtask
 
 task automatic program_block();
@@ -801,8 +1068,12 @@ task automatic program_block();
   apb.write(REG_FRAME_UW_LO, uw[31:0]);
   apb.write(REG_FRAME_UW_HI, uw[63:32]);
   apb.write(REG_FRAME_LEN, {4'h0, 12'(data_len), 9'h0, 7'(uw_len)});
-  apb.write(REG_FRAME_MODE, {11'h0, 5'(pilot_code), 7'h0, 1'(pilot_en), 6'h0, 2'(MOD_QPSK)});
+  apb.write(REG_FRAME_MODE, {11'h0, 5'(pilot_code), 7'h0, 1'(pilot_en), 6'h0, 2'(modulation)});
   for (int k = 0; k < MFILT_COEFS; k++) apb.write(REG_MFILT_COEF_0 + 16'(4 * k), coef[k]);
+  apb.write(REG_DEMAP_RING, {ring2, ring1});
+  apb.write(REG_EQ_CTRL, eq_ctrl);
+  apb.write(REG_EQ_RADIUS, 32'(rdm_dpi_cma_radius(modulation, int'(ring1), int'(ring2))));
+  program_carrier();
   apb.write(REG_CTRL, CTRL_COMMIT);
   wait_commit();
 endtask
@@ -820,7 +1091,8 @@ endtask
 task automatic load_coefficients();
   string path;
   int fd;
-  if (!$value$plusargs("coef=%s", path)) path = "dv/tests/cases/mfilt_rrc_r20_sps2p4.txt";
+  if (!$value$plusargs("coef=%s", path))
+    path = $sformatf("dv/tests/cases/mfilt_rrc_r%02d_sps2p4.txt", int'(rolloff * 100.0));
   fd = $fopen(path, "r");
   if (fd == 0) begin
     $fatal(1, "TEST FAILED: coefficient file %s not found", path);
@@ -992,8 +1264,8 @@ task automatic test_timing();
   repeat (vectors) @(posedge clk);
   timing_on = 1'b0;
   rms = rdm_dpi_timing_get("rms");
-  $display("timing error after lock: rms %.5f T, mean %.5f T over %0d symbols (target rms 0.01 T)",
-           rms, rdm_dpi_timing_get("mean"), longint'(rdm_dpi_timing_get("count")));
+  $display("%s: timing error after lock: rms %.5f T, mean %.5f T over %0d symbols (target rms 0.01 T)",
+           run_name, rms, rdm_dpi_timing_get("mean"), longint'(rdm_dpi_timing_get("count")));
   $display("floating-point receiver: rms %.5f T", rdm_dpi_frx_get("timing_rms"));
   $display("on-time energy at the detector %.4g, %.4g assumed for the loop registers",
            es_sum / real'(es_count > 0 ? es_count : 1),
@@ -1061,7 +1333,7 @@ task automatic test_ber();
     ber = real'(bit_errors) / real'(bits);
     theory = rdm_dpi_theory_ber(points[p]);
     loss = points[p] - rdm_dpi_esn0_for_ber(ber);
-    $display("ber es/n0 %4.1f dB: %0d bits, ber %.4e, theory %.4e, loss %.3f dB", points[p], bits,
+    $display("%s: ber es/n0 %4.1f dB: %0d bits, ber %.4e, theory %.4e, loss %.3f dB", run_name, points[p], bits,
              ber, theory, loss);
     $display("floating-point receiver at %4.1f dB: ber %.4e, zero llrs %0d", points[p],
              rdm_dpi_frx_get("ber"), rdm_dpi_sb_get("zero_llrs"));
@@ -1069,6 +1341,433 @@ task automatic test_ber();
     if (loss > 0.2 || loss < -0.2)
       fail($sformatf("ber at %.1f dB is %.3f dB from theory", points[p], loss));
   end
+endtask
+
+// channel symbols consumed by the sample input so far
+function automatic real input_symbols();
+  return rdm_dpi_symbols_at(real'(rdm_dpi_samples()));
+endfunction
+
+// until the input has reached a fraction of transmitted frame n
+task automatic wait_input_frame(longint n, real fraction);
+  longint limit;
+  limit = 64 * longint'(frame_cycles());
+  while (rdm_dpi_tx_frames() <= n && limit > 0) begin
+    @(posedge clk);
+    limit--;
+  end
+  while (input_symbols() < real'(rdm_dpi_frame_first_symbol(n))
+         + fraction * real'(rdm_dpi_frame_length()) && limit > 0) begin
+    @(posedge clk);
+    limit--;
+  end
+  if (limit == 0) fail($sformatf("input never reached frame %0d", n));
+endtask
+
+task automatic commit_now();
+  apb.write(REG_CTRL, CTRL_COMMIT);
+endtask
+
+// lock points in channel symbols, from LOCK and FLL_STATE polled over APB
+real timing_lock_at;
+real carrier_lock_at;
+
+task automatic watch_lock(real until_symbols);
+  logic [31:0] lock, fll;
+  bit timing_was, carrier_was;
+  timing_lock_at = -1.0;
+  carrier_lock_at = -1.0;
+  timing_was = 1'b0;
+  carrier_was = 1'b0;
+  while (input_symbols() < until_symbols) begin
+    bit timing_now, carrier_now;
+    apb.read(REG_LOCK, lock);
+    apb.read(REG_FLL_STATE, fll);
+    timing_now  = lock[0];
+    carrier_now = lock[1] && fll[1];
+    if (timing_now && !timing_was) timing_lock_at = input_symbols();
+    if (!timing_now) timing_lock_at = -1.0;
+    if (carrier_now && !carrier_was) carrier_lock_at = input_symbols();
+    if (!carrier_now) carrier_lock_at = -1.0;
+    timing_was  = timing_now;
+    carrier_was = carrier_now;
+    repeat (32) @(posedge clk);
+  end
+endtask
+
+function automatic void check_lock_points(string what, real limit);
+  $display("%s %s: timing lock at %.0f symbols, carrier lock at %.0f symbols (target %.0f)", run_name, what,
+           timing_lock_at, carrier_lock_at, limit);
+  $display("carrier lock is frame lock with pilot interpolation enabled (FLL_STATE.INTERP_EN)");
+  if (timing_lock_at < 0.0) fail($sformatf("%s: timing not locked", what));
+  else if (timing_lock_at > limit)
+    fail($sformatf("%s: timing lock after %.0f symbols", what, timing_lock_at));
+  if (carrier_lock_at < 0.0) fail($sformatf("%s: carrier not locked", what));
+  else if (carrier_lock_at > limit)
+    fail($sformatf("%s: carrier lock after %.0f symbols", what, carrier_lock_at));
+endfunction
+
+// frames delivered, none lost, damaged or malformed, bit errors allowed with noise
+function automatic void check_delivered(string what, longint min_frames);
+  longint frames, structure, unmatched, lost, bits, bit_errors;
+  frames = rdm_dpi_sb_get("frames");
+  structure = rdm_dpi_sb_get("structure_errors");
+  unmatched = rdm_dpi_sb_get("unmatched");
+  lost = rdm_dpi_sb_get("lost");
+  bits = rdm_dpi_sb_get("bits");
+  bit_errors = rdm_dpi_sb_get("bit_errors");
+  $display("%s: %0d frames, %0d lost, %0d unmatched, %0d structure errors, ber %.3e", what, frames,
+           lost, unmatched, structure, bits > 0 ? real'(bit_errors) / real'(bits) : 0.0);
+  if (frames < min_frames)
+    fail($sformatf("%s: %0d frames, at least %0d expected", what, frames, min_frames));
+  if (structure != 0 || unmatched != 0 || lost != 0) fail($sformatf("%s: frames lost or damaged", what));
+endfunction
+
+function automatic real report_mer(string what);
+  real mer;
+  mer = rdm_dpi_mer_get("mer");
+  $display("%s %s: mer %.2f dB over %0d frames (worst frame %.2f dB, after a gain fit %.2f dB, last segments %.2f dB)",
+           run_name, what, mer, longint'(rdm_dpi_mer_get("frames")), rdm_dpi_mer_get("mer_worst_frame"),
+           rdm_dpi_mer_get("mer_fit"), rdm_dpi_mer_get("mer_last_segment"));
+  $display("%s %s: after a complex gain fit %.2f dB, mean phase offset %.3f degrees", run_name,
+           what, rdm_dpi_mer_get("mer_phase_fit"), rdm_dpi_mer_get("phase_deg"));
+  if (rdm_dpi_mer_get("frames") < 1) fail($sformatf("%s: no frame measured for mer", what));
+  return mer;
+endfunction
+
+// acquisition from 200 ppm and 1% carrier offset at 6 dB, qpsk, pilots every 1,024
+task automatic test_acquire();
+  real limit;
+  longint after;
+  logic [31:0] fails_before, fails_after, slips_before, slips_after;
+  limit = 20000.0;
+  watch_lock(2.0 * limit);
+  check_lock_points("acquisition", limit);
+  after = 6;
+  void'($value$plusargs("after_frames=%d", after));
+  rdm_dpi_sb_restart();
+  read_counter(CNT_SYNC_HDR_FAIL, fails_before);
+  read_counter(CNT_TRACK_SLIP, slips_before);
+  wait_frames(after, frame_cycles());
+  read_counter(CNT_SYNC_HDR_FAIL, fails_after);
+  read_counter(CNT_TRACK_SLIP, slips_after);
+  check_delivered("after lock", after - 1);
+  $display("after lock: %0d header failures, %0d cycle slips over %0d frames",
+           fails_after - fails_before, slips_after - slips_before, after);
+  if (fails_after != fails_before) fail("header failure after lock");
+  if (slips_after != slips_before) fail("cycle slip after lock");
+  $display("%s: ber after lock at %.1f dB: %.4e, theory %.4e", run_name, esn0_db,
+           real'(rdm_dpi_sb_get("bit_errors")) / real'(rdm_dpi_sb_get("bits") + 1),
+           rdm_dpi_theory_ber(esn0_db));
+endtask
+
+// pull-in from the carrier offset of the run, then clean frames
+task automatic test_pullin();
+  real limit;
+  limit = 60000.0;
+  void'($value$plusargs("lock_limit=%f", limit));
+  watch_lock(limit);
+  if (carrier_lock_at < 0.0) fail("pull-in: carrier not locked");
+  $display("%s: timing lock at %.0f symbols, carrier lock at %.0f symbols (run limit %.0f)",
+           run_name, timing_lock_at, carrier_lock_at, limit);
+  rdm_dpi_sb_restart();
+  wait_frames(4, frame_cycles());
+  check_clean("after pull-in", 3);
+endtask
+
+// frames of the run's modulation end to end, llrs checked against the model at the demapper
+task automatic test_frames();
+  longint frames, warm;
+  frames = 6;
+  warm = 8;
+  void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("warm_frames=%d", warm));
+  wait_frames(int'(warm), frame_cycles());
+  rdm_dpi_sb_restart();
+  rdm_dpi_mer_clear();
+  mer_on = 1'b1;
+  wait_frames(int'(frames), frame_cycles());
+  mer_on = 1'b0;
+  if ($test$plusargs("allow_errors")) check_delivered("frames", frames - 1);
+  else check_clean("frames", frames - 1);
+  void'(report_mer("frames"));
+  $display("demapper beats checked against the model: %0d", dm_checked);
+  if (dm_checked == 0) fail("no demapper beat checked");
+  if (rdm_dpi_sb_get("pad_errors") != 0) fail("unused llr slots not zero");
+endtask
+
+// a mer bound on the final soft symbols, after lock (noiseless target 38 dB)
+task automatic test_mer();
+  real bound, mer;
+  longint frames;
+  bound = 38.0;
+  frames = 4;
+  void'($value$plusargs("mer_bound=%f", bound));
+  void'($value$plusargs("frames=%d", frames));
+  wait_frames(10, frame_cycles());
+  rdm_dpi_sb_restart();
+  rdm_dpi_mer_clear();
+  mer_on = 1'b1;
+  wait_frames(int'(frames), frame_cycles());
+  mer_on = 1'b0;
+  if ($test$plusargs("allow_errors")) check_delivered("mer run", frames - 1);
+  else check_clean("mer run", frames - 1);
+  mer = report_mer("mer");
+  begin
+    logic [31:0] sats[6];
+    int sites[6] = '{5, 6, 7, 21, 37, 41};
+    foreach (sites[i]) read_counter(sites[i], sats[i]);
+    $display("%s: saturations derot %0d, mfilt out %0d, mfilt gain %0d, carrier %0d, track %0d, eq %0d",
+             run_name, sats[0], sats[1], sats[2], sats[3], sats[4], sats[5]);
+  end
+  if ($test$plusargs("last_segment")) mer = rdm_dpi_mer_get("mer_last_segment");
+  $display("%s: mer %.2f dB against a bound of %.1f dB", run_name, mer, bound);
+  if (mer < bound) fail($sformatf("mer %.2f dB below %.1f dB", mer, bound));
+endtask
+
+// dr11, pilots off with a residual frequency offset, no cycle slip
+task automatic test_dr11();
+  logic [31:0] slips_before, slips_after;
+  real mer;
+  longint frames;
+  frames = 8;
+  void'($value$plusargs("frames=%d", frames));
+  wait_frames(8, frame_cycles());
+  rdm_dpi_sb_restart();
+  rdm_dpi_mer_clear();
+  read_counter(CNT_TRACK_SLIP, slips_before);
+  mer_on = 1'b1;
+  wait_frames(int'(frames), frame_cycles());
+  mer_on = 1'b0;
+  read_counter(CNT_TRACK_SLIP, slips_after);
+  check_delivered("dr11", frames - 1);
+  mer = report_mer("dr11");
+  $display("%s: %0d cycle slips over %0d frames", run_name, slips_after - slips_before, frames);
+  if (slips_after != slips_before) fail("dr11: cycle slip counted");
+  // the mer is bounded by the channel's es/n0, less 1 dB of implementation loss
+  if (mer < esn0_db - 1.0) fail($sformatf("dr11: mer %.2f dB at es/n0 %.1f dB", mer, esn0_db));
+endtask
+
+// dr7, a modulation change between frames with data length 4 mod 8
+task automatic test_dr7();
+  longint n0;
+  int ahead;
+  real at;
+  int next_mod;
+  logic [31:0] status;
+  next_mod = int'(MOD_8PSK);
+  void'($value$plusargs("next_modulation=%d", next_mod));
+  wait_frames(4, frame_cycles());
+  rdm_dpi_sb_restart();
+
+  // the channel switches at frame n0. The block takes the first frame start that the
+  // synchronizer has not armed yet, and it arms one frame ahead, so the request is made
+  // while the synchronizer is in frame n0 - 2, about 670 symbols behind the input.
+  n0 = rdm_dpi_tx_frames() + 2;
+  ahead = 2;
+  at = 0.8;
+  void'($value$plusargs("commit_ahead=%d", ahead));
+  void'($value$plusargs("commit_at=%f", at));
+  wait_input_frame(n0 - 1, 0.0);
+  rdm_dpi_frame_set("modulation", next_mod);
+  rdm_dpi_frame_apply();
+  wait_input_frame(n0 - ahead, at);
+  apb.write(REG_FRAME_MODE, {11'h0, 5'(pilot_code), 7'h0, 1'(pilot_en), 6'h0, 2'(next_mod)});
+  commit_now();
+  wait_frames(5, frame_cycles());
+  apb.read(REG_COMMIT_STATUS, status);
+  $display("dr7: channel switched to modulation %0d at frame %0d, COMMIT_STATUS 0x%08h", next_mod,
+           n0, status);
+  $display("dr7: %0d qpsk frames and %0d frames of the new modulation", rdm_dpi_sb_get("frames_qpsk"),
+           rdm_dpi_sb_get(next_mod == 1 ? "frames_8psk" : next_mod == 2 ? "frames_16apsk" : "frames_32apsk"));
+  check_clean("dr7", 4);
+  if (rdm_dpi_sb_get("frames_qpsk") == 0 || rdm_dpi_sb_get("frames") == rdm_dpi_sb_get("frames_qpsk"))
+    fail("dr7: frames of both modulations expected");
+  if (dm_checked == 0) fail("no demapper beat checked");
+endtask
+
+// apsk cycle slip, the channel turns the phase by a quarter turn in mid-frame
+task automatic test_slip();
+  logic [31:0] slips_before, slips_after, aborts_before, aborts_after;
+  longint n0, lost, aborted;
+  real step;
+  step = 90.0;
+  void'($value$plusargs("step_deg=%f", step));
+  wait_frames(6, frame_cycles());
+  rdm_dpi_sb_restart();
+  read_counter(CNT_TRACK_SLIP, slips_before);
+  read_counter(CNT_OBUF_FRAME_ABORT, aborts_before);
+  n0 = rdm_dpi_tx_frames() + 1;
+  rdm_dpi_phase_step(n0, uw_len + HDR_SYMS + data_len / 2, step * 3.14159265358979 / 180.0);
+  wait_frames(6, frame_cycles());
+  read_counter(CNT_TRACK_SLIP, slips_after);
+  read_counter(CNT_OBUF_FRAME_ABORT, aborts_after);
+  lost = rdm_dpi_sb_get("lost");
+  aborted = rdm_dpi_sb_get("aborted");
+  $display("%s: step of %.1f degrees in frame %0d, %0d slips counted, %0d frames lost, %0d aborted",
+           run_name, step, n0, slips_after - slips_before, lost, aborted);
+  $display("slip: %0d frames delivered, %0d bit errors, %0d unmatched", rdm_dpi_sb_get("frames"),
+           rdm_dpi_sb_get("bit_errors"), rdm_dpi_sb_get("unmatched"));
+  if (!rdm_dpi_phase_step_done()) fail("slip: the channel never reached the phase step");
+  if (slips_after == slips_before) fail("slip: no cycle slip counted");
+  if (lost + aborted != 1) fail("slip: the damaged frame was neither dropped nor flagged alone");
+  if (rdm_dpi_sb_get("bit_errors") != 0 || rdm_dpi_sb_get("unmatched") != 0
+      || rdm_dpi_sb_get("structure_errors") != 0)
+    fail("slip: a damaged frame was delivered as good");
+  if (rdm_dpi_sb_get("frames") < 4) fail("slip: too few clean frames after the slip");
+endtask
+
+// equalizer taps through EQ_TAP_SEL and EQ_TAP
+task automatic read_taps(output logic [31:0] taps[EQ_TAPS]);
+  for (int k = 0; k < EQ_TAPS; k++) begin
+    apb.write(REG_EQ_TAP_SEL, 32'(k));
+    apb.read(REG_EQ_TAP, taps[k]);
+  end
+endtask
+
+function automatic int main_tap(logic [31:0] taps[EQ_TAPS]);
+  int best;
+  longint best_power;
+  best = 0;
+  best_power = -1;
+  for (int k = 0; k < EQ_TAPS; k++) begin
+    longint p;
+    p = longint'(signed'(taps[k][31:16])) ** 2 + longint'(signed'(taps[k][15:0])) ** 2;
+    if (p > best_power) begin
+      best_power = p;
+      best = k;
+    end
+  end
+  return best;
+endfunction
+
+// equalizer convergence from centred taps, cma then decision-directed
+task automatic test_eq_converge();
+  logic [31:0] state;
+  logic [31:0] taps[EQ_TAPS];
+  real bound, mer;
+  longint limit;
+  bound = 30.0;
+  void'($value$plusargs("mer_bound=%f", bound));
+  limit = 60;
+  void'($value$plusargs("converge_frames=%d", limit));
+  read_taps(taps);
+  $display("eq: main tap %0d at the start", main_tap(taps));
+  state = 0;
+  for (int i = 0; i < limit && !state[0]; i++) begin
+    wait_frames(1, frame_cycles());
+    apb.read(REG_EQ_STATE, state);
+  end
+  $display("eq: EQ_STATE 0x%08h after %0d frames", state, llr_sink.frames);
+  if (!state[0]) fail("eq: no switch to decision-directed");
+  wait_frames(4, frame_cycles());
+  rdm_dpi_sb_restart();
+  rdm_dpi_mer_clear();
+  mer_on = 1'b1;
+  wait_frames(4, frame_cycles());
+  mer_on = 1'b0;
+  check_clean("eq converged", 3);
+  mer = report_mer("eq converged");
+  read_taps(taps);
+  $display("eq: main tap %0d after convergence", main_tap(taps));
+  if (mer < bound) fail($sformatf("eq: mer %.2f dB below %.1f dB", mer, bound));
+endtask
+
+// r2, the signal fades with valid high and returns
+task automatic test_fade();
+  logic [31:0] taps[EQ_TAPS];
+  int main_before, main_after;
+  real mer_before, mer_after;
+  longint fade;
+  fade = 3000;
+  void'($value$plusargs("fade_cycles=%d", fade));
+  wait_frames(12, frame_cycles());
+  rdm_dpi_mer_clear();
+  mer_on = 1'b1;
+  wait_frames(3, frame_cycles());
+  mer_before = report_mer("before the fade");
+  read_taps(taps);
+  main_before = main_tap(taps);
+  rdm_dpi_fade(0.0);
+  repeat (fade) @(posedge clk);
+  rdm_dpi_fade(1.0);
+  rdm_dpi_sb_restart();
+  rdm_dpi_mer_clear();
+  wait_frames(12, frame_cycles());
+
+  // frames may be lost while the loops settle again, but none is delivered damaged
+  $display("fade: recovery, %0d frames delivered, %0d lost, %0d bit errors, %0d unmatched",
+           rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("lost"), rdm_dpi_sb_get("bit_errors"),
+           rdm_dpi_sb_get("unmatched"));
+  if (rdm_dpi_sb_get("bit_errors") != 0 || rdm_dpi_sb_get("unmatched") != 0
+      || rdm_dpi_sb_get("structure_errors") != 0)
+    fail("fade: a damaged frame was delivered as good during recovery");
+  rdm_dpi_sb_restart();
+  rdm_dpi_mer_clear();
+  wait_frames(4, frame_cycles());
+  mer_on = 1'b0;
+  check_clean("after the fade", 3);
+  mer_after = report_mer("after the fade");
+  read_taps(taps);
+  main_after = main_tap(taps);
+  $display("%s: main tap %0d before and %0d after, mer %.2f and %.2f dB", run_name, main_before, main_after,
+           mer_before, mer_after);
+  if (main_after != main_before) fail("fade: the equalizer settled on another main tap");
+  if (mer_after < mer_before - 1.0) fail("fade: mer more than 1 dB worse after the fade");
+endtask
+
+// mode switch and tap freeze under traffic
+task automatic test_eq_modes();
+  logic [31:0] taps_a[EQ_TAPS], taps_b[EQ_TAPS];
+  logic [31:0] state;
+  wait_frames(12, frame_cycles());
+  rdm_dpi_sb_restart();
+
+  // forced cma, forced decision-directed, then auto again
+  foreach (eq_mode_list[i]) begin
+    apb.write(REG_EQ_CTRL, {eq_ctrl[31:2], 2'(eq_mode_list[i])});
+    commit_now();
+    wait_frames(3, frame_cycles());
+    apb.read(REG_EQ_STATE, state);
+    $display("eq mode %0d: EQ_STATE 0x%08h", eq_mode_list[i], state);
+    if (eq_mode_list[i] == int'(EQ_CMA) && state[0]) fail("eq: decision-directed in forced cma");
+    if (eq_mode_list[i] == int'(EQ_DD) && !state[0]) fail("eq: cma in forced decision-directed");
+  end
+
+  // frozen taps stay put
+  apb.write(REG_EQ_CTRL, {eq_ctrl[31:3], 1'b1, eq_ctrl[1:0]});
+  commit_now();
+  wait_frames(1, frame_cycles());
+  read_taps(taps_a);
+  wait_frames(3, frame_cycles());
+  read_taps(taps_b);
+  apb.read(REG_EQ_STATE, state);
+  if (!state[2]) fail($sformatf("eq: EQ_STATE 0x%08h not frozen", state));
+  foreach (taps_a[k])
+  if (taps_a[k] != taps_b[k])
+    fail($sformatf("eq: tap %0d moved while frozen, 0x%08h to 0x%08h", k, taps_a[k], taps_b[k]));
+  apb.write(REG_EQ_CTRL, eq_ctrl);
+  commit_now();
+  wait_frames(3, frame_cycles());
+  check_clean("eq modes", 12);
+endtask
+int eq_mode_list[3] = '{int'(EQ_CMA), int'(EQ_DD), int'(EQ_AUTO)};
+
+// reset in mid-adaptation, then the block acquires again
+task automatic test_eq_reset();
+  logic [31:0] state;
+  wait_frames(2, frame_cycles());
+  repeat (frame_cycles() / 2) @(posedge clk);
+  reset_block(5);
+  rdm_dpi_sb_cut();
+  apb.read(REG_EQ_STATE, state);
+  $display("eq: EQ_STATE 0x%08h after the reset", state);
+  if (state[0] || state[2]) fail("eq: state not cleared by the reset");
+  program_block();
+  wait_frames(16, frame_cycles());
+  rdm_dpi_sb_restart();
+  wait_frames(4, frame_cycles());
+  check_clean("after the reset", 3);
 endtask
 
 `include "rdm_tb_ctrl.svh"
@@ -1085,6 +1784,7 @@ initial begin
   obuf_check_on = 1'b1;
   units_on = !$test$plusargs("no_units");
   if (!$value$plusargs("test=%s", test_name)) test_name = "qpsk";
+  if (!$value$plusargs("run=%s", run_name)) run_name = test_name;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
 
@@ -1106,6 +1806,17 @@ initial begin
   void'($value$plusargs("data_len=%d", data_len));
   void'($value$plusargs("pilot_en=%d", pilot_en));
   void'($value$plusargs("pilot_code=%d", pilot_code));
+  modulation = int'(MOD_QPSK);
+  ring1 = DEMAP_RING_RESET[15:0];
+  ring2 = DEMAP_RING_RESET[31:16];
+  eq_ctrl = EQ_CTRL_RESET;
+  void'($value$plusargs("modulation=%d", modulation));
+  void'($value$plusargs("ring1=%h", ring1));
+  void'($value$plusargs("ring2=%h", ring2));
+  void'($value$plusargs("eq_ctrl=%h", eq_ctrl));
+  rdm_dpi_frame_set("modulation", modulation);
+  rdm_dpi_chan_set("ring1", real'(ring1) / 4096.0);
+  rdm_dpi_chan_set("ring2", real'(ring2) / 4096.0);
   void'($value$plusargs("bnt=%f", loop_bnt));
   void'($value$plusargs("sync_search=%h", sync_search));
   void'($value$plusargs("sync_check=%h", sync_check));
@@ -1116,13 +1827,22 @@ initial begin
   rdm_dpi_frame_set("pilot_code", pilot_code);
   rdm_dpi_frame_set("seed", seed);
   rdm_dpi_chan_set("sps", 2.4);
-  rdm_dpi_chan_set("rolloff", 0.2);
+  void'($value$plusargs("rolloff=%f", rolloff));
+  rdm_dpi_chan_set("rolloff", rolloff);
   rdm_dpi_chan_set("seed", seed);
   rdm_dpi_chan_set("level", 512.0);
   esn0_db = 20.0;
   void'($value$plusargs("esn0=%f", esn0_db));
   rdm_dpi_chan_set("esn0_db", esn0_db);
-  rdm_dpi_chan_set("noise_en", 1.0);
+  rdm_dpi_chan_set("noise_en", $test$plusargs("noiseless") ? 0.0 : 1.0);
+  begin
+    real value;
+    if ($value$plusargs("cfo=%f", value)) rdm_dpi_chan_set("cfo", value);
+    if ($value$plusargs("allpass=%f", value)) rdm_dpi_chan_set("allpass", value);
+    if ($value$plusargs("echo_gain=%f", value)) rdm_dpi_chan_set("echo_gain", value);
+    if ($value$plusargs("echo_phase=%f", value)) rdm_dpi_chan_set("echo_phase", value);
+    if ($value$plusargs("echo_delay=%f", value)) rdm_dpi_chan_set("echo_delay", value);
+  end
   ppm = 0.0;
   if ($value$plusargs("ppm=%f", ppm)) rdm_dpi_chan_set("ppm", ppm);
   phase = 0.3;
@@ -1152,6 +1872,17 @@ initial begin
     "backpressure": test_backpressure();
     "timing": test_timing();
     "ber": test_ber();
+    "acquire": test_acquire();
+    "pullin": test_pullin();
+    "frames": test_frames();
+    "mer": test_mer();
+    "dr11": test_dr11();
+    "dr7": test_dr7();
+    "slip": test_slip();
+    "eq_converge": test_eq_converge();
+    "fade": test_fade();
+    "eq_modes": test_eq_modes();
+    "eq_reset": test_eq_reset();
     default: begin
       ctrl_run(test_name, found);
       if (!found) fail($sformatf("unknown test %s", test_name));

@@ -28,6 +28,27 @@ package rdm_tb_pkg;
   import "DPI-C" function real rdm_dpi_frx_get(input string key);
   import "DPI-C" function void rdm_dpi_frx_clear();
 
+  import "DPI-C" function void rdm_dpi_frame_apply();
+  import "DPI-C" function void rdm_dpi_phase_step(
+    input longint frame,
+    input int     position,
+    input real    radians
+  );
+  import "DPI-C" function int rdm_dpi_phase_step_done();
+  import "DPI-C" function void rdm_dpi_fade(input real gain);
+  import "DPI-C" function real rdm_dpi_symbols_at(input real t);
+  import "DPI-C" function longint rdm_dpi_frame_first_symbol(input longint number);
+
+  // mer of the final soft symbols against the channel's symbols
+  import "DPI-C" function void rdm_dpi_mer_sym(
+    input int re,
+    input int im,
+    input int field,
+    input int eof
+  );
+  import "DPI-C" function void rdm_dpi_mer_clear();
+  import "DPI-C" function real rdm_dpi_mer_get(input string key);
+
   // llr scoreboard
   import "DPI-C" function int rdm_dpi_beat(
     input bit [255:0] tdata,
@@ -36,6 +57,7 @@ package rdm_tb_pkg;
     input int aborted
   );
   import "DPI-C" function void rdm_dpi_sb_clear();
+  import "DPI-C" function void rdm_dpi_sb_restart();
   import "DPI-C" function longint rdm_dpi_sb_get(input string key);
   import "DPI-C" function void rdm_dpi_sb_verbose(input int on);
   import "DPI-C" function void rdm_dpi_sb_cut();
@@ -55,19 +77,35 @@ package rdm_tb_pkg;
     input int field,
     input int eof,
     input int aborted,
-    input int frame_id
+    input int frame_id,
+    input int modulation
   );
   import "DPI-C" function int rdm_dpi_dm_word(
     input int beats,
     input int mer_win,
     input int nvar_override,
-    input int nvar
+    input int nvar,
+    input int ring1,
+    input int ring2,
+    input int has_apsk
   );
   import "DPI-C" function int rdm_dpi_dm_llr(
     input int j,
     input int b
   );
   import "DPI-C" function int rdm_dpi_dm_get(input string key);
+  import "DPI-C" function int rdm_dpi_mod_point(
+    input int modulation,
+    input int label,
+    input int ring1,
+    input int ring2,
+    input int rail
+  );
+  import "DPI-C" function int rdm_dpi_cma_radius(
+    input int modulation,
+    input int ring1,
+    input int ring2
+  );
 
   // fixed-point unit models, one call per clock with the unit's inputs
   import "DPI-C" function int rdm_dpi_front(
@@ -83,6 +121,8 @@ package rdm_tb_pkg;
     input int rst_n,
     input bit [127:0] cfg,
     input int fll,
+    input int rescale,
+    input int rescale_shift,
     input int valid,
     input bit [383:0] vec,
     output bit [383:0] out_vec,
@@ -106,6 +146,10 @@ package rdm_tb_pkg;
     input bit [63:0] step,
     input int valid,
     input bit [63:0] corr,
+    input int dropout,
+    input int sw,
+    input bit [63:0] sw_step,
+    input int sw_strobe,
     output int count,
     output int parity,
     output bit [63:0] base,
@@ -113,7 +157,8 @@ package rdm_tb_pkg;
     output int vec_seq,
     output int strobe_cnt,
     output int clamp,
-    output bit [63:0] wsum
+    output bit [63:0] wsum,
+    output int switch_done
   );
   import "DPI-C" function int rdm_dpi_interp(
     input int lanes,
@@ -135,6 +180,9 @@ package rdm_tb_pkg;
     input int lanes,
     input int rst_n,
     input bit [191:0] cfg,
+    input int hold,
+    input int dropout_start,
+    input int dropout_active,
     input int valid,
     input int count,
     input int parity,
@@ -144,6 +192,7 @@ package rdm_tb_pkg;
   import "DPI-C" function int rdm_dpi_compact(
     input int word_pts,
     input int rst_n,
+    input int dropout_start,
     input int valid,
     input int count,
     input int parity,
@@ -152,6 +201,58 @@ package rdm_tb_pkg;
     output bit [511:0] out_pts,
     output int out_freq
   );
+
+  // equalizer model, one call per clock with the unit's port values
+  import "DPI-C" function int rdm_dpi_eq(
+    input int rst_n,
+    input int valid,
+    input bit [511:0] pts,
+    input bit [127:0] tags,
+    input int beats,
+    input bit [63:0] cfg,
+    input int mod0,
+    input int mod1,
+    input int uw_len0,
+    input int uw_len1,
+    input longint uw0,
+    input longint uw1,
+    input int ring1,
+    input int ring2,
+    input int timing_lock,
+    input int frame_lock,
+    input longint mer_sig,
+    input longint mer_err,
+    input int mer_done,
+    input int dropout_active,
+    input int track_phase,
+    output bit [255:0] out_syms,
+    output bit [127:0] out_tags
+  );
+  import "DPI-C" function int rdm_dpi_eq_get(input string key);
+
+  // tracking section model, one call per clock with the unit's port values
+  import "DPI-C" function int rdm_dpi_track(
+    input int rst_n,
+    input int valid,
+    input bit [255:0] syms,
+    input bit [127:0] tags,
+    input int beats,
+    input bit [31:0] cfg,
+    input int mod0,
+    input int mod1,
+    input int uw_len0,
+    input int uw_len1,
+    input longint uw0,
+    input longint uw1,
+    input int ring1,
+    input int ring2,
+    input int has_apsk,
+    input int dropout_start,
+    input int dropout_active,
+    output bit [255:0] out_syms,
+    output bit [127:0] out_tags
+  );
+  import "DPI-C" function int rdm_dpi_track_get(input string key);
 
   // mismatch bookkeeping per unit boundary
   class rdm_boundary;

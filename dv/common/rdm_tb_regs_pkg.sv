@@ -13,7 +13,7 @@ package rdm_tb_regs_pkg;
   localparam logic [31:0] COMMIT_PENDING = 32'h1;
   localparam logic [31:0] COMMIT_DONE = 32'h2;
 
-  localparam logic [31:0] ID_VALUE = 32'h52444D01;
+  localparam logic [31:0] ID_VALUE = 32'h52444D02;
   localparam logic [31:0] BUILD_GATEWAY = 32'h00000310;
   localparam logic [31:0] BUILD_TELEMETRY = 32'h00000404;
 
@@ -26,6 +26,12 @@ package rdm_tb_regs_pkg;
   localparam logic [15:0] REG_MER_ERR = 16'h0130;
   localparam logic [15:0] REG_NVAR_EST = 16'h0134;
   localparam logic [15:0] REG_OBUF_LEVEL = 16'h0138;
+  localparam logic [15:0] REG_FLL_FREQ_EST = 16'h013C;
+  localparam logic [15:0] REG_FLL_STATE = 16'h0140;
+  localparam logic [15:0] REG_TRACK_EST = 16'h0144;
+  localparam logic [15:0] REG_TRACK_UW_ERR = 16'h0148;
+  localparam logic [15:0] REG_EQ_STATE = 16'h014C;
+  localparam logic [15:0] REG_EQ_TAP = 16'h0150;
 
   // configuration
   localparam logic [15:0] REG_FRONT_CTRL = 16'h0200;
@@ -37,6 +43,7 @@ package rdm_tb_regs_pkg;
   localparam logic [15:0] REG_TED_KI = 16'h0264;
   localparam logic [15:0] REG_TED_COMP = 16'h0268;
   localparam logic [15:0] REG_TED_CTRL = 16'h026C;
+  localparam logic [15:0] REG_TED_LOCK = 16'h0270;
   localparam logic [15:0] REG_MFILT_AGC_CTRL = 16'h0280;
   localparam logic [15:0] REG_MFILT_AGC = 16'h0284;
   localparam logic [15:0] REG_MFILT_COEF_0 = 16'h0300;
@@ -48,6 +55,19 @@ package rdm_tb_regs_pkg;
   localparam logic [15:0] REG_FRAME_MODE = 16'h03AC;
   localparam logic [15:0] REG_CARRIER_CTRL = 16'h03C0;
   localparam logic [15:0] REG_DEMAP_CTRL = 16'h03E0;
+  localparam logic [15:0] REG_DEMAP_RING = 16'h03E4;
+  localparam logic [15:0] REG_EQ_CTRL = 16'h0400;
+  localparam logic [15:0] REG_EQ_RADIUS = 16'h0404;
+  localparam logic [15:0] REG_EQ_TAP_SEL = 16'h0408;
+  localparam logic [15:0] REG_TRACK_CTRL = 16'h0420;
+  localparam logic [15:0] REG_TRACK_GAIN = 16'h0424;
+  localparam logic [15:0] REG_FLL_CTRL = 16'h0440;
+  localparam logic [15:0] REG_FLL_GAIN = 16'h0444;
+  localparam logic [15:0] REG_FLL_LIMIT = 16'h0448;
+
+  // reset values of the registers that the tests change and restore
+  localparam logic [31:0] EQ_CTRL_RESET = 32'h0004CA00;
+  localparam logic [31:0] DEMAP_RING_RESET = 32'h45002900;
 
   // event counters, counter n at 0x1000 + 4n
   localparam logic [15:0] REG_CNT_BASE = 16'h1000;
@@ -62,6 +82,13 @@ package rdm_tb_regs_pkg;
   localparam int CNT_OBUF_FRAME_ABORT = 27;
   localparam int CNT_SOFT_FRAME_OUT = 28;
   localparam int CNT_SOFT_FRAME_DROP = 29;
+  localparam int CNT_CARRIER_REF_MISS = 22;
+  localparam int CNT_DEMAP_LLR_SAT = 23;
+  localparam int CNT_FLL_STAGE = 34;
+  localparam int CNT_TRACK_SLIP = 35;
+  localparam int CNT_TRACK_SLIP_ABORT = 36;
+  localparam int CNT_EQ_RESTART = 38;
+  localparam int CNT_EQ_UW_RESTART = 39;
 
   function automatic logic [15:0] cnt_addr(int n);
     return REG_CNT_BASE + 16'(4 * n);

@@ -18,6 +18,16 @@ static double noise_sigma;
 static double allpass_delay;
 static int64_t sample_index;
 static int64_t saturations;
+static double fade_gain = 1.0;
+
+// carrier phase step at one symbol of a later frame
+static int64_t step_frame = -1;
+static int step_position;
+static double step_radians;
+static double step_time = -1.0;
+static double step_total;
+
+static void resolve_step(void);
 
 // symbol stream
 static rdm_tx_frame_t *tx_frames;
@@ -46,6 +56,7 @@ void rdm_chan_defaults(rdm_chan_cfg_t *cfg) {
   cfg->delay = 40.0;
   cfg->esn0_db = 100.0;
   cfg->level = 512.0;
+  cfg->echo_delay = 1.0;
   cfg->seed = 1;
 }
 
@@ -89,6 +100,10 @@ void rdm_chan_init(const rdm_chan_cfg_t *cfg, const rdm_frame_cfg_t *fcfg) {
   memset(&allpass_x, 0, sizeof(allpass_x));
   memset(&allpass_y, 0, sizeof(allpass_y));
 
+  fade_gain = 1.0;
+  step_frame = -1;
+  step_time = -1.0;
+  step_total = 0.0;
   if (!tx_frames) tx_frames = (rdm_tx_frame_t *)malloc(sizeof(rdm_tx_frame_t) * RDM_TX_FRAMES);
   tx_count = 0;
   next_symbol = 0;
@@ -139,21 +154,35 @@ static int quantize(double x) {
   return (int)q;
 }
 
-void rdm_chan_next(rdm_cpx_t *clean, int *re, int *im) {
-  double t = (double)sample_index;
-  double center = (t - chan.delay) / period;
+static rdm_cpx_t shaped(double center) {
   int64_t k_lo = (int64_t)ceil(center - PULSE_HALF);
   int64_t k_hi = (int64_t)floor(center + PULSE_HALF);
   if (k_lo < 0) k_lo = 0;
+  if (k_lo < next_symbol - SYM_RING) k_lo = next_symbol - SYM_RING;
   while (next_symbol <= k_hi) push_symbol();
-
-  // shaped symbols
   rdm_cpx_t x = {0.0, 0.0};
   for (int64_t k = k_lo; k <= k_hi; k++) {
     double g = pulse_at(center - (double)k);
     x.re += g * ring[k % SYM_RING].re;
     x.im += g * ring[k % SYM_RING].im;
   }
+  return x;
+}
+
+void rdm_chan_next(rdm_cpx_t *clean, int *re, int *im) {
+  double t = (double)sample_index;
+  double center = (t - chan.delay) / period;
+
+  // shaped symbols, with an optional second path
+  rdm_cpx_t x = shaped(center);
+  if (chan.echo_gain != 0.0) {
+    rdm_cpx_t e = shaped(center - chan.echo_delay);
+    double c = chan.echo_gain * cos(chan.echo_phase), s = chan.echo_gain * sin(chan.echo_phase);
+    x.re += e.re * c - e.im * s;
+    x.im += e.re * s + e.im * c;
+  }
+  x.re *= fade_gain;
+  x.im *= fade_gain;
 
   // group delay, first-order all-pass
   if (chan.allpass != 0.0) {
@@ -165,9 +194,9 @@ void rdm_chan_next(rdm_cpx_t *clean, int *re, int *im) {
     x = y;
   }
 
-  // carrier offset and doppler ramp, in cycles per symbol
-  double cycles = chan.cfo * t / period + 0.5 * chan.cfo_rate * (t / period) * (t / period);
-  double phi = 2.0 * M_PI * (cycles - floor(cycles)) + chan.phase;
+  // carrier offset, doppler ramp and phase steps
+  resolve_step();
+  double phi = rdm_chan_carrier_phase(t);
   double c = cos(phi), s = sin(phi);
   rdm_cpx_t r = {x.re * c - x.im * s, x.re * s + x.im * c};
   if (clean) *clean = r;
@@ -184,6 +213,39 @@ void rdm_chan_next(rdm_cpx_t *clean, int *re, int *im) {
   *re = quantize(r.re);
   *im = quantize(q);
   sample_index++;
+}
+
+// the step takes effect at the peak of the chosen symbol
+void rdm_chan_phase_step(int64_t frame, int position, double radians) {
+  if (step_time >= 0.0) step_total += step_radians;
+  step_frame = frame;
+  step_position = position;
+  step_radians = radians;
+  step_time = -1.0;
+}
+
+int rdm_chan_phase_step_done(void) {
+  return step_frame < 0 && step_time >= 0.0 && (double)sample_index > step_time;
+}
+
+void rdm_chan_fade(double gain) { fade_gain = gain; }
+
+int64_t rdm_chan_frame_first_symbol(int64_t number) {
+  const rdm_tx_frame_t *f = rdm_chan_tx_frame(number);
+  return f ? f->first_symbol : -1;
+}
+
+// transmitted symbol k and its field, from the frames still held
+const rdm_cpx_t *rdm_chan_symbol(int64_t k, int *field) {
+  for (int64_t n = tx_count - 1; n >= 0 && n > tx_count - RDM_TX_FRAMES; n--) {
+    const rdm_tx_frame_t *f = &tx_frames[n % RDM_TX_FRAMES];
+    if (k < f->first_symbol) continue;
+    int pos = (int)(k - f->first_symbol);
+    if (pos >= f->length) return NULL;
+    *field = f->field[pos];
+    return &f->sym[pos];
+  }
+  return NULL;
 }
 
 // field and data bits of symbol k, from the frames still held
@@ -204,9 +266,20 @@ int rdm_chan_symbol_info(int64_t k, int *field, int *bit0, int *bit1) {
   return 0;
 }
 
+// steps are resolved to a sample time once their frame has been built
+static void resolve_step(void) {
+  if (step_frame >= 0 && step_frame < tx_count) {
+    const rdm_tx_frame_t *f = rdm_chan_tx_frame(step_frame);
+    if (f) step_time = rdm_chan_symbol_time(f->first_symbol + step_position);
+    step_frame = -1;
+  }
+}
+
 double rdm_chan_carrier_phase(double t) {
   double cycles = chan.cfo * t / period + 0.5 * chan.cfo_rate * (t / period) * (t / period);
-  return 2.0 * M_PI * (cycles - floor(cycles)) + chan.phase;
+  double phase = chan.phase + step_total;
+  if (step_time >= 0.0 && t >= step_time) phase += step_radians;
+  return 2.0 * M_PI * (cycles - floor(cycles)) + phase;
 }
 
 void rdm_chan_set_esn0(double esn0_db, int noise_en) {

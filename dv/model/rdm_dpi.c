@@ -31,7 +31,9 @@ typedef struct {
 } sb_stats_t;
 
 static sb_stats_t sb;
-static int sb_llr[2 * RDM_DATA_MAX + 16];
+static int sb_llr[RDM_DATA_MAX][RDM_BITS_MAX];
+static int64_t sb_frames_mod[4];
+static int64_t sb_pad_errors;
 static int sb_counts[RDM_DATA_MAX];
 static int sb_beats;
 static int sb_symbols;
@@ -45,6 +47,119 @@ static int64_t te_count;
 static int64_t te_cap;
 static double te_offset;
 
+// mer of the final soft symbols against the channel's symbols, frame by frame
+static struct {
+  int count;
+  double y[RDM_DATA_MAX][2];
+  int64_t last_number;
+  int64_t frames;
+  int64_t unmatched;
+  double sig, err, seg_sig, seg_err, worst_db, fit_err, cfit_err, phase_sum;
+} mer;
+
+static double mer_db(double sig, double err) { return err > 0 ? 10 * log10(sig / err) : 200.0; }
+
+static void mer_frame_done(void) {
+  const rdm_tx_frame_t *best = NULL;
+  double best_err = 1e300;
+  for (int64_t n = mer.last_number + 1; n < rdm_chan_tx_frames(); n++) {
+    const rdm_tx_frame_t *f = rdm_chan_tx_frame(n);
+    if (!f || f->data_len != mer.count) continue;
+    double e = 0.0;
+    int d = 0;
+    for (int k = 0; k < f->length && d < mer.count; k++) {
+      if (f->field[k] != RDM_FLD_DATA) continue;
+      double er = mer.y[d][0] - f->sym[k].re, ei = mer.y[d][1] - f->sym[k].im;
+      e += er * er + ei * ei;
+      d++;
+    }
+    if (e < best_err) {
+      best_err = e;
+      best = f;
+    }
+  }
+  if (!best || best_err > 0.5 * mer.count) {
+    mer.unmatched++;
+    mer.count = 0;
+    return;
+  }
+  mer.last_number = best->number;
+
+  // last segment, the data after the last pilot block
+  int spacing = RDM_PILOT_SYMS * (best->pilot_code + 1);
+  int seg_start = best->pilot_en ? spacing * ((best->data_len - 1) / spacing) : 0;
+  double sig = 0.0, err = 0.0, cross = 0.0, power = 0.0;
+  int d = 0;
+  for (int k = 0; k < best->length && d < mer.count; k++) {
+    if (best->field[k] != RDM_FLD_DATA) continue;
+    const rdm_cpx_t *x = &best->sym[k];
+    double er = mer.y[d][0] - x->re, ei = mer.y[d][1] - x->im;
+    double ps = x->re * x->re + x->im * x->im;
+    sig += ps;
+    err += er * er + ei * ei;
+    cross += mer.y[d][0] * x->re + mer.y[d][1] * x->im;
+    power += mer.y[d][0] * mer.y[d][0] + mer.y[d][1] * mer.y[d][1];
+    if (d >= seg_start) {
+      mer.seg_sig += ps;
+      mer.seg_err += er * er + ei * ei;
+    }
+    d++;
+  }
+  // error left after the best complex gain of the frame, to tell a static phase from noise
+  double cr = 0.0, ci = 0.0;
+  d = 0;
+  for (int k = 0; k < best->length && d < mer.count; k++) {
+    if (best->field[k] != RDM_FLD_DATA) continue;
+    cr += mer.y[d][0] * best->sym[k].re + mer.y[d][1] * best->sym[k].im;
+    ci += mer.y[d][1] * best->sym[k].re - mer.y[d][0] * best->sym[k].im;
+    d++;
+  }
+  mer.cfit_err += sig - (cr * cr + ci * ci) / (power > 0 ? power : 1.0);
+  mer.phase_sum += atan2(ci, cr);
+  mer.sig += sig;
+  mer.err += err;
+  // error left after the best real gain, to tell a gain error from noise
+  mer.fit_err += sig - cross * cross / (power > 0 ? power : 1.0);
+  double db = mer_db(sig, err);
+  if (mer.frames == 0 || db < mer.worst_db) mer.worst_db = db;
+  mer.frames++;
+  mer.count = 0;
+}
+
+// one final soft symbol with its tag, unit amplitude at 4096
+void rdm_dpi_mer_sym(int re, int im, int field, int eof) {
+  if (field == RDM_FLD_DATA && mer.count < RDM_DATA_MAX) {
+    mer.y[mer.count][0] = re / 4096.0;
+    mer.y[mer.count][1] = im / 4096.0;
+    mer.count++;
+  }
+  if (eof) {
+    if (field == RDM_FLD_DATA) mer_frame_done();
+    mer.count = 0;
+  }
+}
+
+void rdm_dpi_mer_clear(void) {
+  int64_t last = mer.last_number;
+  memset(&mer, 0, sizeof(mer));
+  mer.last_number = last;
+}
+
+double rdm_dpi_mer_get(const char *key) {
+  if (!strcmp(key, "frames")) return (double)mer.frames;
+  if (!strcmp(key, "unmatched")) return (double)mer.unmatched;
+  if (!strcmp(key, "mer")) return mer_db(mer.sig, mer.err);
+  if (!strcmp(key, "mer_fit")) return mer_db(mer.sig, mer.fit_err);
+  if (!strcmp(key, "mer_phase_fit")) return mer_db(mer.sig, mer.cfit_err);
+  if (!strcmp(key, "phase_deg"))
+    return mer.frames ? mer.phase_sum / (double)mer.frames * 180.0 / M_PI : 0.0;
+  if (!strcmp(key, "mer_last_segment")) return mer_db(mer.seg_sig, mer.seg_err);
+  if (!strcmp(key, "mer_worst_frame")) return mer.worst_db;
+  fprintf(stderr, "rdm_dpi_mer_get: unknown key %s\n", key);
+  exit(2);
+}
+
+
 static void defaults(void) {
   if (configured) return;
   configured = 1;
@@ -55,6 +170,8 @@ static void defaults(void) {
   frame_cfg.pilot_en = 0;
   frame_cfg.pilot_code = 31;
   frame_cfg.modulation = RDM_MOD_QPSK;
+  frame_cfg.ring1 = 2.5625;
+  frame_cfg.ring2 = 4.3125;
   frame_cfg.seed = 1;
   frx_cfg.taps = 49;
   frx_cfg.bnt = 1e-3;
@@ -78,6 +195,11 @@ void rdm_dpi_chan_set(const char *key, double value) {
   else if (!strcmp(key, "allpass")) chan_cfg.allpass = value;
   else if (!strcmp(key, "level")) chan_cfg.level = value;
   else if (!strcmp(key, "seed")) chan_cfg.seed = (uint64_t)value;
+  else if (!strcmp(key, "echo_gain")) chan_cfg.echo_gain = value;
+  else if (!strcmp(key, "echo_phase")) chan_cfg.echo_phase = value;
+  else if (!strcmp(key, "echo_delay")) chan_cfg.echo_delay = value;
+  else if (!strcmp(key, "ring1")) frame_cfg.ring1 = value;
+  else if (!strcmp(key, "ring2")) frame_cfg.ring2 = value;
   else if (!strcmp(key, "frx")) frx_enable = value != 0.0;
   else if (!strcmp(key, "frx_bnt")) frx_cfg.bnt = value;
   else if (!strcmp(key, "frx_skip")) frx_cfg.skip = (int64_t)value;
@@ -111,12 +233,34 @@ void rdm_dpi_start(void) {
   if (frx_enable) rdm_frx_init(&frx_cfg);
   memset(&sb, 0, sizeof(sb));
   sb.last_number = -1;
+  memset(sb_frames_mod, 0, sizeof(sb_frames_mod));
+  sb_pad_errors = 0;
+  memset(&mer, 0, sizeof(mer));
+  mer.last_number = -1;
   sb_beats = sb_symbols = sb_overflow = 0;
   te_count = 0;
   rdm_dm_reset();
 }
 
 void rdm_dpi_set_esn0(double esn0_db, int noise_en) { rdm_chan_set_esn0(esn0_db, noise_en); }
+
+// frames built from now on take the frame settings as they are
+void rdm_dpi_frame_apply(void) { rdm_chan_frame_cfg(&frame_cfg); }
+
+void rdm_dpi_phase_step(long long frame, int position, double radians) {
+  rdm_chan_phase_step(frame, position, radians);
+}
+
+int rdm_dpi_phase_step_done(void) { return rdm_chan_phase_step_done(); }
+
+void rdm_dpi_fade(double gain) { rdm_chan_fade(gain); }
+
+long long rdm_dpi_frame_first_symbol(long long number) { return rdm_chan_frame_first_symbol(number); }
+
+// channel symbol index of sample t, for lock points counted in symbols
+double rdm_dpi_symbols_at(double t) {
+  return (t - rdm_chan_symbol_time(0)) / rdm_chan_symbol_period();
+}
 
 void rdm_dpi_sample(int *re, int *im) {
   rdm_chan_next(NULL, re, im);
@@ -149,13 +293,13 @@ double rdm_dpi_frx_get(const char *key) {
 }
 
 // beat counts expected for a frame whose first data symbol sits in lane a
-static int expected_counts(int a, int *counts) {
-  int data_and_pilots = frame_cfg.data_len + rdm_frame_pilot_count(&frame_cfg);
-  int spacing = RDM_PILOT_SYMS * (frame_cfg.pilot_code + 1);
-  int n = 0, word = -1, d = 0;
-  for (int i = 0; i < data_and_pilots; i++) {
+static int expected_counts(const rdm_tx_frame_t *f, int a, int *counts) {
+  int spacing = RDM_PILOT_SYMS * (f->pilot_code + 1);
+  int pilots = f->pilot_en ? RDM_PILOT_SYMS * ((f->data_len - 1) / spacing) : 0;
+  int n = 0, word = -1;
+  for (int i = 0; i < f->data_len + pilots; i++) {
     int block = spacing + RDM_PILOT_SYMS;
-    int is_data = !frame_cfg.pilot_en || (i % block) < spacing;
+    int is_data = !f->pilot_en || (i % block) < spacing;
     if (!is_data) continue;
     int w = (a + i) / 8;
     if (w != word) {
@@ -163,51 +307,62 @@ static int expected_counts(int a, int *counts) {
       counts[n++] = 0;
     }
     counts[n - 1]++;
-    d++;
   }
   return n;
 }
 
 static void sb_frame_done(int aborted) {
-  int errors = 0;
-  if (sb_overflow || sb_symbols != frame_cfg.data_len) {
-    if (!aborted) {
-      if (sb_verbose)
-        fprintf(stderr, "scoreboard: frame with %d data symbols, %d expected\n", sb_symbols,
-                frame_cfg.data_len);
-      sb.structure_errors++;
-    }
-  } else {
-    // beat pattern must match one lane alignment
-    int ok = 0;
-    static int counts[RDM_DATA_MAX];
-    for (int a = 0; a < 8 && !ok; a++) {
-      int n = expected_counts(a, counts);
-      ok = n == sb_beats && !memcmp(counts, sb_counts, sizeof(int) * n);
-    }
-    if (!ok && !aborted) {
-      if (sb_verbose) fprintf(stderr, "scoreboard: beat counts fit no lane alignment\n");
-      sb.structure_errors++;
+  // the transmitted frame nearest in llr signs, later than the last one matched
+  int64_t best = -1;
+  int best_errors = 1 << 30;
+  const rdm_tx_frame_t *match = NULL;
+  if (!aborted && !sb_overflow) {
+    for (int64_t n = sb.last_number + 1; n < rdm_chan_tx_frames(); n++) {
+      const rdm_tx_frame_t *f = rdm_chan_tx_frame(n);
+      if (!f || f->data_len != sb_symbols) continue;
+      int nb = rdm_mod_bits(f->modulation);
+      int e = 0;
+      for (int i = 0; i < sb_symbols; i++)
+        for (int b = 0; b < nb; b++) e += (sb_llr[i][b] <= 0) != (f->bits[nb * i + b] != 0);
+      if (e < best_errors) {
+        best_errors = e;
+        best = n;
+        match = f;
+      }
     }
   }
 
   if (aborted) {
     sb.aborted++;
-  } else if (sb_symbols == frame_cfg.data_len) {
-    // the transmitted frame nearest in bits, later than the last one matched
-    int64_t best = -1;
-    int best_errors = 1 << 30;
-    for (int64_t n = sb.last_number + 1; n < rdm_chan_tx_frames(); n++) {
-      const rdm_tx_frame_t *f = rdm_chan_tx_frame(n);
-      if (!f || f->data_len != sb_symbols) continue;
-      int e = 0;
-      for (int i = 0; i < 2 * sb_symbols; i++) e += (sb_llr[i] <= 0) != (f->bits[i] != 0);
-      if (e < best_errors) {
-        best_errors = e;
-        best = n;
-      }
+  } else if (sb_overflow || !match) {
+    if (sb_verbose)
+      fprintf(stderr, "scoreboard: frame with %d data symbols fits no transmitted frame\n",
+              sb_symbols);
+    sb.structure_errors++;
+  } else {
+    int nb = rdm_mod_bits(match->modulation);
+
+    // beat pattern must match one lane alignment, and unused llr slots are zero
+    int ok = 0;
+    static int counts[RDM_DATA_MAX];
+    for (int a = 0; a < 8 && !ok; a++) {
+      int n = expected_counts(match, a, counts);
+      ok = n == sb_beats && !memcmp(counts, sb_counts, sizeof(int) * n);
     }
-    if (best < 0 || best_errors > sb_symbols / 2) {
+    if (!ok) {
+      if (sb_verbose) fprintf(stderr, "scoreboard: beat counts fit no lane alignment\n");
+      sb.structure_errors++;
+    }
+    int pad = 0;
+    for (int i = 0; i < sb_symbols; i++)
+      for (int b = nb; b < RDM_BITS_MAX; b++) pad += sb_llr[i][b] != 0;
+    if (pad) {
+      if (sb_verbose) fprintf(stderr, "scoreboard: %d unused llr slots not zero\n", pad);
+      sb_pad_errors += pad;
+      sb.structure_errors++;
+    }
+
+    if (best_errors > nb * sb_symbols / 4) {
       if (sb_verbose)
         fprintf(stderr, "scoreboard: frame matches no transmitted frame (%d bit errors)\n",
                 best_errors);
@@ -217,13 +372,13 @@ static void sb_frame_done(int aborted) {
       sb_resync = 0;
       sb.last_number = best;
       sb.frames++;
-      sb.bits += 2 * sb_symbols;
+      sb_frames_mod[match->modulation & 3]++;
+      sb.bits += nb * sb_symbols;
       sb.bit_errors += best_errors;
-      for (int i = 0; i < 2 * sb_symbols; i++) sb.zero_llrs += sb_llr[i] == 0;
-      errors = best_errors;
+      for (int i = 0; i < sb_symbols; i++)
+        for (int b = 0; b < nb; b++) sb.zero_llrs += sb_llr[i][b] == 0;
     }
   }
-  (void)errors;
   sb_beats = sb_symbols = sb_overflow = 0;
 }
 
@@ -236,12 +391,12 @@ int rdm_dpi_beat(const svBitVecVal *tdata, int count, int last, int aborted) {
   if (sb_beats < RDM_DATA_MAX) sb_counts[sb_beats] = count;
   sb_beats++;
   for (int j = 0; j < count && j < 8; j++) {
-    for (int b = 0; b < 2; b++) {
+    for (int b = 0; b < RDM_BITS_MAX; b++) {
       int pos = 30 * j + 6 * b;
       uint32_t raw = 0;
       for (int i = 0; i < 6; i++) raw |= ((tdata[(pos + i) / 32] >> ((pos + i) % 32)) & 1u) << i;
       int v = (raw & 0x20) ? (int)raw - 64 : (int)raw;
-      if (sb_symbols < RDM_DATA_MAX) sb_llr[2 * sb_symbols + b] = v;
+      if (sb_symbols < RDM_DATA_MAX) sb_llr[sb_symbols][b] = v;
     }
     if (sb_symbols < RDM_DATA_MAX)
       sb_symbols++;
@@ -258,7 +413,15 @@ int rdm_dpi_beat(const svBitVecVal *tdata, int count, int last, int aborted) {
 void rdm_dpi_sb_clear(void) {
   int64_t last = sb.last_number;
   memset(&sb, 0, sizeof(sb));
+  memset(sb_frames_mod, 0, sizeof(sb_frames_mod));
+  sb_pad_errors = 0;
   sb.last_number = last;
+}
+
+// a new measurement window, frames missing before its first matched frame are not lost
+void rdm_dpi_sb_restart(void) {
+  rdm_dpi_sb_clear();
+  sb_resync = 1;
 }
 
 long long rdm_dpi_sb_get(const char *key) {
@@ -271,6 +434,11 @@ long long rdm_dpi_sb_get(const char *key) {
   if (!strcmp(key, "structure_errors")) return sb.structure_errors;
   if (!strcmp(key, "unmatched")) return sb.unmatched;
   if (!strcmp(key, "open_beats")) return sb_beats;
+  if (!strcmp(key, "pad_errors")) return sb_pad_errors;
+  if (!strcmp(key, "frames_qpsk")) return sb_frames_mod[0];
+  if (!strcmp(key, "frames_8psk")) return sb_frames_mod[1];
+  if (!strcmp(key, "frames_16apsk")) return sb_frames_mod[2];
+  if (!strcmp(key, "frames_32apsk")) return sb_frames_mod[3];
   fprintf(stderr, "rdm_dpi_sb_get: unknown key %s\n", key);
   exit(2);
 }
@@ -320,23 +488,35 @@ double rdm_dpi_timing_get(const char *key) {
   return -1.0;
 }
 
+// transmitted point of a label at the 4096 scale, one rail
+int rdm_dpi_mod_point(int modulation, int label, int ring1, int ring2, int rail) {
+  rdm_cpx_t p = rdm_mod_point(modulation, label, ring1 / 4096.0, ring2 / 4096.0);
+  return (int)lround(4096.0 * (rail ? p.im : p.re));
+}
+
+int rdm_dpi_cma_radius(int modulation, int ring1, int ring2) {
+  return rdm_cma_radius(modulation, ring1, ring2);
+}
+
 // demapper model, one word staged symbol by symbol
 static rdm_dm_sym_t dm_syms[8];
 static rdm_dm_beat_t dm_beat;
 
 void rdm_dpi_dm_reset(void) { rdm_dm_reset(); }
 
-void rdm_dpi_dm_sym(int s, int re, int im, int field, int eof, int aborted, int frame_id) {
-  rdm_dm_sym_t x = {re, im, field, eof, aborted, frame_id};
+void rdm_dpi_dm_sym(int s, int re, int im, int field, int eof, int aborted, int frame_id,
+                    int modulation) {
+  rdm_dm_sym_t x = {re, im, field, eof, aborted, frame_id, modulation};
   dm_syms[s & 7] = x;
 }
 
-int rdm_dpi_dm_word(int beats, int mer_win, int nvar_override, int nvar) {
-  rdm_dm_word(dm_syms, beats, mer_win, nvar_override, nvar, &dm_beat);
+int rdm_dpi_dm_word(int beats, int mer_win, int nvar_override, int nvar, int ring1, int ring2,
+                    int has_apsk) {
+  rdm_dm_word(dm_syms, beats, mer_win, nvar_override, nvar, ring1, ring2, has_apsk, &dm_beat);
   return dm_beat.valid;
 }
 
-int rdm_dpi_dm_llr(int j, int b) { return dm_beat.llr[j & 7][b % 5]; }
+int rdm_dpi_dm_llr(int j, int b) { return dm_beat.llr[j & 7][b % RDM_BITS_MAX]; }
 
 int rdm_dpi_dm_get(const char *key) {
   if (!strcmp(key, "count")) return dm_beat.count;
@@ -347,10 +527,180 @@ int rdm_dpi_dm_get(const char *key) {
   if (!strcmp(key, "beats")) return dm_beat.beats;
   if (!strcmp(key, "llr_sat")) return dm_beat.llr_sat;
   if (!strcmp(key, "mer_done")) return dm_beat.mer_done;
+  if (!strcmp(key, "nvar_sat")) return dm_beat.nvar_sat;
   if (!strcmp(key, "mer_sig")) return (int)dm_beat.mer_sig;
   if (!strcmp(key, "mer_err")) return (int)dm_beat.mer_err;
   if (!strcmp(key, "nvar")) return dm_beat.nvar;
   fprintf(stderr, "rdm_dpi_dm_get: unknown key %s\n", key);
+  exit(2);
+}
+
+// equalizer model over dpi, tags as 13-bit sym_tag_t and the config as eq_cfg_t
+static rdm_eq_tag_t unpack_tag(const svBitVecVal *v, int s) {
+  static const int widths[8] = {3, 1, 1, 1, 4, 1, 1, 1};
+  int lsb = 13 * s + 13, f[8];
+  for (int i = 0; i < 8; i++) {
+    lsb -= widths[i];
+    uint32_t r = 0;
+    for (int b = 0; b < widths[i]; b++) r |= ((v[(lsb + b) / 32] >> ((lsb + b) % 32)) & 1u) << b;
+    f[i] = (int)r;
+  }
+  rdm_eq_tag_t t = {f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7]};
+  return t;
+}
+
+static uint32_t bits_of(const svBitVecVal *v, int lsb, int width) {
+  uint32_t r = 0;
+  for (int b = 0; b < width; b++) r |= ((v[(lsb + b) / 32] >> ((lsb + b) % 32)) & 1u) << b;
+  return r;
+}
+
+static void put_bits32(svBitVecVal *v, int lsb, int width, uint32_t value) {
+  for (int b = 0; b < width; b++) {
+    int i = lsb + b;
+    if ((value >> b) & 1)
+      v[i / 32] |= 1u << (i % 32);
+    else
+      v[i / 32] &= ~(1u << (i % 32));
+  }
+}
+
+static rdm_eq_out_t eq_out;
+
+int rdm_dpi_eq(int rst_n, int valid, const svBitVecVal *pts, const svBitVecVal *tags, int beats,
+               const svBitVecVal *cfg, int mod0, int mod1, int uw_len0, int uw_len1,
+               long long uw0, long long uw1, int ring1, int ring2, int timing_lock,
+               int frame_lock, long long mer_sig, long long mer_err, int mer_done,
+               int dropout_active, int track_phase, svBitVecVal *out_syms,
+               svBitVecVal *out_tags) {
+  rdm_eq_in_t in;
+  memset(&in, 0, sizeof(in));
+  in.valid = valid;
+  for (int i = 0; i < 16; i++) {
+    in.pts[i][0] = (int)(int16_t)bits_of(pts, 32 * i + 16, 16);
+    in.pts[i][1] = (int)(int16_t)bits_of(pts, 32 * i, 16);
+  }
+  for (int s = 0; s < 8; s++) in.tags[s] = unpack_tag(tags, s);
+  in.beats = beats;
+  // eq_cfg_t, msb first: mode 2, freeze, restart, cma_shift 4, dd_shift 4, mer_shift 6,
+  // cma_radius 16, tap_sel 4
+  in.tap_sel = (int)bits_of(cfg, 0, 4);
+  in.cma_radius = (int)bits_of(cfg, 4, 16);
+  in.mer_shift = (int)bits_of(cfg, 20, 6);
+  in.dd_shift = (int)bits_of(cfg, 26, 4);
+  in.cma_shift = (int)bits_of(cfg, 30, 4);
+  in.restart = (int)bits_of(cfg, 34, 1);
+  in.freeze = (int)bits_of(cfg, 35, 1);
+  in.mode = (int)bits_of(cfg, 36, 2);
+  in.modulation[0] = mod0;
+  in.modulation[1] = mod1;
+  in.uw_len[0] = uw_len0;
+  in.uw_len[1] = uw_len1;
+  in.uw[0] = (uint64_t)uw0;
+  in.uw[1] = (uint64_t)uw1;
+  in.ring1 = ring1;
+  in.ring2 = ring2;
+  in.timing_lock = timing_lock;
+  in.frame_lock = frame_lock;
+  in.mer_sig = (uint32_t)mer_sig;
+  in.mer_err = (uint32_t)mer_err;
+  in.mer_done = mer_done;
+  in.dropout_active = dropout_active;
+  in.track_phase = track_phase;
+  int v = rdm_eq_clock(rst_n, &in, &eq_out);
+  memset(out_syms, 0, 32);
+  memset(out_tags, 0, 16);
+  if (v) {
+    for (int s = 0; s < 8; s++) {
+      put_bits32(out_syms, 32 * s + 16, 16, (uint32_t)eq_out.syms[s][0]);
+      put_bits32(out_syms, 32 * s, 16, (uint32_t)eq_out.syms[s][1]);
+      const rdm_eq_tag_t *t = &eq_out.tags[s];
+      uint32_t packed = ((uint32_t)t->field << 10) | ((uint32_t)t->sof << 9) |
+                        ((uint32_t)t->eof << 8) | ((uint32_t)t->aborted << 7) |
+                        ((uint32_t)t->frame_id << 3) | ((uint32_t)t->bank << 2) |
+                        ((uint32_t)t->hdr_known << 1) | (uint32_t)t->hdr_bit;
+      put_bits32(out_tags, 13 * s, 13, packed);
+    }
+  }
+  return v;
+}
+
+// tracking section model over dpi, track_cfg_t msb first: enable, hold, kp_shift 5,
+// ki_shift 5, slip_limit 16
+static rdm_track_out_t track_out;
+
+int rdm_dpi_track(int rst_n, int valid, const svBitVecVal *syms, const svBitVecVal *tags,
+                  int beats, const svBitVecVal *cfg, int mod0, int mod1, int uw_len0,
+                  int uw_len1, long long uw0, long long uw1, int ring1, int ring2, int has_apsk,
+                  int dropout_start, int dropout_active, svBitVecVal *out_syms,
+                  svBitVecVal *out_tags) {
+  rdm_track_in_t in;
+  memset(&in, 0, sizeof(in));
+  in.valid = valid;
+  for (int i = 0; i < 8; i++) {
+    in.syms[i][0] = (int)(int16_t)bits_of(syms, 32 * i + 16, 16);
+    in.syms[i][1] = (int)(int16_t)bits_of(syms, 32 * i, 16);
+    in.tags[i] = unpack_tag(tags, i);
+  }
+  in.beats = beats;
+  in.slip_limit = (int)bits_of(cfg, 0, 16);
+  in.ki_shift = (int)bits_of(cfg, 16, 5);
+  in.kp_shift = (int)bits_of(cfg, 21, 5);
+  in.hold = (int)bits_of(cfg, 26, 1);
+  in.enable = (int)bits_of(cfg, 27, 1);
+  in.modulation[0] = mod0;
+  in.modulation[1] = mod1;
+  in.uw_len[0] = uw_len0;
+  in.uw_len[1] = uw_len1;
+  in.uw[0] = (uint64_t)uw0;
+  in.uw[1] = (uint64_t)uw1;
+  in.ring1 = ring1;
+  in.ring2 = ring2;
+  in.has_apsk = has_apsk;
+  in.dropout_start = dropout_start;
+  in.dropout_active = dropout_active;
+  int v = rdm_track_clock(rst_n, &in, &track_out);
+  memset(out_syms, 0, 32);
+  memset(out_tags, 0, 16);
+  if (v) {
+    for (int s = 0; s < 8; s++) {
+      put_bits32(out_syms, 32 * s + 16, 16, (uint32_t)track_out.syms[s][0]);
+      put_bits32(out_syms, 32 * s, 16, (uint32_t)track_out.syms[s][1]);
+      const rdm_eq_tag_t *t = &track_out.tags[s];
+      uint32_t packed = ((uint32_t)t->field << 10) | ((uint32_t)t->sof << 9) |
+                        ((uint32_t)t->eof << 8) | ((uint32_t)t->aborted << 7) |
+                        ((uint32_t)t->frame_id << 3) | ((uint32_t)t->bank << 2) |
+                        ((uint32_t)t->hdr_known << 1) | (uint32_t)t->hdr_bit;
+      put_bits32(out_tags, 13 * s, 13, packed);
+    }
+  }
+  return v;
+}
+
+int rdm_dpi_track_get(const char *key) {
+  if (!strcmp(key, "beats")) return track_out.beats;
+  if (!strcmp(key, "phase")) return track_out.phase;
+  if (!strcmp(key, "freq")) return track_out.freq;
+  if (!strcmp(key, "uw_error")) return track_out.uw_error;
+  if (!strcmp(key, "slip")) return track_out.slip;
+  if (!strcmp(key, "slip_abort")) return track_out.slip_abort;
+  if (!strcmp(key, "int_sat")) return track_out.int_sat;
+  fprintf(stderr, "rdm_dpi_track_get: unknown key %s\n", key);
+  exit(2);
+}
+
+int rdm_dpi_eq_get(const char *key) {
+  if (!strcmp(key, "beats")) return eq_out.beats;
+  if (!strcmp(key, "dd")) return eq_out.dd;
+  if (!strcmp(key, "adapting")) return eq_out.adapting;
+  if (!strcmp(key, "frozen")) return eq_out.frozen;
+  if (!strcmp(key, "tap_re")) return eq_out.tap[0];
+  if (!strcmp(key, "tap_im")) return eq_out.tap[1];
+  if (!strcmp(key, "restart")) return eq_out.restart;
+  if (!strcmp(key, "uw_restart")) return eq_out.uw_restart;
+  if (!strcmp(key, "tap_sat")) return eq_out.tap_sat;
+  if (!strcmp(key, "acc_sat")) return eq_out.acc_sat;
+  fprintf(stderr, "rdm_dpi_eq_get: unknown key %s\n", key);
   exit(2);
 }
 

@@ -90,6 +90,18 @@ rdm_cpx_t rdm_bpsk_point(int bit, int64_t k) {
   return p;
 }
 
+// zero-mean pilot block, eight of each qpsk point
+static const uint8_t pilot_quadrant[RDM_PILOT_SYMS] = {0, 1, 3, 2, 2, 0, 1, 3, 1, 3, 2, 0, 3, 2, 0, 1,
+                                                       2, 3, 1, 0, 0, 2, 3, 1, 3, 1, 0, 2, 1, 0, 2, 3};
+
+rdm_cpx_t rdm_pilot_point(int i) {
+  static const double re[4] = {M_SQRT1_2, -M_SQRT1_2, -M_SQRT1_2, M_SQRT1_2};
+  static const double im[4] = {M_SQRT1_2, M_SQRT1_2, -M_SQRT1_2, -M_SQRT1_2};
+  int q = pilot_quadrant[i & (RDM_PILOT_SYMS - 1)];
+  rdm_cpx_t p = {re[q], im[q]};
+  return p;
+}
+
 void rdm_frame_build(const rdm_frame_cfg_t *cfg, rdm_rng_t *rng, rdm_tx_frame_t *frame) {
   int k = 0;
   int header = rdm_frame_header(cfg);
@@ -99,6 +111,9 @@ void rdm_frame_build(const rdm_frame_cfg_t *cfg, rdm_rng_t *rng, rdm_tx_frame_t 
   frame->header = header;
   frame->codeword = code;
   frame->data_len = cfg->data_len;
+  frame->pilot_en = cfg->pilot_en;
+  frame->pilot_code = cfg->pilot_code;
+  frame->modulation = cfg->modulation;
 
   // unique word
   for (int i = 0; i < cfg->uw_len; i++, k++) {
@@ -113,20 +128,21 @@ void rdm_frame_build(const rdm_frame_cfg_t *cfg, rdm_rng_t *rng, rdm_tx_frame_t 
   }
 
   // data and pilot blocks
+  int nb = rdm_mod_bits(cfg->modulation);
   for (int d = 0; d < cfg->data_len; d++) {
-    int b0 = (int)(rdm_rng_next(rng) >> 63);
-    int b1 = (int)(rdm_rng_next(rng) >> 63);
-    frame->bits[2 * d] = (uint8_t)b0;
-    frame->bits[2 * d + 1] = (uint8_t)b1;
+    int label = 0;
+    for (int b = 0; b < nb; b++) {
+      int bit = (int)(rdm_rng_next(rng) >> 63);
+      frame->bits[nb * d + b] = (uint8_t)bit;
+      label = (label << 1) | bit;
+    }
     frame->field[k] = RDM_FLD_DATA;
-    frame->sym[k].re = (1 - 2 * b0) * M_SQRT1_2;
-    frame->sym[k].im = (1 - 2 * b1) * M_SQRT1_2;
+    frame->sym[k] = rdm_mod_point(cfg->modulation, label, cfg->ring1, cfg->ring2);
     k++;
     if (cfg->pilot_en && (d + 1) % spacing == 0 && d + 1 < cfg->data_len) {
       for (int p = 0; p < RDM_PILOT_SYMS; p++, k++) {
         frame->field[k] = RDM_FLD_PILOT;
-        frame->sym[k].re = M_SQRT1_2;
-        frame->sym[k].im = M_SQRT1_2;
+        frame->sym[k] = rdm_pilot_point(p);
       }
     }
   }

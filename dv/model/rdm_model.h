@@ -38,6 +38,8 @@ enum { RDM_MOD_QPSK = 0, RDM_MOD_8PSK = 1, RDM_MOD_16APSK = 2, RDM_MOD_32APSK = 
 #define RDM_FRAME_MAX (RDM_UW_MAX + RDM_HDR_SYMS + RDM_DATA_MAX + 64 * RDM_PILOT_SYMS)
 #define RDM_TX_FRAMES 64
 
+#define RDM_BITS_MAX 5
+
 typedef struct {
   int uw_len;
   uint64_t uw;
@@ -45,6 +47,8 @@ typedef struct {
   int pilot_en;
   int pilot_code;
   int modulation;
+  double ring1;
+  double ring2;
   uint64_t seed;
 } rdm_frame_cfg_t;
 
@@ -54,11 +58,14 @@ typedef struct {
   int64_t first_symbol;
   int length;
   int data_len;
+  int pilot_en;
+  int pilot_code;
+  int modulation;
   int header;
   uint32_t codeword;
   uint8_t field[RDM_FRAME_MAX];
   rdm_cpx_t sym[RDM_FRAME_MAX];
-  uint8_t bits[2 * RDM_DATA_MAX];
+  uint8_t bits[RDM_BITS_MAX * RDM_DATA_MAX];
 } rdm_tx_frame_t;
 
 uint32_t rdm_golay_encode(int info);
@@ -68,6 +75,9 @@ int rdm_frame_pilot_count(const rdm_frame_cfg_t *cfg);
 int rdm_frame_length(const rdm_frame_cfg_t *cfg);
 void rdm_frame_build(const rdm_frame_cfg_t *cfg, rdm_rng_t *rng, rdm_tx_frame_t *frame);
 rdm_cpx_t rdm_bpsk_point(int bit, int64_t k);
+rdm_cpx_t rdm_pilot_point(int i);
+int rdm_mod_bits(int modulation);
+rdm_cpx_t rdm_mod_point(int modulation, int label, double ring1, double ring2);
 
 // channel
 typedef struct {
@@ -84,6 +94,9 @@ typedef struct {
   double iq_phase_deg;
   double allpass;
   double level;
+  double echo_gain;
+  double echo_phase;
+  double echo_delay;
   uint64_t seed;
 } rdm_chan_cfg_t;
 
@@ -101,6 +114,11 @@ int64_t rdm_chan_tx_frames(void);
 double rdm_rrc(double u, double rolloff);
 int rdm_chan_symbol_info(int64_t k, int *field, int *bit0, int *bit1);
 double rdm_chan_carrier_phase(double t);
+void rdm_chan_phase_step(int64_t frame, int position, double radians);
+int rdm_chan_phase_step_done(void);
+void rdm_chan_fade(double gain);
+int64_t rdm_chan_frame_first_symbol(int64_t number);
+const rdm_cpx_t *rdm_chan_symbol(int64_t k, int *field);
 
 // floating-point receiver
 typedef struct {
@@ -114,6 +132,7 @@ typedef struct {
 } rdm_frx_cfg_t;
 
 void rdm_frx_init(const rdm_frx_cfg_t *cfg);
+void rdm_frx_mfilt(int taps, double sps, double rolloff, double *h);
 void rdm_frx_sample(int re, int im);
 typedef struct {
   int64_t symbols;
@@ -122,6 +141,8 @@ typedef struct {
   double timing_rms;
   int64_t bits;
   int64_t bit_errors;
+  double mer_sig;
+  double mer_err;
 } rdm_frx_result_t;
 
 void rdm_frx_result(rdm_frx_result_t *result);
@@ -135,11 +156,12 @@ typedef struct {
   int eof;
   int aborted;
   int frame_id;
+  int modulation;
 } rdm_dm_sym_t;
 
 typedef struct {
   int valid;
-  int llr[8][5];
+  int llr[8][RDM_BITS_MAX];
   int soft[8][2];
   int count;
   int first;
@@ -149,6 +171,7 @@ typedef struct {
   int beats;
   int llr_sat;
   int mer_done;
+  int nvar_sat;
   uint32_t mer_sig;
   uint32_t mer_err;
   int nvar;
@@ -156,7 +179,71 @@ typedef struct {
 
 void rdm_dm_reset(void);
 void rdm_dm_word(const rdm_dm_sym_t *syms, int beats, int mer_win, int nvar_override, int nvar,
-                 rdm_dm_beat_t *beat);
+                 int ring1, int ring2, int has_apsk, rdm_dm_beat_t *beat);
+void rdm_radii(int modulation, int ring1, int ring2, int *r1, int *r2, int *r3);
+int rdm_point_table(int modulation, int ring1, int ring2, int px[8], int py[8]);
+int rdm_cma_radius(int modulation, int ring1, int ring2);
+void rdm_slice(int modulation, int ring1, int ring2, int has_apsk, int re, int im, int *dr,
+               int *di);
+
+// equalizer, one call per clock
+typedef struct {
+  int field, sof, eof, aborted, frame_id, bank, hdr_known, hdr_bit;
+} rdm_eq_tag_t;
+
+typedef struct {
+  int valid;
+  int pts[16][2];
+  rdm_eq_tag_t tags[8];
+  int beats;
+  int track_phase;
+  int timing_lock, frame_lock;
+  uint32_t mer_sig, mer_err;
+  int mer_done;
+  int dropout_active;
+  int mode, freeze, restart, cma_shift, dd_shift, mer_shift, cma_radius, tap_sel;
+  int modulation[2], uw_len[2];
+  uint64_t uw[2];
+  int ring1, ring2;
+} rdm_eq_in_t;
+
+typedef struct {
+  int valid;
+  int syms[8][2];
+  rdm_eq_tag_t tags[8];
+  int beats;
+  int dd, adapting, frozen;
+  int tap[2];
+  int restart, uw_restart, tap_sat, acc_sat;
+} rdm_eq_out_t;
+
+void rdm_eq_reset(void);
+int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out);
+
+// carrier tracking section, one call per clock
+typedef struct {
+  int valid;
+  int syms[8][2];
+  rdm_eq_tag_t tags[8];
+  int beats;
+  int enable, hold, kp_shift, ki_shift, slip_limit;
+  int modulation[2], uw_len[2];
+  uint64_t uw[2];
+  int ring1, ring2, has_apsk;
+  int dropout_start, dropout_active;
+} rdm_track_in_t;
+
+typedef struct {
+  int valid;
+  int syms[8][2];
+  rdm_eq_tag_t tags[8];
+  int beats;
+  int phase, freq, uw_error;
+  int slip, slip_abort, int_sat;
+} rdm_track_out_t;
+
+void rdm_track_reset(void);
+int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out);
 
 // theory
 double rdm_qfunc(double x);

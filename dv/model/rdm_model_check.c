@@ -1,3 +1,4 @@
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -17,9 +18,103 @@ static int check_golay(void) {
   return fails;
 }
 
+// every pilot block is zero-mean with eight of each point
+static int check_pilots(void) {
+  int fails = 0, seen[4] = {0, 0, 0, 0};
+  double re = 0.0, im = 0.0;
+  for (int i = 0; i < RDM_PILOT_SYMS; i++) {
+    rdm_cpx_t p = rdm_pilot_point(i);
+    re += p.re;
+    im += p.im;
+    seen[(p.re < 0) * 2 + (p.im < 0)]++;
+  }
+  for (int q = 0; q < 4; q++) fails += seen[q] != 8;
+  fails += fabs(re) > 1e-12 || fabs(im) > 1e-12;
+  printf("pilots: %d failures\n", fails);
+  return fails;
+}
+
+// the least-squares matched filter of the floating-point receiver against the scipy sets
+static int check_mfilt(const char *root) {
+  static const int percent[] = {5, 10, 15, 20, 25, 30, 35};
+  int fails = 0, worst = 0;
+  for (unsigned r = 0; r < sizeof(percent) / sizeof(percent[0]); r++) {
+    char path[1024], line[256];
+    double h[49];
+    snprintf(path, sizeof(path), "%s/dv/tests/cases/mfilt_rrc_r%02d_sps2p4.txt", root, percent[r]);
+    FILE *fp = fopen(path, "r");
+    if (!fp) {
+      printf("matched filter: %s missing\n", path);
+      fails++;
+      continue;
+    }
+    rdm_frx_mfilt(49, 2.4, percent[r] / 100.0, h);
+    int k = 0;
+    while (k < 25 && fgets(line, sizeof(line), fp)) {
+      if (line[0] == '#') continue;
+      int v = (int)(int16_t)strtol(line, NULL, 16);
+      int d = abs(v - (int)floor(h[k] * 32768.0 + 0.5));
+      if (d > worst) worst = d;
+      if (d > 1) fails++;
+      k++;
+    }
+    fclose(fp);
+    if (k != 25) fails++;
+  }
+  printf("matched filter sets against the model's design: largest difference %d lsb, %d failures\n",
+         worst, fails);
+  return fails;
+}
+
+// constellations: energy at the reset ratios, labels of the transmitted points and llr signs
+static int check_constellations(void) {
+  int fails = 0;
+  // reset ratios and the ends of the usual apsk ratio ranges (2.57 to 3.15 for 16apsk,
+  // 2.53 and 4.30 to 2.84 and 5.27 for 32apsk)
+  static const int ratios[5][2] = {
+      {0x2900, 0x4500}, {0x291F, 0x4500}, {0x3266, 0x4500}, {0x287B, 0x44CD}, {0x2D71, 0x5452}};
+  for (int m = 0; m < 4; m++) {
+    int nb = rdm_mod_bits(m);
+    for (int r = 0; r < 5; r++) {
+      double ring1 = ratios[r][0] / 4096.0, ring2 = ratios[r][1] / 4096.0, energy = 0.0;
+      for (int label = 0; label < (1 << nb); label++) {
+        rdm_cpx_t p = rdm_mod_point(m, label, ring1, ring2);
+        energy += p.re * p.re + p.im * p.im;
+        rdm_dm_sym_t sym = {(int)lround(p.re * 4096), (int)lround(p.im * 4096), RDM_FLD_DATA, 0,
+                            0, 0, m};
+        rdm_dm_sym_t word[8];
+        for (int s = 0; s < 8; s++) word[s] = sym;
+        rdm_dm_beat_t beat;
+        rdm_dm_reset();
+        rdm_dm_word(word, 0, 10, 1, 1024, ratios[r][0], ratios[r][1], 1, &beat);
+        for (int b = 0; b < nb; b++) {
+          int bit = (label >> (nb - 1 - b)) & 1;
+          if ((beat.llr[0][b] <= 0) != bit) fails++;
+        }
+        int dr, di;
+        rdm_slice(m, ratios[r][0], ratios[r][1], 1, sym.re, sym.im, &dr, &di);
+        if (abs(dr - sym.re) > 1 || abs(di - sym.im) > 1) fails++;
+      }
+      energy /= 1 << nb;
+      if (r == 0 && fabs(energy - 1.0) > 0.01) {
+        printf("modulation %d: mean energy %.4f at the reset ratios\n", m, energy);
+        fails++;
+      }
+    }
+  }
+  printf("constellations: %d failures\n", fails);
+  return fails;
+}
+
 static void run(double esn0, int64_t symbols, double bnt, double ppm, rdm_frx_result_t *r) {
   rdm_chan_cfg_t c;
-  rdm_frame_cfg_t f = {32, 0x1ACFFC1D5A3C96E1ull, 2000, 1, 31, RDM_MOD_QPSK, 5};
+  rdm_frame_cfg_t f = {.uw_len = 32,
+                       .uw = 0x1ACFFC1D5A3C96E1ull,
+                       .data_len = 2000,
+                       .pilot_en = 1,
+                       .pilot_code = 31,
+                       .modulation = RDM_MOD_QPSK,
+                       .seed = 5};
   rdm_chan_defaults(&c);
   c.sps = 2.4;
   c.rolloff = 0.2;
@@ -41,6 +136,9 @@ static void run(double esn0, int64_t symbols, double bnt, double ppm, rdm_frx_re
 
 int main(int argc, char **argv) {
   int fails = check_golay();
+  fails += check_pilots();
+  fails += check_constellations();
+  fails += check_mfilt(argc > 2 ? argv[2] : ".");
   int64_t symbols = argc > 1 ? atoll(argv[1]) : 200000;
   rdm_frx_result_t r;
 

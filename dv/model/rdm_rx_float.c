@@ -46,6 +46,60 @@ double rdm_qpsk_esn0_for_ber(double ber) {
   return 0.5 * (lo + hi);
 }
 
+// symmetric taps that null the cascade with the transmit pulse at the symbol instants in the
+// least-squares sense, with small noise and stopband penalties, scaled to a unit peak
+#define LS_SPAN 36
+#define LS_HALF ((MF_MAX - 1) / 2)
+
+void rdm_frx_mfilt(int taps_n, double sps, double rolloff, double *h) {
+  int half = taps_n / 2, n = half + 1;
+  static double a[2 * LS_SPAN + 1][LS_HALF + 1];
+  static double gram[LS_HALF + 1][LS_HALF + 2];
+  for (int k = -LS_SPAN; k <= LS_SPAN; k++)
+    for (int p = 0; p < n; p++) {
+      double v = rdm_rrc(k - p / sps, rolloff);
+      if (p) v += rdm_rrc(k + p / sps, rolloff);
+      a[k + LS_SPAN][p] = v;
+    }
+  for (int p = 0; p < n; p++)
+    for (int q = 0; q < n; q++) {
+      double g = 0.0;
+      for (int k = -LS_SPAN; k <= LS_SPAN; k++)
+        if (k) g += a[k + LS_SPAN][p] * a[k + LS_SPAN][q];
+      g += p == q ? 1e-2 * (p ? 2.0 : 1.0) : 0.0;
+      for (int i = 0; i < 200; i++) {
+        double f = (1 + rolloff) / (2 * sps) + 0.02 + (0.5 - (1 + rolloff) / (2 * sps) - 0.02) * i / 199;
+        double cp = p ? 2 * cos(2 * M_PI * f * p) : 1.0, cq = q ? 2 * cos(2 * M_PI * f * q) : 1.0;
+        g += 1e-3 * cp * cq;
+      }
+      gram[p][q] = g;
+    }
+  for (int p = 0; p < n; p++) gram[p][n] = a[LS_SPAN][p];
+
+  // gauss-jordan on the normal equations
+  for (int c = 0; c < n; c++) {
+    int piv = c;
+    for (int r = c + 1; r < n; r++)
+      if (fabs(gram[r][c]) > fabs(gram[piv][c])) piv = r;
+    for (int j = 0; j <= n; j++) {
+      double t = gram[c][j];
+      gram[c][j] = gram[piv][j];
+      gram[piv][j] = t;
+    }
+    for (int r = 0; r < n; r++) {
+      if (r == c) continue;
+      double f = gram[r][c] / gram[c][c];
+      for (int j = c; j <= n; j++) gram[r][j] -= f * gram[c][j];
+    }
+  }
+  double peak = 0.0;
+  for (int p = 0; p < n; p++) peak += a[LS_SPAN][p] * gram[p][n] / gram[p][p];
+  for (int p = 0; p < n; p++) {
+    double v = gram[p][n] / gram[p][p] / peak;
+    h[half + p] = h[half - p] = v;
+  }
+}
+
 static double rc_pulse(double u, double a) {
   double s = fabs(u) < 1e-12 ? 1.0 : sin(M_PI * u) / (M_PI * u);
   double d = 1.0 - 4.0 * a * a * u * u;
@@ -92,12 +146,8 @@ void rdm_frx_init(const rdm_frx_cfg_t *c) {
   mf_delay = cfg.taps / 2;
 
   // matched filter normalized to unit symbol gain
-  double energy = 0.0;
-  for (int i = 0; i < cfg.taps; i++) {
-    taps[i] = rdm_rrc((i - mf_delay) / cfg.sps, cfg.rolloff);
-    energy += taps[i] * taps[i];
-  }
-  for (int i = 0; i < cfg.taps; i++) taps[i] /= energy * cfg.level;
+  rdm_frx_mfilt(cfg.taps, cfg.sps, cfg.rolloff, taps);
+  for (int i = 0; i < cfg.taps; i++) taps[i] /= cfg.level;
 
   // pi loop, one update per symbol
   double slope = -gardner_slope(cfg.sps, cfg.rolloff);
@@ -137,12 +187,17 @@ static void symbol(double t, rdm_cpx_t y) {
   timing_sum += err;
   timing_sq += err * err;
 
-  // bits with the carrier phase known
+  // bits with the carrier phase known, and the error against the channel's symbol
   int field, b0, b1;
   if (!rdm_chan_symbol_info(k, &field, &b0, &b1) || field != RDM_FLD_DATA) return;
   double phi = rdm_chan_carrier_phase(tc);
   double re = y.re * cos(phi) + y.im * sin(phi);
   double im = y.im * cos(phi) - y.re * sin(phi);
+  const rdm_cpx_t *x = rdm_chan_symbol(k, &field);
+  if (x) {
+    res.mer_sig += x->re * x->re + x->im * x->im;
+    res.mer_err += (re - x->re) * (re - x->re) + (im - x->im) * (im - x->im);
+  }
   res.bits += 2;
   res.bit_errors += (re < 0) != b0;
   res.bit_errors += (im < 0) != b1;

@@ -241,8 +241,9 @@ static void phasor(uint32_t theta, int64_t *pi, int64_t *pq) {
   *pq = sq + floor_shift(cq * e + (1 << 18), 19);
 }
 
-int rdm_dpi_derot(int lanes, int rst_n, const svBitVecVal *cfg, int fll, int valid,
-                  const svBitVecVal *vec, svBitVecVal *out_vec, int *out_freq) {
+int rdm_dpi_derot(int lanes, int rst_n, const svBitVecVal *cfg, int fll, int rescale,
+                  int rescale_shift, int valid, const svBitVecVal *vec, svBitVecVal *out_vec,
+                  int *out_freq) {
   int64_t t = dr.cycle;
   memset(out_vec, 0, 48);
   *out_freq = 0;
@@ -277,8 +278,13 @@ int rdm_dpi_derot(int lanes, int rst_n, const svBitVecVal *cfg, int fll, int val
       r->y[l][1] = (int)sat(floor_shift(x[l][1] * pi - x[l][0] * pq + (1 << 13), 14), 12);
     }
   }
+  // a rescale takes the place of the ramp update of its cycle
+  int shift = (int)(int8_t)(uint8_t)(rescale_shift << 4) >> 4;
   if (ramp_clear)
     dr.ramp_acc = 0;
+  else if (rescale)
+    dr.ramp_acc = shift >= 0 ? sat(dr.ramp_acc * ((int64_t)1 << shift), 32)
+                             : (dr.ramp_acc + ((int64_t)1 << (-shift - 1))) >> -shift;
   else if (valid && ramp_en)
     dr.ramp_acc = sat(dr.ramp_acc + ramp, 32);
   dr.cycle = t + 1;
@@ -387,13 +393,24 @@ int rdm_dpi_mfilt_gain(void) { return (int)(((uint64_t)mf.acc >> 16) & 0xFFFF); 
 // interpolation controller
 static struct {
   int held;
-  int placed_any;
+  int primed;
   uint64_t tau;
   int par;
-  int64_t s_reg;
-  int k_reg;
-  int64_t m_reg[MAX_LANES + 1];
-  int km_reg;
+  int64_t s_reg[2];
+  int k_reg[2];
+  int64_t m_reg[2][MAX_LANES + 1];
+  int km_reg[2];
+  // rate switch: request state, step, strobe number and distance
+  int sw_state;
+  int sw_edges;
+  uint64_t sw_step;
+  uint64_t applied_step;
+  uint32_t sw_strobe;
+  int32_t dist;
+  int applied;
+  int use_b;
+  uint64_t last_step;
+  int last_switch;
   // outputs held in the current cycle
   int place_valid;
   int count;
@@ -403,17 +420,23 @@ static struct {
   uint32_t vec_seq;
   uint32_t strobe_cnt;
   int clamp;
+  int switch_done;
+  int cycle_placed;
   // window sum
   int64_t inc_hist[64];
   int64_t wsum;
   int64_t cycle;
 } ic;
 
+enum { SW_IDLE, SW_LOADED, SW_COUNTING };
+
 int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int valid,
-                 const svBitVecVal *corr_v, int *count, int *parity, svBitVecVal *base,
-                 svBitVecVal *mu, int *vec_seq, int *strobe_cnt, int *clamp, svBitVecVal *wsum) {
+                 const svBitVecVal *corr_v, int dropout, int sw, const svBitVecVal *sw_step_v,
+                 int sw_strobe, int *count, int *parity, svBitVecVal *base, svBitVecVal *mu,
+                 int *vec_seq, int *strobe_cnt, int *clamp, svBitVecVal *wsum, int *switch_done) {
   int bits = log2_lanes(lanes);
   uint64_t step = get_bits(step_v, 0, 34);
+  uint64_t sw_step_in = get_bits(sw_step_v, 0, 34);
   int64_t corr = get_signed(corr_v, 0, 64);
   memset(base, 0, 8);
   memset(mu, 0, 32);
@@ -425,32 +448,40 @@ int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int v
   *vec_seq = (int)ic.vec_seq;
   *strobe_cnt = (int)ic.strobe_cnt;
   *clamp = ic.clamp;
+  *switch_done = ic.switch_done;
   for (int j = 0; j < lanes; j++) {
     put_bits(base, bits * j, bits, (uint64_t)ic.base[j]);
     put_bits(mu, 16 * j, 16, (uint64_t)ic.mu[j]);
   }
   put_bits(wsum, 0, 64, (uint64_t)ic.wsum);
 
-  // step pipeline runs in every clock, reset or not
-  int64_t m_next[MAX_LANES + 1];
-  for (int j = 0; j <= lanes; j++) m_next[j] = (int64_t)j * ic.s_reg;
-  int km_next = ic.k_reg;
-  int64_t sum = (int64_t)step + corr;
-  int64_t lo = (int64_t)1 << 32, hi = (int64_t)5 << 31;
-  int64_t s_next = clamp64(sum, lo, hi);
-  int k_next = s_next != sum;
+  // step pipeline runs in every clock, reset or not, for the active and the switch step
+  uint64_t h[2] = {ic.applied ? ic.applied_step : step, ic.sw_step};
+  int64_t m_next[2][MAX_LANES + 1];
+  int64_t s_next[2];
+  int k_next[2], km_next[2];
+  for (int x = 0; x < 2; x++) {
+    for (int j = 0; j <= lanes; j++) m_next[x][j] = (int64_t)j * ic.s_reg[x];
+    km_next[x] = ic.k_reg[x];
+    int64_t sum = (int64_t)h[x] + corr;
+    int64_t lo = (int64_t)1 << 32, hi = (int64_t)5 << 31;
+    s_next[x] = clamp64(sum, lo, hi);
+    k_next[x] = s_next[x] != sum;
+  }
 
   if (!rst_n) {
-    int64_t s = ic.s_reg;
-    int k = ic.k_reg;
-    int64_t m[MAX_LANES + 1];
+    int64_t s[2], m[2][MAX_LANES + 1];
+    int k[2], km[2];
+    memcpy(s, ic.s_reg, sizeof(s));
+    memcpy(k, ic.k_reg, sizeof(k));
     memcpy(m, ic.m_reg, sizeof(m));
-    int km = ic.km_reg;
+    memcpy(km, ic.km_reg, sizeof(km));
     memset(&ic, 0, sizeof(ic));
-    ic.s_reg = s;
-    ic.k_reg = k;
+    memcpy(ic.s_reg, s, sizeof(s));
+    memcpy(ic.k_reg, k, sizeof(k));
     memcpy(ic.m_reg, m, sizeof(m));
-    ic.km_reg = km;
+    memcpy(ic.km_reg, km, sizeof(km));
+    ic.last_step = step;
   } else {
     // window sum of the increments of the placements on the outputs
     int64_t inc = (ic.place_valid ? ic.count : 0) * corr;
@@ -459,49 +490,101 @@ int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int v
     ic.wsum += inc - old;
     ic.cycle++;
 
+    uint32_t n_a = ic.strobe_cnt + (uint32_t)ic.count;
+    int use_b = ic.use_b > 0;
+    if (ic.use_b > 0) ic.use_b--;
+    int applied_now = 0;
+
     // placement registered at this edge
     ic.place_valid = 0;
-    if (valid) {
+    ic.switch_done = 0;
+    int placed = 0, n = 0;
+    if (dropout) {
+      ic.held = 0;
+      ic.primed = 0;
+    } else if (valid) {
       if (!ic.held) {
         ic.held = 1;
-      } else if (!ic.placed_any) {
-        ic.placed_any = 1;
+      } else if (!ic.primed) {
+        // the held vector's window reaches into undefined or stale samples
+        ic.primed = 1;
+        ic.strobe_cnt = ic.vec_seq == 0 && ic.count == 0 && !ic.cycle_placed ? 0 : n_a;
+        ic.vec_seq = ic.cycle_placed ? ic.vec_seq + 1 : 0;
+        ic.cycle_placed = 1;
         ic.place_valid = 1;
         ic.count = 0;
         ic.parity = ic.par;
-        ic.vec_seq = 0;
-        ic.strobe_cnt = 0;
         ic.clamp = 0;
         for (int j = 0; j < lanes; j++) ic.base[j] = ic.mu[j] = 0;
+        placed = 1;
       } else {
+        const int64_t *ma = use_b ? ic.m_reg[1] : ic.m_reg[0];
+        int ka = use_b ? ic.km_reg[1] : ic.km_reg[0];
+        int js = lanes;
+        if (ic.sw_state == SW_COUNTING && ic.sw_edges >= 1) {
+          if (ic.dist < 0) js = 0;
+          else if (ic.dist < lanes) js = ic.dist;
+        }
         uint64_t limit = (uint64_t)lanes << 32;
-        int n = 0;
         uint64_t p[MAX_LANES + 1];
-        for (int j = 0; j <= lanes; j++) p[j] = ic.tau + (uint64_t)ic.m_reg[j];
+        for (int j = 0; j <= lanes; j++)
+          p[j] = j <= js ? ic.tau + (uint64_t)ma[j]
+                         : ic.tau + (uint64_t)ma[js] + (uint64_t)ic.m_reg[1][j - js];
         for (int j = 1; j <= lanes; j++)
           if (p[j] >= limit) {
             n = j;
             break;
           }
+        int switched = js < n;
         ic.strobe_cnt += ic.count;
         ic.vec_seq++;
         ic.place_valid = 1;
         ic.count = n;
         ic.parity = ic.par;
-        ic.clamp = ic.km_reg;
+        ic.clamp = (js > 0 && ka) || (switched && ic.km_reg[1]);
         for (int j = 0; j < lanes; j++) {
           ic.base[j] = j < n ? (int)(p[j] >> 32) : 0;
           ic.mu[j] = j < n ? (int)((p[j] >> 16) & 0xFFFF) : 0;
         }
         ic.tau = p[n] - limit;
         ic.par ^= n & 1;
+        placed = 1;
+        if (switched) {
+          ic.switch_done = 1;
+          applied_now = 1;
+        }
       }
     }
+
+    // rate switch request and distance
+    if (ic.sw_state == SW_COUNTING) {
+      if (placed) ic.dist -= n;
+      ic.sw_edges++;
+      if (applied_now) ic.sw_state = SW_IDLE;
+    } else if (ic.sw_state == SW_LOADED) {
+      ic.dist = (int32_t)(ic.sw_strobe - n_a - (uint32_t)(placed ? n : 0));
+      ic.sw_state = SW_COUNTING;
+      ic.sw_edges = 0;
+    }
+    if (sw && !ic.last_switch && ic.sw_state == SW_IDLE && !applied_now) {
+      ic.sw_state = SW_LOADED;
+      ic.sw_step = sw_step_in;
+      ic.sw_strobe = (uint32_t)sw_strobe;
+    }
+    if (applied_now) {
+      ic.applied = 1;
+      ic.applied_step = ic.sw_step;
+      ic.use_b = 2;
+    } else if (step != ic.last_step) {
+      ic.applied = 0;
+    }
   }
+  ic.last_step = step;
+  ic.last_switch = sw;
   memcpy(ic.m_reg, m_next, sizeof(m_next));
-  ic.km_reg = km_next;
-  ic.s_reg = s_next;
-  ic.k_reg = k_next;
+  memcpy(ic.km_reg, km_next, sizeof(km_next));
+  memcpy(ic.s_reg, s_next, sizeof(s_next));
+  memcpy(ic.k_reg, k_next, sizeof(k_next));
   return out_valid;
 }
 
@@ -595,7 +678,8 @@ int rdm_dpi_interp(int lanes, int rst_n, int valid, const svBitVecVal *vec, int 
   return out_valid;
 }
 
-// timing detector
+// timing detector, the configuration in this layout whatever the package holds (the kdet
+// slot is unused)
 static const int ted_widths[11] = {16, 6, 16, 6, 16, 16, 1, 1, 4, 16, 16};
 enum { T_KP_MANT, T_KP_EXP, T_KI_MANT, T_KI_EXP, T_KDET, T_COMP_SD, T_HOLD, T_CLEAR, T_LOCK_WIN, T_LOCK_ON, T_LOCK_OFF };
 
@@ -606,6 +690,9 @@ static struct {
   int have_on;
   int upd_valid[RING];
   int64_t upd_e[RING];
+  int64_t upd_sum[RING];
+  int64_t hist[16];
+  int hist_pos;
   wide_t p;
   wide_t i;
   int64_t corr;
@@ -618,8 +705,9 @@ static wide_t sat_wide(wide_t x, int bits) {
 
 static wide_t floor_shift_wide(wide_t x, int s) { return x >> s; }
 
-int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int valid, int count, int parity,
-                    const svBitVecVal *pts, const svBitVecVal *wsum_v) {
+int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int hold_in, int dropout_start,
+                    int dropout_active, int valid, int count, int parity, const svBitVecVal *pts,
+                    const svBitVecVal *wsum_v) {
   int64_t t = td.cycle;
   int64_t out = td.corr;
   if (count > lanes) count = lanes;
@@ -661,6 +749,17 @@ int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int valid, int
     }
   }
 
+  // moving sum of the last M vector errors at stage 5, M = 32 / lanes
+  int m_len = 32 / lanes, m_bits = m_len == 2 ? 1 : m_len == 4 ? 2 : m_len == 8 ? 3 : 0;
+  int64_t due_e = t - 4;
+  if (due_e >= 0 && td.upd_valid[due_e % RING]) {
+    td.hist[td.hist_pos] = td.upd_e[due_e % RING];
+    td.hist_pos = (td.hist_pos + 1) % m_len;
+    int64_t sum = 0;
+    for (int k = 0; k < m_len; k++) sum += td.hist[k];
+    td.upd_sum[due_e % RING] = sum;
+  }
+
   // correction from this cycle's state
   int64_t w = (int64_t)get_bits(wsum_v, 0, 64);
   int sd = (int)TC(T_COMP_SD);
@@ -676,19 +775,28 @@ int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int valid, int
 
   // integrator update at this edge for the vector of seven clocks ago
   int64_t due = t - 7;
+  int held = TC(T_HOLD) || hold_in || dropout_active;
   if (TC(T_CLEAR)) {
     td.p = td.i = 0;
   } else if (due >= 0 && td.upd_valid[due % RING]) {
     wide_t e = td.upd_e[due % RING];
-    wide_t a = sat_wide((e * (wide_t)TC(T_KP_MANT) * ((wide_t)1 << 32)) >> TC(T_KP_EXP), 50);
+    wide_t sum = td.upd_sum[due % RING];
+    wide_t a = sat_wide((sum * (wide_t)TC(T_KP_MANT) * ((wide_t)1 << 32)) >>
+                            (TC(T_KP_EXP) + m_bits), 50);
     wide_t b = sat_wide((e * (wide_t)TC(T_KI_MANT) * ((wide_t)1 << 32)) >> TC(T_KI_EXP), 50);
-    if (TC(T_HOLD)) {
+    if (held) {
       td.p = 0;
     } else {
       td.p = a;
       td.i = sat_wide(td.i + b, 50);
     }
+  } else if (dropout_start) {
+    td.p = 0;
   }
+
+  // the error history and the carried on-time flag do not span a dropout
+  if (TC(T_CLEAR) || dropout_active) memset(td.hist, 0, sizeof(td.hist));
+  if (dropout_active) td.have_on = 0;
 #undef TC
   td.cycle = t + 1;
   return out;
@@ -699,6 +807,7 @@ typedef struct {
   int valid;
   int pts[16][2];
   uint32_t freq;
+  int keep_freq;
 } compact_rec_t;
 
 static struct {
@@ -710,62 +819,87 @@ static struct {
   int buf_on[16][2];
   int buf_mid[16][2];
   uint32_t buf_freq[16];
+  int64_t flush_from;
+  int zero_words;
+  uint32_t last_freq;
   compact_rec_t rec[RING];
 } cp;
 
-int rdm_dpi_compact(int word_pts, int rst_n, int valid, int count, int parity,
+static void compact_word(int word_pts, int count, compact_rec_t *r) {
+  memset(r, 0, sizeof(*r));
+  r->valid = 1;
+  r->freq = cp.buf_freq[0];
+  r->keep_freq = count == 0;
+  for (int s = 0; s < count; s++) {
+    if (word_pts == 16) {
+      memcpy(r->pts[2 * s], cp.buf_on[s], sizeof(r->pts[0]));
+      memcpy(r->pts[2 * s + 1], cp.buf_mid[s], sizeof(r->pts[0]));
+    } else {
+      memcpy(r->pts[s], cp.buf_on[s], sizeof(r->pts[0]));
+    }
+  }
+  for (int s = count; s < cp.fill; s++) {
+    memcpy(cp.buf_on[s - count], cp.buf_on[s], sizeof(cp.buf_on[0]));
+    memcpy(cp.buf_mid[s - count], cp.buf_mid[s], sizeof(cp.buf_mid[0]));
+    cp.buf_freq[s - count] = cp.buf_freq[s];
+  }
+  cp.fill -= count;
+}
+
+int rdm_dpi_compact(int word_pts, int rst_n, int dropout_start, int valid, int count, int parity,
                     const svBitVecVal *pts, int freq, svBitVecVal *out_pts, int *out_freq) {
   int64_t t = cp.cycle;
   memset(out_pts, 0, 64);
   *out_freq = 0;
   if (!rst_n) {
     memset(&cp, 0, sizeof(cp));
+    cp.flush_from = -1;
     cp.cycle = t + 1;
     return 0;
   }
-  compact_rec_t *out = &cp.rec[(t - 2 + RING) % RING];
-  int out_valid = t >= 2 && out->valid;
+  compact_rec_t *out = &cp.rec[t % RING];
+  int out_valid = out->valid;
   if (out_valid) {
+    if (!out->keep_freq) cp.last_freq = out->freq;
     put_pts(out_pts, word_pts, out->pts);
-    *out_freq = (int)out->freq;
+    *out_freq = (int)cp.last_freq;
   }
+  out->valid = 0;
 
-  compact_rec_t *r = &cp.rec[t % RING];
-  r->valid = 0;
-  if (valid && count > 0) {
-    int y[MAX_LANES][2];
-    get_pts(pts, count, y);
-    for (int j = 0; j < count; j++) {
-      if (((j & 1) ^ parity) == 0) {
-        cp.pending = 1;
-        memcpy(cp.pend_pt, y[j], sizeof(cp.pend_pt));
-        cp.pend_freq = (uint32_t)freq;
-      } else if (cp.pending) {
-        memcpy(cp.buf_on[cp.fill], cp.pend_pt, sizeof(cp.pend_pt));
-        memcpy(cp.buf_mid[cp.fill], y[j], sizeof(cp.pend_pt));
-        cp.buf_freq[cp.fill] = cp.pend_freq;
-        cp.fill++;
-        cp.pending = 0;
-      }
-    }
-    if (cp.fill >= 8) {
-      r->valid = 1;
-      r->freq = cp.buf_freq[0];
-      for (int s = 0; s < 8; s++) {
-        if (word_pts == 16) {
-          memcpy(r->pts[2 * s], cp.buf_on[s], sizeof(r->pts[0]));
-          memcpy(r->pts[2 * s + 1], cp.buf_mid[s], sizeof(r->pts[0]));
-        } else {
-          memcpy(r->pts[s], cp.buf_on[s], sizeof(r->pts[0]));
+  // a vector's word leaves 2 clocks on, a flushed word 1 clock on
+  if (valid) {
+    cp.flush_from = -1;
+    if (count > 0) {
+      int y[MAX_LANES][2];
+      get_pts(pts, count, y);
+      for (int j = 0; j < count; j++) {
+        if (((j & 1) ^ parity) == 0) {
+          cp.pending = 1;
+          memcpy(cp.pend_pt, y[j], sizeof(cp.pend_pt));
+          cp.pend_freq = (uint32_t)freq;
+        } else if (cp.pending) {
+          memcpy(cp.buf_on[cp.fill], cp.pend_pt, sizeof(cp.pend_pt));
+          memcpy(cp.buf_mid[cp.fill], y[j], sizeof(cp.pend_pt));
+          cp.buf_freq[cp.fill] = cp.pend_freq;
+          cp.fill++;
+          cp.pending = 0;
         }
       }
-      for (int s = 8; s < cp.fill; s++) {
-        memcpy(cp.buf_on[s - 8], cp.buf_on[s], sizeof(cp.buf_on[0]));
-        memcpy(cp.buf_mid[s - 8], cp.buf_mid[s], sizeof(cp.buf_mid[0]));
-        cp.buf_freq[s - 8] = cp.buf_freq[s];
-      }
-      cp.fill -= 8;
+      if (cp.fill >= 8) compact_word(word_pts, 8, &cp.rec[(t + 2) % RING]);
     }
+  } else if (cp.flush_from >= 0 && t >= cp.flush_from) {
+    compact_rec_t *r = &cp.rec[(t + 1) % RING];
+    if (cp.fill > 0) {
+      compact_word(word_pts, cp.fill >= 8 ? 8 : cp.fill, r);
+    } else {
+      compact_word(word_pts, 0, r);
+      if (++cp.zero_words >= 256) cp.flush_from = -1;
+    }
+  }
+  if (dropout_start) {
+    cp.pending = 0;
+    cp.flush_from = t + 1;
+    cp.zero_words = 0;
   }
   cp.cycle = t + 1;
   return out_valid;

@@ -11,3 +11,7 @@ dv/model/rdm_demap.c
 dv/model/rdm_units.c
 dv/model/rdm_regmap.c
 dv/model/rdm_ctrl.c
+dv/model/rdm_eq.c
+dv/model/rdm_track.c
++define+RDM_TB_EQ_PROBE=u_dut.u_top.g_eq.u_eq
++define+RDM_TB_TRACK_PROBE=u_dut.u_top.u_carrier.u_track
