@@ -10,7 +10,7 @@ TOP_JOBS ?= 3
 
 LONG_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/runs_long dv/top/*/runs_long))))
 
-.PHONY: all lint lint-verilator lint-slang elab test test-units test-top test-long mutants synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top test-long mutants synth clean
 .PHONY: $(addprefix test-,$(UNITS)) $(addprefix test-top-,$(BUILDS))
 
 all: lint elab test
@@ -33,7 +33,12 @@ elab-%:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- $* $(TOP_$*)
 
-test: test-units test-top
+test: test-model test-units test-top
+
+# the C model against its own references, and the SciPy filter designs against the committed sets
+test-model:
+	@dv/scripts/model_check.sh $(BUILD)/model-check 200000
+	@python3 dv/scripts/design_filters.py
 
 test-units: $(addprefix test-,$(UNITS))
 
