@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it and
 worked from the requirements and the plan alone. A second reading of the plan
 later added the cases R1 to R5. Each row gives the failing case, its severity,
 the fix in the design or the reason for none, and the test or run that covers
-it. A row whose test does not exist yet says so.
+it. Where a named run fails today, it is in the known-issues list of the
+README.
 
 Findings
 --------
@@ -27,7 +28,10 @@ Findings
      - Two-stage FLL (multi-lag over the unique word and header, then
        reference-to-reference tracking). Words carry the applied derotator
        frequency. Header combined with the unique word's phase and frequency.
-     - Not built yet (FLL). The header combining is in ``sync/`` runs.
+     - ``carrier/fll_pull_pos``, ``fll_pull_neg`` and ``fll_pull_6db`` (loop
+       bench, bit-exact estimator), ``carrier/wrapper``. At the top level
+       ``acquire`` (lock points printed in symbols) and ``pullin_pos``,
+       ``pullin_neg``. The header combining is in ``sync/`` runs.
    * - DR2
      - 2.4 Gbaud, 200 ppm. With the compensator term in the integrator input
        the loop settles at a static timing error of 1.9% of T.
@@ -61,23 +65,27 @@ Findings
        sees the frame start, hundreds of symbols into the frame.
      - data corruption
      - In lock the switch is scheduled from the flywheel one frame ahead.
-     - Not built yet (frame-boundary commit scheduling). Out of lock the commit
-       is immediate (``regs/`` runs).
+     - ``commit/lead_r4``, ``commit/back_to_back``, ``sync/bank_flip``,
+       ``sync/dropout_flip``. At the top level ``ctrl_commit`` (rate commits
+       in lock, both builds).
    * - DR7
      - A frame length of 4 mod 8 and a modulation commit loaded per word
        demaps the previous frame's last symbols in the new modulation.
      - data corruption
      - Two configuration banks downstream of the synchronizer, selected per
        symbol by the bank bit in the tags.
-     - Banks are built. The modulation-commit test waits for the second
-       modulation.
+     - ``demap/dr7_bank_per_symbol`` (frames of 4 mod 8 data symbols, bank per symbol)
+       and the top-level ``dr7`` (QPSK to 8PSK between frames).
    * - DR8
      - Input valid drops in mid-frame. The frame stays open on AXI and is
        later completed from the new signal.
      - hang, data corruption
      - Dropout watchdog, zero-filled completion with the abort flag, stale
        words discarded by frame tag.
-     - Not built yet (dropout watchdog).
+     - ``commit/watchdog``, ``sync/`` dropout runs (cut in the unique word,
+       header, data and pilots), ``compact/flush_*``, ``obuf/dropout``,
+       ``obuf/dropout_marker``, ``loop/dropout_*``. At the top level
+       ``ctrl_dropout``.
    * - DR9
      - QPSK at 1 dB in lock. Differential unique words are missed often
        enough to lose frames.
@@ -92,21 +100,26 @@ Findings
      - target missed
      - In-band gain control at the matched-filter output with counted
        saturations.
-     - ``loop/bl_20db`` and ``loop/bl_6db`` at 2.4 Gbaud with one register set. The 37.5 Mbaud case waits for the decimator.
+     - ``loop/bl_20db`` and ``loop/bl_6db`` at 2.4 Gbaud with one register
+       set. At 37.5 Mbaud the top-level ``ctrl_dr10_6db`` and
+       ``ctrl_dr10_20db`` in ``make test-long``.
    * - DR11
      - 32APSK without pilots. Holding the unique-word phase for a whole frame
        leaves a 16 degree ramp.
      - data corruption
      - Without pilots the phase is extrapolated with the slope between
        successive unique words.
-     - ``carrier/no_pilots`` (phase error, QPSK). The 32APSK MER check waits for the APSK demapper.
+     - ``carrier/no_pilots`` (phase error, QPSK), ``eq/apsk_phase_ramp``
+       and ``eq/cma_dd_apsk_*`` (error sliced after the tracking rotation),
+       ``track/`` unique-word replacement runs, top-level ``dr11``.
    * - DR12
      - N 2,047, P 1,024, unique word 64. A delay line of P + 32 lets symbols
        leave before their right-hand reference exists.
      - data corruption
      - Delay line sized to max(P_max + 32, P_max - 1 + 64) + 7 symbols plus the
        reference pipeline.
-     - ``carrier/dr12`` (phase error of the last data segment, QPSK). The 32APSK MER check waits for the APSK demapper.
+     - ``carrier/dr12`` (phase error of the last data segment, QPSK) and the
+       top-level ``dr12`` (32APSK, MER of the last segment).
    * - R1
      - A dropout while frame E is still in the carrier delay line and frame F
        is being received. E is zero-filled although it arrived whole, and F is
@@ -115,8 +128,8 @@ Findings
      - On dropout, filler words flush the chain, only the frame being received
        is tagged as aborted, and the output drops it if not admitted or
        zero-fills it if admitted.
-     - Not built yet (dropout watchdog). The rule is in this specification and
-       the case is in the test plan.
+     - ``obuf/dropout_after_whole``, ``sync/`` dropout runs and the
+       top-level ``ctrl_dropout``.
    * - R2
      - The signal fades with valid high and the equalizer adapts on noise,
        then converges two T/2 positions off, shifting every LLR by a symbol
@@ -125,7 +138,8 @@ Findings
      - Adapt only while timing and frame lock hold, reload the centre tap and
        return to CMA on loss, and check the unique word at its tagged position
        after convergence.
-     - Not built yet (equalizer).
+     - ``eq/fade_r2``, ``eq/uw_slip``, ``eq/uw_slip_early``,
+       ``eq/lock_restart``, and the top-level ``fade``.
    * - R3
      - A timing slip is found at the next unique word, after the damaged frame
        has been admitted and has partly streamed out.
@@ -141,12 +155,15 @@ Findings
      - A commit in lock targets the first frame start that is at least the
        synchronizer and upstream latencies ahead, possibly several frames
        away, and every unit switches for that one target.
-     - Not built yet (frame-boundary commit scheduling). In lock a commit is
-       held pending.
+     - ``commit/lead_r4`` (requests 2 strobes inside and 26 and 200 strobes
+       outside the lead) and the top-level ``ctrl_commit``.
    * - R5
      - A rate change at an instant inside a vector. A single-step prefix places
        two extra instants and breaks the strobe invariant.
      - data corruption
      - The switching vector uses a two-part prefix, the old step up to the
        switching instant and the new step after it.
-     - ``ictl/switch``: H from 1.2 to 1.6 at instant 4 of a vector gives six more instants in that vector, and a switch at a vector's first instant.
+     - ``ictl/switch``: H from 1.2 to 1.6 at instant 4 of a vector gives six
+       more instants in that vector, and a switch at a vector's first instant.
+       ``ictl/switch_edges`` (a vector's last instant, the first instant after
+       the wrap, a lane boundary) and the top-level ``ctrl_commit``.
