@@ -16,80 +16,117 @@ Unit testbenches
 testbench          checks
 =================  ==========================================================================
 ``ictl``           placements against a one-instant-at-a-time NCO, lane boundary, base 0 and
-                   L-1, clamps, rate switch inside a vector and at its first instant, strobe
-                   count, window-sum bound
+                   L-1, clamps, rate switch inside a vector, at its first and last instant,
+                   on a lane boundary and after the window wrap, dropout, strobe count,
+                   window-sum bound
 ``interp``         bit-exact interpolants, mu 0 and near 1, window edges, accuracy against a
                    band-limited signal at sps 2.4, 3.3 and 4.8, fixed latency, valid gaps
-``ted``            one error per symbol at sps 2.4, 3.3 and 4.8, loop filter, hold, clear,
-                   saturation and lock detector against a model
+``ted``            one error per symbol at sps 2.4, 3.3 and 4.8, loop filter with the
+                   proportional moving sum, hold, clear, saturation and lock detector
 ``loop``           closed loop of ``rdm_ictl`` and ``rdm_ted`` with an ideal interpolator:
-                   lock with K off by 25%, mean and RMS timing error, measured B_L*T
-``compact``        pairing, order and packing over random counts and parities, buffer bound
-``frontend``       DC, IQ and AGC loops, freeze and override, derotation and ramp, matched
-                   filter impulse response, saturation counts
+                   lock with K off by 25%, mean and RMS timing error, measured B_L*T at
+                   1e-4, 1e-3 and 1e-2 in both builds and at several alignments, dropout
+``compact``        pairing, order and packing over random counts and parities, buffer bound,
+                   flush words and their flags on a dropout, reset in mid-flush
+``decim``          bit-exact output for 0 to 5 stages in both builds, valid patterns, flush,
+                   reset, saturation, passband ripple and alias rejection with tones
+``frontend``       DC, IQ and AGC loops, freeze and override, derotation, ramp and its
+                   rescale, matched filter impulse response, saturation counts
 ``sync``           Golay decoding, search, lock, misses, loss of lock, slips, header failure
-                   and mismatch, unique words of 16 to 64 symbols, pilots, noise, reset
-``carrier``        phase references, interpolation, extrapolation without pilots, the DR12
-                   frame, mixed pilot spacing, saturation, reset
-``demap``          QPSK LLRs and packing, noise-variance override, MER windows, mixed fields
-``obuf``           random and long ``tready`` stalls, admission and whole-frame drops, abort,
-                   reset, AXI4-Stream stability
-``regs``           reset values and access types against the software header, PSLVERR cases,
-                   PREADY in reset, commit and bank flip, counters, interrupt
+                   and mismatch, unique words of 16 to 64 symbols, pilots, noise, header
+                   tags, dropouts in the unique word, header, data and pilots, cuts, bank
+                   flips at frame starts, reset
+``commit``         immediate commits out of lock, the minimum lead (R4), back-to-back
+                   requests, decimation change, loss of lock, dropout, reset in mid-commit,
+                   the dropout watchdog
+``carrier``        feedforward references with the zero-mean pilots, interpolation, remainder
+                   interpolation on the applied derotator phase, extrapolation without
+                   pilots, the DR12 frame, mixed pilot spacing, saturation, reset; the FLL
+                   loop closed around the feedforward section with a bit-exact estimator
+                   model, pull-in from +2% and -2%, hold, dropout, rescale, clear; the
+                   ``rdm_carrier`` wrapper in both builds
+``track``          phase and frequency tracking for every modulation, unique-word phase
+                   replacement checked bit-exactly for frames starting in every lane, slips
+                   and the aborted frame, dropout, hold, the slicer against its rules
+``eq``             bit-exact equalizer against a model: CMA then DD on echo and group-delay
+                   channels at QPSK and 32APSK, automatic switch, the tracking phase
+                   rotation (DR11), two banks with pilots, mode and freeze changes, reset,
+                   lock loss, unique-word restarts one symbol early and late, the fade (R2),
+                   saturation
+``demap``          LLRs of every modulation against a model, ring ratios at their ends and
+                   random, noise-variance override and saturation, MER windows, a bank per
+                   symbol (DR7), reset
+``obuf``           random and long ``tready`` stalls, a 256-beat stall without a drop,
+                   admission and whole-frame drops, abort, a stale open frame, dropout
+                   completion, the abort marker, R1, reset, AXI4-Stream stability
+``regs``           reset values and access types against the software header, PSLVERR cases
+                   including APSK in the telemetry build, commit strobes per group, counters,
+                   every interrupt source set, masked and cleared, the capture buffer (fill,
+                   PSLVERR, wait state, reset in mid-capture)
 ``ram``            the ASAP7 macro tiling of the RAM wrapper
 =================  ==========================================================================
+
+The C model checks itself under ``make test`` (``test-model``): the Golay code,
+the pilot block, the constellations, the floating-point receiver's BER against
+theory, and the SciPy filter designs against the committed matched-filter sets.
 
 Top-level tests
 ---------------
 
-Both builds run the same tests. Unit boundaries from the front end to the
-compactor, the demapper and the output buffer are compared with the bit-exact
-model on every clock. The synchronizer and the carrier section are checked at
-their tags, beat counts and at the LLR port.
+Both builds run the same tests unless marked. Unit boundaries from the front end
+to the compactor, the decimator, the equalizer, the tracking section, the
+demapper and the output buffer are compared with the bit-exact model on every
+clock. The synchronizer and the carrier feedforward section are checked at their
+tags and beat counts and through the final symbols. Every control run checks the
+invariants: strobes equal symbols in order, every step between 1.0 and 2.5
+samples, and every saturation counter against its events.
 
-=================  ==========================================================================
-run                checks
-=================  ==========================================================================
-``reset``          PREADY and ``tvalid`` low in reset, an access and a sample in the first
-                   cycle after reset, reset in mid-traffic and re-acquisition
-``qpsk``           frames end to end with valid gaps, LLR signs against the sent bits
-``qpsk_pilots``    the same with pilot blocks
-``backpressure``   random and 256-beat stalls without drops, longer stalls with whole-frame
-                   drops counted and no partial frame
-``timing``         RMS timing error after lock against the channel's true delay
-``ber_short``      BER against theory at two points
-``qpsk_uw16``      acquisition and clean frames with a 16-symbol unique word
-``dr9_uw*``        frames in lock at 1 dB with unique words of 16, 32 and 64 symbols
-=================  ==========================================================================
+====================  =======================================================================
+run                   checks
+====================  =======================================================================
+``reset``             PREADY and ``tvalid`` low in reset, an access and a sample in the first
+                      cycle after reset, reset in mid-traffic and re-acquisition
+``qpsk``              frames end to end with valid gaps, LLR signs against the sent bits
+``qpsk_pilots``       the same with pilot blocks
+``backpressure``      random and 256-beat stalls without drops, longer stalls with
+                      whole-frame drops counted and no partial frame
+``timing``            RMS timing error after lock against the channel's true delay
+``ber_short``         BER against theory at two points
+``qpsk_uw16``         acquisition and clean frames with a 16-symbol unique word
+``dr9_uw*``           frames in lock at 1 dB with unique words of 16, 32 and 64 symbols
+``acquire``           timing and carrier lock points in symbols from 200 ppm and 1% carrier
+                      offset at 6 dB with pilots every 1,024 symbols (DR1)
+``pullin_*``          FLL pull-in from +2% and -2% of the symbol rate
+``frames_*``          8PSK, 16APSK and 32APSK frames with LLRs against the model
+``dr7``               a modulation change between frames of 4 mod 8 data symbols
+``dr11``              32APSK without pilots with a residual frequency offset
+``dr12``              N 2,047, P 1,024, unique word 64: MER of the last segment (gateway)
+``slip_*``            a phase step in mid-frame: slip counted, damaged frame dropped or
+                      aborted, next frame clean
+``eq_*``              equalizer convergence on group-delay and echo channels, the 38 dB
+                      noiseless 32APSK MER target, mode and freeze under traffic, reset
+                      (gateway)
+``fade``              a fade with valid high and recovery (R2)
+``mer_r*``            noiseless MER with the matched-filter sets of roll-off 0.05, 0.10, 0.35
+``ctrl_rate_*``       rates and decimation factors, decimator bit-exact, timing error
+``ctrl_corner``       strobes on a lane boundary and instants at the window wrap
+``ctrl_commit``       rate commits in lock with and without a change of decimation, R4, R5,
+                      back-to-back requests
+``ctrl_dropout``      dropouts in the unique word, header, data and pilots, during a stall,
+                      and R1
+``ctrl_stall_*``      stalls at the buffer limit at the highest beat rate (gateway 32APSK,
+                      telemetry soft stream at 8PSK)
+``ctrl_capture``      capture armed at once and at a frame start, reads while filling and
+                      after, against the model's symbols
+``ctrl_irq``          every interrupt source raised, masked and cleared
+``ctrl_random_*``     random frame length, unique word, pilots, modulation, rate, stalls and
+                      dropouts on fixed seeds
+``ctrl_reset``        resets while a capture fills, a commit is in flight, a dropout is under
+                      way and the output is stalled, each followed by an access and a sample
+====================  =======================================================================
 
-The long runs, outside CI, are the BER sweep from 1 to 8 dB with 10^6 symbols
-per point, the long timing run, the long DR9 runs, and the 10^9-sample strobe
-count and 10^8-sample window-sum bound of ``rdm_ictl``.
-
-Planned cases for parts not yet built
--------------------------------------
-
-=====================================================  ==================================
-case                                                   part
-=====================================================  ==================================
-dropout while the previous frame is still in the       dropout watchdog
-carrier delay line: that frame leaves whole, the
-frame being received is dropped or zero-filled with
-the abort flag, and no reservation stays open
-dropout in mid-frame after 100 beats have left         dropout watchdog
-signal fade with valid high, then recovery: the        equalizer
-equalizer returns to CMA and its output is checked
-at the tagged unique word
-commit requested shortly before a frame start and      commit scheduling
-with frames shorter than the upstream latency: all
-units switch at one frame start
-rate and derotator-offset commits in lock at 2.4       commit scheduling
-Gbaud and 37.5 Mbaud, no symbol lost or duplicated
-modulation commit with a frame length of 4 mod 8       APSK and 8PSK demappers
-lock within 20,000 symbols at 6 dB from 1% carrier     frequency-locked loop
-offset and 200 ppm, then no slip over 10^6 symbols
-32APSK, no pilots, 20 dB, residual frequency: MER      APSK demapper, tracking loop
-and no slip over 100 frames; the DR12 frame's MER
-noiseless MER at 32APSK, roll-off 0.10, 200 ppm        APSK demapper, equalizer
-measured B_L*T at 37.5 Mbaud, 6 and 20 dB              decimator
-=====================================================  ==================================
+The long runs (``runs_long`` and ``runs_long_*`` lists, ``make test-long``,
+outside CI) are the BER sweep from 1 to 8 dB with 10^6 symbols per point, the
+long timing and DR9 runs, the ring-ratio ends, further rates, commits and random
+seeds, the DR10 bandwidth at 37.5 Mbaud, and the 10^9-sample strobe count and
+10^8-sample window-sum bound of ``rdm_ictl``.

@@ -1041,7 +1041,7 @@ endtask
 task automatic program_carrier();
   logic [31:0] track_gain;
   real sps, wrap;
-  int pull_shift, track_shift, limit;
+  int pull_shift, track_shift, limit, slip_limit;
   sps = 2.4;
   // pull-in gain sps 2^(3 - pull_shift) near 0.8, tracking gain sps 2^(4 - track_shift) near 0.2
   pull_shift = 3 + int'($ln(sps / 0.8) / $ln(2.0));
@@ -1058,6 +1058,15 @@ task automatic program_carrier();
   track_gain = {19'h0, 5'd7, 3'h0, 5'd0};
   void'($value$plusargs("track_gain=%h", track_gain));
   apb.write(REG_TRACK_GAIN, track_gain);
+  // cycle-slip limit at half the outer ring's point spacing of the modulation
+  case (modulation)
+    0: slip_limit = 8192;
+    1: slip_limit = 4096;
+    2: slip_limit = 2730;
+    default: slip_limit = 2048;
+  endcase
+  void'($value$plusargs("slip_limit=%d", slip_limit));
+  apb.write(REG_TRACK_CTRL, {16'(slip_limit), 15'h0, 1'b1});
   $display("carrier loops: pull_shift %0d, track_shift %0d, interp_limit %0d", pull_shift,
            track_shift, limit);
 endtask
