@@ -100,6 +100,7 @@ module rdm_carrier_fll
   logic                     p_above_r;
   logic                     tv_r;
   logic signed [FREQ_W-1:0] t_step_r;
+  logic                     t_below_r;
   logic signed [ RES_W-1:0] t_res_r;
   logic                     step_sat_r;
 
@@ -124,6 +125,7 @@ module rdm_carrier_fll
     p_above_r <= LIMIT_W'(est) >= limit2 || LIMIT_W'(est) <= -limit2;
     t_step_r  <= clamp_freq(track_wide);
     t_res_r   <= clamp_res(track_res_wide);
+    t_below_r <= track_res_wide < TRACK_W'(limit) && track_res_wide > -TRACK_W'(limit);
   end
 
   // frequency, stage and counts
@@ -131,6 +133,7 @@ module rdm_carrier_fll
   stage_e                    stage_r;
   logic        [COUNT_W-1:0] below_r;
   logic        [COUNT_W-1:0] above_r;
+  logic                      armed_r;
   logic signed [  RES_W-1:0] residual_r;
   logic                      active;
   logic                      cleared;
@@ -142,6 +145,7 @@ module rdm_carrier_fll
   stage_e                    stage_nxt;
   logic        [COUNT_W-1:0] below_nxt;
   logic        [COUNT_W-1:0] above_nxt;
+  logic                      armed_nxt;
 
   assign cleared    = !i_cfg.enable || i_cfg.clear;
   assign active     = !i_cfg.hold && !i_dropout.active;
@@ -162,9 +166,11 @@ module rdm_carrier_fll
     stage_nxt = stage_r;
     below_nxt = below_r;
     above_nxt = above_r;
+    armed_nxt = armed_r;
     if (pv_r && stage_r == STAGE_PULL) begin
       below_nxt = p_below_r ? below_r + COUNT_W'(1'b1) : '0;
       above_nxt = '0;
+      armed_nxt = !p_above_r;
       if (below_nxt == PULL_RUNS) begin
         stage_nxt = STAGE_TRACK;
       end
@@ -175,12 +181,18 @@ module rdm_carrier_fll
         stage_nxt = STAGE_PULL;
       end
     end
+
+    // the tracking estimate confirms a near pull-in estimate and resolves its noise
+    if (tv_r && stage_r == STAGE_PULL && armed_r && t_below_r) begin
+      stage_nxt = STAGE_TRACK;
+    end
     if (i_cfg.track_only) begin
       stage_nxt = STAGE_TRACK;
     end
     if (stage_nxt != stage_r) begin
       below_nxt = '0;
       above_nxt = '0;
+      armed_nxt = 1'b0;
     end
   end
 
@@ -190,6 +202,7 @@ module rdm_carrier_fll
       stage_r    <= STAGE_PULL;
       below_r    <= '0;
       above_r    <= '0;
+      armed_r    <= 1'b0;
       residual_r <= '0;
       o_evt      <= '0;
     end else begin
@@ -201,6 +214,7 @@ module rdm_carrier_fll
         stage_r    <= i_cfg.track_only ? STAGE_TRACK : STAGE_PULL;
         below_r    <= '0;
         above_r    <= '0;
+        armed_r    <= 1'b0;
         residual_r <= '0;
       end else if (i_rescale) begin
         freq_r         <= scaled > SCALE_W'(FREQ_MAX) ? FREQ_MAX
@@ -216,6 +230,7 @@ module rdm_carrier_fll
         stage_r            <= stage_nxt;
         below_r            <= below_nxt;
         above_r            <= above_nxt;
+        armed_r            <= armed_nxt;
         o_evt.stage_change <= stage_nxt != stage_r;
       end
     end
@@ -242,7 +257,7 @@ module rdm_carrier_fll
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       stage_r
   ) |-> $past(
-      pv_r || cleared || i_cfg.track_only
+      pv_r || tv_r || cleared || i_cfg.track_only
   ));
 
   a_counts_bounded :

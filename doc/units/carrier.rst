@@ -260,13 +260,17 @@ stage, is compared with the limit:
 
 - In pull-in, two estimates in a row with ``|r_p| < interp_limit`` switch to
   tracking.
+- In pull-in, a pull-in estimate with ``|r_p| < 2 interp_limit`` arms the
+  switch and one with ``|r_p| >= 2 interp_limit`` disarms it. While it is
+  armed, a tracking estimate with ``|r_t| < interp_limit`` switches to
+  tracking. Tracking estimates never update ``F`` in pull-in.
 - In tracking, four estimates in a row with ``|r_p| >= 2 interp_limit``
   switch back to pull-in, unless ``track_only`` is set.
 
 While the loop is active, ``track_only`` holds it in tracking, so after reset
 it moves there in the first clock with ``stage_change``. Each switch
-pulses ``stage_change`` in the first clock of the new stage and clears both
-counts. A return to the first stage by ``clear`` or ``enable``
+pulses ``stage_change`` in the first clock of the new stage, clears both
+counts and disarms. A return to the first stage by ``clear`` or ``enable``
 gives no pulse. ``interp_en`` and ``tracking`` are both 1 in the tracking
 stage. ``fll_stat.residual`` is the last estimate of the active kind that
 updated ``F`` (``r_p`` in pull-in, ``r_t`` in tracking), saturated to 16 bits,
@@ -276,7 +280,16 @@ and ``fll_stat.freq`` is ``F``.
 interpolation, ``2^22 / (6 (P + 32))`` for pilot spacing ``P``, which is 661
 for ``P`` = 1,024 (the reset value 512 meets it) and 4,369 for ``P`` = 128.
 With the unique word alone the estimate is too noisy to pass a limit set for
-``P`` = 1,024, so the loop then stays in pull-in.
+``P`` = 1,024, and it seldom arms the switch.
+
+The armed switch is there because at 6 dB, with a unique word of 32 symbols,
+the spread of one pull-in estimate is about the limit that ``P`` = 1,024
+allows, so two estimates in a row below the limit are rare. The phase advance
+between references is far less noisy but is ambiguous in steps of
+``2^22 / d`` for references ``d`` symbols apart, at least six times the limit
+with pilots. The pull-in estimate below twice the limit selects the right
+step. A tracking estimate in the same clock as a pull-in estimate uses the
+armed state before that estimate. Reset, ``clear`` and ``enable`` low disarm.
 
 Rescale and clear
 ~~~~~~~~~~~~~~~~~
@@ -859,8 +872,9 @@ run says otherwise.
        each frame must keep the value latched at its ``sof``
    * - ``wrapper``
      - both builds of ``rdm_carrier``, 70% valid words, the loop's enable per
-       frame 0, 0, 1, 1, 0, 0, 1, 1 (pull-in, tracking, a ``clear`` in
-       mid-frame 3, pull-in and tracking again)
+       frame 0, 1, 1, 1, 0, 1, 1, 1 (pull-in, tracking confirmed by a pilot
+       reference of frame 0, a ``clear`` in mid-frame 3, pull-in and tracking
+       again)
    * - ``wrapper_full``
      - as ``wrapper`` with a word every clock
    * - ``wrapper_reset``
@@ -896,47 +910,47 @@ unique word 64, N 1,200 and P 256 unless stated.
      - limit mean, rms
    * - ``fll_pull_pos``
      - +2% of the symbol rate, headers decoded from frame 1
-     - 7,840
-     - -1.2e-7, 4.3e-6
+     - 5,720
+     - 4.0e-7, 3.9e-6
      - 2e-5, 4e-5
    * - ``fll_pull_neg``
      - -2%, 70% valid words
-     - 7,768
-     - -5.7e-7, 3.8e-6
+     - 5,080
+     - -6.7e-7, 4.0e-6
      - 2e-5, 4e-5
    * - ``fll_pull_6db``
      - +1%, 6 dB, N 2,000, P 1,024
-     - 9,168
-     - -9.6e-8, 1.2e-6
+     - 8,024
+     - -4.4e-7, 2.0e-6
      - 4e-5, 8e-5
    * - ``fll_uw_only``
      - +1.2%, headers never decoded, unique word 32, N 900, P 128,
        ``interp_limit`` 4,369
-     - 4,024
-     - -7.4e-6, 2.4e-5
+     - 2,256
+     - 2.0e-6, 2.9e-5
      - 4e-5, 8e-5
    * - ``fll_dropout``
      - -1.5%, ``i_dropout.active`` over the second half of frame 2 and the
        next unique word
-     - 10,816
-     - -2.3e-6, 3.8e-6
+     - 6,632
+     - -4.0e-7, 4.5e-6
      - 2e-5, 4e-5
    * - ``fll_rescale``
      - +1.8%, rescale by 2^-1 in frame 3
-     - 12,304
-     - 1.3e-6, 5.4e-6
+     - 5,144 (first)
+     - -4.3e-7, 6.8e-6
      - 2e-5, 4e-5
    * - ``fll_controls``
      - +1.6%, ``hold`` over frames 2 and 3, ``clear`` in the tracking stage
        (frame 8), ``enable`` low in frame 16, three switches to tracking
-     - 10,816 (first)
-     - 8.1e-7, 4.1e-6
+     - 8,120 (first)
+     - -1.8e-6, 3.5e-6
      - 2e-5, 4e-5
    * - ``fll_leave``
      - +1.2%, a carrier jump of +0.5% in frame 10 of the tracking stage, back
        to pull-in and to tracking again (three switches)
-     - 7,840 (first)
-     - 8.1e-6, 2.2e-5
+     - 5,144 (first)
+     - -3.5e-6, 7.1e-6
      - 2e-5, 4e-5
    * - ``fll_track_only``
      - +6e-5, ``track_only`` set from reset
@@ -946,8 +960,8 @@ unique word 64, N 1,200 and P 256 unless stated.
    * - ``fll_reset``
      - -1.7%, a reset in the tracking stage (frame 9) with words on the inputs,
        then a word in the first clock after it, and a new pull-in
-     - 10,816 (before the reset)
-     - 5.9e-6, 2.1e-5
+     - 5,144 (before the reset)
+     - 3.7e-7, 5.6e-6
      - 2e-5, 4e-5
    * - ``fll_saturate``
      - open loop at +2% with ``pull_shift`` 0 and no pilots, ``F`` runs into
@@ -957,7 +971,7 @@ unique word 64, N 1,200 and P 256 unless stated.
      -
 
 In ``fll_pull_6db`` the loop pulls 1% of the symbol rate into the tracking
-stage within 9,168 symbols, inside the 20,000 symbols of the lock target, but
+stage within 8,024 symbols, inside the 20,000 symbols of the lock target, but
 this bench has no timing loop and no symbol-clock offset, so it does not
 measure that target.
 

@@ -1746,7 +1746,13 @@ task automatic test_eq_modes();
   // frozen taps stay put
   apb.write(REG_EQ_CTRL, {eq_ctrl[31:3], 1'b1, eq_ctrl[1:0]});
   commit_now();
-  wait_frames(1, frame_cycles());
+  // in lock the freeze applies at a frame boundary, so the first read waits for it
+  for (int i = 0; i < 64; i++) begin
+    apb.read(REG_EQ_STATE, state);
+    if (state[2]) break;
+    repeat (frame_cycles() / 8) @(posedge clk);
+  end
+  if (!state[2]) fail($sformatf("eq: freeze not applied, EQ_STATE 0x%08h", state));
   read_taps(taps_a);
   wait_frames(3, frame_cycles());
   read_taps(taps_b);

@@ -626,6 +626,9 @@ module tb_carrier_fll;
   int     model_above;
   bit     model_pv;
   longint model_est;
+  bit     model_armed;
+  bit     model_tv;
+  longint model_track_res;
   int     stage_checks;
 
   always @(posedge i_clk) begin
@@ -635,26 +638,36 @@ module tb_carrier_fll;
       model_below  <= 0;
       model_above  <= 0;
       model_pv     <= 1'b0;
+      model_armed  <= 1'b0;
+      model_tv     <= 1'b0;
     end else begin
       bit     next_track;
       int     next_below;
       int     next_above;
+      bit     next_armed;
       longint magnitude;
-      model_pv     <= u_fll.est_valid;
-      model_est    <= longint'(u_fll.est);
-      model_change <= 1'b0;
+      longint track_magnitude;
+      model_pv        <= u_fll.est_valid;
+      model_est       <= longint'(u_fll.est);
+      model_tv        <= u_fll.i_adv_valid;
+      model_track_res <= longint'(u_fll.i_adv_slope) >>> 9;
+      model_change    <= 1'b0;
       if (fll_cfg.clear || !fll_cfg.enable) begin
         model_track <= fll_cfg.track_only;
         model_below <= 0;
         model_above <= 0;
+        model_armed <= 1'b0;
       end else if (!rescale && !fll_cfg.hold && !dropout.active) begin
         next_track = model_track;
         next_below = model_below;
         next_above = model_above;
+        next_armed = model_armed;
         magnitude  = model_est < 0 ? -model_est : model_est;
+        track_magnitude = model_track_res < 0 ? -model_track_res : model_track_res;
         if (model_pv && !model_track) begin
           next_below = magnitude < longint'(fll_cfg.interp_limit) ? model_below + 1 : 0;
           next_above = 0;
+          next_armed = magnitude < 2 * longint'(fll_cfg.interp_limit);
           if (next_below == 2) next_track = 1'b1;
         end else if (model_pv) begin
           next_below = 0;
@@ -662,14 +675,20 @@ module tb_carrier_fll;
               model_above + 1 : 0;
           if (next_above == 4) next_track = 1'b0;
         end
+        if (model_tv && !model_track && model_armed
+            && track_magnitude < longint'(fll_cfg.interp_limit)) begin
+          next_track = 1'b1;
+        end
         if (fll_cfg.track_only) next_track = 1'b1;
         if (next_track != model_track) begin
           next_below = 0;
           next_above = 0;
+          next_armed = 1'b0;
         end
         model_track  <= next_track;
         model_below  <= next_below;
         model_above  <= next_above;
+        model_armed  <= next_armed;
         model_change <= next_track != model_track;
       end
     end
