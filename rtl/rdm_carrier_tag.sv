@@ -521,8 +521,10 @@ module rdm_carrier_tag
         entry_first = sym_entry[s];
       end
     end
-    for (int s = 0; s < WORD_SYMS; s++) begin
-      if (!s1_none_r[s]) begin
+    // the second entry is any other one, because a frame cut inside a pilot block ends on a
+    // data symbol that reads the entry before the unfinished block
+    for (int s = WORD_SYMS - 1; s >= 0; s--) begin
+      if (!s1_none_r[s] && sym_entry[s] != entry_first) begin
         entry_last = sym_entry[s];
       end
     end
@@ -775,7 +777,7 @@ module rdm_carrier_tag
   a_two_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> entries_adjacent());
 
-  // the symbols of a word read the first and the last entry only
+  // the symbols of a word read two entries only
   function automatic logic entries_two();
     entries_two = 1'b1;
     for (int s = 0; s < WORD_SYMS; s++) begin

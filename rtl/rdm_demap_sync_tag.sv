@@ -171,7 +171,10 @@ module rdm_demap_sync_tag
           if (t >= POS_W'(cur_r.period) + BLOCK) begin
             t = t - POS_W'(cur_r.period) - BLOCK;
           end
-          if (cur_r.pilot_en && t >= POS_W'(cur_r.period) && q != cur_end - POS_W'(1'b1)) begin
+          // a pilot block that does not end before the last symbol of the frame (cut or slip)
+          // is tagged as data, so that no reference is started that never ends
+          if (cur_r.pilot_en && t >= POS_W'(cur_r.period)
+              && q + POS_W'(cur_r.period) + BLOCK - t < cur_end) begin
             tags[s].field = FLD_PILOT;
           end else begin
             tags[s].field = accepted ? FLD_DATA : FLD_DROP;

@@ -407,7 +407,10 @@ earlier of S plus its length and the next frame's start, and its last
 symbol carries ``eof``. In the normal case this is the last data symbol.
 When the next frame starts one symbol early, the frame loses its last
 symbol, and the new last symbol is tagged as a data symbol even when it
-would have been a pilot. When the next frame starts one symbol late, the
+would have been a pilot. More generally, the pilot symbols of a block that
+does not end before the last symbol of its frame are tagged as data symbols,
+so a pilot block that a slip or a cut leaves unfinished never reaches the
+carrier recovery as a reference block. When the next frame starts one symbol late, the
 symbol between the two frames is ``FLD_NONE``.
 
 Data symbols of an accepted frame are ``FLD_DATA``, and those of a dropped
@@ -444,8 +447,9 @@ Every frame placed before the cut is handled against C:
 
 - a frame that ends at or before C is passed on unchanged,
 - a frame that starts before C and ends after it ends at C - 1, and that
-  symbol carries ``eof`` and ``aborted`` whatever its field (a pilot symbol
-  there is tagged as a data symbol, ``FLD_DATA`` or ``FLD_DROP``),
+  symbol carries ``eof`` and ``aborted`` whatever its field (when it lies in a
+  pilot block, every symbol of that block before C is tagged as a data symbol,
+  ``FLD_DATA`` or ``FLD_DROP``),
 - a frame that starts at or after C is removed.
 
 Padding symbols of the compactor's partial word lie before C, so they carry
@@ -593,7 +597,8 @@ second pilot block, feed 120 zero words, and then the rest of the stream.
 Each checks the tags up to the cut, that every word of the flush carries
 ``FLD_NONE``, that the frame at the cut is either removed (cut before its
 decision, the first two runs) or trimmed with ``eof`` and ``aborted`` on its
-last symbol (the last two runs, required), one ``lock_loss``, no header
+last symbol (the last two runs, required, with the unfinished pilot block of
+``dropout_pilot`` tagged as data), one ``lock_loss``, no header
 failure or unique-word miss, and that the synchronizer relocks by search.
 ``cut_data`` does the same through ``i_cut`` without flush words. The flush
 words carry ``i_flush``, and these runs also check one ``cut`` pulse,

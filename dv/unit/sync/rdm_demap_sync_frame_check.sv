@@ -628,8 +628,9 @@ module rdm_demap_sync_frame_check;
     cut_frame_mode = 0;
     sc.exp_eof[cut_sym-1] = 1'b1;
     sc.exp_aborted[cut_sym-1] = 1'b1;
-    if (sc.exp_field[cut_sym-1] == FLD_PILOT) begin
-      sc.exp_field[cut_sym-1] = sc.placed[k].accepted ? FLD_DATA : FLD_DROP;
+    // the pilot block that the cut leaves unfinished is data
+    for (int t = cut_sym - 1; t >= sc.placed[k].start && sc.exp_field[t] == FLD_PILOT; t--) begin
+      sc.exp_field[t] = sc.placed[k].accepted ? FLD_DATA : FLD_DROP;
     end
     hdr_end = sc.placed[k].start + sc.fmt.uw_len + HDR_SYMS;
     if (hdr_end > cut_sym) begin

@@ -435,6 +435,10 @@ package rdm_demap_sync_frame_pkg;
           q     = t - placed[f].start;
           field = layout(fmt, q);
           if (t == stop - 1) field = FLD_DATA;
+          // a pilot block that does not end before the last symbol is data
+          if (field == FLD_PILOT && t + pilot_period(fmt) + PILOT_SYMS - 1
+              - (q - fmt.uw_len - HDR_SYMS) % (pilot_period(fmt) + PILOT_SYMS) >= stop - 1)
+            field = FLD_DATA;
           if (field == FLD_DATA && !placed[f].accepted) field = FLD_DROP;
           exp_field[t]   = field;
           if (field == FLD_HDR && placed[f].known) begin
