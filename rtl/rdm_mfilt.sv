@@ -92,41 +92,38 @@ module rdm_mfilt
     end
   end
 
-  // stage 1: folded pairs
-  logic signed [PAIR_W-1:0] pair_re_1_r[LANES][MFILT_COEFS];
-  logic signed [PAIR_W-1:0] pair_im_1_r[LANES][MFILT_COEFS];
-
-  always_ff @(posedge i_clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      for (int k = 0; k < CENTRE; k++) begin
-        pair_re_1_r[l][k] <= PAIR_W'(window[l+HIST-k].re) + PAIR_W'(window[l+k].re);
-        pair_im_1_r[l][k] <= PAIR_W'(window[l+HIST-k].im) + PAIR_W'(window[l+k].im);
-      end
-      pair_re_1_r[l][CENTRE] <= PAIR_W'(window[l+CENTRE].re);
-      pair_im_1_r[l][CENTRE] <= PAIR_W'(window[l+CENTRE].im);
-    end
-  end
-
-  // stage 2: coefficient products
-  logic signed [PROD_W-1:0] prod_re_2_r[LANES][MFILT_COEFS];
-  logic signed [PROD_W-1:0] prod_im_2_r[LANES][MFILT_COEFS];
-
-  always_ff @(posedge i_clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      for (int k = 0; k < MFILT_COEFS; k++) begin
-        prod_re_2_r[l][k] <= PROD_W'($signed(i_cfg.coef[k])) * PROD_W'(pair_re_1_r[l][k]);
-        prod_im_2_r[l][k] <= PROD_W'($signed(i_cfg.coef[k])) * PROD_W'(pair_im_1_r[l][k]);
-      end
-    end
-  end
-
-  // stages 3 to 7: tap sums
+  // stages 1 to 7 per lane, because the synthesis flow refuses a register array over 4,096 bits
   logic signed [SUM_W-1:0] sum_re       [LANES];
   logic signed [SUM_W-1:0] sum_im       [LANES];
   logic        [LANES-1:0] sum_valid_re;
   logic        [LANES-1:0] sum_valid_im;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
+    // stage 1: folded pairs
+    logic signed [PAIR_W-1:0] pair_re_1_r[MFILT_COEFS];
+    logic signed [PAIR_W-1:0] pair_im_1_r[MFILT_COEFS];
+
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < CENTRE; k++) begin
+        pair_re_1_r[k] <= PAIR_W'(window[l+HIST-k].re) + PAIR_W'(window[l+k].re);
+        pair_im_1_r[k] <= PAIR_W'(window[l+HIST-k].im) + PAIR_W'(window[l+k].im);
+      end
+      pair_re_1_r[CENTRE] <= PAIR_W'(window[l+CENTRE].re);
+      pair_im_1_r[CENTRE] <= PAIR_W'(window[l+CENTRE].im);
+    end
+
+    // stage 2: coefficient products
+    logic signed [PROD_W-1:0] prod_re_2_r[MFILT_COEFS];
+    logic signed [PROD_W-1:0] prod_im_2_r[MFILT_COEFS];
+
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < MFILT_COEFS; k++) begin
+        prod_re_2_r[k] <= PROD_W'($signed(i_cfg.coef[k])) * PROD_W'(pair_re_1_r[k]);
+        prod_im_2_r[k] <= PROD_W'($signed(i_cfg.coef[k])) * PROD_W'(pair_im_1_r[k]);
+      end
+    end
+
+    // stages 3 to 7: tap sums
     rdm_front_sum #(
         .COUNT(MFILT_COEFS),
         .IN_W (PROD_W)
@@ -134,7 +131,7 @@ module rdm_mfilt
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(valid_r[1]),
-        .i_terms(prod_re_2_r[l]),
+        .i_terms(prod_re_2_r),
         .o_valid(sum_valid_re[l]),
         .o_sum  (sum_re[l])
     );
@@ -146,7 +143,7 @@ module rdm_mfilt
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(valid_r[1]),
-        .i_terms(prod_im_2_r[l]),
+        .i_terms(prod_im_2_r),
         .o_valid(sum_valid_im[l]),
         .o_sum  (sum_im[l])
     );

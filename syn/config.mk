@@ -1,8 +1,11 @@
-# One configuration for both builds: make synth BUILD_NAME=telemetry or gateway
+# One configuration for both builds: BUILD_NAME=telemetry or gateway
+# SYNTH_TOP and SYNTH_PARAMS (a Tcl dict) select one unit of the build as top
 export PLATFORM = asap7
 export BUILD_NAME ?= telemetry
-export DESIGN_NAME = rdm_$(BUILD_NAME)
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SYNTH_TOP ?= rdm_$(BUILD_NAME)
+export DESIGN_NAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = rdm_$(BUILD_NAME)
+export VERILOG_TOP_PARAMS = $(SYNTH_PARAMS)
 
 export RDM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(addprefix $(RDM_ROOT)/,$(shell grep -v '^\s*$$' $(RDM_ROOT)/rtl/$(BUILD_NAME).f))
@@ -15,6 +18,8 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 0
 export ADDER_MAP_FILE =
+# the speed script ran over an hour on the large datapath modules and gave less slack on rdm_derot
+export ABC_AREA = 1
 
 # fakeram macros used by the RAM wrapper
 RAMS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34

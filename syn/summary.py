@@ -1,30 +1,40 @@
-"""Summarize a Yosys hierarchical stat report and an OpenSTA report of one build."""
+"""Cells, area and worst slack by unit from a Yosys stat report and the report of syn/sta.tcl.
+
+usage: summary.py STAT TIMING TOP PARAMS MEMORY
+"""
 import re
 import sys
 
 
-def read_stat(path):
+def unit_of(module, top):
+    m = re.search(r"\.u_top\.([A-Za-z0-9_]+)", module)
+    if m:
+        return m.group(1)
+    if re.search(r"\.u_top$", module):
+        return "rdm_top"
+    return top
+
+
+def read_stat(path, top):
     units = {}
     module = None
-    top_area = None
     with open(path) as f:
         for line in f:
-            m = re.match(r"=== (\S+) ===", line.strip())
+            m = re.match(r"=== (.+) ===", line.strip())
             if m:
-                module = m.group(1)
+                module = m.group(1).lstrip("\\")
+                if module == "design hierarchy":
+                    module = None
                 continue
-            m = re.search(r"Chip area for (top )?module '?\\?([^':]+)'?: ([0-9.]+)", line)
-            if m:
-                if m.group(1):
-                    top_area = float(m.group(3))
-                elif module:
-                    units.setdefault(module, {})["area"] = float(m.group(3))
-                continue
-            m = re.match(r"\s+(?:Number of cells:\s+|)(\d+)\s+(?:[0-9.E+-]+\s+)?cells$", line) or \
-                re.match(r"\s+Number of cells:\s+(\d+)", line)
-            if m and module and "cells" not in units.get(module, {}):
-                units.setdefault(module, {})["cells"] = int(m.group(1))
-    return units, top_area
+            # leaf cells only, so submodule instances are not counted twice
+            m = re.match(r"\s+(\d+)\s+([0-9.Ee+-]+)\s+(\S+_ASAP7_\S+|fakeram\S+)$", line)
+            if m and module:
+                unit = units.setdefault(unit_of(module, top), {"cells": 0, "area": 0.0, "macros": 0})
+                unit["cells"] += int(m.group(1))
+                unit["area"] += float(m.group(2))
+                if m.group(3).startswith("fakeram"):
+                    unit["macros"] += int(m.group(1))
+    return units
 
 
 def read_timing(path):
@@ -33,23 +43,31 @@ def read_timing(path):
     m = re.search(r"worst_slack_ps (\S+)", text)
     if not m:
         sys.exit("summary: no worst slack in the timing report")
-    return float(m.group(1)), text
+    slacks = {}
+    for u in re.finditer(r"^unit (\S+) (\S+) (\d+) (\S+)$", text, re.M):
+        slacks[u.group(1)] = (float(u.group(2)), int(u.group(3)), u.group(4))
+    paths = text[text.find("Startpoint"):] if "Startpoint" in text else ""
+    return float(m.group(1)), slacks, paths
 
 
 def main():
-    units, top_area = read_stat(sys.argv[1])
+    stat, timing, top, params, memory = sys.argv[1:6]
+    units = read_stat(stat, top)
     if not units:
-        sys.exit("summary: no module in the stat report")
-    slack, timing = read_timing(sys.argv[2])
-    print(f"{'module':40s} {'cells':>9s} {'area um2':>12s}")
-    for name, v in sorted(units.items(), key=lambda kv: -kv[1].get("area", 0)):
-        print(f"{name:40s} {v.get('cells', 0):9d} {v.get('area', 0):12.1f}")
-    if top_area is not None:
-        print(f"total area with hierarchy {top_area:.1f} um2")
-    print(f"worst slack {slack:.1f} ps at 2778 ps")
-    start = timing.find("Endpoint")
-    if start >= 0:
-        print(timing[start:start + 4000])
+        sys.exit("summary: no cells in the stat report")
+    slack, slacks, paths = read_timing(timing)
+    print(f"top {top} {params.strip()}".rstrip())
+    print(f"synthesis {memory.strip()}")
+    print(f"{'unit':24s} {'cells':>9s} {'area um2':>11s} {'macros':>6s} {'slack ps':>9s} {'failing':>7s}  worst endpoint")
+    for name in sorted(set(units) | set(slacks), key=lambda n: -units.get(n, {}).get("area", 0)):
+        u = units.get(name, {"cells": 0, "area": 0.0, "macros": 0})
+        s = slacks.get(name, (float("nan"), 0, "-"))
+        print(f"{name:24s} {u['cells']:9d} {u['area']:11.1f} {u['macros']:6d} {s[0]:9.1f} {s[1]:7d}  {s[2]}")
+    print(f"{'total':24s} {sum(u['cells'] for u in units.values()):9d} "
+          f"{sum(u['area'] for u in units.values()):11.1f} {sum(u['macros'] for u in units.values()):6d}")
+    print(f"worst slack {slack:.1f} ps at 2778 ps, slow corner, data pins")
+    print()
+    print(paths)
 
 
 if __name__ == "__main__":
