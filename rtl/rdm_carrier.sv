@@ -53,6 +53,7 @@ module rdm_carrier
   logic        [ WORD_SYMS-1:0][Z_W-1:0] known_im;
   logic        [ WORD_SYMS-1:0]          known;
   logic                                  sof_any;
+  logic                                  sof_in_step;
   logic        [WORD_IDX_W-1:0]          sof_at;
   logic                                  adv_valid;
   logic signed [   SLOPE_W-1:0]          adv_slope;
@@ -82,6 +83,7 @@ module rdm_carrier
       .o_known_im   (known_im),
       .o_known      (known),
       .o_sof_any    (sof_any),
+      .o_sof_in_step(sof_in_step),
       .o_sof_at     (sof_at),
       .o_adv_valid  (adv_valid),
       .o_adv_slope  (adv_slope)
@@ -100,6 +102,7 @@ module rdm_carrier
       .i_known_im     (known_im),
       .i_known        (known),
       .i_sof_any      (sof_any),
+      .i_sof_in_step  (sof_in_step),
       .i_sof_at       (sof_at),
       .i_adv_valid    (adv_valid),
       .i_adv_slope    (adv_slope),

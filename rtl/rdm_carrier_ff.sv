@@ -29,6 +29,7 @@ module rdm_carrier_ff
     output logic          [ WORD_SYMS-1:0][Z_W-1:0] o_known_im,
     output logic          [ WORD_SYMS-1:0]          o_known,
     output logic                                    o_sof_any,
+    output logic                                    o_sof_in_step,
     output logic          [WORD_IDX_W-1:0]          o_sof_at,
     output logic                                    o_adv_valid,
     output logic signed   [   SLOPE_W-1:0]          o_adv_slope
@@ -99,6 +100,7 @@ module rdm_carrier_ff
       .o_known_im    (o_known_im),
       .o_known       (o_known),
       .o_sof_any     (o_sof_any),
+      .o_sof_in_step (o_sof_in_step),
       .o_sof_at      (o_sof_at)
   );
 

@@ -10,6 +10,7 @@ module rdm_carrier_fll_est
     input  logic        [ WORD_SYMS-1:0][Z_W-1:0] i_z_im,
     input  logic        [ WORD_SYMS-1:0]          i_known,
     input  logic                                  i_sof_any,
+    input  logic                                  i_sof_in_step,
     input  logic        [WORD_IDX_W-1:0]          i_sof_at,
     output logic                                  o_valid,
     output logic signed [ FLL_EST_W-1:0]          o_est,
@@ -97,7 +98,9 @@ module rdm_carrier_fll_est
       if (i_abort) begin
         run_open_r <= 1'b0;
       end else if (i_valid && i_sof_any) begin
-        run_open_r   <= 1'b1;
+        // a frame that is not in step (the first after a search, or one started at a false
+        // peak) may be misplaced while timing settles, so it opens no run
+        run_open_r   <= i_sof_in_step;
         start_lane_r <= i_sof_at;
         blocks_r     <= '0;
       end else if (i_valid && run_open_r) begin

@@ -33,6 +33,7 @@ module rdm_carrier_tag
     output logic        [ WORD_SYMS-1:0][Z_W-1:0] o_known_im,
     output logic        [ WORD_SYMS-1:0]          o_known,
     output logic                                  o_sof_any,
+    output logic                                  o_sof_in_step,
     output logic        [WORD_IDX_W-1:0]          o_sof_at
 );
 
@@ -370,6 +371,7 @@ module rdm_carrier_tag
   logic        [WORD_SYMS-1:0]                  s1_known_r;
   logic        [WORD_SYMS-1:0]                  s1_end_r;
   logic                                         s1_sof_any_r;
+  logic                                         s1_sof_in_step_r;
   logic        [SYM_IDX_W-1:0]                  s1_sof_at_r;
   logic        [    POS_W-1:0]                  s1_pos_r;
   logic                                         s1_in_step_r;
@@ -409,6 +411,7 @@ module rdm_carrier_tag
     s1_known_r    <= in_uw | in_hdr_known;
     s1_end_r      <= block_end;
     s1_sof_any_r  <= sof_any;
+    s1_sof_in_step_r <= frame_seen_r && frame_age_r == AGE_READY && sof_pos == next_start_r;
     s1_sof_at_r   <= sof_at;
     s1_pos_r      <= pos_r;
     s1_in_step_r  <= in_step_r;
@@ -610,6 +613,7 @@ module rdm_carrier_tag
   assign o_known_valid  = s1_valid_r;
   assign o_known        = s1_known_r;
   assign o_sof_any      = s1_sof_any_r;
+  assign o_sof_in_step  = s1_sof_in_step_r;
   assign o_sof_at       = s1_sof_at_r;
 
   always_comb begin

@@ -526,7 +526,7 @@ module rdm_demap_sync
         hdr_done_r[next_id_r] <= 1'b0;
       end
       if (header_take) begin
-        known_r[header_head.id]    <= golay_ok && !header_cut;
+        known_r[header_head.id]    <= header_ok && !header_cut;
         hdr_done_r[header_head.id] <= 1'b1;
       end
       if (header_take && !header_head.ignore) begin

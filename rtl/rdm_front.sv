@@ -25,9 +25,11 @@ module rdm_front
   localparam int AGC_FRAC = 16;
   localparam int SCALED_W = AGC_PROD_W - AGC_FRAC;
   localparam int ABS_W = MID_W + 1;
+  localparam int CROSS_W = ABS_W + 1;
   localparam evt_cnt_t LANE_COUNT = evt_cnt_t'(LANES);
   localparam int DC_STAT_W = MID_W + LOG_LANES;
   localparam int IQ_STAT_W = ABS_W + LOG_LANES;
+  localparam int CROSS_STAT_W = CROSS_W + LOG_LANES;
   localparam logic signed [IQ_SUM_W-1:0] IQ_ROUND = IQ_SUM_W'(2 ** (IQ_FRAC - 1));
   localparam logic signed [AGC_PROD_W-1:0] AGC_ROUND = AGC_PROD_W'(2 ** (AGC_FRAC - 1));
   localparam logic signed [WIDE_W-1:0] MID_MAX = WIDE_W'(2 ** (MID_W - 1) - 1);
@@ -131,7 +133,7 @@ module rdm_front
   logic signed [AGC_PROD_W-1:0] agc_re_5_r    [LANES];
   logic signed [AGC_PROD_W-1:0] agc_im_5_r    [LANES];
   logic signed [     ABS_W-1:0] gain_stat_5_r [LANES];
-  logic signed [     ABS_W-1:0] phase_stat_5_r[LANES];
+  logic signed [   CROSS_W-1:0] phase_stat_5_r[LANES];
   logic signed [AGC_PROD_W-1:0] agc_factor;
 
   assign agc_factor = $signed(AGC_PROD_W'(agc_gain));
@@ -149,7 +151,10 @@ module rdm_front
       agc_re_5_r[l] <= AGC_PROD_W'(v_re_4_r[l]) * agc_factor + AGC_ROUND;
       agc_im_5_r[l] <= AGC_PROD_W'(v_im_4_r[l]) * agc_factor + AGC_ROUND;
       gain_stat_5_r[l] <= abs_re - abs_im;
-      phase_stat_5_r[l] <= wide_re < 0 ? wide_im : -wide_im;
+      // both sign-data cross terms are summed, because one alone is biased by the
+      // carrier phase of a psk or apsk signal and drags the phase estimate away
+      phase_stat_5_r[l] <= CROSS_W'(wide_re < 0 ? wide_im : -wide_im) +
+          CROSS_W'(wide_im < 0 ? wide_re : -wide_re);
     end
   end
 
@@ -262,12 +267,12 @@ module rdm_front
   );
 
   // iq loops
-  logic                        gain_stat_valid;
-  logic                        phase_stat_valid;
-  logic signed [IQ_STAT_W-1:0] gain_stat;
-  logic signed [IQ_STAT_W-1:0] phase_stat;
-  logic                        gain_sat;
-  logic                        phase_sat;
+  logic                           gain_stat_valid;
+  logic                           phase_stat_valid;
+  logic signed [   IQ_STAT_W-1:0] gain_stat;
+  logic signed [CROSS_STAT_W-1:0] phase_stat;
+  logic                           gain_sat;
+  logic                           phase_sat;
 
   rdm_front_sum #(
       .COUNT(LANES),
@@ -283,7 +288,7 @@ module rdm_front
 
   rdm_front_sum #(
       .COUNT(LANES),
-      .IN_W (ABS_W)
+      .IN_W (CROSS_W)
   ) u_phase_sum (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -309,7 +314,7 @@ module rdm_front
   );
 
   rdm_front_acc #(
-      .STAT_W(IQ_STAT_W)
+      .STAT_W(CROSS_STAT_W)
   ) u_phase_acc (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),

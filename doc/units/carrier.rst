@@ -170,7 +170,11 @@ Runs and blocks
 ~~~~~~~~~~~~~~~
 
 Run word 0 is the word that holds a symbol tagged ``sof``, in lane ``a_0``.
-That word opens a run and discards any run still open. The run is cut into
+That word opens a run and discards any run still open, but only when its
+frame is in step (see the feedforward section's reference rules). A frame that
+is not in step, the first after a search or one started at a false peak, may
+be misplaced while timing settles, so its word discards any open run and opens
+none. The run is cut into
 blocks of 8 consecutive symbols from the ``sof`` symbol, so block ``i`` holds
 lanes ``a_0`` to 7 of run word ``i`` and lanes 0 to ``a_0 - 1`` of run word
 ``i + 1`` (all of run word ``i`` when ``a_0`` is 0). Block ``i`` is examined

@@ -161,7 +161,7 @@ tags travel with the words to the output buffer.
    * - bank
      - configuration bank latched for the frame at its start
    * - hdr_known
-     - 1 on the 96 header symbols of a frame whose header decoded, else 0
+     - 1 on the 96 header symbols of a frame whose header decoded and matched, else 0
    * - hdr_bit
      - on those symbols, the re-encoded code bit b_k of the symbol (c[m / 4]
        of the decoded codeword for header symbol m), else 0

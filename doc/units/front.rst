@@ -86,9 +86,17 @@ Loop        Statistic over the L lanes            inc                           
 ==========  ====================================  ===============================  =============  ===========
 DC          ``S = sum(u)`` on each rail           ``floor(S 2^(8 - dc_shift))``    signed 32-bit  2 + log2 L
 IQ gain     ``S = sum(abs(v_i) - abs(v_q))``      ``floor(S 2^(8 - iq_shift))``    signed 32-bit  6 + log2 L
-IQ phase    ``S = sum(v_i >= 0 ? -v_q : v_q)``    ``floor(S 2^(8 - iq_shift))``    signed 32-bit  6 + log2 L
+IQ phase    ``S = sum(c)``, c below                ``floor(S 2^(8 - iq_shift))``    signed 32-bit  6 + log2 L
 AGC         ``E = L 2^7 T - sum(y_i^2 + y_q^2)``  ``floor(E 2^(-agc_shift))``      0 to 2^32-1    10 + log2 L
 ==========  ====================================  ===============================  =============  ===========
+
+The IQ phase term of a sample is
+``c = (v_i >= 0 ? -v_q : v_q) + (v_q >= 0 ? -v_i : v_i)``, formed at 18 bits.
+Both cross terms are needed. A 90-degree rotation of the signal negates c, so
+c has zero mean for every constellation with that symmetry (QPSK, 8PSK,
+16APSK, 32APSK) at any carrier phase. The first term alone lacks this
+property. Its mean is zero only at particular carrier phases, and elsewhere it
+drives p away from zero with no imbalance present.
 
 The DC loop runs one accumulator per rail (``dc_re`` on u_i, ``dc_im`` on
 u_q) with shared controls. The IQ statistics are taken on v, and the AGC
@@ -111,9 +119,12 @@ L 2^-(8 + dc_shift) for the DC loop. For the AGC at gain a (as a real
 number) and mean output power P (LSB^2) it is 2 L P 2^-(28 + agc_shift) / a.
 At L = 16, P = 2^18 and unity gain this is 2^-(5 + agc_shift), so every shift
 is stable there, while a target near full scale needs ``agc_shift`` of 2 or
-more. The gain of each IQ loop is about L m 2^-(23 + iq_shift), where m is
+more. The gain of the IQ gain loop is about L m 2^-(23 + iq_shift), where m is
 the mean absolute value of a rail of u, so at L = 16 and m = 9,000 (a tone
-of 900 LSB) a shift of 2 gives a time constant of about 230 vectors. The
+of 900 LSB) a shift of 2 gives a time constant of about 230 vectors. The IQ
+phase loop has up to twice that gain, because both of its cross terms
+respond to an imbalance when the rails pass through zero often, as they do
+for a shaped signal. The
 IQ statistics are sign-based and noisy, so software should use the
 smallest shift only to acquire and a larger one to track.
 

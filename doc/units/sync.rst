@@ -424,11 +424,13 @@ the beat count of its full length.
 
 ``FLD_NONE`` symbols carry frame id 0 and bank 0.
 
-Header symbols of a frame whose header decoded (whether it matched or not)
-carry ``hdr_known`` = 1 and ``hdr_bit`` = c[m / 4], the bit of the
+Header symbols of a frame whose header decoded and matched the committed
+configuration carry ``hdr_known`` = 1 and ``hdr_bit`` = c[m / 4], the bit of the
 re-encoded codeword c = (h B, h) of the decoded information bits h, for
 header symbol m. Every other symbol, and the header symbols of a frame whose
-header did not decode or was cut, carries 0 in both fields. The decoder
+header did not decode, did not match or was cut, carries 0 in both fields. A
+miscorrected codeword that still matches is the residual risk, and the
+carrier's estimator then takes wrong known symbols for one frame. The decoder
 delivers the codeword with the information bits, and the synchronizer keeps
 one codeword per frame id.
 

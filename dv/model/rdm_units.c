@@ -179,6 +179,7 @@ int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
       int vi = ri->v[l][0], vq = ri->v[l][1];
       sg += llabs(vi) - llabs(vq);
       sp += vi >= 0 ? -vq : vq;
+      sp += vq >= 0 ? -vi : vi;
     }
     int shift = (int)CF(F_IQ_SHIFT, 0) - 8;
     gain_next = clamp64(fe.gain + floor_shift(sg, shift), lo32, hi32);

@@ -118,6 +118,7 @@ module tb_carrier;
       .o_known_im   (),
       .o_known      (),
       .o_sof_any    (),
+      .o_sof_in_step(),
       .o_sof_at     (),
       .o_adv_valid  (),
       .o_adv_slope  ()
@@ -148,6 +149,7 @@ module tb_carrier;
       .o_known_im   (),
       .o_known      (),
       .o_sof_any    (),
+      .o_sof_in_step(),
       .o_sof_at     (),
       .o_adv_valid  (),
       .o_adv_slope  ()
@@ -1672,7 +1674,7 @@ module tb_carrier;
         amp_enable           = 1'b1;
         wrapper_run          = 1'b1;
         fll_cfg.interp_limit = 16'd4369;
-        frame_interp         = '{0, 1, 1, 1, 0, 1, 1, 1};
+        frame_interp         = '{0, 0, 1, 1, 0, 1, 1, 1};
         for (int f = 0; f < 8; f++)
         frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
         check_frames = '{2, 3, 6};

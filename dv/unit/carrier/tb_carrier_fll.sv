@@ -106,6 +106,7 @@ module tb_carrier_fll;
   logic          [WORD_SYMS-1:0][17:0] known_im;
   logic          [WORD_SYMS-1:0]       known;
   logic                                sof_any;
+  logic                                sof_in_step;
   logic          [          2:0]       sof_at;
   logic                                adv_valid;
   logic signed   [         31:0]       adv_slope;
@@ -138,6 +139,7 @@ module tb_carrier_fll;
       .o_known_im   (known_im),
       .o_known      (known),
       .o_sof_any    (sof_any),
+      .o_sof_in_step(sof_in_step),
       .o_sof_at     (sof_at),
       .o_adv_valid  (adv_valid),
       .o_adv_slope  (adv_slope)
@@ -155,6 +157,7 @@ module tb_carrier_fll;
       .i_known_im     (known_im),
       .i_known        (known),
       .i_sof_any      (sof_any),
+      .i_sof_in_step  (sof_in_step),
       .i_sof_at       (sof_at),
       .i_adv_valid    (adv_valid),
       .i_adv_slope    (adv_slope),
@@ -269,6 +272,7 @@ module tb_carrier_fll;
 
   // bit-exact model of the pull-in estimator
   bit     run_open;
+  bit     seen_sof;
   int     run_lane;
   int     run_blocks;
   longint prev_re          [WORD_SYMS];
@@ -418,7 +422,9 @@ module tb_carrier_fll;
     if (abort) begin
       run_open = 1'b0;
     end else if (sof_lane >= 0) begin
-      run_open   = 1'b1;
+      // frames follow one another whole here, so every frame after the first is in step
+      run_open   = seen_sof;
+      seen_sof   = 1'b1;
       run_lane   = sof_lane;
       run_blocks = 0;
     end else if (run_open) begin
@@ -865,6 +871,7 @@ module tb_carrier_fll;
       reset_done           = 1'b0;
       reset_left           = 0;
       est_seen             = 0;
+      seen_sof             = 1'b0;
       freq_sat_seen        = 0;
       est_sat_seen         = 0;
       stage_changes        = 0;
@@ -936,6 +943,7 @@ module tb_carrier_fll;
           reset_left = 3;
           reset_done = 1'b1;
           run_open   = 1'b0;
+          seen_sof   = 1'b0;
           expect_est.delete();
           expect_cycle.delete();
           pending_est.delete();

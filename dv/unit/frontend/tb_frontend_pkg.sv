@@ -219,6 +219,7 @@ package tb_frontend_pkg;
           flags += int'(c_q);
           gain_sum += (v.re[l] < 0 ? -v.re[l] : v.re[l]) - (v.im[l] < 0 ? -v.im[l] : v.im[l]);
           phase_sum += v.re[l] >= 0 ? -v.im[l] : v.im[l];
+          phase_sum += v.im[l] >= 0 ? -v.re[l] : v.re[l];
         end
         agc_due[t+3] = v;
         iq_evt[t+4] = flags;

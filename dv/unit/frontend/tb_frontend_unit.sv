@@ -8,6 +8,7 @@ module tb_frontend_unit
 );
 
   localparam real TWO_PI = 6.283185307179586;
+  localparam real PSK_PHASES[3] = '{0.0, 0.3, -0.6};
 
   logic                    rst_n;
   int                      errors;
@@ -99,6 +100,7 @@ module tb_frontend_unit
     GEN_ZERO,
     GEN_DC_NOISE,
     GEN_IQ_SKEW,
+    GEN_QPSK,
     GEN_FULL_SCALE,
     GEN_I_ONLY,
     GEN_CONST,
@@ -115,6 +117,7 @@ module tb_frontend_unit
   real        skew_gain;
   real        skew_phase;
   real        tone_freq;
+  real        carrier_phase;
   int         const_re;
   int         const_im;
   int         impulse_vector;
@@ -177,6 +180,12 @@ module tb_frontend_unit
           front_in_vec[l].im <= SMP_W'(clip12(
               int'(skew_gain * (real'(b) * $cos(skew_phase) + real'(a) * $sin(skew_phase)))
           ));
+        end
+        GEN_QPSK: begin
+          real angle;
+          angle = carrier_phase + TWO_PI * (0.125 + 0.25 * real'((cycle + l) % 4));
+          front_in_vec[l].re <= SMP_W'(int'(real'(noise_amp) * $cos(angle)) + rand_range(-20, 20));
+          front_in_vec[l].im <= SMP_W'(int'(real'(noise_amp) * $sin(angle)) + rand_range(-20, 20));
         end
         GEN_FULL_SCALE: begin
           front_in_vec[l].re <= SMP_W'(rand_range(-2048, 2047));
@@ -602,6 +611,37 @@ module tb_frontend_unit
     expect_near("output I/Q correlation", front_sum_cross / front_sum_re2, 0.0, 0.01);
   endtask
 
+  // front end: a qpsk signal at a carrier phase and without imbalance leaves the iq loops at zero
+  task automatic test_front_iq_qpsk();
+    real mean_gain;
+    real mean_phase;
+    set_defaults();
+    front_cfg.dc_freeze = 1'b1;
+    front_cfg.agc_override = 1'b1;
+    front_cfg.iq_shift = LANES == 16 ? 4'd2 : 4'd1;
+    front_gen = GEN_QPSK;
+    noise_amp = 900;
+    foreach (PSK_PHASES[k]) begin
+      carrier_phase = PSK_PHASES[k];
+      apply_reset();
+      wait_cycles(6000);
+      mean_gain  = 0.0;
+      mean_phase = 0.0;
+      for (int i = 0; i < 2000; i++) begin
+        wait_cycles(1);
+        mean_gain += real'(front_stat.iq_gain) / 2000.0;
+        mean_phase += real'(front_stat.iq_phase) / 2000.0;
+      end
+      expect_near($sformatf("iq_gain at carrier phase %.2f", carrier_phase), mean_gain, 0.0, 60.0);
+      expect_near($sformatf("iq_phase at carrier phase %.2f", carrier_phase), mean_phase, 0.0,
+                  60.0);
+      clear_observed();
+      wait_cycles(2000);
+      expect_near("output I/Q power ratio", front_sum_im2 / front_sum_re2, 1.0, 0.01);
+      expect_near("output I/Q correlation", front_sum_cross / front_sum_re2, 0.0, 0.01);
+    end
+  endtask
+
   // front end: agc settles to the target
   task automatic test_front_agc();
     longint held;
@@ -995,6 +1035,7 @@ module tb_frontend_unit
     case (name)
       "front_dc": test_front_dc();
       "front_iq": test_front_iq();
+      "front_iq_qpsk": test_front_iq_qpsk();
       "front_agc": test_front_agc();
       "front_sat": test_front_sat();
       "derot_rotate": test_derot_rotate();

@@ -314,7 +314,7 @@ package rdm_demap_sync_frame_pkg;
       logic [HDR_BITS-1:0] info;
       info = {4'b0000, 5'(fmt.pilot_code), fmt.pilot_en, 2'(fmt.modulation)};
       if (spec.hdr_mismatch) info[1:0] = info[1:0] ^ 2'b01;
-      placed[$].known = spec.hdr_errors < 4;
+      placed[$].known = spec.hdr_errors < 4 && !spec.hdr_mismatch;
       placed[$].code  = golay_encode(info);
     endfunction
 
