@@ -876,9 +876,9 @@ run says otherwise.
        each frame must keep the value latched at its ``sof``
    * - ``wrapper``
      - both builds of ``rdm_carrier``, 70% valid words, the loop's enable per
-       frame 0, 1, 1, 1, 0, 1, 1, 1 (pull-in, tracking confirmed by a pilot
-       reference of frame 0, a ``clear`` in mid-frame 3, pull-in and tracking
-       again)
+       frame 0, 0, 1, 1, 0, 1, 1, 1 (pull-in with the first frame not in step,
+       tracking confirmed by a pilot reference of frame 1, a ``clear`` in
+       mid-frame 3, pull-in and tracking again)
    * - ``wrapper_full``
      - as ``wrapper`` with a word every clock
    * - ``wrapper_reset``
