@@ -48,7 +48,7 @@ $(addprefix test-,$(UNITS)): test-%:
 test-top: $(addprefix test-top-,$(BUILDS))
 
 # top-level runs are long, so several of them run side by side
-test-top-%:
+$(addprefix test-top-,$(BUILDS)): test-top-%:
 	@RUN_JOBS=$(TOP_JOBS) dv/scripts/run_unit.sh $(TOP_TB)/$* $(BUILD)/top/$*
 
 test-long:
