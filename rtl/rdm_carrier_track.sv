@@ -306,10 +306,10 @@ module rdm_carrier_track
       prev_ok_r     <= 1'b0;
       prev_id_r     <= '0;
     end else if (valid_r[ROT_STAGES]) begin
-      if (word_eof) begin
-        eof_seen_r    <= 1'b1;
-        last_eof_id_r <= word_eof_id;
-      end
+      // only an eof in the word before the start, or in the same word, can still be aborted;
+      // after a cut or a search the frame before has left the line
+      eof_seen_r <= word_eof;
+      if (word_eof) last_eof_id_r <= word_eof_id;
       if (word_sof) begin
         prev_ok_r <= word_eof | eof_seen_r;
         prev_id_r <= word_eof_id;

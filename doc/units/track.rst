@@ -173,11 +173,11 @@ Cycle slip
 
 An applied ``D`` with ``|D|`` above ``slip_limit`` on an anchored loop is a
 cycle slip, whatever its angle. ``o_evt.slip`` pulses in the clock after the
-decision. The frame to abort is the one whose ``eof`` came last before the
-unique word's ``sof`` (in the same word before the ``sof`` or in an earlier
-word). Its ``eof`` symbol leaves with ``aborted`` set, and ``o_evt.slip_abort``
-pulses with that word's ``o_valid``. No frame is aborted when no ``eof`` was
-seen since reset. Frames that were dropped by the synchronizer (``FLD_DROP``)
+decision. The frame to abort is the one whose ``eof`` lies in the unique word's own word
+before the ``sof`` or in the valid word just before it. Its ``eof`` symbol leaves with ``aborted`` set, and ``o_evt.slip_abort``
+pulses with that word's ``o_valid``. No frame is aborted when the unique word does not directly follow an ``eof``
+(the first frame after reset, a search or a cut), because the frame before
+it has then left the line. Frames that were dropped by the synchronizer (``FLD_DROP``)
 can carry the flag too, which changes nothing downstream.
 
 Delay line and output

@@ -93,6 +93,7 @@ static struct {
   int64_t seq_in;
   int64_t line_words;
   int last_eof_slot, last_eof_lane;
+  int64_t last_eof_seq;
   int abort_slot, abort_lane;
   // pending loop updates and decisions by clock
   int64_t upd_t[SLOTS];
@@ -179,8 +180,10 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
       if (g->sof) {
         tr.k = 0;
         tr.zr = tr.zi = 0;
-        tr.uw_abort_slot = tr.last_eof_slot;
-        tr.uw_abort_lane = tr.last_eof_lane;
+        // only the frame whose eof is in this word or the word before is still in the line
+        int adjacent = tr.last_eof_slot >= 0 && tr.seq_in - tr.last_eof_seq <= 1;
+        tr.uw_abort_slot = adjacent ? tr.last_eof_slot : -1;
+        tr.uw_abort_lane = adjacent ? tr.last_eof_lane : -1;
         tr.uw_epoch = tr.epoch;
       }
       if (g->field == RDM_FLD_DATA || g->field == RDM_FLD_DROP) {
@@ -201,6 +204,7 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
       if (g->eof) {
         tr.last_eof_slot = slot;
         tr.last_eof_lane = s;
+        tr.last_eof_seq = tr.seq_in;
       }
       if (tr.k < 1 << 20) tr.k++;
     }
