@@ -2,7 +2,8 @@
 # Build one testbench directory with Verilator and run every line of its runs file.
 # usage: run_unit.sh DIR BUILD_DIR [long]
 # The runs are those of DIR/runs and the other runs_* lists beside it, or with "long" those of
-# DIR/runs_long and the runs_long_* lists.
+# DIR/runs_long and the runs_long_* lists. RUN_ONLY, an extended regular expression, keeps the
+# runs whose whole name it matches.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 dir=$(cd "$1" && pwd)
@@ -13,6 +14,14 @@ if [ "${3:-}" = long ]; then
   cat "$dir"/runs_long* >"$runs"
 else
   cat "$dir/runs" $(ls "$dir"/runs_* 2>/dev/null | grep -v '/runs_long') >"$runs"
+fi
+if [ -n "${RUN_ONLY:-}" ]; then
+  awk -v re="^(${RUN_ONLY})\$" '$1 ~ re' "$runs" >"$runs.only"
+  mv "$runs.only" "$runs"
+  if [ ! -s "$runs" ]; then
+    echo "$(basename "$dir"): no run matches $RUN_ONLY"
+    exit 1
+  fi
 fi
 cd "$root" || exit 1
 name=$(basename "$dir")
