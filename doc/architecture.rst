@@ -37,43 +37,48 @@ Data path
 order  unit                    works on                            passes on
 =====  ======================  ==================================  ====================================
 1      ``rdm_front``           L input samples per clock           L corrected samples
-2      ``rdm_derot``           vectors                             derotated vectors with frequency tag
-3      ``rdm_mfilt``           vectors                             matched-filtered vectors
-4      ``rdm_ictl``            vector valids, loop correction      instants placed per vector
-5      ``rdm_interp``          vectors, placements                 up to L interpolants per vector
-6      ``rdm_ted``             interpolants                        loop correction
-7      ``rdm_compact``         interpolants                        words of 8 symbols
-8      ``rdm_demap_sync``      words                               words with per-symbol field tags
-9      ``rdm_carrier_ff``      tagged words                        phase-corrected words
-10     ``rdm_demap``           final soft symbols                  LLR beats and soft-symbol beats
-11     ``rdm_obuf``            beats                               AXI4-Stream
+2      ``rdm_decim``           vectors                             vectors at the programmed decimation
+3      ``rdm_derot``           vectors, FLL steering               derotated vectors with frequency tag
+4      ``rdm_mfilt``           vectors                             matched-filtered vectors
+5      ``rdm_ictl``            vector valids, loop correction      instants placed per vector
+6      ``rdm_interp``          vectors, placements                 up to L interpolants per vector
+7      ``rdm_ted``             interpolants                        loop correction
+8      ``rdm_compact``         interpolants                        words of 8 symbols
+9      ``rdm_demap_sync``      words                               words with per-symbol field tags
+10     ``rdm_carrier``         tagged words                        FLL steering, phase-corrected words
+11     ``rdm_eq`` (gateway)    T/2 words from the feedforward      8 equalized symbols per word
+12     ``rdm_carrier``         (tracking section) symbols          final soft symbols
+13     ``rdm_demap``           final soft symbols                  LLR beats and soft-symbol beats
+14     ``rdm_obuf``            beats                               AXI4-Stream
 =====  ======================  ==================================  ====================================
 
+``rdm_carrier`` holds the feedforward section, the frequency-locked loop and the
+tracking section. In the gateway the equalizer sits between the feedforward and
+tracking sections and takes the tracking phase back for its decision-directed
+error. In the telemetry build the tracking section follows the feedforward
+section directly.
+
 ``rdm_regs`` sits beside the chain. It owns the APB slave, the shadow and active
-configuration, the counters and the interrupt. Configuration reaches each unit as
-a packed structure from ``rdm_pkg``, and events (saturations, drops, lock changes)
-come back as one-clock pulses or per-clock counts, which ``rdm_regs`` adds into
-saturating counters.
+configuration, the counters, the interrupt and the capture buffer. Configuration
+reaches each unit as a packed structure from ``rdm_pkg``, and events
+(saturations, drops, lock changes, slips) come back as one-clock pulses or
+per-clock counts, which ``rdm_regs`` adds into saturating counters. Two more
+units sit beside the chain. ``rdm_commit`` schedules every commit of the shadow
+configuration at a frame boundary, and ``rdm_dropout`` watches the input valid.
 
-The decimator, the frequency-locked loop, the equalizer, the tracking section of
-the carrier recovery, the APSK and 8PSK demappers, the capture buffer, the dropout
-watchdog and the frame-boundary commit scheduling are part of the architecture but
-not of this release. The README lists them.
+Chain-wide rules
+----------------
 
-Rules for parts not yet built
------------------------------
-
-The following rules belong to units that are not in this release. They are
-fixed here so that the units built now stay compatible with them.
+Each rule below involves several units. The unit chapters give the arithmetic.
 
 Dropout
    Input valid low for longer than a programmed number of clocks is a dropout.
-   The pending vector is discarded, the loops hold their integrators, and filler
-   words are pushed through the chain until it is empty, so that frames already
-   received whole still leave normally. Only the frame being received is tagged
-   as aborted. The output buffer drops it if it was not admitted, and otherwise
-   completes it up to its reserved beat count with zero LLRs, ``tlast`` and the
-   abort flag.
+   The pending vector is discarded, the loops hold their integrators, and flagged
+   filler words are pushed through the chain until it is empty, so that frames
+   already received whole still leave normally. Only the frame being received is
+   tagged as aborted. The output buffer drops it if it was not admitted, and
+   otherwise completes it up to its reserved beat count with zero LLRs, ``tlast``
+   and the abort flag.
 
 Equalizer adaptation
    The equalizer adapts only while timing lock and frame lock hold. On the loss
@@ -85,13 +90,13 @@ Equalizer adaptation
 Rate switch inside a vector
    A committed rate change takes effect at one instant. The vector that holds it
    is placed with a two-part prefix, the old step up to the switching instant
-   and the new step after it. This part is built in ``rdm_ictl``.
+   and the new step after it.
 
-Timing slip after admission
-   A slip is found at the next unique word, when the damaged frame may already
-   be streaming out. The synchronizer sets ``aborted`` on that frame's last data
-   symbol, and the output buffer closes an admitted frame with the abort flag on
-   its last beat. This part is built.
+Slip after admission
+   A timing slip or a carrier cycle slip is found at the next unique word, when
+   the damaged frame may already be streaming out. That frame's last data symbol
+   carries ``aborted``, and the output buffer closes an admitted frame with the
+   abort flag on its last beat, or drops one that was not admitted.
 
 Number formats
 --------------
@@ -156,6 +161,8 @@ for synthesis.
 
 .. include:: units/front.rst
 
+.. include:: units/decim.rst
+
 .. include:: units/derot.rst
 
 .. include:: units/mfilt.rst
@@ -172,6 +179,14 @@ for synthesis.
 
 .. include:: units/carrier.rst
 
+.. include:: units/eq.rst
+
+.. include:: units/track.rst
+
 .. include:: units/demap.rst
 
 .. include:: units/obuf.rst
+
+.. include:: units/commit.rst
+
+.. include:: units/dropout.rst

@@ -47,7 +47,8 @@ Port                     Direction  Use
 ``i_next_sym_valid``     in         ``rdm_demap_sync`` ``o_next_valid``
 ``i_next_sym``           in         ``rdm_demap_sync`` ``o_next_sym``
 ``i_frame_len``          in         ``rdm_demap_sync`` ``o_frame_len``
-``i_arm``, ``i_arm_sym`` in         ``rdm_demap_sync`` ``o_arm``, ``o_arm_sym``
+``i_arm``                in         ``rdm_demap_sync`` ``o_arm``
+``i_arm_sym``            in         ``rdm_demap_sync`` ``o_arm_sym``
 ``i_out_valid``          in         ``rdm_demap_sync`` ``o_valid``
 ``i_out_sym``            in         ``rdm_demap_sync`` ``o_out_sym``
 ``i_out_flush``          in         ``rdm_demap_sync`` ``o_flush``

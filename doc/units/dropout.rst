@@ -46,24 +46,24 @@ react. The reset value of the register (4,096) meets this.
 Reactions
 ---------
 
-================  ==============================================================
-Unit              Reaction
-================  ==============================================================
-``rdm_ictl``      In every cycle with ``active`` high the held vector is
-                  discarded and no vector is placed. The first vector after the
-                  gap is held, and the second places it with no instants, as
-                  after reset. tau, the parity and the counters continue.
-``rdm_ted``       While ``active`` is high an update leaves the integrator
-                  unchanged and sets the proportional value to 0, as with
-                  ``hold``, and ``start`` sets the proportional value to 0 at
-                  once. ``active`` clears the carried interpolants (F = 0), so
-                  no symbol error spans the gap.
-``rdm_demap_sync``  ``start`` cuts every frame in progress (see the synchronizer
-                  chapter), returns the state to search and pulses
-                  ``lock_loss`` if the state was lock. No frame is searched for
-                  while ``active`` is high.
-``rdm_compact``   Emits its partial word and then flush words, see its chapter.
-================  ==============================================================
+====================  ==============================================================
+Unit                  Reaction
+====================  ==============================================================
+``rdm_ictl``          In every cycle with ``active`` high the held vector is
+                      discarded and no vector is placed. The first vector after the
+                      gap is held, and the second places it with no instants, as
+                      after reset. tau, the parity and the counters continue.
+``rdm_ted``           While ``active`` is high an update leaves the integrator
+                      unchanged and sets the proportional value to 0, as with
+                      ``hold``, and ``start`` sets the proportional value to 0 at
+                      once. ``active`` clears the carried interpolants (F = 0), so
+                      no symbol error spans the gap.
+``rdm_demap_sync``    ``start`` cuts every frame in progress (see the synchronizer
+                      chapter), returns the state to search and pulses
+                      ``lock_loss`` if the state was lock. No frame is searched for
+                      while ``active`` is high.
+``rdm_compact``       Emits its partial word and then flush words, see its chapter.
+====================  ==============================================================
 
 The frames that were received whole before the gap leave the synchronizer
 whole, pushed out by the compactor's flush words. The frame that the gap

@@ -86,7 +86,7 @@ Loop        Statistic over the L lanes            inc                           
 ==========  ====================================  ===============================  =============  ===========
 DC          ``S = sum(u)`` on each rail           ``floor(S 2^(8 - dc_shift))``    signed 32-bit  2 + log2 L
 IQ gain     ``S = sum(abs(v_i) - abs(v_q))``      ``floor(S 2^(8 - iq_shift))``    signed 32-bit  6 + log2 L
-IQ phase    ``S = sum(c)``, c below                ``floor(S 2^(8 - iq_shift))``    signed 32-bit  6 + log2 L
+IQ phase    ``S = sum(c)`` (c below)              ``floor(S 2^(8 - iq_shift))``    signed 32-bit  6 + log2 L
 AGC         ``E = L 2^7 T - sum(y_i^2 + y_q^2)``  ``floor(E 2^(-agc_shift))``      0 to 2^32-1    10 + log2 L
 ==========  ====================================  ===============================  =============  ===========
 
