@@ -20,6 +20,7 @@ rtl/rdm_decim_stage.sv
 rtl/rdm_decim_gearbox.sv
 rtl/rdm_decim.sv
 rtl/rdm_derot.sv
+rtl/rdm_mfilt_lane.sv
 rtl/rdm_mfilt.sv
 rtl/rdm_ictl.sv
 rtl/rdm_interp_coef_pkg.sv

@@ -17,7 +17,6 @@ module rdm_mfilt
 );
 
   localparam int HIST = MFILT_TAPS - 1;
-  localparam int CENTRE = MFILT_COEFS - 1;
   localparam int WINDOW = HIST + LANES;
   localparam int STAGES = 10;
   localparam int TREE_LAT = $clog2(MFILT_COEFS);
@@ -92,60 +91,27 @@ module rdm_mfilt
     end
   end
 
-  // stages 1 to 7 per lane, because the synthesis flow refuses a register array over 4,096 bits
-  logic signed [SUM_W-1:0] sum_re       [LANES];
-  logic signed [SUM_W-1:0] sum_im       [LANES];
-  logic        [LANES-1:0] sum_valid_re;
-  logic        [LANES-1:0] sum_valid_im;
+  // stages 1 to 7 per lane, kept in their own module so that synthesis can take one lane at a time
+  logic signed [SUM_W-1:0] sum_re    [LANES];
+  logic signed [SUM_W-1:0] sum_im    [LANES];
+  logic        [LANES-1:0] sum_valid;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    // stage 1: folded pairs
-    logic signed [PAIR_W-1:0] pair_re_1_r[MFILT_COEFS];
-    logic signed [PAIR_W-1:0] pair_im_1_r[MFILT_COEFS];
+    cplx_t [MFILT_TAPS-1:0] taps;
 
-    always_ff @(posedge i_clk) begin
-      for (int k = 0; k < CENTRE; k++) begin
-        pair_re_1_r[k] <= PAIR_W'(window[l+HIST-k].re) + PAIR_W'(window[l+k].re);
-        pair_im_1_r[k] <= PAIR_W'(window[l+HIST-k].im) + PAIR_W'(window[l+k].im);
-      end
-      pair_re_1_r[CENTRE] <= PAIR_W'(window[l+CENTRE].re);
-      pair_im_1_r[CENTRE] <= PAIR_W'(window[l+CENTRE].im);
+    for (genvar j = 0; j < MFILT_TAPS; j++) begin : g_tap
+      assign taps[j] = window[l+j];
     end
 
-    // stage 2: coefficient products
-    logic signed [PROD_W-1:0] prod_re_2_r[MFILT_COEFS];
-    logic signed [PROD_W-1:0] prod_im_2_r[MFILT_COEFS];
-
-    always_ff @(posedge i_clk) begin
-      for (int k = 0; k < MFILT_COEFS; k++) begin
-        prod_re_2_r[k] <= PROD_W'($signed(i_cfg.coef[k])) * PROD_W'(pair_re_1_r[k]);
-        prod_im_2_r[k] <= PROD_W'($signed(i_cfg.coef[k])) * PROD_W'(pair_im_1_r[k]);
-      end
-    end
-
-    // stages 3 to 7: tap sums
-    rdm_front_sum #(
-        .COUNT(MFILT_COEFS),
-        .IN_W (PROD_W)
-    ) u_sum_re (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(valid_r[1]),
-        .i_terms(prod_re_2_r),
-        .o_valid(sum_valid_re[l]),
-        .o_sum  (sum_re[l])
-    );
-
-    rdm_front_sum #(
-        .COUNT(MFILT_COEFS),
-        .IN_W (PROD_W)
-    ) u_sum_im (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(valid_r[1]),
-        .i_terms(prod_im_2_r),
-        .o_valid(sum_valid_im[l]),
-        .o_sum  (sum_im[l])
+    rdm_mfilt_lane u_lane (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_coef      (i_cfg.coef),
+        .i_taps      (taps),
+        .i_prod_valid(valid_r[1]),
+        .o_valid     (sum_valid[l]),
+        .o_sum_re    (sum_re[l]),
+        .o_sum_im    (sum_im[l])
     );
   end
 
@@ -259,8 +225,7 @@ module rdm_mfilt
   end
 
   property p_tree_aligned;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      sum_valid_re == {LANES{valid_r[6]}} && sum_valid_im == {LANES{valid_r[6]}};
+    @(posedge i_clk) disable iff (!i_rst_n) sum_valid == {LANES{valid_r[6]}};
   endproperty
   a_tree_aligned :
   assert property (p_tree_aligned);

@@ -10,15 +10,50 @@ out=$(cd "$2" && pwd)
 : "${FLOW_HOME:?FLOW_HOME is not set}"
 
 # the gateway does not fit the machine whole, so each unit under rdm_top is its own top
+# a unit still too large for one run is taken with its parts blackboxed, and each part once alone
+# Parts take their default parameters, which are those of the gateway. The header instance of
+# rdm_demap_sync_coh stands for its smaller check-word instance.
+declare -A parts=(
+  [rdm_mfilt]="rdm_mfilt_lane"
+  [rdm_carrier]="rdm_carrier_ff rdm_carrier_fll rdm_carrier_track"
+  [rdm_demap_sync]="rdm_demap_sync_corr rdm_demap_sync_coh rdm_demap_sync_hdr rdm_demap_sync_search
+    rdm_demap_sync_tag rdm_demap_sync_fly rdm_demap_sync_out"
+)
 if [ "$build" = gateway ] && [ $# -eq 2 ]; then
   status=0
   units=$(sed -nE 's/^\s+(rdm_[a-z_0-9]+)\s+(#\(|u_[a-z_0-9]+\s*\().*/\1/p' "$root/rtl/rdm_top.sv" | sort -u)
+  tops=""
   for unit in $units; do
-    "$0" "$build" "$out" "$unit" >/dev/null || { echo "synth: $unit failed"; status=1; }
+    for part in ${parts[$unit]:-}; do
+      "$0" "$build" "$out" "$part" >/dev/null || { echo "synth: $part failed"; status=1; }
+      tops="$tops $part"
+    done
+    SYNTH_BLACKBOXES="${parts[$unit]:-}" "$0" "$build" "$out" "$unit" >/dev/null \
+      || { echo "synth: $unit failed"; status=1; }
+    tops="$tops $unit"
   done
-  cat "$out"/summary_rdm_*.txt > "$out/summary.txt"
-  for unit in $units; do
-    awk -v top="$unit" '$1 == top' "$out/summary_$unit.txt" 2>/dev/null || true
+  rm -f "$out/summary.txt"
+  for top in $tops; do
+    if [ -f "$out/summary_$top.txt" ]; then
+      cat "$out/summary_$top.txt" >>"$out/summary.txt"
+      awk -v top="$top" '$1 == top' "$out/summary_$top.txt"
+    else
+      echo "$top failed, see $out/synth_$top.log" | tee -a "$out/summary.txt"
+    fi
+  done
+
+  # a unit taken in parts: its own cells plus every instance of each part
+  for unit in "${!parts[@]}"; do
+    total=$(awk '$1 == "total" { print $2, $3 }' "$out/summary_$unit.txt" 2>/dev/null) || total=""
+    [ -n "$total" ] || continue
+    for part in ${parts[$unit]}; do
+      count=$(awk -v part="$part" '$1 ~ /^[0-9]+$/ && $3 == part { print $1; exit }' \
+        "$out/reports/asap7/rdm_$build/$unit/synth_stat.txt")
+      each=$(awk '$1 == "total" { print $2, $3 }' "$out/summary_$part.txt" 2>/dev/null) || each=""
+      [ -n "$count" ] && [ -n "$each" ] || { total=""; break; }
+      total=$(echo "$total $count $each" | awk '{ print $1 + $3 * $4, $2 + $3 * $5 }')
+    done
+    [ -n "$total" ] && echo "$unit with" ${parts[$unit]}": cells and area um2 $total" | tee -a "$out/summary.txt"
   done
   exit $status
 fi
@@ -33,15 +68,26 @@ flow() {
 }
 
 cd "$out"
-flow NUM_CORES="${NUM_CORES:-2}" synth >"synth_$top.log" 2>&1 \
-  || { tail -n 30 "synth_$top.log"; echo "synth: $top of $build failed"; exit 1; }
-
+rm -f "summary_$top.txt"
 results=$out/results/asap7/rdm_$build/$top
 netlist=$results/1_2_yosys.v
+flow NUM_CORES="${NUM_CORES:-2}" "$netlist" >"synth_$top.log" 2>&1 \
+  || { tail -n 30 "synth_$top.log"; echo "synth: $top of $build failed"; exit 1; }
 [ -f "$netlist" ] || { echo "synth: no netlist for $top"; exit 1; }
 
+# the netlist reader of OpenSTA takes no parameters on an instance, which a blackboxed part keeps
+timed=$out/netlist_$top.v
+cp "$netlist" "$timed"
+for part in ${SYNTH_BLACKBOXES:-}; do
+  awk -v part="$part" '
+    skip && /^ *\) / { sub(/^ *\)/, "  " part); skip = 0; print; next }
+    skip { next }
+    $1 == part && $2 == "#(" { skip = 1; next }
+    { print }' "$timed" >"$timed.tmp" && mv "$timed.tmp" "$timed"
+done
+
 libs=$(flow -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES[:=] *//')
-RDM_NETLIST=$netlist RDM_TOP=$top RDM_SDC=$root/syn/constraint.sdc RDM_LIBS=$libs \
+RDM_NETLIST=$timed RDM_TOP=$top RDM_SDC=$root/syn/constraint.sdc RDM_LIBS=$libs \
   RDM_REPORT=$out/timing_$top.rpt sta -no_init -exit "$root/syn/sta.tcl" >"sta_$top.log" 2>&1 \
   || { tail -n 30 "sta_$top.log"; echo "synth: timing of $top failed"; exit 1; }
 
