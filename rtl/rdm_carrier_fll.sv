@@ -47,19 +47,19 @@ module rdm_carrier_fll
   logic                        est_sat;
 
   rdm_carrier_fll_est u_est (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_abort  (i_dropout.start || i_dropout.active),
-      .i_valid  (i_known_valid),
-      .i_z_re   (i_known_re),
-      .i_z_im   (i_known_im),
-      .i_known  (i_known),
-      .i_sof_any(i_sof_any),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_abort      (i_dropout.start || i_dropout.active),
+      .i_valid      (i_known_valid),
+      .i_z_re       (i_known_re),
+      .i_z_im       (i_known_im),
+      .i_known      (i_known),
+      .i_sof_any    (i_sof_any),
       .i_sof_in_step(i_sof_in_step),
-      .i_sof_at (i_sof_at),
-      .o_valid  (est_valid),
-      .o_est    (est),
-      .o_sat    (est_sat)
+      .i_sof_at     (i_sof_at),
+      .o_valid      (est_valid),
+      .o_est        (est),
+      .o_sat        (est_sat)
   );
 
   // steps and residuals

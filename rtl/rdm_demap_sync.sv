@@ -16,6 +16,10 @@ module rdm_demap_sync
     input  sym_t       [ WORD_PTS-1:0] i_pts,
     input  logic       [WORD_SYMS-1:0] i_flush,
     input  logic       [   FREQ_W-1:0] i_freq,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the applied frequency takes the top bits of the step
+    input  logic       [   STEP_W-1:0] i_step,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                       o_valid,
     output sym_t       [ WORD_PTS-1:0] o_pts,
     output logic       [   FREQ_W-1:0] o_freq,
@@ -36,6 +40,7 @@ module rdm_demap_sync
   localparam int CHECK_DELAY = 14;
   localparam int HEADER_DELAY = 48;
   localparam int OUT_DELAY = 100;
+  localparam int ALIGN_WORDS = 2;
   localparam int SUM_W = 18;
   localparam int ACC_W = 22;
   localparam int PERIOD_W = 11;
@@ -84,36 +89,67 @@ module rdm_demap_sync
     end
   end
 
-  // on-time points and the delay taps
+  // on-time points with the applied frequency of their word, and the delay taps
+  localparam int APPLIED_W = 16;
+  localparam int STEP_TOP_W = 18;
+  localparam int VIEW_W = ONTIME_W + APPLIED_W;
+
   sym_t [WORD_SYMS-1:0] ontime;
+  logic [ ONTIME_W-1:0] aligned_y;
+  logic [APPLIED_W-1:0] applied;
+  logic [   VIEW_W-1:0] check_view;
+  logic [   VIEW_W-1:0] header_view;
   logic [ ONTIME_W-1:0] check_y;
   logic [ ONTIME_W-1:0] header_y;
+  logic [APPLIED_W-1:0] check_applied;
+  logic [APPLIED_W-1:0] header_applied;
 
   for (genvar s = 0; s < WORD_SYMS; s++) begin : g_ontime
     assign ontime[s] = i_pts[s*WORD_PTS/WORD_SYMS];
   end
 
+  rdm_demap_sync_freq u_freq (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (i_valid),
+      .i_y       (ONTIME_W'(ontime)),
+      .i_freq    (i_freq),
+      .i_step_top(i_step[STEP_W-1-:STEP_TOP_W]),
+      .o_y       (aligned_y),
+      .o_applied (applied)
+  );
+
   rdm_demap_sync_delay #(
-      .WIDTH(ONTIME_W),
-      .DELAY(CHECK_DELAY)
+      .WIDTH(VIEW_W),
+      .DELAY(CHECK_DELAY - ALIGN_WORDS)
   ) u_check_line (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_en(i_valid),
-      .i_data(ONTIME_W'(ontime)),
-      .o_data(check_y)
+      .i_data({applied, aligned_y}),
+      .o_data(check_view)
   );
 
   rdm_demap_sync_delay #(
-      .WIDTH(ONTIME_W),
+      .WIDTH(VIEW_W),
       .DELAY(HEADER_DELAY - CHECK_DELAY)
   ) u_header_line (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_en(i_valid),
-      .i_data(check_y),
-      .o_data(header_y)
+      .i_data(check_view),
+      .o_data(header_view)
   );
+
+  logic [APPLIED_W-1:0] check_view_applied;
+  logic [APPLIED_W-1:0] header_view_applied;
+
+  assign {check_view_applied, check_y} = check_view;
+  assign {header_view_applied, header_y} = header_view;
+
+  // the taps give stale rows until the lines have filled after reset
+  assign check_applied = (fill_r >= $unsigned(7'(CHECK_DELAY))) ? check_view_applied : '0;
+  assign header_applied = (fill_r >= $unsigned(7'(HEADER_DELAY))) ? header_view_applied : '0;
 
   // search correlator
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,6 +193,8 @@ module rdm_demap_sync
   logic                                check_valid;
   logic        [       2:0]            check_pass;
   logic        [       2:0][ACC_W-1:0] check_mag;
+  logic        [ POS_W-1:0]            check_used_start;
+  logic signed [       1:0]            check_shift;
 
   logic                                check_unused_valid;
   logic        [CODE_W-1:0]            check_unused_code;
@@ -172,8 +210,10 @@ module rdm_demap_sync
       .i_en         (i_valid),
       .i_pos        (pos_r - CHECK_BACK),
       .i_y          (syms_t'(check_y)),
+      .i_applied    (check_applied),
       .i_load       (check_load),
       .i_start      (check_start),
+      .i_shift      (check_shift),
       .i_omega      (omega_r),
       .i_refine     (2'd0),
       .i_uw         (live_cfg.uw),
@@ -184,6 +224,7 @@ module rdm_demap_sync
       .o_chk_valid  (check_valid),
       .o_chk_pass   (check_pass),
       .o_chk_mag    (check_mag),
+      .o_chk_start  (check_used_start),
       .o_hdr_valid  (check_unused_valid),
       .o_hdr_code   (check_unused_code),
       .o_omega_valid(check_unused_omega_valid),
@@ -209,6 +250,7 @@ module rdm_demap_sync
   logic                                                    header_unused_valid;
   logic                          [         2:0]            header_unused_pass;
   logic                          [         2:0][ACC_W-1:0] header_unused_mag;
+  logic                          [   POS_W-1:0]            header_unused_start;
 
   rdm_demap_sync_coh #(
       .POS_W (POS_W),
@@ -219,8 +261,10 @@ module rdm_demap_sync
       .i_en         (i_valid),
       .i_pos        (pos_r - HEADER_BACK),
       .i_y          (syms_t'(header_y)),
+      .i_applied    (header_applied),
       .i_load       (header_load),
       .i_start      (header_start),
+      .i_shift      (2'sd0),
       .i_omega      (header_omega),
       .i_refine     (decision_r.refine),
       .i_uw         (header_uw),
@@ -231,6 +275,7 @@ module rdm_demap_sync
       .o_chk_valid  (header_unused_valid),
       .o_chk_pass   (header_unused_pass),
       .o_chk_mag    (header_unused_mag),
+      .o_chk_start  (header_unused_start),
       .o_hdr_valid  (header_valid),
       .o_hdr_code   (header_code),
       .o_omega_valid(refine_valid),
@@ -262,10 +307,13 @@ module rdm_demap_sync
   assign cut     = i_dropout.start || i_cut;
   assign cut_pos = pos_r + WORD_STEP;
 
+  sync_state_e             state_r;
+
   // search peak in this word
-  logic             search_hit;
-  logic [      2:0] search_lane;
-  logic [POS_W-1:0] search_start;
+  logic                    search_hit;
+  sum_t                    search_re;
+  sum_t                    search_im;
+  logic        [POS_W-1:0] search_start;
 
   rdm_demap_sync_search #(
       .POS_W(POS_W)
@@ -281,27 +329,31 @@ module rdm_demap_sync
       .i_corr_pos (corr_pos),
       .i_corr_pass(corr_pass),
       .i_corr_mag (corr_mag),
+      .i_corr_re  (corr_re),
+      .i_corr_im  (corr_im),
+      .i_enable   (filled),
+      .i_search   (state_r == SYNC_SEARCH),
       .o_hit      (search_hit),
-      .o_lane     (search_lane),
       .o_start    (search_start),
+      .o_re       (search_re),
+      .o_im       (search_im),
       .o_cut_pos  (cut_pos_r)
   );
 
   // flywheel chain and armed checks
-  sync_state_e             state_r;
-  logic                    cancel;
-  logic                    lose;
-  logic                    check_take;
-  logic                    check_ok;
-  logic                    check_slip;
-  logic        [POS_W-1:0] check_target;
-  logic                    check_bank;
-  logic                    arm_now;
-  logic                    chain_next_valid;
-  logic        [POS_W-1:0] chain_next;
-  logic        [CUT_W-1:0] before_cut;
-  logic                    record_valid;
-  logic        [LEN_W-1:0] record_len;
+  logic             cancel;
+  logic             lose;
+  logic             check_take;
+  logic             check_ok;
+  logic             check_slip;
+  logic [POS_W-1:0] check_target;
+  logic             check_bank;
+  logic             arm_now;
+  logic             chain_next_valid;
+  logic [POS_W-1:0] chain_next;
+  logic [CUT_W-1:0] before_cut;
+  logic             record_valid;
+  logic [LEN_W-1:0] record_len;
 
   rdm_demap_sync_fly #(
       .POS_W(POS_W),
@@ -318,12 +370,14 @@ module rdm_demap_sync
       .i_check_valid  (check_valid),
       .i_check_pass   (check_pass),
       .i_check_mag    (check_mag),
+      .i_check_start  (check_used_start),
       .i_found        (record_valid && decision_r.search),
       .i_found_next   (decision_r.start + POS_W'(record_len)),
       .i_cut_pos      (cut_pos),
       .o_take         (check_take),
       .o_pass         (check_ok),
       .o_slip         (check_slip),
+      .o_shift        (check_shift),
       .o_start        (check_target),
       .o_bank         (check_bank),
       .o_arm          (arm_now),
@@ -336,23 +390,13 @@ module rdm_demap_sync
   assign check_load  = arm_now;
   assign check_start = chain_next;
 
-  // state
-  logic                          [           3:0] miss_r;
-  logic                          [FRAME_ID_W-1:0] next_id_r;
-  logic                          [FRAME_ID_W-1:0] last_id_r;
-  logic                          [  HDR_BITS-1:0] last_header_r;
-  logic                          [       IDS-1:0] done_r;
-  logic                          [       IDS-1:0] accept_r;
-  logic                          [       IDS-1:0] known_r;
-  logic                          [       IDS-1:0] hdr_done_r;
-  logic                          [    CODE_W-1:0] code_r        [IDS];
-
-  logic                                           decide;
-  rdm_demap_sync_pkg::decision_t                  decide_info;
-  sum_t                                           decide_re;
-  sum_t                                           decide_im;
-  logic                          [  PERIOD_W-1:0] record_period;
-  logic                          [   BEATS_W-1:0] record_beats;
+  // decisions
+  logic                                         decide;
+  rdm_demap_sync_pkg::decision_t                decide_info;
+  sum_t                                         decide_re;
+  sum_t                                         decide_im;
+  logic                          [PERIOD_W-1:0] record_period;
+  logic                          [ BEATS_W-1:0] record_beats;
 
   assign decision_cfg = i_frame_cfg[decision_r.bank];
 
@@ -387,176 +431,62 @@ module rdm_demap_sync
   );
 
   // controller
-  sync_state_e                            state_nxt;
-  logic                       [      3:0] miss_nxt;
-  sync_evt_t                              evt;
-  logic                                   header_take;
-  logic                                   header_ok;
-  logic                                   header_match;
-  rdm_demap_sync_pkg::issue_t             header_head;
-  logic                                   header_head_valid;
-  logic                       [      3:0] miss_limit;
-  logic                       [POS_W-1:0] header_end;
-  logic                                   header_cut;
+  sync_evt_t                                   evt;
+  logic                                        header_take;
+  rdm_demap_sync_pkg::issue_t                  header_head;
+  logic                                        header_head_valid;
+  logic                       [       IDS-1:0] done;
+  logic                       [       IDS-1:0] accept;
+  logic                       [       IDS-1:0] known;
+  logic                       [       IDS-1:0] hdr_done;
+  logic                       [    CODE_W-1:0] code              [IDS];
+  logic                       [FRAME_ID_W-1:0] last_id;
+  logic                       [  HDR_BITS-1:0] last_header;
 
-  assign header_end = header_head.start + POS_W'(header_cfg.uw_len) + $unsigned(POS_W'(HDR_SYMS));
-  assign header_cut = header_head.old && $signed(header_end - cut_pos_r) > 0;
   assign header_cfg = i_frame_cfg[header_head.bank];
-  assign header_take = golay_valid && header_head_valid;
-  assign header_match = golay_info[1:0] == 2'(header_cfg.modulation)
-      && golay_info[2] == header_cfg.pilot_en && golay_info[7:3] == header_cfg.pilot_code;
-  assign header_ok = golay_ok && header_match;
-  assign miss_limit = (i_cfg.miss_limit == '0) ? 4'd1 : i_cfg.miss_limit;
 
-  always_comb begin
-    state_nxt = state_r;
-    miss_nxt = miss_r;
-    evt = '0;
-    cancel = 1'b0;
-    lose = 1'b0;
-    decide = 1'b0;
-    decide_info = '{
-        start: '0,
-        id: next_id_r,
-        bank: i_bank,
-        search: 1'b0,
-        slip: 1'b0,
-        refine: 2'd0
-    };
-    decide_re = '0;
-    decide_im = '0;
-
-    // header results
-    if (header_take && !header_head.ignore && !header_cut) begin
-      if (!golay_ok) begin
-        evt.hdr_fail = 1'b1;
-      end else if (!header_match) begin
-        evt.hdr_mismatch = 1'b1;
-      end else begin
-        evt.frame_ok = 1'b1;
-      end
-      if (header_head.search && state_r == SYNC_ACQUIRE) begin
-        if (header_ok) begin
-          state_nxt     = SYNC_LOCK;
-          evt.lock_gain = 1'b1;
-        end else begin
-          state_nxt = SYNC_SEARCH;
-          cancel    = 1'b1;
-        end
-      end
-    end
-
-    // unique-word check at the flywheel position
-    if (check_take && !cancel) begin
-      if (check_ok) begin
-        miss_nxt = '0;
-        decide = 1'b1;
-        decide_info.start = check_target;
-        decide_info.bank = check_bank;
-        decide_info.slip = check_slip;
-        decide_info.refine = check_slip ? rdm_demap_sync_pkg::REFINE_NONE
-            : rdm_demap_sync_pkg::REFINE_LOCK;
-        if (check_slip) begin
-          evt.slip      = 1'b1;
-          evt.slip_drop = 1'b1;
-        end
-      end else begin
-        evt.uw_miss = 1'b1;
-        if (miss_r + 4'd1 >= miss_limit) begin
-          lose = 1'b1;
-          if (state_r == SYNC_LOCK) begin
-            evt.lock_loss = 1'b1;
-          end
-          state_nxt = SYNC_SEARCH;
-        end else begin
-          miss_nxt = miss_r + 4'd1;
-          decide = 1'b1;
-          decide_info.start = check_target;
-          decide_info.bank = check_bank;
-        end
-      end
-    end
-
-    // search
-    if (state_r == SYNC_SEARCH && i_valid && search_hit && filled) begin
-      decide             = 1'b1;
-      decide_info.start  = search_start;
-      decide_info.search = 1'b1;
-      decide_info.refine = rdm_demap_sync_pkg::REFINE_FULL;
-      decide_re          = corr_re[search_lane];
-      decide_im          = corr_im[search_lane];
-      state_nxt          = SYNC_ACQUIRE;
-      miss_nxt           = '0;
-    end
-
-    // a dropout or a decimation change ends every frame in progress
-    if (cut) begin
-      decide        = 1'b0;
-      lose          = 1'b1;
-      state_nxt     = SYNC_SEARCH;
-      miss_nxt      = '0;
-      evt.uw_miss   = 1'b0;
-      evt.slip      = 1'b0;
-      evt.slip_drop = 1'b0;
-      evt.lock_gain = 1'b0;
-      evt.lock_loss = state_r == SYNC_LOCK;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r       <= SYNC_SEARCH;
-      miss_r        <= '0;
-      next_id_r     <= '0;
-      last_id_r     <= '0;
-      last_header_r <= '0;
-      done_r        <= '0;
-      accept_r      <= '0;
-      known_r       <= '0;
-      hdr_done_r    <= '0;
-    end else begin
-      state_r <= state_nxt;
-      miss_r  <= miss_nxt;
-      if (decide) begin
-        next_id_r             <= next_id_r + 1'b1;
-        last_id_r             <= next_id_r;
-        done_r[next_id_r]     <= decide_info.slip;
-        accept_r[next_id_r]   <= 1'b0;
-        known_r[next_id_r]    <= 1'b0;
-        hdr_done_r[next_id_r] <= 1'b0;
-      end
-      if (header_take) begin
-        known_r[header_head.id]    <= header_ok && !header_cut;
-        hdr_done_r[header_head.id] <= 1'b1;
-      end
-      if (header_take && !header_head.ignore) begin
-        done_r[header_head.id]   <= 1'b1;
-        accept_r[header_head.id] <= header_ok && !header_cut;
-      end
-      if (header_take && golay_ok) begin
-        last_header_r <= golay_info;
-      end
-      if (cancel) begin
-        // frames placed after the failed acquisition are dropped
-        for (int i = 0; i < IDS; i++) begin
-          if ($unsigned(
-                  FRAME_ID_W'(i)
-              ) - header_head.id != '0 && $unsigned(
-                  FRAME_ID_W'(i)
-              ) - header_head.id < next_id_r - header_head.id) begin
-            done_r[i]   <= 1'b1;
-            accept_r[i] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (header_take) begin
-      code_r[header_head.id] <= golay_code;
-    end
-  end
+  rdm_demap_sync_ctrl #(
+      .POS_W(POS_W)
+  ) u_ctrl (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_miss_limit  (i_cfg.miss_limit),
+      .i_bank        (i_bank),
+      .i_cut         (cut),
+      .i_cut_pos     (cut_pos_r),
+      .i_golay_valid (golay_valid),
+      .i_golay_info  (golay_info),
+      .i_golay_code  (golay_code),
+      .i_golay_ok    (golay_ok),
+      .i_head        (header_head),
+      .i_head_valid  (header_head_valid),
+      .i_head_cfg    (header_cfg),
+      .i_check_take  (check_take),
+      .i_check_ok    (check_ok),
+      .i_check_slip  (check_slip),
+      .i_check_target(check_target),
+      .i_check_bank  (check_bank),
+      .i_search_hit  (search_hit),
+      .i_search_start(search_start),
+      .i_search_re   (search_re),
+      .i_search_im   (search_im),
+      .o_state       (state_r),
+      .o_decide      (decide),
+      .o_decide_info (decide_info),
+      .o_decide_re   (decide_re),
+      .o_decide_im   (decide_im),
+      .o_cancel      (cancel),
+      .o_lose        (lose),
+      .o_header_take (header_take),
+      .o_evt         (evt),
+      .o_done        (done),
+      .o_accept      (accept),
+      .o_known       (known),
+      .o_hdr_done    (hdr_done),
+      .o_code        (code),
+      .o_last_id     (last_id),
+      .o_last_header (last_header)
+  );
 
   // decision, frequency estimate and header issue
   rdm_demap_sync_issue u_issue (
@@ -567,6 +497,7 @@ module rdm_demap_sync
       .i_cancel      (cancel),
       .i_cut         (cut),
       .i_header_take (header_take),
+      .i_applied     ($signed(applied)),
       .i_atan_valid  (atan_valid),
       .i_atan_angle  (atan_angle),
       .i_refine_valid(refine_valid),
@@ -611,11 +542,11 @@ module rdm_demap_sync
       .i_old       (decision_old_r),
       .i_cut       (cut),
       .i_cut_pos   (cut_pos),
-      .i_done      (done_r),
-      .i_accept    (accept_r),
-      .i_hdr_done  (hdr_done_r),
-      .i_known     (known_r),
-      .i_code      (code_r),
+      .i_done      (done),
+      .i_accept    (accept),
+      .i_hdr_done  (hdr_done),
+      .i_known     (known),
+      .i_code      (code),
       .i_evt       (evt),
       .i_cut_frames(cut ? before_cut : '0),
       .o_valid     (o_valid),
@@ -643,8 +574,8 @@ module rdm_demap_sync
   assign o_stat = '{
           state: state_r,
           lock: state_r == SYNC_LOCK,
-          last_header: last_header_r,
-          frame_id: last_id_r
+          last_header: last_header,
+          frame_id: last_id
       };
 
 `ifndef SYNTHESIS
@@ -660,8 +591,6 @@ module rdm_demap_sync
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_valid |-> $signed(
       decision_r.start - (pos_r - OUT_BACK)
   ) > 16);
-  a_decision_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |=> !decide [* 8]);
 `endif
 
 endmodule

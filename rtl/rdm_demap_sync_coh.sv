@@ -12,8 +12,10 @@ module rdm_demap_sync_coh
     input  logic                                   i_en,
     input  logic        [    POS_W-1:0]            i_pos,
     input  sym_t        [WORD_SYMS-1:0]            i_y,
+    input  logic        [         15:0]            i_applied,
     input  logic                                   i_load,
     input  logic        [    POS_W-1:0]            i_start,
+    input  logic signed [          1:0]            i_shift,
     input  logic signed [         15:0]            i_omega,
     input  logic        [          1:0]            i_refine,
     input  logic        [   UW_MAX-1:0]            i_uw,
@@ -24,6 +26,7 @@ module rdm_demap_sync_coh
     output logic                                   o_chk_valid,
     output logic        [          2:0]            o_chk_pass,
     output logic        [          2:0][ACC_W-1:0] o_chk_mag,
+    output logic        [    POS_W-1:0]            o_chk_start,
     output logic                                   o_hdr_valid,
     output logic        [   CODE_W-1:0]            o_hdr_code,
     output logic                                   o_omega_valid,
@@ -66,6 +69,10 @@ module rdm_demap_sync_coh
   logic                       window_end;
   logic signed [   POS_W-1:0] lead;
 
+  // a slip moves the frames whose windows have not begun
+  logic        [   POS_W-1:0] shift;
+
+  assign shift = $unsigned(POS_W'(i_shift));
   assign lead  = $signed(queue_r[0].start - i_pos);
   assign apply = i_en && count_r != '0 && (lead <= POS_W'(2 * WORD_SYMS));
 
@@ -76,12 +83,18 @@ module rdm_demap_sync_coh
       logic [1:0] count;
       count = count_r;
       if (apply) begin
-        queue_r[0] <= queue_r[1];
+        queue_r[0]       <= queue_r[1];
+        queue_r[0].start <= queue_r[1].start + shift;
         count = count - 2'd1;
+      end else if (count_r != '0) begin
+        queue_r[0].start <= queue_r[0].start + shift;
+      end
+      if (count_r == 2'd2 && !apply) begin
+        queue_r[1].start <= queue_r[1].start + shift;
       end
       if (i_load) begin
         queue_r[count[0]] <= '{
-            start: i_start,
+            start: i_start + shift,
             omega: i_omega,
             uw: i_uw,
             len: i_uw_len,
@@ -113,7 +126,7 @@ module rdm_demap_sync_coh
       cur_len_r   <= '0;
       cur_refine_r <= '0;
     end else if (apply) begin
-      cur_start_r  <= queue_r[0].start;
+      cur_start_r  <= queue_r[0].start + shift;
       cur_omega_r  <= queue_r[0].omega;
       cur_uw_r     <= queue_r[0].uw;
       cur_len_r    <= queue_r[0].len;
@@ -124,14 +137,14 @@ module rdm_demap_sync_coh
   assign o_pending = count_r != '0;
   assign o_full    = count_r[1];
 
-  // frequency removal
+  // frequency removal, the frame frequency less the one applied to the word
   logic signed [     15:0] omega;
   logic        [     15:0] phase_r;
   logic        [      7:0] phase1_r[WORD_SYMS];
   sym_t                    y1_r    [WORD_SYMS];
   logic        [POS_W-1:0] pos1_r;
 
-  assign omega = apply ? queue_r[0].omega : cur_omega_r;
+  assign omega = (apply ? queue_r[0].omega : cur_omega_r) - $signed(i_applied);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -347,9 +360,10 @@ module rdm_demap_sync_coh
   end
 
   // accumulators and snapshots at the window ends
-  logic signed [ ACC_W-1:0] snap_re_r  [OFFSETS];
-  logic signed [ ACC_W-1:0] snap_im_r  [OFFSETS];
+  logic signed [ ACC_W-1:0] snap_re_r    [OFFSETS];
+  logic signed [ ACC_W-1:0] snap_im_r    [OFFSETS];
   logic        [MULT_W-1:0] snap_mag_r;
+  logic        [ POS_W-1:0] snap_start_r;
   logic                     chk_end7_r;
 
   always_ff @(posedge i_clk) begin
@@ -358,9 +372,10 @@ module rdm_demap_sync_coh
       acc_im_r  <= acc_im_nxt;
       acc_mag_r <= acc_mag_nxt;
       if (chk_end6_r) begin
-        snap_re_r  <= acc_re_nxt;
-        snap_im_r  <= acc_im_nxt;
+        snap_re_r <= acc_re_nxt;
+        snap_im_r <= acc_im_nxt;
         snap_mag_r <= acc_mag_nxt[ACC_W-1:ACC_W-MULT_W];
+        snap_start_r <= cur_start_r;
       end
     end
   end
@@ -420,6 +435,7 @@ module rdm_demap_sync_coh
         o_chk_pass[d] <= {mag10_r[d][ACC_W-1:ACC_W-MULT_W], 16'h0000} >= limit10_r;
         o_chk_mag[d]  <= mag10_r[d];
       end
+      o_chk_start <= snap_start_r;
     end
   end
 

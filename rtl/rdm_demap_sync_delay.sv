@@ -14,11 +14,14 @@ module rdm_demap_sync_delay #(
   localparam int ROW_W = $clog2(ROWS);
   localparam logic [ROW_W-1:0] READ_LEAD = ROW_W'((2 - DELAY) / 2);
 
-  logic [    ROW_W:0] count_r;
-  logic [  WIDTH-1:0] first_r;
-  logic [2*WIDTH-1:0] pair_r;
+  logic [ROW_W:0] count_r;
+  logic [WIDTH-1:0] first_r;
   logic [2*WIDTH-1:0] rdata;
-  logic [  ROW_W-1:0] addr;
+  logic [ROW_W-1:0] addr;
+  logic read_r;
+  logic [WIDTH-1:0] even_r;
+  logic [WIDTH-1:0] odd_next_r;
+  logic [WIDTH-1:0] odd_r;
 
   // the pair read on word n is output on words n + 2 and n + 3
   assign addr = count_r[0] ? count_r[ROW_W:1] : count_r[ROW_W:1] + READ_LEAD;
@@ -26,18 +29,29 @@ module rdm_demap_sync_delay #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
-    end else if (i_en) begin
-      count_r <= count_r + 1'b1;
+      read_r  <= 1'b0;
+    end else begin
+      read_r <= i_en && !count_r[0];
+      if (i_en) begin
+        count_r <= count_r + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (count_r[0]) begin
-        pair_r <= rdata;
-      end else begin
-        first_r <= i_data;
-      end
+    if (i_en && !count_r[0]) begin
+      first_r <= i_data;
+    end
+  end
+
+  // The read data is valid only in the clock after the read, which is either
+  // the clock of word n + 1 or a gap before it, so the odd word of the previous
+  // pair is kept until word n + 1 has passed.
+  always_ff @(posedge i_clk) begin
+    if (read_r) begin
+      even_r     <= rdata[WIDTH-1:0];
+      odd_next_r <= rdata[2*WIDTH-1:WIDTH];
+      odd_r      <= odd_next_r;
     end
   end
 
@@ -53,9 +67,13 @@ module rdm_demap_sync_delay #(
       .o_rdata(rdata)
   );
 
-  assign o_data = count_r[0] ? pair_r[2*WIDTH-1:WIDTH] : pair_r[WIDTH-1:0];
+  assign o_data = !count_r[0] ? even_r : read_r ? odd_next_r : odd_r;
 
 `ifndef SYNTHESIS
+  // the read data is taken before the odd word of its pair has passed
+  a_capture_before_odd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |-> count_r[0]);
+
   initial begin
     assert (DELAY % 2 == 0 && DELAY >= 4)
     else $fatal(1, "rdm_demap_sync_delay needs an even delay of at least 4");

@@ -6,33 +6,35 @@ module rdm_demap_sync_fly
     localparam int LEN_W = 14,
     localparam int CUT_W = 3
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // the flywheel reads only the length fields
-    input  frame_cfg_t                        i_cfg,
+    input  frame_cfg_t                         i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                              i_bank,
-    input  logic                              i_arm_hold,
-    input  logic                              i_search,
-    input  logic                              i_stop,
-    input  logic                              i_check_pending,
-    input  logic                              i_check_valid,
-    input  logic       [      2:0]            i_check_pass,
-    input  logic       [      2:0][ACC_W-1:0] i_check_mag,
-    input  logic                              i_found,
-    input  logic       [POS_W-1:0]            i_found_next,
-    input  logic       [POS_W-1:0]            i_cut_pos,
-    output logic                              o_take,
-    output logic                              o_pass,
-    output logic                              o_slip,
-    output logic       [POS_W-1:0]            o_start,
-    output logic                              o_bank,
-    output logic                              o_arm,
-    output logic                              o_next_valid,
-    output logic       [POS_W-1:0]            o_next,
-    output logic       [LEN_W-1:0]            o_frame_len,
-    output logic       [CUT_W-1:0]            o_before_cut
+    input  logic                               i_bank,
+    input  logic                               i_arm_hold,
+    input  logic                               i_search,
+    input  logic                               i_stop,
+    input  logic                               i_check_pending,
+    input  logic                               i_check_valid,
+    input  logic        [      2:0]            i_check_pass,
+    input  logic        [      2:0][ACC_W-1:0] i_check_mag,
+    input  logic        [POS_W-1:0]            i_check_start,
+    input  logic                               i_found,
+    input  logic        [POS_W-1:0]            i_found_next,
+    input  logic        [POS_W-1:0]            i_cut_pos,
+    output logic                               o_take,
+    output logic                               o_pass,
+    output logic                               o_slip,
+    output logic signed [      1:0]            o_shift,
+    output logic        [POS_W-1:0]            o_start,
+    output logic                               o_bank,
+    output logic                               o_arm,
+    output logic                               o_next_valid,
+    output logic        [POS_W-1:0]            o_next,
+    output logic        [LEN_W-1:0]            o_frame_len,
+    output logic        [CUT_W-1:0]            o_before_cut
 );
 
   localparam int PERIOD_W = 11;
@@ -41,7 +43,6 @@ module rdm_demap_sync_fly
   localparam logic [POS_W-1:0] ONE = POS_W'(1'b1);
 
   typedef struct packed {
-    logic [POS_W-1:0] arm;
     logic [POS_W-1:0] target;
     logic             bank;
   } armed_t;
@@ -78,7 +79,8 @@ module rdm_demap_sync_fly
       .o_beats     (chain_len_beats)
   );
 
-  // check outcome for the oldest armed frame
+  // Check outcome for the oldest armed frame. The check engine reports the
+  // start it used, which a slip decided before its window has moved.
   armed_t                             head;
   logic        [      1:0]            best;
   logic                               best_valid;
@@ -103,7 +105,7 @@ module rdm_demap_sync_fly
     for (int round = 0; round < 2; round++) begin
       for (int e = 0; e < 3; e++) begin
         logic signed [POS_W-1:0] rel;
-        rel = $signed(head.arm + $unsigned(POS_W'(e)) - ONE - head.target);
+        rel = $signed(i_check_start + $unsigned(POS_W'(e)) - ONE - head.target);
         if ((round == 0) == (rel == 0) && rel >= -1 && rel <= 1) begin
           if (!best_valid || i_check_mag[e] > mag_pad[best]) begin
             best       = $unsigned(2'(e));
@@ -118,6 +120,7 @@ module rdm_demap_sync_fly
   assign o_take = i_check_valid && check_skip_r == '0 && armed_count_r != '0 && !i_search;
   assign o_pass = pass;
   assign o_slip = pass && best_shift != 0;
+  assign o_shift = (o_take && pass) ? best_shift : 2'sd0;
   assign o_start = pass ? head.target + shift_pos : head.target;
   assign o_bank = head.bank;
 
@@ -153,17 +156,17 @@ module rdm_demap_sync_fly
       end
 
       if (arm_now) begin
-        armed_r[count[1:0]] <= '{arm: chain_next_r, target: chain_next_r, bank: i_bank};
+        armed_r[count[1:0]] <= '{target: chain_next_r + $unsigned(POS_W'(o_shift)), bank: i_bank};
         count = count + 3'd1;
         chain_wait_r <= 1'b1;
       end
       armed_count_r <= count;
 
+      chain_next_r <= chain_next_r + $unsigned(
+          POS_W'(o_shift)
+      ) + (chain_len_valid ? POS_W'(chain_len) : '0);
       if (chain_len_valid) begin
-        chain_next_r <= chain_next_r + POS_W'(chain_len);
         chain_wait_r <= 1'b0;
-      end else if (o_take && pass) begin
-        chain_next_r <= chain_next_r + shift_pos;
       end
 
       // a found frame starts the chain one frame length later

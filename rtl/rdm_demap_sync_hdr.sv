@@ -42,6 +42,8 @@ module rdm_demap_sync_hdr
   localparam int GEAR_MAX = 5;
   localparam int GEAR_W = 3;
   localparam logic [3:0] LOCK_SHIFT = 4'd8;
+  localparam int CROSS_SHIFT = 2 * MULT_W + 1 - ATAN_IN_W;
+  localparam logic signed [2*MULT_W:0] CROSS_HALF = 1 <<< (CROSS_SHIFT - 1);
   localparam logic signed [PART_W-1:0] PART_ZERO = '0;
 
   // the header keeps its own frame once the next unique word is near
@@ -193,8 +195,11 @@ module rdm_demap_sync_hdr
     logic signed [2*MULT_W:0] cross_im;
     cross_re = (2 * MULT_W + 1)'(step_rr_r) + (2 * MULT_W + 1)'(step_ii_r);
     cross_im = (2 * MULT_W + 1)'(step_ir_r) - (2 * MULT_W + 1)'(step_ri_r);
-    cross_re_r <= ATAN_IN_W'(cross_re >>> (2 * MULT_W + 1 - ATAN_IN_W));
-    cross_im_r <= ATAN_IN_W'(cross_im >>> (2 * MULT_W + 1 - ATAN_IN_W));
+    // Round rather than floor. With a 16-symbol unique word the product is only
+    // about 64 after the shift, and the floor biased the estimate by a few
+    // 1e-4 turn per symbol at 1 dB.
+    cross_re_r <= ATAN_IN_W'((cross_re + CROSS_HALF) >>> CROSS_SHIFT);
+    cross_im_r <= ATAN_IN_W'((cross_im + CROSS_HALF) >>> CROSS_SHIFT);
   end
 
   rdm_demap_sync_atan #(

@@ -9,6 +9,7 @@ module rdm_demap_sync_issue
     input  logic               i_cancel,
     input  logic               i_cut,
     input  logic               i_header_take,
+    input  logic signed [15:0] i_applied,
     input  logic               i_atan_valid,
     input  logic signed [15:0] i_atan_angle,
     input  logic               i_refine_valid,
@@ -49,14 +50,25 @@ module rdm_demap_sync_issue
     end
   end
 
-  // frequency estimate, from the search peak or refined by each header
-  logic decide_lock_r;
+  // frequency estimate, from the search peak or refined by each header, and
+  // kept with the applied frequency added
+  logic               decide_lock_r;
+  logic signed [15:0] search_applied_r;
+  logic signed [15:0] search_omega;
+
+  always_ff @(posedge i_clk) begin
+    if (i_decide && i_decide_info.search) begin
+      search_applied_r <= i_applied;
+    end
+  end
+
+  assign search_omega = i_atan_angle + search_applied_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       omega_r <= '0;
     end else if (i_atan_valid) begin
-      omega_r <= i_atan_angle;
+      omega_r <= search_omega;
     end else if (i_refine_valid) begin
       omega_r <= i_refine_omega;
     end
@@ -71,7 +83,7 @@ module rdm_demap_sync_issue
   end
 
   assign o_header_load  = i_atan_valid || decide_lock_r;
-  assign o_header_omega = i_atan_valid ? i_atan_angle : omega_r;
+  assign o_header_omega = i_atan_valid ? search_omega : omega_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -34,6 +34,7 @@ rtl/rdm_demap_sync_delay.sv
 rtl/rdm_demap_sync_corr.sv
 rtl/rdm_demap_sync_atan.sv
 rtl/rdm_demap_sync_hdr.sv
+rtl/rdm_demap_sync_freq.sv
 rtl/rdm_demap_sync_coh.sv
 rtl/rdm_demap_sync_len.sv
 rtl/rdm_demap_sync_tag.sv
@@ -41,6 +42,7 @@ rtl/rdm_demap_sync_search.sv
 rtl/rdm_demap_sync_fly.sv
 rtl/rdm_demap_sync_out.sv
 rtl/rdm_demap_sync_issue.sv
+rtl/rdm_demap_sync_ctrl.sv
 rtl/rdm_demap_sync.sv
 rtl/rdm_carrier_recip.sv
 rtl/rdm_carrier_slope.sv

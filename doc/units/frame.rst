@@ -77,7 +77,7 @@ The header carries 12 information bits h[11:0].
      - pilot spacing P = 32 * (pilot_code + 1) data symbols
    * - h[11:8]
      - spare
-     - sent as zero
+     - sent as zero, and a header with a spare bit set does not match
 
 The bits are encoded with the systematic extended Golay (24,12) code. The
 codeword c[23:0] is

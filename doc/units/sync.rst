@@ -65,8 +65,12 @@ Ports
      - from ``rdm_commit``, no frame is armed while it is high
    * - ``i_valid``, ``i_pts``, ``i_freq``, ``i_flush``
      - in
-     - words from ``rdm_compact``, at most one per clock, with the flush flag
-       of each of the 8 symbols
+     - words from ``rdm_compact``, at most one per clock, with the derotator
+       frequency applied to each word and the flush flag of each of the 8
+       symbols
+   * - ``i_step``
+     - in
+     - the timing loop's active half-symbol step (``ictl_cfg.step``)
    * - ``o_valid``, ``o_pts``, ``o_freq``, ``o_flush``
      - out
      - the input word 100 words earlier, with its flush flags
@@ -166,18 +170,37 @@ The 8 candidates of a word are evaluated together once the word that holds
 z_(n+63) has arrived, using the unique word and length of bank ``i_bank``
 at that time. In the search state, the word's candidate with the largest P
 among those that pass starts a frame, with the lowest lane winning a tie.
+The choice is registered, and the frame is decided in the clock after the
+word, when the state was search in the clock of the word and is search in
+the clock after it, and the word came without a cut.
 C(n) of the chosen candidate is kept for the frequency estimate.
 
 Frequency estimate
 ------------------
 
 Frequencies are 16-bit two's complement numbers in turns per symbol (2^16
-is one turn). The synchronizer keeps one estimate w_hat, which is 0 after
-reset. A frame found by the search takes the angle of C at its start as its
-coarse frequency, and w_hat takes the same value. A frame placed by the
-flywheel takes w_hat, as it is when the frame is decided, as its coarse
-frequency. The header engine then refines the estimate from the frame's
-own unique word (see below), and w_hat takes the refined value.
+is one turn), and all arithmetic on them is modulo 2^16. Every word carries
+on ``i_freq`` the derotator frequency F_n that was applied to it (signed,
+2^-32 cycle per sample). With h the top 18 bits of ``i_step`` (samples per
+half-symbol in 2.16 format), the applied frequency of word n per
+half-symbol is formed as in the carrier recovery,
+
+   f_n = (F_hi * h + ((F_lo * h) >> 16)) mod 2^32
+
+with F_hi bits 31 to 16 of F_n read as signed and F_lo bits 15 to 0. The
+applied frequency per symbol is v_n = f_n[30:15], in turns per symbol like
+w. When ``i_step`` is 0, every v_n is 0.
+
+The frequencies that the synchronizer keeps are the residual frequency of a
+word plus its v_n, so they do not change when the frequency-locked loop
+steers the derotator. Word n of a frame with frequency w is rotated by the
+residual w_n = w - v_n. The synchronizer keeps one estimate w_hat, which is 0
+after reset. A frame found by the search takes a + v as its coarse frequency,
+where a is the angle of C at its start and v is v_(m-1) for the input word m
+whose candidate starts the frame, and w_hat takes the same value. A frame placed
+by the flywheel takes w_hat, as it is when the frame is decided, as its
+coarse frequency. The header engine then refines the estimate from the
+frame's own unique word (see below), and w_hat takes the refined value.
 
 Angles are taken by a pipelined CORDIC in vectoring mode. It first folds
 the vector into the right half plane. When the real part is negative, both
@@ -204,9 +227,13 @@ result and slices no header, so neither reset nor the wrap of the position
 counter can start a window.
 
 The engine keeps a 16-bit phase F, which is 0 after reset and advances by
-8w on every word (w of the active frame, or of the pending frame in the
-word where it becomes active). Lane s of the word uses phi = F + s * w. The
-rotation is taken from a table T(i) = round(16384 * cos(2 pi i / 256)),
+8w_n on every word n, where w_n = w - v_n with v_n the applied frequency of
+the word and w the frequency of the last frame that became active (of the
+pending frame in the word where it becomes active, and 0 before the first
+frame after reset). The first 14 words at the check tap and the first 48
+words at the header tap after reset are taken with v_n = 0, because the
+taps hold no word of their own yet. Lane s of word n uses
+phi = F + s * w_n. The rotation is taken from a table T(i) = round(16384 * cos(2 pi i / 256)),
 i = 0 to 64. With a = phi[15:8], q = a[7:6] and i = a[5:0], the cosine and
 sine are (T(i), T(64-i)) for q = 0, (-T(64-i), T(i)) for q = 1,
 (-T(i), -T(64-i)) for q = 2 and (T(64-i), -T(i)) for q = 3. The rotated
@@ -252,10 +279,15 @@ prediction is made from that bank's frame length. Up to four predicted
 frames can be waiting for their check.
 
 Each predicted frame also keeps its target start, which is p corrected by
-every slip decided after it was armed. When its check result arrives, only
-the offsets e with p + e within one symbol of the target are candidates.
-The candidate with the largest G_e is chosen, and the candidate at the
-target wins ties. Then:
+every slip decided after it was armed. A slip also moves, by the same
+symbol, the start of every frame that waits in the check engine and has not
+yet become active there, including a frame loaded in the clock of the slip.
+The check of a frame therefore covers its target and the symbols on either
+side unless a slip was decided after the frame became active. When its check
+result arrives, only the offsets e with s + e within one symbol of the
+target are candidates, where s is the start that the check engine used. The
+candidate with the largest G_e is chosen, and the candidate at the target
+wins ties. Then:
 
 .. list-table:: Check outcome
    :header-rows: 1
@@ -305,7 +337,11 @@ States
      - ``SYNC_SEARCH`` (``lock_loss`` only from lock)
 
 Predicted frames are checked in the acquire state with the same rules as in
-lock. When the acquisition fails, every frame placed after the found frame
+lock. The header result of any frame found by the search decides the acquire
+state, also when that frame was found before the last return to search and
+its header was still outstanding. Such a late result then decides the
+acquisition of the frame found after it, and a failure drops that frame with
+the others placed after the failed one. When the acquisition fails, every frame placed after the found frame
 is dropped and the flywheel stops. Reset enters ``SYNC_SEARCH`` with the
 miss count and the frame id at 0. The state register changes one clock
 after its cause.
@@ -321,8 +357,10 @@ B = r - A (16-bit rails).
 
 The residual frequency follows from the phase step between the halves,
 which are L/2 symbols apart. The cross product
-X = B * conj(A) is formed exactly (33-bit rails), shifted right by 15 bits
-to 18-bit rails, and its angle a is taken by the CORDIC above. With
+X = B * conj(A) is formed exactly (33-bit rails), rounded to 18-bit rails as
+(X + 2^14) >>> 15, and its angle a is taken by the CORDIC above. With a
+16-symbol unique word X is only about 64 after the shift, and a floor there
+would bias the estimate by about 4e-4 turn per symbol at 1 dB. With
 R(L) = floor((2^17 + floor(L/2)) / L), the residual in 2^-24 turn per
 symbol is
 
@@ -389,9 +427,9 @@ corrected, and every pattern of 4 errors is reported as not decodable. The
 decoder has a fixed latency of 4 clocks and accepts one codeword per clock.
 
 The decoded h = c_lo is compared with the configuration of the frame's
-bank (modulation with
-h[1:0], pilot_en with h[2], pilot_code with h[7:3]). The spare bits are not
-compared. A decodable header that matches accepts the frame and pulses
+bank (modulation with h[1:0], pilot_en with h[2], pilot_code with h[7:3]),
+and its spare bits h[11:8] must be zero. A header with a spare bit set comes
+from a format that this release does not know, so it does not match. A decodable header that matches accepts the frame and pulses
 ``frame_ok``. A header that is not decodable pulses ``hdr_fail``, and a
 decodable one that does not match pulses ``hdr_mismatch``. Either drops the
 frame. Headers of frames dropped by a slip or by a failed acquisition make
@@ -515,11 +553,15 @@ Implementation
    * - Module
      - Function
    * - ``rdm_demap_sync``
-     - position and symbol counters, state machine, header results, decisions
+     - position and symbol counters, delay taps, the sub-units and their wiring
+   * - ``rdm_demap_sync_ctrl``
+     - state machine, header results, decisions and the per-frame results
+   * - ``rdm_demap_sync_freq``
+     - applied frequency per symbol and its alignment with the on-time points
    * - ``rdm_demap_sync_issue``
      - last decision, frequency estimate w_hat and the header issue queue
    * - ``rdm_demap_sync_search``
-     - search peak of a word, flush hold and cut block
+     - registered search peak of a word, flush hold and cut block
    * - ``rdm_demap_sync_fly``
      - flywheel chain, armed checks and the check outcome
    * - ``rdm_demap_sync_out``
@@ -546,17 +588,20 @@ Implementation
 Each delay line stores two words per row of a one-port RAM behind
 ``rdm_ram_1p``. The row of a pair is written on the second word of the pair
 and read on the first word of a pair, two words before it is needed, so
-the single port is never asked for two accesses in one word.
+the single port is never asked for two accesses in one word. The read data
+is taken in the clock after the read. The check tap line is two words
+shorter than the check delay, because the applied frequency takes two words
+to form and the on-time points wait for it in registers.
 
 .. list-table:: Delay-line RAMs (gateway build)
    :header-rows: 1
 
    * - Line
      - Rows x bits
-   * - check tap, on-time points
-     - 16 x 512
-   * - header tap, on-time points
-     - 32 x 512
+   * - check tap, on-time points and applied frequency
+     - 8 x 544
+   * - header tap, on-time points and applied frequency
+     - 32 x 544
    * - output, all points, frequency and flush flags
      - 64 x 1,104 (64 x 592 in the telemetry build)
    * - code-bit hold in the header engine
@@ -574,19 +619,30 @@ so the far end of the header can be 1 rad off and the header of a found
 frame can fail. Longer unique words, and the smoothed estimate in lock,
 make this rare.
 
-A step of the derotator frequency (``i_freq``) is not fed into w_hat. In
-lock the estimate follows a step of the residual frequency with a time
-constant of about 32 frames, and the headers in between are rotated by the
-wrong frequency. A search after a loss of lock starts the weights again at
-the full measurement.
+The applied frequency is taken per word, while the derotator can change it
+at any sample. A step inside a word is therefore applied from the first
+word that carries it, which leaves a phase error of at most 8 times the
+step for the rest of the frame. In lock the estimate follows a step of the
+channel's own frequency with a time constant of about 32 frames, and the
+headers in between are rotated by the wrong frequency. A search after a
+loss of lock starts the weights again at the full measurement.
+
+With a 16-symbol unique word the differential search also passes on random
+data. With QPSK data and ``search_thresh`` 0x9000 one candidate passes with
+a probability of about 1% (estimated from a sum of 15 random differential
+products, not measured), which gives a false peak about every 10 words of
+search. Each false peak holds the acquire state until its header has
+failed, about 700 symbols later, so acquisition can take several frames
+(``telemetry/qpsk_uw16`` cut 25 frames short at false peaks before it
+locked). With 0xC000 the estimate falls to about 0.02% per candidate.
 
 Two slips decided for the same prediction are not followed, because only
-offsets within one symbol of the target are candidates. The same holds for
-two slips in the same direction on consecutive frames when the second frame
-was armed before the first slip was decided, which is the normal case. Its
-check then covers p - 1 to p + 1 around the uncorrected prediction, while
-the frame starts at p - 2 or p + 2, so the second frame is counted as a
-miss and placed at its target.
+offsets within one symbol of the target are candidates. Two slips in the
+same direction on consecutive frames are followed only when the first is
+decided before the second frame becomes active in the check engine, 16
+symbols or less before its start. With a data field of a few symbols this
+is not the case, and the second frame is then counted as a miss and placed
+at its target.
 
 Testbench
 ---------
@@ -617,3 +673,55 @@ the start of frame 6, flips ``i_bank`` and releases the hold, as the commit
 sequencer does, and checks that no frame is armed during the hold and that
 every symbol from that start on carries the new bank.
 
+
+``freq_step`` steps the derotator frequency six times, inside a header, a
+unique word and the data, as the frequency-locked loop does during pull-in.
+The channel keeps its phase continuous across each step, and every word
+carries the applied frequency at a step of 1.6 samples per half-symbol.
+Every header must decode and match, so the run fails when the header engine
+does not follow the applied frequency. ``header`` includes a header with a
+spare bit set, which must count as a mismatch. ``slip_twice`` slips frames
+3 and 4 by one symbol early and frames 7 and 8 by one symbol late, and each
+of the four must be a slip. ``cancel_pending`` finds frame 0, misses frame 1
+with a miss limit of 1 and finds frame 2 by search, while the header of
+frame 0, which fails, is still outstanding. Its failure must come in the
+acquisition of frame 2 (the run checks this order) and drop frame 2 with no
+header event, after which frame 3 is found and locks.
+
+.. list-table:: Measured results
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``dv/unit/sync``, every line of ``runs`` (34 runs)
+     - all pass
+   * - ``dv/unit/sync`` ``runs_long``: ``dr9_uw32_long``, ``dr9_uw64_long``
+     - pass
+   * - ``dv/unit/sync`` ``runs_long``: ``dr9_uw16_long`` (480 frames at 1 dB)
+     - fails on one unique-word miss, which the run does not allow; no header
+       failure, no lost frame
+   * - ``dv/top/telemetry`` ``acquire`` (6 dB, 200 ppm, 1% carrier offset)
+     - pass, timing lock at 1,790 symbols, carrier lock at 17,634 symbols
+       (requirement 20,000)
+   * - ``dv/top/telemetry`` ``pullin_pos``, ``pullin_neg`` (2% carrier offset)
+     - pass, carrier lock at 18,650 and 19,790 symbols
+   * - ``dv/top/telemetry`` ``qpsk_uw16``, ``dr9_uw16``
+     - pass
+   * - ``dv/top/telemetry`` ``reset``, ``qpsk``, ``backpressure``,
+       ``qpsk_pilots``, ``dr9_uw32``, ``dr9_uw64``, ``frames_8psk``, ``dr7``,
+       ``slip_8psk``, ``ctrl_rate_150m_k2``, ``ctrl_dropout``, ``ctrl_commit``,
+       ``ctrl_reset``
+     - pass
+   * - ``dv/top/gateway`` ``acquire``
+     - pass, timing lock at 7,211 symbols, carrier lock at 18,014 symbols
+   * - ``dv/top/gateway`` ``pullin_pos``, ``pullin_neg``
+     - pass, carrier lock at 20,170 symbols in both
+   * - ``dv/top/gateway`` ``dr9_uw16``
+     - 40 frames out, none lost, fails on a BER 0.217 dB from theory (limit
+       0.2 dB)
+   * - ``dv/top/telemetry`` ``ctrl_random_2`` (long list)
+     - fails, segment 2 (16-symbol unique word, 8PSK) delivers one frame that
+       matches no transmitted frame, cause not found
+
+The top-level runs were made with ``RUN_ONLY`` on ``dv/scripts/run_unit.sh``.
+No other top-level run is listed here.

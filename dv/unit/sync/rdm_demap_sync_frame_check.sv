@@ -14,6 +14,7 @@ module rdm_demap_sync_frame_check;
   sym_t       [GW_WORD_PTS-1:0] gw_pts;
   sym_t       [TM_WORD_PTS-1:0] tm_pts;
   logic       [     FREQ_W-1:0] in_freq;
+  logic       [     STEP_W-1:0] step;
   logic       [  WORD_SYMS-1:0] in_flush;
   dropout_t                     dropout;
   logic                         cut;
@@ -63,6 +64,7 @@ module rdm_demap_sync_frame_check;
       .i_valid    (in_valid),
       .i_pts      (gw_pts),
       .i_freq     (in_freq),
+      .i_step     (step),
       .i_flush    (in_flush),
       .o_valid    (gw_valid),
       .o_pts      (gw_out_pts),
@@ -94,6 +96,7 @@ module rdm_demap_sync_frame_check;
       .i_valid    (in_valid),
       .i_pts      (tm_pts),
       .i_freq     (in_freq),
+      .i_step     (step),
       .i_flush    (in_flush),
       .o_valid    (tm_valid),
       .o_pts      (tm_out_pts),
@@ -117,6 +120,7 @@ module rdm_demap_sync_frame_check;
     rst_n    = 1'b0;
     in_valid = 1'b0;
     in_flush = '0;
+    step     = '0;
     dropout  = '0;
     cut      = 1'b0;
     arm_hold = 1'b0;
@@ -261,7 +265,7 @@ module rdm_demap_sync_frame_check;
           errors++;
         end
       end
-      if (gw_freq !== FREQ_W'(out_words)) begin
+      if (gw_freq !== word_freq(out_words)) begin
         errors++;
       end
       symbols_checked += WORD_SYMS;
@@ -345,6 +349,24 @@ module rdm_demap_sync_frame_check;
   bit trace;
   initial trace = $test$plusargs("trace");
 
+  // searches that found a frame, and a header failure seen in the acquisition
+  // of the second one
+  sync_state_e last_state;
+  int          found;
+  bit          fail_in_second;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_state <= SYNC_SEARCH;
+    end else if (checking) begin
+      last_state <= gw_stat.state;
+      if (last_state == SYNC_SEARCH && gw_stat.state == SYNC_ACQUIRE) found++;
+      if (gw_evt.hdr_fail && found == 2 && last_state == SYNC_ACQUIRE) fail_in_second = 1'b1;
+      if (trace && gw_stat.state != last_state) $display("%0t state %s", $time,
+                                                         gw_stat.state.name());
+    end
+  end
+
   always @(posedge clk) begin
     if (checking && rst_n) begin
       seen.frame_ok += int'(gw_evt.frame_ok);
@@ -378,6 +400,10 @@ module rdm_demap_sync_frame_check;
 
   logic [15:0] search_thresh;
   logic [15:0] check_thresh;
+
+  // derotator steps of the freq_step run: symbol offset in its frame and turns per symbol
+  localparam int STEP_OFFSETS[6] = '{80, 16, 300, 40, 120, 64};
+  localparam real STEP_FREQS[6] = '{0.006, 0.0105, 0.0125, 0.0117, 0.0121, 0.0119};
 
   task automatic setup(input string test);
     int unsigned seed;
@@ -459,8 +485,22 @@ module rdm_demap_sync_frame_check;
         sc.add_frames(10);
         sc.specs[2].hdr_errors   = 3;
         sc.specs[4].hdr_errors   = 4;
-        sc.specs[6].hdr_mismatch = 1'b1;
+        sc.specs[6].hdr_mismatch = 1;
+        sc.specs[8].hdr_mismatch = 2;
         sc.specs[7].hdr_errors   = 1;
+      end
+      // the found frame's header fails only after the next search decision,
+      // which the acquisition then cancels before its header is loaded
+      "cancel_pending": begin
+        int data_len;
+        data_len = 160;
+        void'($value$plusargs("data_len=%d", data_len));
+        sc.fmt = '{uw_len: 32, data_len: data_len, pilot_en: 1'b0, pilot_code: 0, modulation: 0};
+        sc.miss_limit = 1;
+        sc.add_frames(8);
+        sc.specs[0].hdr_errors = 4;
+        sc.specs[0].hdr_late = 1'b1;
+        sc.specs[1].uw_bad = 1'b1;
       end
       "acquire_fail": begin
         sc.fmt = '{uw_len: 64, data_len: 560, pilot_en: 1'b0, pilot_code: 0, modulation: 2};
@@ -478,6 +518,21 @@ module rdm_demap_sync_frame_check;
         sc.fmt.uw_len = 24;
         sc.bank = 1'b1;
         sc.add_frames(6);
+      end
+      // the derotator steps as an fll would, in the unique word, the header and the data
+      "freq_step": begin
+        int length;
+        sc.fmt  = '{uw_len: 32, data_len: 300, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
+        sc.freq = 0.012;
+        sc.set_snr(12.0);
+        sc.add_frames(10);
+        length = frame_length(sc.fmt);
+        foreach (STEP_FREQS[i]) begin
+          int at;
+          at = sc.lead_in + (i + 1) * length + STEP_OFFSETS[i];
+          sc.step_at.push_back(at - at % WORD_SYMS);
+          sc.step_freq.push_back(STEP_FREQS[i]);
+        end
       end
       "freq": begin
         sc.fmt   = '{uw_len: 64, data_len: 400, pilot_en: 1'b1, pilot_code: 7, modulation: 3};
@@ -549,12 +604,24 @@ module rdm_demap_sync_frame_check;
       gw_pts <= gw_word;
       tm_pts <= tm_word;
       sent.push_back(word);
-      in_freq  <= FREQ_W'(w);
+      in_freq  <= word_freq(w);
       in_valid <= 1'b1;
       @(posedge clk);
     end
     in_valid <= 1'b0;
   endtask
+
+  // half-symbol step of the timing loop in the frequency test, 1.6 samples
+  localparam real HALF_STEP = 1.6;
+
+  // derotator frequency of a word, per sample in 2^-32 cycle, or the word
+  // number where the scenario has no steps
+  function automatic logic [FREQ_W-1:0] word_freq(int w);
+    real per_sample;
+    if (sc.step_at.size() == 0) return FREQ_W'(w);
+    per_sample = sc.applied(w * WORD_SYMS) / (2.0 * HALF_STEP);
+    return FREQ_W'($rtoi($floor(per_sample * 4294967296.0 + 0.5)));
+  endfunction
 
   // the stream up to and including word last, then flush zero words with the
   // cut in the clock of word last, then the rest of the stream
@@ -650,6 +717,8 @@ module rdm_demap_sync_frame_check;
     out_words       = 0;
     symbols_checked = 0;
     seen            = '{default: 0};
+    found           = 0;
+    fail_in_second  = 1'b0;
     setup(test);
     gaps = new(32'h1234);
 
@@ -665,6 +734,7 @@ module rdm_demap_sync_frame_check;
       frame_cfg[b].modulation = mod_e'(sc.fmt.modulation);
     end
     bank     = sc.bank;
+    step     = (sc.step_at.size() != 0) ? STEP_W'($rtoi(HALF_STEP * 65536.0)) << 16 : '0;
     rst_n    = 1'b0;
     in_valid = 1'b0;
     in_freq  = '0;
@@ -749,6 +819,10 @@ module rdm_demap_sync_frame_check;
       errors++;
     end
 
+    if (test == "cancel_pending" && !fail_in_second) begin
+      $display("the header failure did not come after the second search decision");
+      errors++;
+    end
     if (out_words != words - OUT_DELAY) begin
       $display("%0d output words, expected %0d", out_words, words - OUT_DELAY);
       errors++;

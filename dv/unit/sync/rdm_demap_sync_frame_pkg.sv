@@ -43,8 +43,11 @@ package rdm_demap_sync_frame_pkg;
   typedef struct {
     bit uw_bad;
     int hdr_errors;
-    bit hdr_mismatch;
+    // 1 changes the modulation, 2 sets a spare bit
+    int hdr_mismatch;
     int slip;
+    // a found frame whose header result comes after the next search decision
+    bit hdr_late;
   } frame_spec_t;
 
   // a frame as the synchronizer must place it
@@ -127,6 +130,9 @@ package rdm_demap_sync_frame_pkg;
     int                       late_frame;
     bit                       steady_lead;
     real                      late_sigma;
+    // derotator frequency steps, in turns per symbol from symbol step_at[i] on
+    int                       step_at        [ $];
+    real                      step_freq      [ $];
 
     // generated stream
     int                       re             [ $];
@@ -164,8 +170,18 @@ package rdm_demap_sync_frame_pkg;
       sigma = amp / $sqrt(2.0 * (10.0 ** (es_n0_db / 10.0)));
     endfunction
 
+    // frequency that the derotator applies to symbol t, in turns per symbol
+    function real applied(int t);
+      real value;
+      value = 0.0;
+      foreach (step_at[i]) begin
+        if (t >= step_at[i]) value = step_freq[i];
+      end
+      return value;
+    endfunction
+
     function void add_frames(int count);
-      repeat (count) specs.push_back('{uw_bad: 0, hdr_errors: 0, hdr_mismatch: 0, slip: 0});
+      repeat (count) specs.push_back('{uw_bad: 0, hdr_errors: 0, hdr_mismatch: 0, slip: 0, hdr_late: 0});
     endfunction
 
     // pi/2-BPSK symbol of frame index k
@@ -220,12 +236,14 @@ package rdm_demap_sync_frame_pkg;
             uw_bad: 0,
             hdr_errors: 0,
             hdr_mismatch: 0,
-            slip: 0
+            slip: 0,
+            hdr_late: 0
         };
         gen_start.push_back(sym_re.size());
 
         info = {4'b0000, 5'(fmt.pilot_code), fmt.pilot_en, 2'(fmt.modulation)};
-        if (spec.hdr_mismatch) info[1:0] = info[1:0] ^ 2'b01;
+        if (spec.hdr_mismatch == 1) info[1:0] = info[1:0] ^ 2'b01;
+        if (spec.hdr_mismatch == 2) info[9] = 1'b1;
         code = golay_encode(info);
         for (int e = 0; e < spec.hdr_errors; e++) begin
           code[(7*e+3)%24] = ~code[(7*e+3)%24];
@@ -276,20 +294,28 @@ package rdm_demap_sync_frame_pkg;
         end
       end
 
-      // channel
-      foreach (sym_re[t]) begin
-        real angle;
-        real noise;
-        real yr;
-        real yi;
-        noise = sigma;
-        // noise steps to its late level at the start of frame late_frame
-        if (late_frame >= 0 && t >= gen_start[late_frame]) noise = late_sigma;
-        angle = phase + 2.0 * PI * freq * real'(t);
-        yr = amp * (sym_re[t] * $cos(angle) - sym_im[t] * $sin(angle)) + noise * rng.gauss();
-        yi = amp * (sym_re[t] * $sin(angle) + sym_im[t] * $cos(angle)) + noise * rng.gauss();
-        re.push_back(clamp(yr));
-        im.push_back(clamp(yi));
+      // channel, with the phase left by the derotator continuous across its steps
+      begin
+        real turns;
+        turns = phase / (2.0 * PI);
+        foreach (sym_re[t]) begin
+          real angle;
+          real noise;
+          real yr;
+          real yi;
+          noise = sigma;
+          // noise steps to its late level at the start of frame late_frame
+          if (late_frame >= 0 && t >= gen_start[late_frame]) noise = late_sigma;
+          angle = phase + 2.0 * PI * freq * real'(t);
+          if (step_at.size() != 0) begin
+            angle = 2.0 * PI * (turns - $floor(turns));
+            turns = turns + freq - applied(t);
+          end
+          yr = amp * (sym_re[t] * $cos(angle) - sym_im[t] * $sin(angle)) + noise * rng.gauss();
+          yi = amp * (sym_re[t] * $sin(angle) + sym_im[t] * $cos(angle)) + noise * rng.gauss();
+          re.push_back(clamp(yr));
+          im.push_back(clamp(yi));
+        end
       end
 
       model();
@@ -313,8 +339,9 @@ package rdm_demap_sync_frame_pkg;
     local function void header_bits(frame_spec_t spec);
       logic [HDR_BITS-1:0] info;
       info = {4'b0000, 5'(fmt.pilot_code), fmt.pilot_en, 2'(fmt.modulation)};
-      if (spec.hdr_mismatch) info[1:0] = info[1:0] ^ 2'b01;
-      placed[$].known = spec.hdr_errors < 4 && !spec.hdr_mismatch;
+      if (spec.hdr_mismatch == 1) info[1:0] = info[1:0] ^ 2'b01;
+      if (spec.hdr_mismatch == 2) info[9] = 1'b1;
+      placed[$].known = spec.hdr_errors < 4 && spec.hdr_mismatch == 0;
       placed[$].code  = golay_encode(info);
     endfunction
 
@@ -322,7 +349,7 @@ package rdm_demap_sync_frame_pkg;
       accepted = 1'b0;
       if (spec.hdr_errors >= 4) begin
         counts.hdr_fail++;
-      end else if (spec.hdr_mismatch) begin
+      end else if (spec.hdr_mismatch != 0) begin
         counts.hdr_mismatch++;
       end else begin
         counts.frame_ok++;
@@ -335,7 +362,9 @@ package rdm_demap_sync_frame_pkg;
       int          target;
       int          misses;
       int          length;
+      bit          late;
       state = SYNC_SEARCH;
+      late = 1'b0;
       target = 0;
       misses = 0;
       length = frame_length(fmt);
@@ -348,10 +377,19 @@ package rdm_demap_sync_frame_pkg;
         bit          tail;
         int          shift;
         tail  = g >= specs.size();
-        spec  = tail ? '{uw_bad: 0, hdr_errors: 0, hdr_mismatch: 0, slip: 0} : specs[g];
+        spec  = tail ? '{uw_bad: 0, hdr_errors: 0, hdr_mismatch: 0, slip: 0, hdr_late: 0} : specs[g];
         shift = gen_start[g] - target;
 
-        if (state == SYNC_SEARCH) begin
+        if (state == SYNC_SEARCH && late) begin
+          // the late failure of the frame found before cancels the acquisition,
+          // so this found frame is dropped and its header makes no event
+          if (spec.uw_bad) $fatal(1, "scenario: damaged unique word while searching");
+          place(gen_start[g], 1'b0, 1'b0);
+          header_bits(spec);
+          late   = 1'b0;
+          target = gen_start[g] + length;
+          misses = 0;
+        end else if (state == SYNC_SEARCH) begin
           if (spec.uw_bad) $fatal(1, "scenario: damaged unique word while searching");
           place(gen_start[g], 1'b0, 1'b0);
           header_bits(spec);
@@ -360,6 +398,10 @@ package rdm_demap_sync_frame_pkg;
           if (accepted) begin
             state = SYNC_LOCK;
             counts.lock_gain++;
+          end else if (spec.hdr_late) begin
+            // the header result is still outstanding while the next frames come
+            state = SYNC_ACQUIRE;
+            late  = 1'b1;
           end
           target = gen_start[g] + length;
           misses = 0;
@@ -367,7 +409,7 @@ package rdm_demap_sync_frame_pkg;
           counts.uw_miss++;
           misses++;
           if (misses >= miss_limit) begin
-            counts.lock_loss++;
+            if (state == SYNC_LOCK) counts.lock_loss++;
             state = SYNC_SEARCH;
           end else begin
             place(target, 1'b0, 1'b0);
