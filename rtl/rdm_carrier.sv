@@ -57,6 +57,7 @@ module rdm_carrier
   logic        [WORD_IDX_W-1:0]          sof_at;
   logic                                  adv_valid;
   logic signed [   SLOPE_W-1:0]          adv_slope;
+  logic                                  ff_slip;
 
   rdm_carrier_ff #(
       .WORD_PTS(WORD_PTS)
@@ -72,6 +73,8 @@ module rdm_carrier
       .i_tags       (i_tags),
       .i_beats      (i_beats),
       .i_interp_en  (interp_en),
+      .i_slip_en    (i_track_cfg.enable),
+      .i_slip_limit (i_track_cfg.slip_limit),
       .o_valid      (o_ff_valid),
       .o_pts        (o_ff_pts),
       .o_tags       (o_ff_tags),
@@ -86,7 +89,8 @@ module rdm_carrier
       .o_sof_in_step(sof_in_step),
       .o_sof_at     (sof_at),
       .o_adv_valid  (adv_valid),
-      .o_adv_slope  (adv_slope)
+      .o_adv_slope  (adv_slope),
+      .o_slip       (ff_slip)
   );
 
   // frequency-locked loop
@@ -140,7 +144,9 @@ module rdm_carrier
     end
   end
 
-  // tracking section
+  // tracking section, whose slip event also counts the slips that the references absorbed
+  track_evt_t track_evt;
+
   rdm_carrier_track #(
       .HAS_APSK(HAS_APSK)
   ) u_track (
@@ -160,8 +166,13 @@ module rdm_carrier
       .o_beats    (o_beats),
       .o_phase    (o_track_phase),
       .o_stat     (o_track_stat),
-      .o_evt      (o_track_evt)
+      .o_evt      (track_evt)
   );
+
+  always_comb begin
+    o_track_evt      = track_evt;
+    o_track_evt.slip = track_evt.slip | ff_slip;
+  end
 
 `ifndef SYNTHESIS
   // the derotator steering moves only while the loop is enabled

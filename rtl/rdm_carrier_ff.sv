@@ -18,6 +18,8 @@ module rdm_carrier_ff
     input  sym_tag_t      [ WORD_SYMS-1:0]          i_tags,
     input  logic          [   BEATS_W-1:0]          i_beats,
     input  logic                                    i_interp_en,
+    input  logic                                    i_slip_en,
+    input  logic          [          15:0]          i_slip_limit,
     output logic                                    o_valid,
     output sym_t          [  WORD_PTS-1:0]          o_pts,
     output sym_tag_t      [ WORD_SYMS-1:0]          o_tags,
@@ -32,19 +34,18 @@ module rdm_carrier_ff
     output logic                                    o_sof_in_step,
     output logic          [WORD_IDX_W-1:0]          o_sof_at,
     output logic                                    o_adv_valid,
-    output logic signed   [   SLOPE_W-1:0]          o_adv_slope
+    output logic signed   [   SLOPE_W-1:0]          o_adv_slope,
+    output logic                                    o_slip
 );
 
-  localparam int PTS_PER_SYM = WORD_PTS / WORD_SYMS;
   localparam int ROWS = DELAY_WORDS / 2;
   localparam int ROW_ADDR_W = $clog2(ROWS);
   localparam int FILL_W = $clog2(DELAY_WORDS + 1);
-  localparam int ROT_IN_W = 18;
-  localparam int ROT_W = 22;
   localparam int PHASE_STAGES = 5;
   localparam logic [POS_W-1:0] POS_WORD = POS_W'(WORD_SYMS);
   localparam logic [FILL_W-1:0] FILL_FULL = FILL_W'(DELAY_WORDS);
   localparam logic [ROW_ADDR_W-1:0] LAST_ROW = ROW_ADDR_W'(ROWS - 1);
+  localparam int FRAME_IDS = 1 << FRAME_ID_W;
 
   typedef struct packed {
     sym_t [WORD_PTS-1:0]      pts;
@@ -105,14 +106,17 @@ module rdm_carrier_ff
   );
 
   // references and their table
-  logic       [SLOT_W-1:0] o1_slot  [2];
-  ref_entry_t              o1_entry [2];
-  logic                    gain_sat;
+  logic       [    SLOT_W-1:0] o1_slot  [2];
+  ref_entry_t                  o1_entry [2];
+  logic                        gain_sat;
+  logic       [FRAME_ID_W-1:0] slip_id;
 
   rdm_carrier_ref u_ref (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_amp_target(i_cfg.amp_target),
+      .i_slip_en   (i_slip_en && i_interp_en && i_cfg.ff_enable),
+      .i_slip_limit(i_slip_limit),
       .i_ref_valid (ref_valid),
       .i_ref_re    (ref_re),
       .i_ref_im    (ref_im),
@@ -122,7 +126,9 @@ module rdm_carrier_ff
       .o_stat      (o_stat),
       .o_gain_sat  (gain_sat),
       .o_adv_valid (o_adv_valid),
-      .o_adv_slope (o_adv_slope)
+      .o_adv_slope (o_adv_slope),
+      .o_slip      (o_slip),
+      .o_slip_id   (slip_id)
   );
 
   // delay line
@@ -174,7 +180,7 @@ module rdm_carrier_ff
       .WIDTH(2 * LINE_WORD_W)
   ) u_delay (
       .i_clk  (i_clk),
-      .i_en   (s2_valid),
+      .i_en   (s2_valid && i_rst_n),
       .i_we   (dl_odd_r),
       .i_addr (dl_row_r),
       .i_wdata({s2_word, dl_even_r}),
@@ -202,6 +208,40 @@ module rdm_carrier_ff
   always_ff @(posedge i_clk) begin
     o1_word_r <= rd_odd_r ? dl_high_r : dl_rdata[LINE_WORD_W-1:0];
     o1_pos_r  <= out_pos_r;
+  end
+
+  // frames damaged by a slip, closed as aborted when their eof leaves
+  // A frame whose eof never comes is forgotten when a start with its id enters the line.
+  logic     [FRAME_IDS-1:0] abort_pending_r;
+  logic     [FRAME_IDS-1:0] abort_clear;
+  sym_tag_t [WORD_SYMS-1:0] o1_tags;
+
+  always_comb begin
+    abort_clear = '0;
+    o1_tags     = o1_word_r.tags;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (s2_valid && s2_word.tags[s].sof) begin
+        abort_clear[s2_word.tags[s].frame_id] = 1'b1;
+      end
+      if (o1_valid_r && o1_word_r.tags[s].eof && abort_pending_r[o1_word_r.tags[s].frame_id]) begin
+        o1_tags[s].aborted = 1'b1;
+        abort_clear[o1_word_r.tags[s].frame_id] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_pending_r <= '0;
+    end else begin
+      for (int f = 0; f < FRAME_IDS; f++) begin
+        if (o_slip && slip_id == FRAME_ID_W'(unsigned'(f))) begin
+          abort_pending_r[f] <= 1'b1;
+        end else if (abort_clear[f]) begin
+          abort_pending_r[f] <= 1'b0;
+        end
+      end
+    end
   end
 
   logic [WORD_SYMS-1:0][PHASE16_W-1:0] anchor_phase;
@@ -254,7 +294,7 @@ module rdm_carrier_ff
 
   always_ff @(posedge i_clk) begin
     ph_pts_r[0]    <= o1_word_r.pts;
-    ph_tags_r[0]   <= o1_word_r.tags;
+    ph_tags_r[0]   <= o1_tags;
     ph_beats_r[0]  <= o1_word_r.beats;
     ph_gain_r[0]   <= line_gain;
     ph_miss_r[0]   <= |line_miss;
@@ -377,12 +417,12 @@ module rdm_carrier_ff
   assign hd_miss   = ph_miss_r[PHASE_STAGES-1];
   assign hd_enable = ph_enable_r[PHASE_STAGES-1];
 
-  logic [         15:0]       last_theta_r;
-  logic [         15:0]       last_theta_mid_r;
-  logic [   GAIN_W-1:0]       last_gain_r;
-  logic [WORD_SYMS-1:0][15:0] use_theta;
-  logic [WORD_SYMS-1:0][15:0] use_theta_mid;
-  logic [WORD_SYMS-1:0][15:0] use_gain;
+  logic [         15:0]             last_theta_r;
+  logic [         15:0]             last_theta_mid_r;
+  logic [   GAIN_W-1:0]             last_gain_r;
+  logic [WORD_SYMS-1:0][      15:0] use_theta;
+  logic [WORD_SYMS-1:0][      15:0] use_theta_mid;
+  logic [WORD_SYMS-1:0][GAIN_W-1:0] use_gain;
 
   always_comb begin
     logic [      15:0] theta;
@@ -419,179 +459,27 @@ module rdm_carrier_ff
     end
   end
 
-  // scale every rail by its gain
-  logic                              sc_valid_r;
-  logic signed [         32:0]       sc_re_r    [WORD_PTS];
-  logic signed [         32:0]       sc_im_r    [WORD_PTS];
-  logic        [ WORD_PTS-1:0][15:0] sc_angle_r;
-  sym_tag_t    [WORD_SYMS-1:0]       sc_tags_r;
-  logic        [  BEATS_W-1:0]       sc_beats_r;
-  logic                              sc_miss_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sc_valid_r <= 1'b0;
-    end else begin
-      sc_valid_r <= hd_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < WORD_PTS; p++) begin
-      logic signed [16:0] gain;
-      gain = $signed({1'b0, use_gain[p/PTS_PER_SYM]});
-      sc_re_r[p] <= 33'(hd_pts[p].re) * 33'(gain);
-      sc_im_r[p] <= 33'(hd_pts[p].im) * 33'(gain);
-      sc_angle_r[p] <= (p % PTS_PER_SYM == 0) ? -use_theta[p/PTS_PER_SYM]
-                                              : -use_theta_mid[p/PTS_PER_SYM];
-    end
-    sc_tags_r  <= hd_tags;
-    sc_beats_r <= hd_beats;
-    sc_miss_r  <= hd_miss;
-  end
-
-  // round and saturate to the cordic input
-  localparam logic signed [ROT_IN_W-1:0] ROT_IN_MAX = signed'({1'b0, {(ROT_IN_W - 1) {1'b1}}});
-  localparam logic signed [ROT_IN_W-1:0] ROT_IN_MIN = signed'({1'b1, {(ROT_IN_W - 1) {1'b0}}});
-
-  logic                              rt_valid_r;
-  logic signed [ ROT_IN_W-1:0]       rt_re_r     [WORD_PTS];
-  logic signed [ ROT_IN_W-1:0]       rt_im_r     [WORD_PTS];
-  logic        [ WORD_PTS-1:0]       rt_re_sat_r;
-  logic        [ WORD_PTS-1:0]       rt_im_sat_r;
-  logic        [ WORD_PTS-1:0][15:0] rt_angle_r;
-  sym_tag_t    [WORD_SYMS-1:0]       rt_tags_r;
-  logic        [  BEATS_W-1:0]       rt_beats_r;
-  logic                              rt_miss_r;
-
-  logic signed [         21:0]       scaled_re   [WORD_PTS];
-  logic signed [         21:0]       scaled_im   [WORD_PTS];
-
-  always_comb begin
-    for (int p = 0; p < WORD_PTS; p++) begin
-      scaled_re[p] = 22'((34'(sc_re_r[p]) + 34'sd2048) >>> 12);
-      scaled_im[p] = 22'((34'(sc_im_r[p]) + 34'sd2048) >>> 12);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rt_valid_r <= 1'b0;
-    end else begin
-      rt_valid_r <= sc_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < WORD_PTS; p++) begin
-      rt_re_sat_r[p] <= scaled_re[p] > 22'(ROT_IN_MAX) || scaled_re[p] < 22'(ROT_IN_MIN);
-      rt_im_sat_r[p] <= scaled_im[p] > 22'(ROT_IN_MAX) || scaled_im[p] < 22'(ROT_IN_MIN);
-      rt_re_r[p] <= scaled_re[p] > 22'(ROT_IN_MAX) ? ROT_IN_MAX
-                  : scaled_re[p] < 22'(ROT_IN_MIN) ? ROT_IN_MIN : signed'(scaled_re[p][ROT_IN_W-1:0]);
-      rt_im_r[p] <= scaled_im[p] > 22'(ROT_IN_MAX) ? ROT_IN_MAX
-                  : scaled_im[p] < 22'(ROT_IN_MIN) ? ROT_IN_MIN : signed'(scaled_im[p][ROT_IN_W-1:0]);
-    end
-    rt_angle_r <= sc_angle_r;
-    rt_tags_r  <= sc_tags_r;
-    rt_beats_r <= sc_beats_r;
-    rt_miss_r  <= sc_miss_r;
-  end
-
-  // derotation
-  logic signed [   ROT_W-1:0] cr_x     [WORD_PTS];
-  logic signed [   ROT_W-1:0] cr_y     [WORD_PTS];
-  logic        [WORD_PTS-1:0] cr_valid;
-
-  for (genvar p = 0; p < WORD_PTS; p++) begin : g_rotate
-    logic [17:0] residual_unused;
-
-    rdm_carrier_cordic #(
-        .VECTORING(1'b0),
-        .DATA_W   (ROT_IN_W),
-        .GUARD    (2),
-        .WORK_W   (ROT_W),
-        .ITERS    (CORDIC_ITERS)
-    ) u_rotate (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(rt_valid_r),
-        .i_x    (rt_re_r[p]),
-        .i_y    (rt_im_r[p]),
-        .i_angle(rt_angle_r[p]),
-        .o_x    (cr_x[p]),
-        .o_y    (cr_y[p]),
-        .o_angle(residual_unused),
-        .o_valid(cr_valid[p])
-    );
-  end
-
-  // sideband alongside the rotation
-  sym_tag_t [ WORD_SYMS-1:0] cr_tags_r  [CORDIC_LAT];
-  logic     [   BEATS_W-1:0] cr_beats_r [CORDIC_LAT];
-  logic     [CORDIC_LAT-1:0] cr_miss_r;
-  logic     [  WORD_PTS-1:0] cr_re_sat_r[CORDIC_LAT];
-  logic     [  WORD_PTS-1:0] cr_im_sat_r[CORDIC_LAT];
-
-  always_ff @(posedge i_clk) begin
-    cr_tags_r[0]   <= rt_tags_r;
-    cr_beats_r[0]  <= rt_beats_r;
-    cr_miss_r[0]   <= rt_miss_r;
-    cr_re_sat_r[0] <= rt_re_sat_r;
-    cr_im_sat_r[0] <= rt_im_sat_r;
-    for (int m = 1; m < CORDIC_LAT; m++) begin
-      cr_tags_r[m]   <= cr_tags_r[m-1];
-      cr_beats_r[m]  <= cr_beats_r[m-1];
-      cr_miss_r[m]   <= cr_miss_r[m-1];
-      cr_re_sat_r[m] <= cr_re_sat_r[m-1];
-      cr_im_sat_r[m] <= cr_im_sat_r[m-1];
-    end
-  end
-
-  // output rounding
-
-  logic [WORD_PTS-1:0] out_re_sat;
-  logic [WORD_PTS-1:0] out_im_sat;
-  sym_t [WORD_PTS-1:0] out_pts;
-  logic [         5:0] sat_count;
-
-  localparam logic signed [ROT_W-1:0] OUT_MAX = ROT_W'(16'sh7fff);
-  localparam logic signed [ROT_W-1:0] OUT_MIN = ROT_W'(16'sh8000);
-
-  logic signed [ROT_W-1:0] rounded_re[WORD_PTS];
-  logic signed [ROT_W-1:0] rounded_im[WORD_PTS];
-
-  always_comb begin
-    sat_count = '0;
-    for (int p = 0; p < WORD_PTS; p++) begin
-      rounded_re[p] = (cr_x[p] + ROT_W'(3'sd2)) >>> 2;
-      rounded_im[p] = (cr_y[p] + ROT_W'(3'sd2)) >>> 2;
-      out_re_sat[p] = rounded_re[p] > OUT_MAX || rounded_re[p] < OUT_MIN;
-      out_im_sat[p] = rounded_im[p] > OUT_MAX || rounded_im[p] < OUT_MIN;
-      out_pts[p].re  = rounded_re[p] > OUT_MAX ? 16'sh7fff
-                     : rounded_re[p] < OUT_MIN ? 16'sh8000 : signed'(rounded_re[p][SYM_W-1:0]);
-      out_pts[p].im  = rounded_im[p] > OUT_MAX ? 16'sh7fff
-                     : rounded_im[p] < OUT_MIN ? 16'sh8000 : signed'(rounded_im[p][SYM_W-1:0]);
-      sat_count = sat_count + 6'(out_re_sat[p] || cr_re_sat_r[CORDIC_LAT-1][p])
-                + 6'(out_im_sat[p] || cr_im_sat_r[CORDIC_LAT-1][p]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_valid <= 1'b0;
-      o_evt   <= '0;
-    end else begin
-      o_valid        <= cr_valid[0];
-      o_evt.rot_sat  <= (cr_valid[0] ? sat_count : '0) + EVT_W'(gain_sat);
-      o_evt.ref_miss <= cr_valid[0] && cr_miss_r[CORDIC_LAT-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_pts   <= out_pts;
-    o_tags  <= cr_tags_r[CORDIC_LAT-1];
-    o_beats <= cr_beats_r[CORDIC_LAT-1];
-  end
+  // scaling and rotation
+  rdm_carrier_rotate #(
+      .WORD_PTS(WORD_PTS)
+  ) u_rotate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (hd_valid),
+      .i_pts      (hd_pts),
+      .i_tags     (hd_tags),
+      .i_beats    (hd_beats),
+      .i_miss     (hd_miss),
+      .i_theta    (use_theta),
+      .i_theta_mid(use_theta_mid),
+      .i_gain     (use_gain),
+      .i_gain_sat (gain_sat),
+      .o_valid    (o_valid),
+      .o_pts      (o_pts),
+      .o_tags     (o_tags),
+      .o_beats    (o_beats),
+      .o_evt      (o_evt)
+  );
 
 `ifndef SYNTHESIS
   // the entries read by an output word are written and not yet reused
@@ -608,10 +496,6 @@ module rdm_carrier_ff
 
   a_entry_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o1_valid_r |-> entries_live());
-
-  // the rotation lanes run in step
-  a_rotate_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cr_valid == '0 || cr_valid == '1);
 
   // the delay line is read and written on alternate words
   a_delay_order :

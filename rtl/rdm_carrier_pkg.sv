@@ -61,6 +61,8 @@ package rdm_carrier_pkg;
     logic [APPLIED_W-1:0]   applied;
     logic [APPLIED_W-1:0]   base_advance;
     logic [APPLIED_W-1:0]   base_freq;
+    logic [FRAME_ID_W-1:0]  frame_id;
+    logic                   interp;
   } ref_meta_t;
 
   // one table entry as the output side reads it

@@ -2,19 +2,23 @@ module rdm_carrier_ref
   import rdm_pkg::*;
   import rdm_carrier_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic          [       15:0] i_amp_target,
-    input  logic                        i_ref_valid,
-    input  logic signed   [  SUM_W-1:0] i_ref_re,
-    input  logic signed   [  SUM_W-1:0] i_ref_im,
-    input  ref_meta_t                   i_ref_meta,
-    input  logic          [ SLOT_W-1:0] i_read_slot [2],
-    output ref_entry_t                  o_entry     [2],
-    output carrier_stat_t               o_stat,
-    output logic                        o_gain_sat,
-    output logic                        o_adv_valid,
-    output logic signed   [SLOPE_W-1:0] o_adv_slope
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic          [          15:0] i_amp_target,
+    input  logic                           i_slip_en,
+    input  logic          [          15:0] i_slip_limit,
+    input  logic                           i_ref_valid,
+    input  logic signed   [     SUM_W-1:0] i_ref_re,
+    input  logic signed   [     SUM_W-1:0] i_ref_im,
+    input  ref_meta_t                      i_ref_meta,
+    input  logic          [    SLOT_W-1:0] i_read_slot [2],
+    output ref_entry_t                     o_entry     [2],
+    output carrier_stat_t                  o_stat,
+    output logic                           o_gain_sat,
+    output logic                           o_adv_valid,
+    output logic signed   [   SLOPE_W-1:0] o_adv_slope,
+    output logic                           o_slip,
+    output logic          [FRAME_ID_W-1:0] o_slip_id
 );
 
   localparam int META_TAP = CORDIC_LAT - RECIP_LAT;
@@ -243,22 +247,62 @@ module rdm_carrier_ref
     end
   end
 
-  // unique-word slope filter, difference stage
-  logic                        f1_valid_r;
-  logic                        f1_step_ok_r;
-  logic                        f1_uw_ok_r;
-  logic        [PHASE16_W-1:0] f1_phase_r;
-  logic                        f1_uw_r;
-  logic        [    POS_W-1:0] f1_center_r;
-  logic        [    SEQ_W-1:0] f1_seq_r;
-  logic signed [  SLOPE_W-1:0] f1_step_slope_r;
-  logic signed [  SLOPE_W-1:0] f1_uw_slope_r;
-  logic signed [  SLOPE_W-1:0] f1_diff_r;
-  logic signed [  SLOPE_W-1:0] f1_step_rem_r;
-  logic        [APPLIED_W-1:0] base_less_filt_r;
+  // cycle slip, the step against the one that the filtered unique-word slope predicts
   logic signed [  SLOPE_W-1:0] uw_filt_r;
   logic                        uw_filt_ok_r;
-  logic signed [  SLOPE_W-1:0] uw_filt;
+  logic                        last_uw_interp_r;
+  logic        [APPLIED_W-1:0] pred_rate_r;
+  logic                        pred_ok_r;
+  logic        [PHASE16_W-1:0] pred_high_r;
+  logic        [PHASE16_W-1:0] pred_low_r;
+  logic        [PHASE16_W-1:0] chk_step_r;
+  logic                        chk_ok_r;
+  logic signed [PHASE16_W-1:0] dev_r;
+  logic                        dev_ok_r;
+  logic                        over_r;
+  logic        [  PHASE16_W:0] dev_size;
+
+  always_ff @(posedge i_clk) begin
+    pred_rate_r <= unsigned'(uw_filt_r) - r1_meta_r.base_freq;
+    pred_ok_r   <= uw_filt_ok_r && last_uw_interp_r && r1_meta_r.linked && i_slip_en;
+  end
+
+  // the advance is only needed modulo one cycle, from two 16-bit products
+  always_ff @(posedge i_clk) begin
+    pred_high_r <= pred_rate_r[APPLIED_W-1-:PHASE16_W] * r2_meta_r.distance;
+    pred_low_r  <= PHASE16_W'((APPLIED_W'(pred_rate_r[PHASE16_W-1:0]) * APPLIED_W'(r2_meta_r.distance))
+                              >> PHASE16_W);
+    chk_step_r <= r2_step_r[PHASE16_W-1:0];
+    chk_ok_r <= pred_ok_r;
+    dev_r <= signed'(chk_step_r - pred_high_r - pred_low_r);
+    dev_ok_r <= chk_ok_r;
+    over_r <= dev_ok_r && dev_size > {1'b0, i_slip_limit};
+  end
+
+  assign dev_size = unsigned'(dev_r[PHASE16_W-1] ? -(PHASE16_W + 1)'(dev_r) : (PHASE16_W + 1)'(dev_r));
+
+  // unique-word slope filter, difference stage
+  logic                         f1_valid_r;
+  logic                         f1_step_ok_r;
+  logic                         f1_uw_ok_r;
+  logic        [ PHASE16_W-1:0] f1_phase_r;
+  logic                         f1_uw_r;
+  logic        [     POS_W-1:0] f1_center_r;
+  logic        [     SEQ_W-1:0] f1_seq_r;
+  logic signed [   SLOPE_W-1:0] f1_step_slope_r;
+  logic signed [   SLOPE_W-1:0] f1_uw_slope_r;
+  logic signed [   SLOPE_W-1:0] f1_diff_r;
+  logic signed [   SLOPE_W-1:0] f1_step_rem_r;
+  logic        [ APPLIED_W-1:0] base_less_filt_r;
+  logic signed [   SLOPE_W-1:0] uw_filt;
+  logic                         f1_slip_r;
+  logic        [FRAME_ID_W-1:0] f1_frame_id_r;
+  logic                         chain_slip_r;
+  logic                         uw_skip;
+  logic                         f1_interp_r;
+  logic                         last_uw_skip_r;
+  logic                         uw_reload;
+  logic                         slip_seen;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -275,6 +319,9 @@ module rdm_carrier_ref
     f1_uw_r         <= sl_meta_r[SLOPE_LAT-1].uw;
     f1_center_r     <= sl_meta_r[SLOPE_LAT-1].center;
     f1_seq_r        <= sl_meta_r[SLOPE_LAT-1].seq;
+    f1_frame_id_r   <= sl_meta_r[SLOPE_LAT-1].frame_id;
+    f1_interp_r     <= sl_meta_r[SLOPE_LAT-1].interp;
+    f1_slip_r       <= over_r;
     f1_step_rem_r   <= step_slope;
     f1_step_slope_r <= step_slope + signed'(sl_meta_r[SLOPE_LAT-1].base_freq);
     f1_uw_slope_r   <= uw_slope + signed'(sl_meta_r[SLOPE_LAT-1].base_freq);
@@ -287,25 +334,55 @@ module rdm_carrier_ref
   end
 
   // the first slope of a chain loads the filter
-  assign uw_filt = uw_filt_ok_r ? uw_filt_r + (f1_diff_r >>> UW_FILT_SHIFT) : f1_uw_slope_r;
+  assign uw_filt = uw_filt_ok_r && !uw_reload ? uw_filt_r + (f1_diff_r >>> UW_FILT_SHIFT)
+                                               : f1_uw_slope_r;
+
+  // a slip anywhere since the last unique word keeps its slope out of the filter
+  assign slip_seen = f1_slip_r || chain_slip_r;
+  assign uw_skip = slip_seen && !uw_reload;
+
+  // The filter restarts at the first frame of the tracking stage, because the slopes taken in
+  // pull-in may have wrapped, and after a second slip in a row, because then the filter and not
+  // the channel is wrong.
+  assign uw_reload = f1_uw_r && ((f1_interp_r && !last_uw_interp_r) || (slip_seen && last_uw_skip_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_uw_interp_r <= 1'b0;
+      last_uw_skip_r   <= 1'b0;
+    end else if (f1_valid_r && f1_uw_r) begin
+      last_uw_interp_r <= f1_interp_r;
+      last_uw_skip_r   <= slip_seen;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_slip_r <= 1'b0;
+    end else if (f1_valid_r) begin
+      chain_slip_r <= !f1_uw_r && f1_step_ok_r && slip_seen;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       uw_filt_ok_r <= 1'b0;
-    end else if (f1_valid_r && f1_uw_r) begin
+    end else if (f1_valid_r && f1_uw_r && !uw_skip) begin
       uw_filt_ok_r <= f1_uw_ok_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (f1_valid_r && f1_uw_r && f1_uw_ok_r) begin
+    if (f1_valid_r && f1_uw_r && f1_uw_ok_r && !uw_skip) begin
       uw_filt_r <= uw_filt;
     end
   end
 
-  // phase advance between linked references
-  assign o_adv_valid = f1_valid_r && f1_step_ok_r;
+  // phase advance between linked references, except across a slip
+  assign o_adv_valid = f1_valid_r && f1_step_ok_r && !f1_slip_r;
   assign o_adv_slope = f1_step_rem_r;
+  assign o_slip      = f1_valid_r && f1_slip_r;
+  assign o_slip_id   = f1_frame_id_r;
 
   // reference table
   logic        [PHASE16_W-1:0] tab_phase_r   [REF_SLOTS];
@@ -332,7 +409,7 @@ module rdm_carrier_ref
       tab_back_ok_r <= '0;
       tab_fwd_ok_r  <= '0;
     end else if (tab_write) begin
-      tab_back_ok_r[tab_slot]     <= f1_uw_r ? f1_uw_ok_r : f1_step_ok_r;
+      tab_back_ok_r[tab_slot]     <= !f1_uw_r ? f1_step_ok_r : uw_skip ? uw_filt_ok_r : f1_uw_ok_r;
       tab_fwd_ok_r[tab_slot]      <= 1'b0;
       tab_fwd_ok_r[tab_prev_slot] <= f1_step_ok_r;
     end
@@ -342,7 +419,7 @@ module rdm_carrier_ref
     if (tab_write) begin
       tab_phase_r[tab_slot]    <= f1_phase_r;
       tab_center_r[tab_slot]   <= f1_center_r;
-      tab_back_r[tab_slot]     <= f1_uw_r ? uw_filt : f1_step_slope_r;
+      tab_back_r[tab_slot]     <= !f1_uw_r ? f1_step_slope_r : uw_skip ? uw_filt_r : uw_filt;
       tab_seq_r[tab_slot]      <= f1_seq_r;
       tab_fwd_r[tab_prev_slot] <= f1_step_slope_r;
     end
@@ -539,6 +616,17 @@ module rdm_carrier_ref
   a_uw_filt_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (f1_valid_r && f1_uw_r) |-> !(sl_valid_r[SLOPE_LAT-1] && sl_meta_r[SLOPE_LAT-1].uw));
+
+  // the filter has taken the previous unique word when the next reference is checked
+  function automatic logic uw_in_flight();
+    uw_in_flight = (r2_valid_r && r2_meta_r.uw) || (f1_valid_r && f1_uw_r);
+    for (int m = 0; m < SLOPE_LAT; m++) begin
+      uw_in_flight = uw_in_flight || (sl_valid_r[m] && sl_meta_r[m].uw);
+    end
+  endfunction
+
+  a_filter_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r1_valid_r |-> !uw_in_flight());
 
   // the step sum cannot overflow between two unique words
   a_step_sum :

@@ -41,7 +41,6 @@ module rdm_carrier_tag
   localparam int KPOS_W = UW_LEN_W;
   localparam int PIDX_W = 5;
   localparam int SYM_IDX_W = WORD_IDX_W;
-  localparam int TREE_W = Z_W + SYM_IDX_W;
   localparam logic [KPOS_W-1:0] KPOS_ONE = KPOS_W'(1'b1);
   localparam logic [KPOS_W:0] KPOS_WORD = (KPOS_W + 1)'(WORD_SYMS);
   localparam logic [POS_W-1:0] POS_WORD = POS_W'(WORD_SYMS);
@@ -186,89 +185,41 @@ module rdm_carrier_tag
   end
 
   // frame length and the start it predicts
-  localparam int QUOT_W = DATA_LEN_W - 5;
-  localparam int DIV_W = PILOT_CODE_W + 1;
-  localparam int AGE_W = 4;
-  localparam logic [AGE_W-1:0] AGE_READY = AGE_W'(QUOT_W + 1);
-  localparam logic [POS_W-1:0] HDR_LEN = POS_W'(HDR_SYMS);
-
-  logic                    sof_bank;
-  logic [       POS_W-1:0] sof_pos;
-  logic [       POS_W-1:0] frame_start_r;
-  logic [    UW_LEN_W-1:0] frame_uw_len_r;
-  logic [  DATA_LEN_W-1:0] frame_data_len_r;
-  logic                    frame_pilot_en_r;
-  logic [PILOT_CODE_W-1:0] frame_pilot_code_r;
-  logic                    frame_seen_r;
-  logic [       AGE_W-1:0] frame_age_r;
-  logic                    in_step_r;
-  logic [      QUOT_W-1:0] blocks_dividend;
-  logic [       DIV_W-1:0] blocks_divisor;
-  logic [       DIV_W-1:0] div_rem_r          [QUOT_W];
-  logic [      QUOT_W-1:0] div_quot_r         [QUOT_W];
-  logic [       POS_W-1:0] base_start_r;
-  logic [       POS_W-1:0] next_start_r;
+  logic             sof_bank;
+  logic [POS_W-1:0] sof_pos;
+  logic             sof_in_step;
+  logic             in_step_r;
 
   assign sof_bank = i_tags[sof_at].bank;
   assign sof_pos  = {pos_r[POS_W-1:SYM_IDX_W], sof_at};
 
+  rdm_carrier_tag_start u_start (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_valid),
+      .i_sof_any     (sof_any),
+      .i_sof_pos     (sof_pos),
+      .i_uw_len      (i_frame_cfg[sof_bank].uw_len),
+      .i_data_len    (i_frame_cfg[sof_bank].data_len),
+      .i_pilot_en    (i_frame_cfg[sof_bank].pilot_en),
+      .i_pilot_code  (i_frame_cfg[sof_bank].pilot_code),
+      .o_in_step     (sof_in_step),
+      .o_last_in_step(in_step_r)
+  );
+
+  // frame before the latest start, the one that a slip found at its unique word damaged
+  logic [FRAME_ID_W-1:0] last_id_r;
+  logic [FRAME_ID_W-1:0] prev_id_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_seen_r <= 1'b0;
-      frame_age_r  <= '0;
-      in_step_r    <= 1'b0;
-    end else if (i_valid && sof_any) begin
-      frame_seen_r <= 1'b1;
-      frame_age_r  <= '0;
-      in_step_r    <= frame_seen_r && frame_age_r == AGE_READY && sof_pos == next_start_r;
-    end else if (frame_age_r != AGE_READY) begin
-      frame_age_r <= frame_age_r + AGE_W'(1'b1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid && sof_any) begin
-      frame_start_r      <= sof_pos;
-      frame_uw_len_r     <= i_frame_cfg[sof_bank].uw_len;
-      frame_data_len_r   <= i_frame_cfg[sof_bank].data_len;
-      frame_pilot_en_r   <= i_frame_cfg[sof_bank].pilot_en;
-      frame_pilot_code_r <= i_frame_cfg[sof_bank].pilot_code;
-    end
-  end
-
-  // pilot blocks per frame by restoring division, one quotient bit per clock
-  // The stages read the held frame configuration rather than carrying it, so the result is
-  // only trusted once AGE_READY clocks have passed since the frame start.
-  assign blocks_dividend = QUOT_W'((frame_data_len_r - DATA_LEN_W'(1'b1)) >> 5);
-  assign blocks_divisor  = DIV_W'(frame_pilot_code_r) + DIV_W'(1'b1);
-
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < QUOT_W; b++) begin
-      logic [DIV_W:0] trial;
-      logic [QUOT_W-1:0] quot;
-      if (b == 0) begin
-        trial = (DIV_W + 1)'(blocks_dividend[QUOT_W-1]);
-        quot  = '0;
-      end else begin
-        trial = {div_rem_r[b-1], blocks_dividend[QUOT_W-1-b]};
-        quot  = div_quot_r[b-1];
+      last_id_r <= '0;
+      prev_id_r <= '0;
+    end else if (i_valid) begin
+      last_id_r <= i_tags[WORD_SYMS-1].frame_id;
+      if (sof_any) begin
+        prev_id_r <= sof_at == '0 ? last_id_r : i_tags[sof_at-SYM_IDX_W'(1'b1)].frame_id;
       end
-      if (trial >= {1'b0, blocks_divisor}) begin
-        div_rem_r[b]  <= DIV_W'(trial - {1'b0, blocks_divisor});
-        div_quot_r[b] <= quot | (QUOT_W'(1'b1) << (QUOT_W - 1 - b));
-      end else begin
-        div_rem_r[b]  <= DIV_W'(trial);
-        div_quot_r[b] <= quot;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    base_start_r <= frame_start_r + POS_W'(frame_uw_len_r) + POS_W'(frame_data_len_r) + HDR_LEN;
-    if (frame_pilot_en_r) begin
-      next_start_r <= base_start_r + POS_W'({div_quot_r[QUOT_W-1], 5'd0});
-    end else begin
-      next_start_r <= base_start_r;
     end
   end
 
@@ -360,8 +311,8 @@ module rdm_carrier_tag
   sym_t        [ WORD_PTS-1:0]                  s1_pts_r;
   sym_tag_t    [WORD_SYMS-1:0]                  s1_tags_r;
   logic        [  BEATS_W-1:0]                  s1_beats_r;
-  logic signed [      Z_W-1:0]                  s1_z_re_r     [WORD_SYMS];
-  logic signed [      Z_W-1:0]                  s1_z_im_r     [WORD_SYMS];
+  logic signed [      Z_W-1:0]                  s1_z_re_r        [WORD_SYMS];
+  logic signed [      Z_W-1:0]                  s1_z_im_r        [WORD_SYMS];
   logic        [WORD_SYMS-1:0]                  s1_block_r;
   logic        [WORD_SYMS-1:0]                  s1_uw_r;
   logic        [WORD_SYMS-1:0]                  s1_none_r;
@@ -399,22 +350,22 @@ module rdm_carrier_tag
   end
 
   always_ff @(posedge i_clk) begin
-    s1_pts_r      <= i_pts;
-    s1_tags_r     <= i_tags;
-    s1_beats_r    <= i_beats;
-    s1_block_r    <= in_uw | in_pilot;
-    s1_uw_r       <= in_uw;
-    s1_none_r     <= in_none;
-    s1_data_r     <= in_data;
-    s1_pilot_en_r <= in_pilot_en;
-    s1_uw_line_r  <= in_uw_line;
-    s1_known_r    <= in_uw | in_hdr_known;
-    s1_end_r      <= block_end;
-    s1_sof_any_r  <= sof_any;
-    s1_sof_in_step_r <= frame_seen_r && frame_age_r == AGE_READY && sof_pos == next_start_r;
-    s1_sof_at_r   <= sof_at;
-    s1_pos_r      <= pos_r;
-    s1_in_step_r  <= in_step_r;
+    s1_pts_r         <= i_pts;
+    s1_tags_r        <= i_tags;
+    s1_beats_r       <= i_beats;
+    s1_block_r       <= in_uw | in_pilot;
+    s1_uw_r          <= in_uw;
+    s1_none_r        <= in_none;
+    s1_data_r        <= in_data;
+    s1_pilot_en_r    <= in_pilot_en;
+    s1_uw_line_r     <= in_uw_line;
+    s1_known_r       <= in_uw | in_hdr_known;
+    s1_end_r         <= block_end;
+    s1_sof_any_r     <= sof_any;
+    s1_sof_in_step_r <= sof_in_step;
+    s1_sof_at_r      <= sof_at;
+    s1_pos_r         <= pos_r;
+    s1_in_step_r     <= in_step_r;
     for (int s = 0; s < WORD_SYMS; s++) begin
       s1_z_re_r[s] <= z_re[s];
       s1_z_im_r[s] <= z_im[s];
@@ -585,6 +536,8 @@ module rdm_carrier_tag
     s2_meta_r.applied      <= '0;
     s2_meta_r.base_advance <= '0;
     s2_meta_r.base_freq    <= '0;
+    s2_meta_r.frame_id     <= end_uw ? prev_id_r : s1_tags_r[end_at].frame_id;
+    s2_meta_r.interp       <= frame_interp_r;
     s2_center_offset_r     <= signed'(CENTER_W'({end_at, 1'b1}) - CENTER_W'(s1_len_r[end_at]));
   end
 
@@ -623,138 +576,26 @@ module rdm_carrier_tag
     end
   end
 
-  // distances to the previous reference and the previous unique word
-  logic [POS_W-1:0] last_center_r;
-  logic [POS_W-1:0] last_uw_center_r;
-
-  always_ff @(posedge i_clk) begin
-    if (s2_end_r) begin
-      last_center_r <= s2_meta_r.center;
-      if (s2_meta_r.uw) begin
-        last_uw_center_r <= s2_meta_r.center;
-      end
-    end
-  end
-
-  // applied phase of the references
-  logic        [APPLIED_W-1:0] last_freq_r;
-  logic        [APPLIED_W-1:0] t0_applied_r;
-  logic        [APPLIED_W-1:0] t0_freq_r;
-  logic signed [ CENTER_W-1:0] t0_center_offset_r;
-  logic signed [APPLIED_W-1:0] center_prod_r;
-  logic        [APPLIED_W-1:0] t1_applied_r;
-  logic        [         15:0] advance_high_r;
-  logic        [APPLIED_W-1:0] advance_low_r;
-
-  // block sums
-  logic signed [   TREE_W-1:0] t3_close_re_r      [4];
-  logic signed [   TREE_W-1:0] t3_close_im_r      [4];
-  logic signed [   TREE_W-1:0] t3_open_re_r       [4];
-  logic signed [   TREE_W-1:0] t3_open_im_r       [4];
-  logic signed [   TREE_W-1:0] t4_close_re_r      [2];
-  logic signed [   TREE_W-1:0] t4_close_im_r      [2];
-  logic signed [   TREE_W-1:0] t4_open_re_r       [2];
-  logic signed [   TREE_W-1:0] t4_open_im_r       [2];
-  logic signed [   TREE_W-1:0] t5_close_re_r;
-  logic signed [   TREE_W-1:0] t5_close_im_r;
-  logic signed [   TREE_W-1:0] t5_open_re_r;
-  logic signed [   TREE_W-1:0] t5_open_im_r;
-  logic        [          2:0] tree_valid_r;
-  logic        [          2:0] tree_end_r;
-  logic        [          2:0] tree_restart_r;
-  ref_meta_t                   tree_meta_r        [3];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tree_valid_r <= '0;
-      tree_end_r   <= '0;
-    end else begin
-      tree_valid_r <= {tree_valid_r[1:0], s2_valid_r};
-      tree_end_r   <= {tree_end_r[1:0], s2_end_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < 4; p++) begin
-      t3_close_re_r[p] <= TREE_W'(s2_close_re_r[2*p]) + TREE_W'(s2_close_re_r[2*p+1]);
-      t3_close_im_r[p] <= TREE_W'(s2_close_im_r[2*p]) + TREE_W'(s2_close_im_r[2*p+1]);
-      t3_open_re_r[p]  <= TREE_W'(s2_open_re_r[2*p]) + TREE_W'(s2_open_re_r[2*p+1]);
-      t3_open_im_r[p]  <= TREE_W'(s2_open_im_r[2*p]) + TREE_W'(s2_open_im_r[2*p+1]);
-    end
-    for (int p = 0; p < 2; p++) begin
-      t4_close_re_r[p] <= t3_close_re_r[2*p] + t3_close_re_r[2*p+1];
-      t4_close_im_r[p] <= t3_close_im_r[2*p] + t3_close_im_r[2*p+1];
-      t4_open_re_r[p]  <= t3_open_re_r[2*p] + t3_open_re_r[2*p+1];
-      t4_open_im_r[p]  <= t3_open_im_r[2*p] + t3_open_im_r[2*p+1];
-    end
-    t5_close_re_r               <= t4_close_re_r[0] + t4_close_re_r[1];
-    t5_close_im_r               <= t4_close_im_r[0] + t4_close_im_r[1];
-    t5_open_re_r                <= t4_open_re_r[0] + t4_open_re_r[1];
-    t5_open_im_r                <= t4_open_im_r[0] + t4_open_im_r[1];
-    tree_restart_r              <= {tree_restart_r[1:0], s2_restart_r};
-    tree_meta_r[0]              <= s2_meta_r;
-    tree_meta_r[0].distance     <= s2_meta_r.center - last_center_r;
-    tree_meta_r[0].uw_distance  <= s2_meta_r.center - last_uw_center_r;
-    tree_meta_r[1]              <= tree_meta_r[0];
-    tree_meta_r[2]              <= tree_meta_r[1];
-    tree_meta_r[0].base_freq    <= last_freq_r;
-    tree_meta_r[2].applied      <= t1_applied_r + unsigned'(center_prod_r);
-    tree_meta_r[2].base_advance <= {advance_high_r, 16'd0} + advance_low_r;
-  end
-
-  // applied phase at the block centre and advance of the base frequency over the distance
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_freq_r <= '0;
-    end else if (s2_end_r) begin
-      last_freq_r <= s2_freq_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    t0_applied_r <= applied_r;
-    t0_freq_r <= s2_freq_r;
-    t0_center_offset_r <= s2_center_offset_r;
-    center_prod_r <= signed'(t0_freq_r) * APPLIED_W'(t0_center_offset_r);
-    advance_high_r <= tree_meta_r[0].base_freq[31:16] * tree_meta_r[0].distance;
-    advance_low_r      <= APPLIED_W'(tree_meta_r[0].base_freq[15:0]) * APPLIED_W'(tree_meta_r[0].distance);
-    t1_applied_r <= t0_applied_r;
-  end
-
-  // block accumulator
-  logic signed [SUM_W-1:0] acc_re_r;
-  logic signed [SUM_W-1:0] acc_im_r;
-  logic signed [SUM_W-1:0] sum_re;
-  logic signed [SUM_W-1:0] sum_im;
-
-  assign sum_re = acc_re_r + SUM_W'(t5_close_re_r);
-  assign sum_im = acc_im_r + SUM_W'(t5_close_im_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      acc_re_r    <= '0;
-      acc_im_r    <= '0;
-      o_ref_valid <= 1'b0;
-    end else begin
-      o_ref_valid <= tree_end_r[2];
-      if (tree_valid_r[2]) begin
-        if (tree_restart_r[2]) begin
-          acc_re_r <= SUM_W'(t5_open_re_r);
-          acc_im_r <= SUM_W'(t5_open_im_r);
-        end else begin
-          acc_re_r <= acc_re_r + SUM_W'(t5_open_re_r);
-          acc_im_r <= acc_im_r + SUM_W'(t5_open_im_r);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_ref_re   <= sum_re;
-    o_ref_im   <= sum_im;
-    o_ref_meta <= tree_meta_r[2];
-  end
+  // block sums and reference metadata
+  rdm_carrier_tag_sum u_sum (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (s2_valid_r),
+      .i_end          (s2_end_r),
+      .i_restart      (s2_restart_r),
+      .i_meta         (s2_meta_r),
+      .i_close_re     (s2_close_re_r),
+      .i_close_im     (s2_close_im_r),
+      .i_open_re      (s2_open_re_r),
+      .i_open_im      (s2_open_im_r),
+      .i_center_offset(s2_center_offset_r),
+      .i_freq         (s2_freq_r),
+      .i_applied      (applied_r),
+      .o_ref_valid    (o_ref_valid),
+      .o_ref_re       (o_ref_re),
+      .o_ref_im       (o_ref_im),
+      .o_ref_meta     (o_ref_meta)
+  );
 
 `ifndef SYNTHESIS
   // at most one frame start and one block end per word

@@ -279,7 +279,7 @@ module rdm_carrier_track
 
   // frame before each unique word, so that a slip can abort it
   logic [FRAME_ID_W-1:0] last_eof_id_r;
-  logic                  eof_seen_r;
+  logic                  prev_word_eof_r;
   logic [FRAME_ID_W-1:0] prev_id_r;
   logic                  prev_ok_r;
   logic                  word_eof;
@@ -301,17 +301,17 @@ module rdm_carrier_track
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      eof_seen_r    <= 1'b0;
-      last_eof_id_r <= '0;
-      prev_ok_r     <= 1'b0;
-      prev_id_r     <= '0;
+      prev_word_eof_r <= 1'b0;
+      last_eof_id_r   <= '0;
+      prev_ok_r       <= 1'b0;
+      prev_id_r       <= '0;
     end else if (valid_r[ROT_STAGES]) begin
       // only an eof in the word before the start, or in the same word, can still be aborted;
       // after a cut or a search the frame before has left the line
-      eof_seen_r <= word_eof;
+      prev_word_eof_r <= word_eof;
       if (word_eof) last_eof_id_r <= word_eof_id;
       if (word_sof) begin
-        prev_ok_r <= word_eof | eof_seen_r;
+        prev_ok_r <= word_eof | prev_word_eof_r;
         prev_id_r <= word_eof_id;
       end
     end
@@ -481,7 +481,7 @@ module rdm_carrier_track
     logic [WORD_SYMS-1:0]     tail;
   } word_t;
 
-  word_t                   line_r        [DELAY_WORDS];
+  word_t [DELAY_WORDS-1:0] line_r;
   logic  [DELAY_WORDS-1:0] held_r;
   logic                    shift;
   word_t                   leaving;

@@ -47,8 +47,11 @@ rtl/rdm_demap_sync.sv
 rtl/rdm_carrier_recip.sv
 rtl/rdm_carrier_slope.sv
 rtl/rdm_carrier_cordic.sv
+rtl/rdm_carrier_tag_start.sv
+rtl/rdm_carrier_tag_sum.sv
 rtl/rdm_carrier_tag.sv
 rtl/rdm_carrier_ref.sv
+rtl/rdm_carrier_rotate.sv
 rtl/rdm_carrier_ff.sv
 rtl/rdm_carrier_fll_est.sv
 rtl/rdm_carrier_fll.sv

@@ -24,12 +24,18 @@ The unit is built from the following files.
    * - ``rdm_carrier_fll_est``
      - block sums, lag window, products and angle of the pull-in estimator
    * - ``rdm_carrier_ff``
-     - delay line, table read, symbol phases, scaling, rotation, output
+     - delay line, table read, frames to close, symbol phases
+   * - ``rdm_carrier_rotate``
+     - scaling, rotation, output rounding and events
    * - ``rdm_carrier_tag``
-     - tag analysis, known-symbol removal, block sums, line of each symbol
+     - tag analysis, known-symbol removal, line of each symbol
+   * - ``rdm_carrier_tag_start``
+     - frame length and whether a frame start is in step
+   * - ``rdm_carrier_tag_sum``
+     - block sums, reference distances and applied phases
    * - ``rdm_carrier_ref``
-     - vectoring CORDIC, unwrapping, slopes, unique-word slope filter, gains,
-       reference table, status
+     - vectoring CORDIC, unwrapping, slip check, slopes, unique-word slope
+       filter, gains, reference table, status
    * - ``rdm_carrier_cordic``
      - CORDIC in vectoring or rotation mode
    * - ``rdm_carrier_recip``
@@ -123,6 +129,11 @@ section.
 When ``HAS_EQ`` is 1 the tracking section takes the equalizer's words. When it
 is 0 it takes the on-time points of ``o_ff_pts`` with ``o_ff_tags`` and
 ``o_ff_beats``, and the equalizer inputs are ignored.
+
+``o_track_evt.slip`` is the tracking section's slip event or ``o_slip`` of the
+feedforward section, so a clock in which both pulse counts one slip. The
+feedforward section takes ``i_slip_en`` and ``i_slip_limit`` from
+``track_cfg.enable`` and ``track_cfg.slip_limit``.
 
 The latency from ``i_valid`` to ``o_ff_valid`` is the feedforward section's
 (fixed in words, below). The latency from the tracking section's input to
@@ -397,6 +408,11 @@ Ports
      - in
      - 1 bit
      - pilot interpolation allowed, from the loop
+   * - ``i_slip_en``, ``i_slip_limit``
+     - in
+     - 1 bit, 16 bits
+     - slip check enabled (``track_cfg.enable`` in ``rdm_carrier``) and its
+       limit (``track_cfg.slip_limit``)
    * - ``o_valid``
      - out
      - 1 bit
@@ -424,8 +440,12 @@ Ports
    * - ``o_adv_valid``, ``o_adv_slope``
      - out
      - 1 bit, 32-bit signed
-     - step slope ``s_g`` of every linked reference, in the clock of its table
-       write
+     - step slope ``s_g`` of every linked reference that is not a slip, in
+       the clock of its table write
+   * - ``o_slip``
+     - out
+     - 1 bit
+     - a reference found a cycle slip, in the clock of its table write
 
 Delay and latency
 ~~~~~~~~~~~~~~~~~
@@ -651,7 +671,17 @@ When the filter is empty, ``f_g = w'_g``. Either way ``f_g`` then replaces
 ``f``. A unique-word reference whose ``w_g`` is not valid empties the filter,
 and so does reset. Pilot references leave it unchanged. A step of the carrier
 frequency settles in the unique-word slope with a time constant of about 8
-frames. Only chained unique words enter the filter, so the unique words of
+frames.
+
+The filter restarts, that is ``f_g = w'_g`` as for an empty filter, at the
+unique-word reference of a frame with interpolation when the previous
+unique-word reference belonged to a frame without it (the first unique-word
+reference after reset counts as following such a frame). The slopes taken in
+the pull-in stage may have wrapped while the loop frequency was still far from
+the carrier, and a filter that carried them into the tracking stage would need
+many frames to forget them. The frame of a unique-word reference is the one
+that its own ``sof`` starts, with the interpolation choice latched there (Line
+of each symbol). Slips change these rules (Cycle slips). Only chained unique words enter the filter, so the unique words of
 frames that the synchronizer started at false search peaks before lock never
 reach it, while a frame dropped in lock for its header keeps the chain and the
 filter state.
@@ -662,6 +692,59 @@ reference is ``s'_g`` and of a unique-word reference ``f_g``, valid when
 ``w_g`` is valid. The forward slope
 of entry ``g - 1`` is ``s'_g``, written when reference ``g`` is formed. Writing
 entry ``g`` clears its forward valid bit. The valid bits reset to 0.
+
+Cycle slips
+~~~~~~~~~~~
+
+A step of the carrier phase between two references is absorbed by the second
+one, because every reference anchors its own line. The symbols between them
+are then derotated along a line that does not follow the step, and at the next
+reference the step has disappeared from the phase that the tracking section
+sees. The section therefore checks every reference ``g`` against the step that
+the filtered unique-word slope predicts,
+
+``e_g = (d_g - floor((((f - b_g) L_g) mod 2^32) / 2^16)) mod 2^16`` read as
+signed,
+
+with ``f`` the filtered slope before reference ``g`` and ``d_g``, ``b_g`` and
+``L_g`` as in the unwrapping. The check is made when ``g`` is linked, the
+filter is not empty, the last unique-word reference before ``g`` belongs to a
+frame with interpolation, ``i_slip_en`` and ``ff_enable`` are 1 and the
+frequency loop is in its tracking stage (``i_interp_en`` is 1). These and
+``f`` are sampled 23 clocks after the word that ends the block is on the
+inputs, and ``i_slip_limit`` 26 clocks after it. In the pull-in stage the
+residual frequency can exceed the wrap rule, so no check is made there, and
+the check waits until the filter has restarted in the tracking stage (Slopes),
+so the unique word of the first frame with interpolation is not checked.
+
+Reference ``g`` is a slip when ``|e_g| > i_slip_limit``. Then
+
+- ``o_slip`` pulses in the clock of its table write (``REF_LAT`` after the
+  word that ends the block),
+- ``o_adv_valid`` stays low for it, so the loop takes no estimate across the
+  step,
+- a unique-word reference that is a slip, or that follows a slip at a pilot
+  reference since the last unique word with no unlinked reference after that
+  slip, leaves the slope filter unchanged, and its backward slope is the
+  filter before it (valid when the filter was not empty), unless the filter
+  restarts at it as above or the previous unique-word reference was such a
+  reference too, in which case the filter restarts with ``w'_g`` (when
+  ``w_g`` is valid, and is emptied otherwise), because two in a row point at
+  the filter and not at the channel, and
+- the frame that holds the symbols between reference ``g - 1`` and ``g`` is
+  closed: its ``eof`` symbol leaves the section with ``aborted`` set.
+
+The frame to close is identified by its ``frame_id`` tag. For a pilot
+reference it is the frame of the symbol that ends the block. For a unique-word
+reference it is the frame of the symbol just before the ``sof`` of that unique
+word's frame (the last symbol of the previous word when the ``sof`` is in lane
+0). A pending close for an id is dropped when a word holding a ``sof`` with the
+same id enters the delay line, 2 clocks after its inputs, so a frame that never
+shows an ``eof`` does not close a later frame. This needs fewer than 16 frames
+inside the section at once, which holds because a frame is at least 113
+symbols long. The ``eof`` always leaves after the check, because it waits
+``DELAY_WORDS`` words in the line and lies at most 9 words before the end of the
+next unique word.
 
 Line of each symbol
 ~~~~~~~~~~~~~~~~~~~
@@ -676,7 +759,7 @@ ending symbol itself does not count):
    * - field
      - entry
      - slope
-   * - ``FLD_UW``, ``FLD_PILOT``
+   * - ``FLD_UW``, and ``FLD_PILOT`` of a frame with interpolation
      - ``b`` (the reference its block forms)
      - backward
    * - ``FLD_HDR``
@@ -759,6 +842,12 @@ the largest value gives the largest magnitude that the 16-bit rails hold. A symb
 word reads the table. ``amp_target`` is sampled 22 clocks after the word that
 ends the block is on the inputs, when the reference angle leaves the CORDIC.
 
+In the gateway build the equalizer sets the level, and software runs with
+``amp_enable`` 0 (equalizer chapter, Register settings). Under intersymbol
+interference the unique word and the pilot blocks measure different
+amplitudes, so the gain would step at every reference block and the equalizer
+would have to adapt again after each step.
+
 The status amplitude is ``A`` in point units. With ``r2``, ``n`` the reciprocal
 of ``len`` and ``m``, ``n`` of ``M``: ``a1 = (m r2) >> 14``,
 ``a2 = (a1 28141) >> 16`` (28141 is ``2^16 / (K sqrt(2))``), then ``A = a2``
@@ -803,7 +892,9 @@ at the densest pilot spacing over 160 words, plus the pipeline). Tags are not
 checked for consistency. A block that is cut short by a ``FLD_NONE`` gap and
 later completed is not detected. Reset clears the word counter, so no word of
 the delay line leaves after a reset until ``DELAY_WORDS`` new words have
-arrived, and inputs are ignored while ``i_rst_n`` is low.
+arrived, and inputs are ignored while ``i_rst_n`` is low. Reset also clears
+the pending frame closes of the slip check and the two flags that the filter
+restart rules keep.
 
 The applied phase treats the derotator frequency as constant over each word
 and over each reference block (the frequency of its ending word). A frequency
@@ -827,8 +918,10 @@ point: a bit-exact model of the arithmetic above, which must match exactly,
 and a double-precision model of the same rules without the fixed-point
 rounding, which must agree within 6 + 0.002 of the magnitude in LSBs. The
 bench also checks the output clock of every word against
-``t(n + DELAY_WORDS) + OUT_LAT``, the tags and beats, the ``ref_miss`` and
-saturation counts and the final status. It measures the phase error of the
+``t(n + DELAY_WORDS) + OUT_LAT``, the tags and beats (with the ``aborted``
+tag that each slip of the bit-exact model puts on a frame end), the
+``ref_miss``, saturation and slip counts and the final status. The slip check
+is off (``i_slip_en`` low) except in the slip runs. It measures the phase error of the
 data symbols of the last segment of chosen frames against the transmitted
 symbols, with limits of four standard deviations of the segment mean predicted
 from the noise, the shortest reference block and the segment length (doubled
@@ -874,6 +967,12 @@ run says otherwise.
    * - ``interp_switch``
      - ``i_interp_en`` changed in mid-frame and frames from both banks, so
        each frame must keep the value latched at its ``sof``
+   * - ``slip``
+     - unique word 32, N 700, P 128, a quarter turn of the carrier between two
+       pilot blocks of frame 2, slip check on with ``i_slip_limit`` 4,096
+   * - ``slip_no_pilots``
+     - unique word 32, N 1,500, no pilots, an eighth of a turn back in the
+       data of frame 2, found at the unique word of frame 3
    * - ``wrapper``
      - both builds of ``rdm_carrier``, 70% valid words, the loop's enable per
        frame 0, 0, 1, 1, 0, 1, 1, 1 (pull-in with the first frame not in step,

@@ -180,6 +180,17 @@ pulses with that word's ``o_valid``. No frame is aborted when the unique word do
 it has then left the line. Frames that were dropped by the synchronizer (``FLD_DROP``)
 can carry the flag too, which changes nothing downstream.
 
+A step of the channel phase between two references of the feedforward section
+is absorbed by the second reference, so it reaches this section only as the
+error of the symbols between them and not at the next unique word. Such a step
+is found and counted by the feedforward section (carrier recovery chapter,
+Cycle slips), which closes the damaged frame with the ``aborted`` tag before
+the words arrive here. This section passes that tag on unchanged. The check
+above finds the slips of this loop itself, for example a walk of the
+decision-directed loop to a neighbouring point of the constellation. Both
+kinds count in ``o_track_evt.slip`` of ``rdm_carrier``, while ``o_evt.slip``
+of this section reports its own only.
+
 Delay line and output
 ---------------------
 
@@ -243,5 +254,7 @@ dropout, ``enable`` low and ``hold`` for one frame. A second instance with
 ``HAS_APSK`` 0 must match the first exactly in the QPSK and 8PSK cases. It also checks a
 stand-alone ``rdm_slicer`` on random symbols, modulations and ring ratios
 against the slicer rules at exactly ``SLICER_LAT`` clocks. The unit's
-``runs`` file lists the cases (``make test``). The loop bandwidth was not
-measured.
+``runs`` file lists the cases (``make test``). A run that has not ended after
+``+max_cycles`` clocks (100,000 unless given, about 20 times the longest run) stops
+with a watchdog error.
+The loop bandwidth was not measured.

@@ -6,8 +6,11 @@ rtl/rdm_ram_1p.sv
 rtl/rdm_carrier_recip.sv
 rtl/rdm_carrier_slope.sv
 rtl/rdm_carrier_cordic.sv
+rtl/rdm_carrier_tag_start.sv
+rtl/rdm_carrier_tag_sum.sv
 rtl/rdm_carrier_tag.sv
 rtl/rdm_carrier_ref.sv
+rtl/rdm_carrier_rotate.sv
 rtl/rdm_carrier_ff.sv
 rtl/rdm_carrier_fll_est.sv
 rtl/rdm_carrier_fll.sv

@@ -86,6 +86,7 @@ module tb_carrier;
   logic          [    BEATS_W-1:0] gw_beats;
   carrier_stat_t                   gw_stat;
   carrier_evt_t                    gw_evt;
+  logic          [            1:0] ff_slip;
   logic                            tm_valid;
   sym_t          [TM_WORD_PTS-1:0] tm_pts;
   sym_tag_t      [  WORD_SYMS-1:0] tm_tags;
@@ -107,6 +108,8 @@ module tb_carrier;
       .i_tags       (in_tags),
       .i_beats      (in_beats),
       .i_interp_en  (interp_en),
+      .i_slip_en    (slip_en),
+      .i_slip_limit (16'(slip_limit)),
       .o_valid      (gw_valid),
       .o_pts        (gw_pts),
       .o_tags       (gw_tags),
@@ -121,7 +124,8 @@ module tb_carrier;
       .o_sof_in_step(),
       .o_sof_at     (),
       .o_adv_valid  (),
-      .o_adv_slope  ()
+      .o_adv_slope  (),
+      .o_slip       (ff_slip[0])
   );
 
   rdm_carrier_ff #(
@@ -138,6 +142,8 @@ module tb_carrier;
       .i_tags       (in_tags),
       .i_beats      (in_beats),
       .i_interp_en  (interp_en),
+      .i_slip_en    (slip_en),
+      .i_slip_limit (16'(slip_limit)),
       .o_valid      (tm_valid),
       .o_pts        (tm_pts),
       .o_tags       (tm_tags),
@@ -152,7 +158,8 @@ module tb_carrier;
       .o_sof_in_step(),
       .o_sof_at     (),
       .o_adv_valid  (),
-      .o_adv_slope  ()
+      .o_adv_slope  (),
+      .o_slip       (ff_slip[1])
   );
 
   // seeded generator
@@ -301,6 +308,10 @@ module tb_carrier;
   // channel
   real phase0;
   real freq;
+  int slip_at;
+  real slip_turn;
+  bit slip_en;
+  int slip_limit;
   real amplitude;
   real noise_sigma;
   int rx_re[$];
@@ -325,6 +336,7 @@ module tb_carrier;
       real mi;
       real thm;
       th = 2.0 * PI * (phase0 + freq * k - real'(applied_at(2 * k)) / 4294967296.0);
+      if (slip_at >= 0 && k >= slip_at) th += 2.0 * PI * slip_turn;
       rx_re.push_back(
           quantize(
           amplitude * (tx_re[k] * $cos(th) - tx_im[k] * $sin(th)) + noise_sigma * rng_gauss()));
@@ -334,6 +346,7 @@ module tb_carrier;
       mr  = 0.5 * (tx_re[k] + tx_re[(k+1)%n]);
       mi  = 0.5 * (tx_im[k] + tx_im[(k+1)%n]);
       thm = 2.0 * PI * (phase0 + freq * (k + 0.5) - real'(applied_at(2 * k + 1)) / 4294967296.0);
+      if (slip_at >= 0 && k >= slip_at) thm += 2.0 * PI * slip_turn;
       rxm_re.push_back(quantize(
                        amplitude * (mr * $cos(thm) - mi * $sin(thm)) + noise_sigma * rng_gauss()));
       rxm_im.push_back(quantize(
@@ -413,6 +426,33 @@ module tb_carrier;
            && (sym_field[k] == FLD_DATA || sym_field[k] == FLD_DROP || sym_field[k] == FLD_PILOT);
   endfunction
 
+  // slips found by the models, and the frame ends expected with the aborted tag
+  int model_slips;
+  int exact_slips;
+  bit exp_aborted[$];
+
+  function automatic bit frame_interp_at(int start);
+    return word_interp[start/WORD_SYMS];
+  endfunction
+
+  function automatic bit slip_on();
+    return slip_en && ff_enable && !uw_line;
+  endfunction
+
+  function automatic void expect_abort(int k, bit uw, int start);
+    int e;
+    int fid;
+    e = -1;
+    if (uw) begin
+      fid = sym_fid[start-1];
+      for (int i = start - 1; i >= 0 && e < 0; i--) if (sym_eof[i]) e = i;
+    end else begin
+      fid = sym_fid[k];
+      for (int i = k + 1; i < sym_eof.size() && e < 0; i++) if (sym_eof[i]) e = i;
+    end
+    if (e >= 0 && sym_fid[e] == fid) exp_aborted[e] = 1'b1;
+  endfunction
+
   function automatic void run_model(bit ff_enable, bit amp_enable, int amp_target);
     real base_freq = 0.0;
     int n;
@@ -441,6 +481,11 @@ module tb_carrier;
     real last_gain;
     real filt;
     bit filt_ok;
+    bit chain_slip;
+    bit slip;
+    bit last_uw_interp;
+    bit last_uw_skip;
+    bit reload;
 
     int last_start;
     int last_length;
@@ -454,6 +499,9 @@ module tb_carrier;
     n              = sym_field.size();
     filt           = 0.0;
     filt_ok        = 1'b0;
+    chain_slip     = 1'b0;
+    last_uw_interp = 1'b0;
+    last_uw_skip   = 1'b0;
     acc_re         = 0;
     acc_im         = 0;
     kpos           = 0;
@@ -556,28 +604,60 @@ module tb_carrier;
           s = d / (center - ref_center[count-1]) + base_freq;
           ref_fwd[count-1] = s;
           ref_fwd_ok[count-1] = 1'b1;
+          // a step that the filtered unique-word slope does not predict is a slip
+          begin
+            real e;
+            e = wrap_cycle(d - (filt - base_freq) * (center - ref_center[count-1]));
+            slip = slip_on() && filt_ok && last_uw_interp
+                   && (e > slip_limit / 65536.0 || -e > slip_limit / 65536.0);
+          end
+          if (slip) model_slips++;
           if (sym_field[k] == FLD_UW) begin
-            if (uw_chain && in_step) begin
-              real w;
-              w = (step_sum + d) / (center - last_uw_center) + base_freq;
-              filt = filt_ok ? filt + (w - filt) / 8.0 : w;
+            reload = (frame_interp_at(last_start) && !last_uw_interp)
+                     || ((slip || chain_slip) && last_uw_skip);
+            last_uw_interp = frame_interp_at(last_start);
+            last_uw_skip = slip || chain_slip;
+            if ((slip || chain_slip) && !reload) begin
+              ref_back.push_back(filt_ok ? filt : 0.0);
+              ref_back_ok.push_back(filt_ok);
+            end else begin
+              if (uw_chain && in_step) begin
+                real w;
+                w = (step_sum + d) / (center - last_uw_center) + base_freq;
+                filt = filt_ok && !reload ? filt + (w - filt) / 8.0 : w;
+              end
+              filt_ok = uw_chain && in_step;
+              ref_back.push_back(filt_ok ? filt : 0.0);
+              ref_back_ok.push_back(filt_ok);
             end
-            filt_ok = uw_chain && in_step;
-            ref_back.push_back(filt_ok ? filt : 0.0);
-            ref_back_ok.push_back(filt_ok);
+            chain_slip = 1'b0;
             step_sum = 0.0;
             uw_chain = 1'b1;
           end else begin
             ref_back.push_back(s);
             ref_back_ok.push_back(1'b1);
+            chain_slip = chain_slip || slip;
             step_sum += d;
           end
         end else begin
-          ref_back.push_back(0.0);
-          ref_back_ok.push_back(1'b0);
+          // a unique word after a gap empties the filter, unless a slip since the last one
+          // keeps it
+          reload = (frame_interp_at(last_start) && !last_uw_interp) || (chain_slip && last_uw_skip);
+          if (sym_field[k] == FLD_UW && chain_slip && !reload) begin
+            ref_back.push_back(filt_ok ? filt : 0.0);
+            ref_back_ok.push_back(filt_ok);
+          end else begin
+            ref_back.push_back(0.0);
+            ref_back_ok.push_back(1'b0);
+            if (sym_field[k] == FLD_UW) filt_ok = 1'b0;
+          end
           step_sum = 0.0;
+          if (sym_field[k] == FLD_UW) begin
+            last_uw_interp = frame_interp_at(last_start);
+            last_uw_skip = chain_slip;
+          end
+          chain_slip = 1'b0;
           uw_chain = sym_field[k] == FLD_UW;
-          if (sym_field[k] == FLD_UW) filt_ok = 1'b0;
         end
         if (sym_field[k] == FLD_UW) last_uw_center = center;
         if (sym_field[k] == FLD_UW) last_uw_ref = count;
@@ -828,6 +908,10 @@ module tb_carrier;
     longint exact_filt;
     bit     exact_filt_ok;
     longint base_freq;
+    bit     chain_slip;
+    bit     last_uw_interp;
+    bit     last_uw_skip;
+    bit     reload;
 
     int     last_start;
     int     last_length;
@@ -841,6 +925,9 @@ module tb_carrier;
     n             = sym_field.size();
     exact_filt    = 0;
     exact_filt_ok = 1'b0;
+    chain_slip    = 1'b0;
+    last_uw_interp = 1'b0;
+    last_uw_skip  = 1'b0;
     acc_re        = 0;
     acc_im        = 0;
     kpos          = 0;
@@ -924,6 +1011,7 @@ module tb_carrier;
         longint distance;
         longint z;
         longint advance;
+        bit     slip;
         vectoring(acc_re, acc_im, z, mag);
         // z back to 18 bits, then the applied phase at the centre added before the rounding
         z        = exact_raw_angle;
@@ -941,23 +1029,42 @@ module tb_carrier;
           ref_fwd[count-1]    = wrap_signed(slope(step, distance) + base_freq, 32);
           ref_fwd_ok[count-1] = 1'b1;
         end
+        slip = 1'b0;
+        if (slip_on() && linked && exact_filt_ok && last_uw_interp) begin
+          longint pred;
+          pred = ((((exact_filt - base_freq) * distance) & 32'hffffffff) >> 16);
+          pred = wrap_signed(step - pred, 16);
+          slip = pred > slip_limit || -pred > slip_limit;
+        end
+        if (slip) begin
+          exact_slips++;
+          expect_abort(k, sym_field[k] == FLD_UW, last_start);
+        end
         if (sym_field[k] == FLD_UW) begin
           longint w;
           w = slope(step_sum + step, (center - last_uw_center) & 16'hffff);
-          if (linked && uw_chain && in_step) begin
-            exact_filt = exact_filt_ok ?
-                wrap_signed(exact_filt + (wrap_signed(w + base_freq - exact_filt, 32) >>> 3), 32) :
-                wrap_signed(w + base_freq, 32);
+          reload = (frame_interp_at(last_start) && !last_uw_interp)
+                   || ((slip || chain_slip) && last_uw_skip);
+          last_uw_interp = frame_interp_at(last_start);
+          last_uw_skip = slip || chain_slip;
+          if (!(slip || chain_slip) || reload) begin
+            if (linked && uw_chain && in_step) begin
+              exact_filt = exact_filt_ok && !reload ?
+                  wrap_signed(exact_filt + (wrap_signed(w + base_freq - exact_filt, 32) >>> 3), 32) :
+                  wrap_signed(w + base_freq, 32);
+            end
+            exact_filt_ok = linked && uw_chain && in_step;
           end
-          exact_filt_ok = linked && uw_chain && in_step;
           ref_back.push_back(exact_filt);
           ref_back_ok.push_back(exact_filt_ok);
+          chain_slip = 1'b0;
           step_sum = 0;
           uw_chain = 1'b1;
           last_uw_center = center;
         end else begin
           ref_back.push_back(ref_fwd[count-1]);
           ref_back_ok.push_back(linked);
+          chain_slip = linked && (chain_slip || slip);
           if (linked) begin
             step_sum += step;
           end else begin
@@ -1132,6 +1239,7 @@ module tb_carrier;
   endfunction
 
   // phase error of the data symbols against the channel
+  int slip_count[2];
   real seg_err_sum[$];
   real seg_err_sq[$];
   int seg_err_count[$];
@@ -1144,6 +1252,8 @@ module tb_carrier;
     if (i_rst_n && checking) begin
       sat_count[0] += int'(gw_evt.rot_sat);
       sat_count[1] += int'(tm_evt.rot_sat);
+      slip_count[0] += int'(ff_slip[0]);
+      slip_count[1] += int'(ff_slip[1]);
     end
     if (i_rst_n && checking && gw_valid) begin
       int w;
@@ -1161,7 +1271,7 @@ module tb_carrier;
         int k;
         k = w * WORD_SYMS + s;
         if (gw_tags[s].field != sym_field[k] || gw_tags[s].sof != sym_sof[k]
-            || gw_tags[s].eof != sym_eof[k]) begin
+            || gw_tags[s].eof != sym_eof[k] || gw_tags[s].aborted != exp_aborted[k]) begin
           errors++;
           $error("gateway word %0d symbol %0d tag mismatch", w, s);
         end
@@ -1558,6 +1668,10 @@ module tb_carrier;
     demap_cfg.ring1      = 16'h2900;
     demap_cfg.ring2      = 16'h4500;
     wrap_clear_word      = -1;
+    slip_at              = -1;
+    slip_turn            = 0.0;
+    slip_en              = 1'b0;
+    slip_limit           = 4096;
     case (scenario)
       "pilots": begin
         frame_cfg[0]  = make_cfg(32, 700, 1'b1, 3);
@@ -1599,6 +1713,30 @@ module tb_carrier;
         for (int f = 0; f < 4; f++)
         frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
         check_frames = '{1, 2};
+      end
+      "slip": begin
+        // a quarter turn between two pilot blocks of frame 2
+        frame_cfg[0]  = make_cfg(32, 700, 1'b1, 3);
+        frame_cfg[1]  = frame_cfg[0];
+        freq          = 2.0e-4;
+        valid_percent = 70;
+        slip_en       = 1'b1;
+        slip_turn     = 0.25;
+        for (int f = 0; f < 5; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        check_frames = '{3, 4};
+      end
+      "slip_no_pilots": begin
+        // an eighth of a turn back in the data of frame 2, found at the next unique word
+        frame_cfg[0]  = make_cfg(32, 1500, 1'b0, 0);
+        frame_cfg[1]  = frame_cfg[0];
+        freq          = 4.0e-5;
+        noise_sigma   = 600.0;
+        slip_en       = 1'b1;
+        slip_turn     = -0.125;
+        for (int f = 0; f < 5; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        check_frames = '{3, 4};
       end
       "no_pilots": begin
         frame_cfg[0]  = make_cfg(32, 1500, 1'b0, 0);
@@ -1822,6 +1960,8 @@ module tb_carrier;
     end
     build_applied();
     in_sym_step = STEP_W'(step_top << 16);
+    if (slip_turn != 0.0) slip_at = frame_start[2] + 32 + HDR_SYMS + 200;
+    foreach (sym_field[k]) exp_aborted.push_back(1'b0);
     run_channel();
     run_model(ff_enable, amp_enable, amp_target);
     run_exact(ff_enable, amp_enable, amp_target);
@@ -1924,6 +2064,13 @@ module tb_carrier;
         errors++;
         $error("frame %0d last segment phase error above limit", check_frames[i]);
       end
+    end
+    $display("slips: %0d and %0d, bit-exact model %0d, double-precision model %0d", slip_count[0],
+             slip_count[1], exact_slips, model_slips);
+    if (slip_count[0] != exact_slips || slip_count[1] != exact_slips || model_slips != exact_slips
+        || (slip_turn != 0.0 && exact_slips == 0)) begin
+      errors++;
+      $error("slip count mismatch");
     end
     if (wrapper_run) begin
       $display("wrappers: %0d and %0d feedforward words, %0d tracking words, %0d frame starts",

@@ -362,11 +362,13 @@ module tb_track;
   int     lost_frame      [int];
 
   longint cycle = 0;
+  longint max_cycles = 100000;
   bit     uw_end          [longint];
   real    in_chan         [WORD_SYMS];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (cycle > max_cycles) $fatal(1, "watchdog: no end after %0d cycles", max_cycles);
     if (in_valid) begin
       for (int s = 0; s < WORD_SYMS - 1; s++) begin
         if (in_tags[s].field == FLD_UW && in_tags[s+1].field == FLD_HDR) uw_end[cycle] = 1;
@@ -638,6 +640,7 @@ module tb_track;
     void'($value$plusargs("off_frame=%d", off_frame));
     void'($value$plusargs("hold_frame=%d", hold_frame));
     void'($value$plusargs("expect_slip=%d", expect_slip));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("phase_tol=%d", phase_tol));
     void'($urandom(seed));
     sigma = 4096.0 / $sqrt(2.0 * $pow(10.0, snr_db / 10.0));
@@ -760,6 +763,7 @@ module tb_track;
     $display("words %0d slips %0d aborts %0d phase %0d freq %0d uw_error %0d slicer checks %0d",
              words_out, slips, slip_aborts, phase, int'(stat.freq), int'(stat.uw_error),
              slices_checked);
+    $display("%0d cycles", cycle);
     $display("TEST PASSED");
     $finish;
   end
