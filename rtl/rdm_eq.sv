@@ -109,17 +109,16 @@ module rdm_eq
   end
 
   // control
-  logic [            15:0] radius;
-  logic [             3:0] cma_shift;
-  logic [             3:0] dd_shift;
-  logic [EQ_TAP_SEL_W-1:0] tap_sel;
-  logic                    frozen;
-  logic                    dd;
-  logic                    adapt;
-  logic                    load;
-  logic                    restart_evt;
-  logic                    uw_restart_evt;
-  logic                    uw_fail;
+  logic [15:0] radius;
+  logic [ 3:0] cma_shift;
+  logic [ 3:0] dd_shift;
+  logic        frozen;
+  logic        dd;
+  logic        write_ok;
+  logic        load;
+  logic        restart_evt;
+  logic        uw_restart_evt;
+  logic        uw_fail;
 
   rdm_eq_ctrl u_ctrl (
       .i_clk           (i_clk),
@@ -132,13 +131,13 @@ module rdm_eq
       .i_mer_err       (i_mer_err),
       .i_mer_done      (i_mer_done),
       .i_uw_fail       (uw_fail),
+      .i_filtered      (filter_valid_r),
       .o_radius        (radius),
       .o_cma_shift     (cma_shift),
       .o_dd_shift      (dd_shift),
-      .o_tap_sel       (tap_sel),
       .o_frozen        (frozen),
       .o_dd            (dd),
-      .o_adapt         (adapt),
+      .o_write_ok      (write_ok),
       .o_load          (load),
       .o_restart       (restart_evt),
       .o_uw_restart    (uw_restart_evt)
@@ -199,15 +198,16 @@ module rdm_eq
   rdm_eq_update u_update (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_filtered (filter_valid_r),
       .i_window   (window),
       .i_valid    (err_valid),
       .i_err      (err),
       .i_dd       (err_dd),
       .i_cma_shift(cma_shift),
       .i_dd_shift (dd_shift),
-      .i_adapt    (adapt),
+      .i_write_ok (write_ok),
       .i_load     (load),
-      .i_tap_sel  (tap_sel),
+      .i_tap_sel  (i_cfg.tap_sel),
       .o_taps     (taps),
       .o_tap      (tap_readback),
       .o_sat      (tap_sat)
@@ -221,7 +221,7 @@ module rdm_eq
       .i_syms     (out_syms),
       .i_tags     (tags_r[TAG_STAGES-1]),
       .i_frame_cfg(i_frame_cfg),
-      .i_enable   (dd && adapt),
+      .i_enable   (dd && write_ok),
       .o_fail     (uw_fail)
   );
 
@@ -233,30 +233,39 @@ module rdm_eq
   assign unused_inputs = ^{i_demap_cfg, i_dropout.start};
 
   // events and status
-  eq_evt_t  evt_r;
-  eq_stat_t stat_r;
+  eq_evt_t evt_r;
+  logic    dd_r;
+  logic    adapting_r;
+  logic    frozen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      evt_r  <= '0;
-      stat_r <= '0;
+      evt_r      <= '0;
+      dd_r       <= 1'b0;
+      adapting_r <= 1'b0;
+      frozen_r   <= 1'b0;
     end else begin
       evt_r.restart    <= restart_evt;
       evt_r.uw_restart <= uw_restart_evt;
       evt_r.acc_sat    <= EVT_W'(filter_sat) + error_sat;
       evt_r.tap_sat    <= tap_sat;
-      stat_r.dd        <= dd;
-      stat_r.adapting  <= adapt;
-      stat_r.frozen    <= frozen;
-      stat_r.tap       <= tap_readback;
+      dd_r             <= dd;
+      adapting_r       <= write_ok;
+      frozen_r         <= frozen;
     end
+  end
+
+  always_comb begin
+    o_stat.dd       = dd_r;
+    o_stat.adapting = adapting_r;
+    o_stat.frozen   = frozen_r;
+    o_stat.tap      = tap_readback;
   end
 
   assign o_valid = out_valid;
   assign o_syms  = out_syms;
   assign o_tags  = tags_r[TAG_STAGES-1];
   assign o_beats = beats_r[TAG_STAGES-1];
-  assign o_stat  = stat_r;
   assign o_evt   = evt_r;
 
 `ifndef SYNTHESIS

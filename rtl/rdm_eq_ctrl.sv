@@ -2,30 +2,31 @@ module rdm_eq_ctrl
   import rdm_pkg::*;
   import rdm_eq_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  eq_cfg_t                    i_cfg,
-    input  logic                       i_timing_lock,
-    input  logic                       i_frame_lock,
-    input  logic                       i_dropout_active,
-    input  logic    [       CNT_W-1:0] i_mer_sig,
-    input  logic    [       CNT_W-1:0] i_mer_err,
-    input  logic                       i_mer_done,
-    input  logic                       i_uw_fail,
-    output logic    [            15:0] o_radius,
-    output logic    [             3:0] o_cma_shift,
-    output logic    [             3:0] o_dd_shift,
-    output logic    [EQ_TAP_SEL_W-1:0] o_tap_sel,
-    output logic                       o_frozen,
-    output logic                       o_dd,
-    output logic                       o_adapt,
-    output logic                       o_load,
-    output logic                       o_restart,
-    output logic                       o_uw_restart
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  eq_cfg_t             i_cfg,
+    input  logic                i_timing_lock,
+    input  logic                i_frame_lock,
+    input  logic                i_dropout_active,
+    input  logic    [CNT_W-1:0] i_mer_sig,
+    input  logic    [CNT_W-1:0] i_mer_err,
+    input  logic                i_mer_done,
+    input  logic                i_uw_fail,
+    input  logic                i_filtered,
+    output logic    [     15:0] o_radius,
+    output logic    [      3:0] o_cma_shift,
+    output logic    [      3:0] o_dd_shift,
+    output logic                o_frozen,
+    output logic                o_dd,
+    output logic                o_write_ok,
+    output logic                o_load,
+    output logic                o_restart,
+    output logic                o_uw_restart
 );
 
   localparam int SHIFTED_W = CNT_W + 64;
-  localparam int HOLD_W = $clog2(WRITE_HOLD + 1);
+  localparam int FRESH_W = $clog2(DLMS_WORDS);
+  localparam logic [FRESH_W-1:0] FRESH_FULL = FRESH_W'(DLMS_WORDS - 1);
 
   // registered control inputs
   eq_cfg_t cfg_r;
@@ -62,16 +63,16 @@ module rdm_eq_ctrl
   assign restart_req = (cfg_r.restart && !restart_prev_r) || (timing_prev_r && !timing_r)
       || (frame_prev_r && !frame_r) || i_uw_fail;
 
-  // write block after a restart
-  // gradients in flight were formed with the old taps, so writes wait until the
-  // last word that read them has passed the accumulators
-  logic [HOLD_W-1:0] hold_r;
+  // words filtered after the last restart
+  // the write made when a word is filtered belongs to the word filtered 21 words earlier, so it
+  // is kept only when that word too came after the restart and read the new taps
+  logic [FRESH_W-1:0] fresh_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart_req) begin
-      hold_r <= HOLD_W'(WRITE_HOLD);
-    end else if (hold_r != '0) begin
-      hold_r <= hold_r - 1'b1;
+      fresh_r <= '0;
+    end else if (i_filtered && fresh_r != FRESH_FULL) begin
+      fresh_r <= fresh_r + 1'b1;
     end
   end
 
@@ -103,21 +104,27 @@ module rdm_eq_ctrl
     end
   end
 
+  // the tap select reaches the readback from the port
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_tap_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_tap_sel = ^cfg_r.tap_sel;
+
   assign o_radius = cfg_r.cma_radius;
   assign o_cma_shift = cfg_r.cma_shift;
   assign o_dd_shift = cfg_r.dd_shift;
-  assign o_tap_sel = cfg_r.tap_sel;
   assign o_frozen = cfg_r.freeze;
   assign o_dd = cfg_r.mode == EQ_DD || (cfg_r.mode == EQ_AUTO && dd_flag_r);
-  assign o_adapt = timing_r && frame_r && !dropout_r && !cfg_r.freeze && cfg_r.mode != EQ_OFF
-      && hold_r == '0;
+  assign o_write_ok = timing_r && frame_r && !dropout_r && !cfg_r.freeze && cfg_r.mode != EQ_OFF
+      && fresh_r == FRESH_FULL && !restart_req;
   assign o_load = restart_req || cfg_r.mode == EQ_OFF;
   assign o_restart = restart_req;
   assign o_uw_restart = i_uw_fail;
 
 `ifndef SYNTHESIS
-  a_hold_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(hold_r) <= WRITE_HOLD);
+  a_no_write_after_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_req |=> !o_write_ok);
   a_uw_is_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_uw_fail |-> o_load);
 `endif

@@ -266,35 +266,25 @@ module rdm_eq_error
     end
   end
 
-  logic                 valid_out_r;
+  // the error leaves unregistered, the store of the update stage is its register
   logic [SAT_CNT_W-1:0] sat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_out_r <= 1'b0;
-      sat_r       <= '0;
+      sat_r <= '0;
     end else begin
-      valid_out_r <= valid_r[STAGES-1];
-      sat_r       <= valid_r[STAGES-1] ? sat_nxt : '0;
+      sat_r <= valid_r[STAGES-1] ? sat_nxt : '0;
     end
   end
 
-  logic dd_r;
-
-  always_ff @(posedge i_clk) begin
-    o_err <= err_nxt;
-    dd_r  <= i_dd;
-  end
-
-  assign o_valid = valid_out_r;
-  assign o_dd    = dd_r;
+  assign o_valid = valid_r[STAGES-1];
+  assign o_err   = err_nxt;
+  assign o_dd    = i_dd;
   assign o_sat   = sat_r;
 
 `ifndef SYNTHESIS
-  a_valid_from_pipeline :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(valid_r[STAGES-1]));
   a_sat_only_with_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> o_sat == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(o_valid) |-> o_sat == '0);
   a_sat_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_sat) <= 4 * WORD_SYMS);
 `endif

@@ -17,10 +17,11 @@ package rdm_eq_pkg;
   localparam int PROD_W = 2 * SYM_W;
   localparam int SUM_W = PROD_W + 5;
 
-  // pipeline depths in clocks
+  // filter latency in clocks, gradient delays in filtered words
   localparam int EQ_LAT = 8;
   localparam int GRAD_DELAY = 16;
-  localparam int WRITE_HOLD = 21;
+  localparam int ERR_SLOTS = 16;
+  localparam int DLMS_WORDS = 22;
 
   // unique-word check
   localparam int UW_K_W = 7;

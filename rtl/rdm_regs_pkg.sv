@@ -224,7 +224,7 @@ package rdm_regs_pkg;
       R_CARRIER_CTRL: return 32'h2000_0003;
       R_DEMAP_CTRL: return 32'h0100_000A;
       R_DEMAP_RING: return 32'h4500_2900;
-      R_EQ_CTRL: return 32'h0004_CA00;
+      R_EQ_CTRL: return 32'h0006_9A00;
       R_EQ_RADIUS: return 32'h0000_1000;
       R_TRACK_CTRL: return 32'h1000_0001;
       R_TRACK_GAIN: return 32'h0000_0C06;

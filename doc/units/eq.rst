@@ -6,8 +6,8 @@ words. It sits between the feedforward and the tracking sections of the carrier
 recovery and produces the 8 symbols of a word in one clock. The taps start as a
 centre tap, adapt blind with the constant-modulus algorithm (CMA) and then with
 decision-directed LMS (DD). They are updated once per word from the gradient
-summed over the word's symbols, through a pipeline whose delay is a fixed number
-of clocks. The telemetry build has no equalizer.
+summed over the word's symbols, through a delayed-LMS pipeline of 22 words. The
+telemetry build has no equalizer.
 
 The unit is built from the following files.
 
@@ -23,11 +23,11 @@ The unit is built from the following files.
    * - ``rdm_eq_error``
      - CMA and DD errors, the slicer, the error select
    * - ``rdm_eq_phasor``
-     - CORDIC phasor of the tracking phase
+     - table phasor of the tracking phase
    * - ``rdm_eq_update``
-     - gradient, tap accumulators, tap readback
+     - error store, gradient, tap accumulators, tap readback
    * - ``rdm_eq_ctrl``
-     - lock gating, restarts, mode, DD switch
+     - lock gating, restarts, mode, DD switch, write enable
    * - ``rdm_eq_uw``
      - unique-word check of the equalized output
    * - ``rdm_eq_pkg``
@@ -134,11 +134,12 @@ the taps as they are in cycle ``T + 1``.
 Pipeline timing
 ---------------
 
-All cycles below are relative to ``T`` of the word. ``i_cfg``,
-``i_timing_lock``, ``i_frame_lock`` and ``i_dropout.active`` are registered
-once, so a rule that reads one of them "as registered in cycle ``c``" uses its
-value on the port in cycle ``c - 1``. ``i_mer_*``, ``i_frame_cfg`` and
-``i_demap_cfg`` are used as they are on the ports.
+All cycles below are relative to ``T`` of the word. ``i_cfg`` (except
+``tap_sel``), ``i_timing_lock``, ``i_frame_lock`` and ``i_dropout.active`` are
+registered once, so a rule that reads one of them "as registered in cycle
+``c``" uses its value on the port in cycle ``c - 1``. ``i_mer_*``,
+``i_frame_cfg``, ``i_demap_cfg``, ``i_track_phase`` and ``i_cfg.tap_sel`` are
+used as they are on the ports.
 
 .. list-table::
    :header-rows: 1
@@ -146,33 +147,51 @@ value on the port in cycle ``c - 1``. ``i_mer_*``, ``i_frame_cfg`` and
    * - cycle
      - step
    * - T + 1
-     - point window registered, taps read
+     - point window registered, taps read, the word is filtered
    * - T + 2 to T + 7
      - products, complex sums, four adder levels
+   * - T + 7
+     - ``i_track_phase`` read for the phasor ``w``
    * - T + 8
-     - ``o_valid``, ``o_syms``, ``o_tags``, ``o_beats``
-   * - T + 8
-     - phasor ``w`` of ``i_track_phase`` in cycle T - 9 is used, modulation
-       read from ``i_frame_cfg``
+     - ``o_valid``, ``o_syms``, ``o_tags``, ``o_beats``, modulation read from
+       ``i_frame_cfg``
    * - T + 10
      - ``cma_radius`` read (as registered)
    * - T + 11
      - rotated symbol on the slicer input
    * - T + 13
      - decision from the slicer (``SLICER_LAT`` 2)
+   * - T + 16
+     - DD state read, the error is stored
    * - T + 17
-     - error register (DD state read in cycle T + 16)
-   * - T + 18 to T + 22
-     - gradient products, complex sums, three adder levels
-   * - T + 22
-     - step size read (as registered), accumulators written when adaptation
-       is allowed in this cycle
-   * - T + 23
-     - new taps visible, read by every word with its ``T`` at least 22
-       cycles later
+     - error available to the gradient
 
-The delayed-LMS delay is therefore 22 clocks, which is 22 words at the top
-word rate of one word per clock and fewer words at lower rates.
+A word is filtered in cycle ``F = T + 1``, so the words of a stream are
+filtered in increasing cycles ``F_0 < F_1 < ...``, at most one per clock. The
+gradient of word ``n`` does not move on with the clock but with the words
+filtered after it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step for word ``n``
+   * - ``F_(n+16)``
+     - error and points of word ``n`` taken, gradient products
+   * - ``F_(n+17)`` to ``F_(n+20)``
+     - complex sums, three adder levels
+   * - ``F_(n+21)``
+     - step size read (as registered), accumulators written at the end of
+       the cycle when the write is allowed (Update)
+
+The filter of word ``n + 22`` is the first to read taps that hold the update
+of word ``n``, and the filter of word ``n + 21`` reads them without it, at any
+word rate. The delayed-LMS delay is therefore exactly 22 words. The error of
+word ``n`` is ready in cycle ``F_n + 16``, which is never later than
+``F_(n+16)`` because at most one word is filtered per clock. A gradient waits
+in the pipeline while no word is filtered, so the last 21 updates of a burst
+are made when the words of the next burst (or the flush words of the compactor)
+are filtered.
 
 Errors
 ------
@@ -202,7 +221,8 @@ DD error, with the phasor ``w`` of the tracking phase:
 
 So the decision is made on the symbol as the tracking section will see it, and
 the error is turned back by the same phase. The error used is the DD error when
-the DD state (below) holds in cycle T + 16 and the CMA error otherwise. The
+the DD state (below) holds in cycle T + 16 and the CMA error otherwise, and the
+word keeps this choice for its step size. The
 ring ratios reach the slicer directly. The modulation, the ring ratios and
 ``cma_radius`` are expected to change only while the unit does not adapt, or
 through the bank of the next frame.
@@ -211,22 +231,22 @@ Phasor
 ------
 
 ``w`` (16-bit rails) is ``2^14 (cos theta, sin theta)`` with
-``theta = 2 pi phase / 2^16``, formed by a CORDIC 17 cycles after the phase is
-on ``i_track_phase``:
+``theta = 2 pi phase / 2^16``, rounded to 1/1,024 of a turn and read from a
+quarter-wave table. With ``phase`` the value of ``i_track_phase`` in cycle
+T + 7, taken as unsigned 16-bit:
 
-#. ``q = ((phase + 2^13) >> 14) mod 4`` and
-   ``z = 4 ((phase - q 2^14) mod 2^16)`` read as signed (units of 2^-18 turn),
-   ``x = 39797`` (``round(2^16 / K)``, ``K`` = 1.646760), ``y = 0``
-#. iteration ``i`` = 0 to 13: when ``z >= 0``, ``x -= y >>> i``,
-   ``y += x >>> i``, ``z -= atan_i``, otherwise ``x += y >>> i``,
-   ``y -= x >>> i``, ``z += atan_i``, both from the values before the
-   iteration, with ``atan_i`` = 32768, 19344, 10221, 5188, 2604, 1303, 652,
-   326, 163, 81, 41, 20, 10, 5
-#. ``a = (x + 2) >>> 2``, ``b = (y + 2) >>> 2``, and ``w`` is ``(a, b)``,
-   ``(-b, a)``, ``(-a, -b)`` or ``(b, -a)`` for ``q`` = 0 to 3
+#. ``c = ((phase + 32) mod 2^16) >> 6``, ``q = c >> 8``, ``m = c mod 256``
+#. ``C = round(2^14 cos(2 pi m / 1024))``, ``S = round(2^14 sin(2 pi m / 1024))``
+   (``round`` is floor of the value plus one half)
+#. ``w`` is ``(C, S)``, ``(-S, C)``, ``(-C, -S)`` or ``(S, -C)`` for ``q`` = 0
+   to 3
 
-The phase is the angle that the tracking section removes, that is, it turns
-its input by minus this phase, so ``z`` is the symbol that it will slice.
+This is the phasor with which the tracking section turns a word, and the phase
+is the angle that it removes, that is, it turns its input by minus this phase.
+``z`` is therefore the symbol that the tracking section will slice. The phase is
+read one clock before the word leaves the equalizer, so the tracking section
+takes the word with the phase that was used, apart from corrections made in
+that one clock.
 
 Update
 ------
@@ -243,14 +263,24 @@ rail of each accumulator becomes
 ``A = sat32(A - ((16 G) >>> shift))``
 
 which is LMS with step ``2^-(4 + shift)`` on the T/2 points. Every accumulator
-rail that saturates adds one to ``o_evt.tap_sat``. The write is made in cycle
-T + 22 only when adaptation is allowed in that cycle. Otherwise the word's
-gradient is dropped, never postponed.
+rail that saturates adds one to ``o_evt.tap_sat``.
 
-Adaptation is allowed in cycle ``c`` when all of these hold: timing lock,
-frame lock, no ``i_dropout.active``, ``freeze`` low, ``mode`` not ``EQ_OFF``
-(all as registered in ``c``), and no restart in the 21 cycles ``c - 21`` to
-``c - 1``. ``o_stat.adapting`` shows this condition, ``o_stat.frozen`` shows
+The write of word ``n`` is made at the end of cycle ``F_(n+21)`` when both
+hold:
+
+- adaptation is allowed in that cycle: timing lock, frame lock, no
+  ``i_dropout.active``, ``freeze`` low and ``mode`` not ``EQ_OFF``, all as
+  registered in the cycle,
+- no restart and no reset happened in any cycle from ``F_n`` to ``F_(n+21)``,
+  so the word was filtered with the taps that it updates.
+
+Otherwise the word's gradient is dropped, never postponed. The second condition
+is kept as a count of the words filtered in cycles after the last restart or
+reset, which saturates at 21. The write needs the count at 21 before the word
+of the write cycle is added, so words ``n`` to ``n + 21`` were all filtered
+after the restart. ``o_stat.adapting`` shows that a write made in the cycle
+would be allowed (the adaptation condition, no restart in the cycle, and at
+least 21 words filtered after the last restart), ``o_stat.frozen`` shows
 ``freeze``.
 
 Modes and restarts
@@ -287,8 +317,9 @@ with the frame lock as registered in ``c`` high, and
 switches at a MER of at least 3.01 m dB.
 
 A restart in cycle ``c`` loads the start taps (visible in ``c + 1``), clears
-the DD flag, pulses ``o_evt.restart`` in ``c + 1`` and blocks the writes of the
-next 21 cycles, so no gradient formed with the old taps reaches the new ones.
+the DD flag, pulses ``o_evt.restart`` in ``c + 1`` and drops the gradients of
+every word filtered in or before ``c`` (Update), so no gradient formed with the
+old taps reaches the new ones. A write due in cycle ``c`` itself is dropped.
 A restart is caused in cycle ``c`` by any of:
 
 - ``restart`` as registered in ``c`` is 1 and was 0 in ``c - 1``,
@@ -299,6 +330,36 @@ A restart is caused in cycle ``c`` by any of:
 
 While either lock is low nothing adapts, so the taps stay at the start until
 both are back.
+
+Register settings
+-----------------
+
+The reset value of ``EQ_CTRL`` is 0x0006_9A00: ``EQ_AUTO``, ``cma_shift`` 10,
+``dd_shift`` 9 and ``mer_shift`` 6. Software only has to write ``cma_radius``
+for 16APSK and 32APSK, because the reset value 4,096 suits QPSK and 8PSK.
+
+- ``mer_shift`` 6 switches to DD at a MER of 18.1 dB. The 32APSK eye of
+  ``eq_echo_32apsk`` (echo 0.2) measures about 14 dB before equalization, and
+  DD started there settles on wrong decisions. CMA passes 18 dB on that
+  channel within 5 frames. At a lower MER the unit stays in CMA, which suits
+  QPSK and 8PSK at low Es/N0. For 32APSK below about 20 dB Es/N0 software
+  lowers ``mer_shift``.
+- ``cma_shift`` 10 is a CMA step of 2^-14. The QPSK BER at 1 dB Es/N0 is then
+  0.16 dB from theory in ``dr9_uw64``, against 0.20 dB with a step of 2^-12.
+  A step of 2^-13 gives one bit error during the first frames of
+  ``qpsk_uw16``, and a step of 2^-8 does not converge on 32APSK.
+- ``dd_shift`` 9 is a DD step of 2^-13. With a step of 2^-12 the top-level
+  run ``ctrl_dropout`` shows bit errors in the frames around its last dropout
+  (frame E in the carrier delay line) in ``EQ_AUTO`` only. The cause was not
+  analysed. A step of 2^-8 is unstable with the delay of 22 words.
+
+The unit relies on the carrier recovery's feedforward section leaving the gain
+alone in the gateway build (``CARRIER_CTRL.amp_enable`` 0). With amplitude
+normalization on, every reference block applies its own gain, and under ISI
+the unique word and the pilot blocks measure different amplitudes, so the
+equalizer sees a gain step at each reference and ends at 27.6 dB on
+``eq_echo_32apsk`` instead of 33.9 dB. In ``EQ_OFF`` nothing then sets the
+gain, so software turns ``amp_enable`` on when it turns the equalizer off.
 
 Unique-word check
 -----------------
@@ -331,8 +392,8 @@ is made at the word that holds the symbol with ``k = uw_len - 1``, provided a
 one symbol late or early. It also fails for an offset of a half symbol that
 moves more energy to a neighbour than to the tagged position. The decision is
 made in cycle T + 18 of the word that holds the last unique-word symbol, and
-it counts only when the DD state holds and adaptation is allowed in that
-cycle. A failure is a restart in cycle T + 19. The check needs a unique word
+it counts only when the DD state and the write condition of the update hold in
+that cycle. A failure is a restart in cycle T + 19. The check needs a unique word
 whose bit pattern has a low autocorrelation at lag one.
 
 Fades with valid held high
@@ -356,41 +417,51 @@ Events and status
 -----------------
 
 ``o_evt.acc_sat`` in cycle ``c`` counts the saturated rails of the word on
-``o_syms`` in cycle ``c - 1`` (at most 16) and of the errors in the error
-register in cycle ``c - 1``, which is cycle T + 17 of their word. An error
+``o_syms`` in cycle ``c - 1`` (at most 16) and of the errors stored in cycle
+``c - 2``, which is cycle T + 16 of their word. An error
 counts only for an adapting symbol, and only the saturations of the error in
 use: the two rails of the CMA error, or the two rails of the DD error plus the
 two rails of the slicer input. ``o_evt.tap_sat`` in cycle ``c`` counts the
-accumulator rails that saturated in the write of cycle ``c - 2``.
+accumulator rails that saturated in the write at the end of cycle ``c - 2``.
 ``o_evt.restart`` and ``o_evt.uw_restart`` are one-cycle pulses.
 
 ``o_stat.dd``, ``o_stat.adapting`` and ``o_stat.frozen`` in cycle ``c`` show
-the DD state, the adaptation condition and ``freeze`` (as registered) of cycle
-``c - 1``. ``o_stat.tap`` in cycle ``c`` is the accumulator of tap ``tap_sel``
-(both as in cycle ``c - 2``) rounded to ``sym_t``, ``sat16((A + 2^15) >>> 16)``
-per rail.
+the DD state, the write condition of the update and ``freeze`` (as registered)
+of cycle ``c - 1``. ``o_stat.tap`` in cycle ``c`` is the tap selected by
+``i_cfg.tap_sel`` on the port in cycle ``c``, taken from the accumulators as
+they were in cycle ``c - 1`` and rounded to ``sym_t``,
+``sat16((A + 2^15) >>> 16)`` per rail. A write of ``EQ_TAP_SEL`` is therefore
+seen in ``EQ_TAP`` from the clock after the write, as the register chapter
+states. In the first cycle after reset ``o_stat.tap`` shows the start taps.
 
 Reset
 -----
 
 The reset is synchronous and active low. It clears the point history to zero,
 the valid bits, the accumulators to the start taps, the DD flag, the registered
-control inputs (``i_cfg`` reads as all zero in the first cycle after reset),
-the status and events, and the unique-word index (``k`` restarts at 127, so no
-check is made before the next ``sof``), and it starts the 21-cycle write
-block. Words on the inputs during reset are ignored, and words in the
-pipeline are lost. A word in the first cycle after reset is the first word of
-the stream and leaves when the next word arrives. The phasor, the point delay
-of the gradient and the other data registers are not reset.
+control inputs (the registered fields of ``i_cfg`` read as all zero in the
+first cycle after reset), the status and events, the rounded copy of the taps
+for ``o_stat.tap``, the write and read indices of the error store, the
+unique-word index (``k`` restarts at 127, so no check is made before the next
+``sof``) and the count of words filtered since the last restart, so the first
+21 words filtered after reset make no write. Words on the
+inputs during reset are ignored, and words and gradients in the pipeline are
+lost. A word in the first cycle after reset is the first word of the stream and
+leaves when the next word arrives. The phasor, the stored errors and points and
+the other data registers are not reset.
 
 Resources
 ---------
 
 Per clock the unit uses 512 filter multiplies (16 x 16 bits), 512 gradient
 multiplies (12 x 16 bits), 32 CMA multiplies, 64 for the two rotations of the
-DD error and 6 for the unique-word check, plus the 8 slicers. The gradient
-reads the 30 points of each word 16 clocks after the filter, so they wait in a
-delay of 16 stages of 960 bits.
+DD error and 6 for the unique-word check, plus the 8 slicers and one 256-entry
+phasor table. The gradient reads the 30 points of each word 16 words after the
+filter, so they wait in a 16-stage shift register of 960 bits that moves with
+the filtered words. The errors wait in a store of 16 entries of 193 bits
+(8 complex errors and the DD bit), written in cycle T + 16 at the index of the
+word modulo 16 and read into a register when word ``n + 15`` is filtered, one
+word before the products are formed.
 
 Verification
 ------------
@@ -410,7 +481,11 @@ clock, and every output word, tag, beat, status field and event count must
 match it exactly. The testbench also checks the output order against the
 words sent and measures the MER of the data symbols of the last words against
 the symbols sent, after removing the tracking phase. In ``EQ_AUTO`` runs it
-plays the demapper's MER estimator with windows of 256 data symbols.
+plays the demapper's MER estimator with windows of 256 data symbols. It has no
+tracking loop, so its estimate does not remove a rotation that CMA leaves on
+the constellation. The QPSK ``EQ_AUTO`` runs therefore use ``mer_shift`` 4,
+which switches before CMA has turned the constellation, and the reset value
+``mer_shift`` 6 is run on 32APSK only.
 
 .. list-table::
    :header-rows: 1
@@ -440,9 +515,16 @@ plays the demapper's MER estimator with windows of 256 data symbols.
    * - ``noiseless_apsk_echo``
      - 32APSK without noise, echo channel
      - MER at least 38 dB
+   * - ``auto_apsk_reset_values``
+     - 32APSK, 35 dB, echo, ``EQ_AUTO`` with the reset values of ``EQ_CTRL``,
+       6,000 words
+     - MER at least 32 dB, DD state, no unique-word restart
+   * - ``dlms_sparse``
+     - QPSK, 25 dB, echo, CMA then DD after 1,000 words, 25% word rate
+     - MER at least 22 dB
    * - ``ctrl_modes``
      - mode changes among all four modes and freeze toggles under traffic,
-       random tap selection, 70% word rate
+       a new tap selection in every cycle, 70% word rate
      - model only
    * - ``reset_mid``
      - three resets in mid-adaptation, words during reset and in the first
@@ -450,7 +532,7 @@ plays the demapper's MER estimator with windows of 256 data symbols.
      - model only
    * - ``lock_restart``
      - falling timing lock, falling frame lock, a dropout, two ``restart``
-       edges
+       edges, every third frame ends with an ``aborted`` symbol
      - at least 4 restarts
    * - ``uw_slip``, ``uw_slip_early``
      - one symbol inserted into (removed from) the channel after DD
@@ -466,10 +548,10 @@ plays the demapper's MER estimator with windows of 256 data symbols.
 
 The same cases run longer, at other word rates and with other seeds in
 ``runs_long`` (``make test-long``, 12 runs, all passing, MER 21.1 dB for QPSK
-at 20 dB and 35.1 to 36.2 dB for 32APSK at 35 dB). The MER is measured over
+at 20 dB and 35.3 to 36.1 dB for 32APSK at 35 dB). The MER is measured over
 the last 600 words (800 for ``mixed_banks_pilots``, 1,000 for
-``apsk_phase_ramp``, 1,500 for ``noiseless_apsk_echo``). The results of ``dv/scripts/run_unit.sh dv/unit/eq``
-were:
+``apsk_phase_ramp``, 1,500 for ``noiseless_apsk_echo``). The results of
+``dv/scripts/run_unit.sh dv/unit/eq`` (18 runs, all passing) were:
 
 .. list-table::
    :header-rows: 1
@@ -490,19 +572,25 @@ were:
      - 34.9
      - 0 (0)
    * - ``cma_dd_apsk_gd``
-     - 36.1
+     - 36.0
      - 0 (0)
    * - ``auto_apsk_echo``
      - 35.3
      - 0 (0)
+   * - ``auto_apsk_reset_values``
+     - 34.5
+     - 0 (0)
    * - ``apsk_phase_ramp``
-     - 34.7
+     - 35.3
      - 0 (0)
    * - ``mixed_banks_pilots``
-     - 35.4
+     - 35.3
      - 0 (0)
    * - ``noiseless_apsk_echo``
      - 44.4
+     - 0 (0)
+   * - ``dlms_sparse``
+     - 24.5
      - 0 (0)
    * - ``fade_r2``
      - 25.2
@@ -517,9 +605,21 @@ were:
      - not aligned by design
      - 17 (17)
 
-Every run matched the model exactly. Not covered: 8PSK and 16APSK data, a tracking
-phase that moves faster than about 2e-5 of a turn per symbol, and the unit inside the chain
-with the real tracking loop. The phase that the DD error uses lags the words
-by 17 clocks of the phasor plus the delay of the tracking section, so a
-residual frequency ``f`` (turns per symbol) leaves a phase error of about
-``f`` times that lag in symbols.
+Every run matched the model exactly. In the chain (``dv/top/gateway``, runs
+``eq_.*`` and ``fade`` with the reset value of ``EQ_CTRL`` and
+``CARRIER_CTRL.amp_enable`` 0), the equalizer boundary matched its model in
+every run, ``eq_mer`` measured 40.60 dB, ``eq_gd_qpsk`` 43.52 dB and
+``eq_echo_32apsk`` 33.90 dB (DD after 5 frames), and ``eq_modes`` and
+``eq_reset`` passed. With ``amp_enable`` 1, ``eq_echo_32apsk`` ends at
+27.6 dB, below its bound of 30 dB (Register settings).
+
+``fade`` fails. It measures 47.0 dB before and 41.6 dB after the fade with
+every step size tried, and it reports a damaged frame during the recovery. With
+the equalizer off the damaged frame remains, and with ``amp_enable`` 1 the MER
+also falls from 45.7 to 41.6 dB, so both arise before the equalizer.
+
+Not covered: 8PSK and 16APSK data in the unit testbench, and a tracking phase
+that moves faster than about 2e-5 of a turn per symbol. The phase that the DD
+error uses is read one clock before the word enters the tracking section, so it
+lacks only the corrections that the tracking loop makes in that clock and in
+its own update delay.

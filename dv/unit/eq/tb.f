@@ -1,6 +1,7 @@
 rtl/rdm_pkg.sv
 rtl/rdm_demap_apsk_pkg.sv
 rtl/rdm_slicer.sv
+rtl/rdm_carrier_track_pkg.sv
 rtl/rdm_eq_pkg.sv
 rtl/rdm_eq_filter.sv
 rtl/rdm_eq_phasor.sv

@@ -30,6 +30,9 @@ module tb_eq;
   int                            mer_shift = 4;
   real                           gain = 1.0;
   bit                            debug = 1'b0;
+  bit                            tap_sweep = 1'b0;
+  bit                            aborts = 1'b0;
+  longint                        max_cycles = 200000;
 
   // dut signals
   logic                          rst_n;
@@ -209,7 +212,8 @@ module tb_eq;
             tx_im[i] = ($urandom % 2) ? py[lab] : -py[lab];
           end
           t.field = FLD_DATA;
-          t.eof   = data_seen == data_len - 1;
+          t.eof = data_seen == data_len - 1;
+          t.aborted = aborts && t.eof && f % 3 == 1;
           if (data_seen == 0) tx_beats[i/WORD_SYMS] = 1 + ($urandom % 500);
           data_seen++;
         end
@@ -380,6 +384,7 @@ module tb_eq;
              ));
       end
     end
+    if (cycle > max_cycles) $fatal(1, "watchdog: no end after %0d cycles", max_cycles);
     restarts += int'(evt.restart);
     uw_restarts += int'(evt.uw_restart);
     acc_sat_total += int'(evt.acc_sat);
@@ -489,6 +494,8 @@ module tb_eq;
       mer_err_acc = 0;
     end
     drive_word(int'($urandom % 100) < this_rate);
+    // a new tap select in every cycle checks the readback timing against the model
+    if (tap_sweep) cfg.tap_sel = 4'($urandom);
     // ideal tracking loop, at the phase of the word that the equalizer outputs next
     if (freq != 0.0) begin
       real turns = phase_deg / 360.0 + freq * real'(WORD_SYMS * (next_word - 2));
@@ -525,6 +532,9 @@ module tb_eq;
     void'($value$plusargs("mer_shift=%d", mer_shift));
     void'($value$plusargs("gain=%f", gain));
     debug = $test$plusargs("debug");
+    tap_sweep = $test$plusargs("tap_sweep");
+    aborts = $test$plusargs("aborts");
+    void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($urandom(seed));
     uw_bits = {$urandom, $urandom};
     data_mod = modulation == "32apsk" ? MOD_32APSK : MOD_QPSK;
@@ -702,8 +712,8 @@ module tb_eq;
         default: ;
       endcase
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
     $finish;
   end
 

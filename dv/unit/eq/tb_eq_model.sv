@@ -4,7 +4,7 @@ package tb_eq_model_pkg;
   localparam int TAPS = 16;
   localparam int SYMS = 8;
   localparam int PTS = 16;
-  localparam int HOLD = 21;
+  localparam int DLMS = 22;
 
   typedef struct {
     logic               rst_n;
@@ -49,6 +49,7 @@ package tb_eq_model_pkg;
     int                 e_im[SYMS];
     bit                 dd;
     int                 esat;
+    bit                 filtered;
   } word_t;
 
   typedef struct {
@@ -75,50 +76,29 @@ package tb_eq_model_pkg;
     return v;
   endfunction
 
-  // phasor of a 16-bit phase, from the specification's CORDIC
+  // phasor of a 16-bit phase, quarter-wave table of 1,024 steps per turn
   function automatic void phasor(input logic [15:0] phase, output int wr, output int wi);
-    int atan_tab[14] = '{32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81, 41, 20, 10, 5};
-    int q;
-    int r;
-    longint x, y, z, xn, yn;
-    int a, b;
-    q = ((int'(phase) + 8192) >> 14) & 3;
-    r = (int'(phase) - q * 16384) & 16'hffff;
-    if (r >= 32768) r -= 65536;
-    z = 4 * r;
-    x = 39797;
-    y = 0;
-    for (int i = 0; i < 14; i++) begin
-      if (z >= 0) begin
-        xn = x - (y >>> i);
-        yn = y + (x >>> i);
-        z -= atan_tab[i];
-      end else begin
-        xn = x + (y >>> i);
-        yn = y - (x >>> i);
-        z += atan_tab[i];
-      end
-      x = xn;
-      y = yn;
-    end
-    a = int'((x + 2) >>> 2);
-    b = int'((y + 2) >>> 2);
+    int  c = ((int'(phase) + 32) & 16'hffff) >> 6;
+    int  q = c >> 8;
+    real angle = 2.0 * 3.14159265358979323846 * real'(c % 256) / 1024.0;
+    int  ct = int'($floor(16384.0 * $cos(angle) + 0.5));
+    int  st = int'($floor(16384.0 * $sin(angle) + 0.5));
     case (q)
       0: begin
-        wr = a;
-        wi = b;
+        wr = ct;
+        wi = st;
       end
       1: begin
-        wr = -b;
-        wi = a;
+        wr = -st;
+        wi = ct;
       end
       2: begin
-        wr = -a;
-        wi = -b;
+        wr = -ct;
+        wi = -st;
       end
       default: begin
-        wr = b;
-        wi = -a;
+        wr = st;
+        wi = -ct;
       end
     endcase
   endfunction
@@ -207,7 +187,7 @@ package tb_eq_model_pkg;
     // registered control inputs
     eq_cfg_t cfg_r;
     bit timing_r, frame_r, dropout_r, restart_prev_r, timing_prev_r, frame_prev_r;
-    int hold_r;
+    int fresh_r;
     bit done_r, pass_r;
     logic [95:0] shifted_r;
     logic [31:0] sig_r;
@@ -236,7 +216,7 @@ package tb_eq_model_pkg;
 
     // visible outputs
     out_t vis;
-    int tap_rb_re, tap_rb_im;
+    int rb_re[TAPS], rb_im[TAPS];
 
     function new();
       cyc = 0;
@@ -259,7 +239,7 @@ package tb_eq_model_pkg;
       restart_prev_r = 0;
       timing_prev_r = 0;
       frame_prev_r = 0;
-      hold_r = HOLD;
+      fresh_r = 0;
       done_r = 0;
       pass_r = 0;
       dd_flag_r = 0;
@@ -281,9 +261,18 @@ package tb_eq_model_pkg;
       return cfg_r.mode == EQ_DD || (cfg_r.mode == EQ_AUTO && dd_flag_r);
     endfunction
 
-    function bit adapt_state();
+    function bit adapt_state(bit restart);
       return timing_r && frame_r && !dropout_r && !cfg_r.freeze && cfg_r.mode != EQ_OFF
-          && hold_r == 0;
+          && fresh_r == DLMS - 1 && !restart;
+    endfunction
+
+    function void round_taps();
+      foreach (acc_re[k]) begin
+        longint rr = (acc_re[k] + 32768) >>> 16;
+        longint ri = (acc_im[k] + 32768) >>> 16;
+        rb_re[k] = int'(rr > 32767 ? 32767 : rr);
+        rb_im[k] = int'(ri > 32767 ? 32767 : ri);
+      end
     endfunction
 
     // filter of one word with the current taps
@@ -312,7 +301,7 @@ package tb_eq_model_pkg;
                         input int ring2);
       int wr, wi;
       logic [15:0] ph;
-      ph = phase_hist.exists(w.t - 9) ? phase_hist[w.t-9] : 16'h0;
+      ph = phase_hist.exists(w.t + 7) ? phase_hist[w.t+7] : 16'h0;
       phasor(ph, wr, wi);
       w.dd   = dd;
       w.esat = 0;
@@ -433,7 +422,7 @@ package tb_eq_model_pkg;
     // one clock: inputs of this cycle in, outputs visible in this cycle out
     function out_t step(input in_t in);
       out_t o;
-      bit dd_c, adapt_c, restart_c, load_c, write_c, fail_c;
+      bit dd_c, adapt_c, restart_c, load_c, write_c, fail_c, filtered_c;
       int ysat_vis, esat_vis, tapsat_nxt;
       frame_cfg_t fc[2];
       word_t w;
@@ -445,11 +434,14 @@ package tb_eq_model_pkg;
 
       o = vis;
       o.valid = 0;
+      o.stat.tap.re = 16'(rb_re[in.cfg.tap_sel]);
+      o.stat.tap.im = 16'(rb_im[in.cfg.tap_sel]);
+      round_taps();
 
       dd_c = dd_state();
-      adapt_c = adapt_state();
       restart_c = (cfg_r.restart && !restart_prev_r) || (timing_prev_r && !timing_r)
           || (frame_prev_r && !frame_r) || uw_fail_r;
+      adapt_c = adapt_state(restart_c);
       load_c = restart_c || cfg_r.mode == EQ_OFF;
       write_c = 0;
       fail_c = 0;
@@ -490,32 +482,31 @@ package tb_eq_model_pkg;
       vis.stat.dd = dd_c;
       vis.stat.adapting = adapt_c;
       vis.stat.frozen = cfg_r.freeze;
-      vis.stat.tap.re = 16'(tap_rb_re);
-      vis.stat.tap.im = 16'(tap_rb_im);
       vis.evt.restart = restart_c;
       vis.evt.uw_restart = uw_fail_r;
       vis.evt.acc_sat = EVT_W'(ysat_vis + esat_vis);
       vis.evt.tap_sat = EVT_W'(tap_sat_r);
-      begin
-        longint rr = ((acc_re[cfg_r.tap_sel] + 32768) >>> 16);
-        longint ri = ((acc_im[cfg_r.tap_sel] + 32768) >>> 16);
-        tap_rb_re = int'(rr > 32767 ? 32767 : rr);
-        tap_rb_im = int'(ri > 32767 ? 32767 : ri);
-      end
 
       if (!in.rst_n) begin
         do_reset();
         vis.stat = '0;
         vis.evt  = '0;
+        round_taps();
         cyc++;
         return o;
       end
 
-      // accumulator write
+      // accumulator write, for the word filtered 21 words before the one filtered now
+      filtered_c = 0;
       foreach (words[i]) begin
-        if (words[i].t + 22 == cyc && adapt_c && !load_c) begin
-          write_c = 1;
-          tapsat_nxt = write(words[i]);
+        if (words[i].t + 1 == cyc) begin
+          filtered_c = 1;
+          words[i].filtered = 1;
+          if (i >= DLMS - 1 && adapt_c && !load_c) begin
+            if (!words[i-DLMS+1].filtered) $fatal(1, "model: write of a word never filtered");
+            write_c = 1;
+            tapsat_nxt = write(words[i-DLMS+1]);
+          end
         end
       end
       if (load_c) load_start();
@@ -531,8 +522,8 @@ package tb_eq_model_pkg;
         done_r = done_n;
         shifted_r = 96'(in.mer_err) << cfg_r.mer_shift;
         sig_r = in.mer_sig;
-        if (restart_c) hold_r = HOLD;
-        else if (hold_r != 0) hold_r--;
+        if (restart_c) fresh_r = 0;
+        else if (filtered_c && fresh_r != DLMS - 1) fresh_r++;
         restart_prev_r = cfg_r.restart;
         timing_prev_r = timing_r;
         frame_prev_r = frame_r;
@@ -555,8 +546,9 @@ package tb_eq_model_pkg;
             w.win_re[32+i] = in.pts_re[i];
             w.win_im[32+i] = in.pts_im[i];
           end
-          w.tags  = held_tags;
+          w.tags = held_tags;
           w.beats = held_beats;
+          w.filtered = 0;
           words.push_back(w);
         end
         hist_re[2] = hist_re[1];
@@ -570,7 +562,7 @@ package tb_eq_model_pkg;
         have_word  = 1;
       end
 
-      while (words.size() > 0 && words[0].t + 22 < cyc) void'(words.pop_front());
+      while (words.size() > DLMS + 2 && words[0].t + 17 < cyc) void'(words.pop_front());
       while (checks.size() > 0 && checks[0].at < cyc) void'(checks.pop_front());
       cyc++;
       return o;
