@@ -209,6 +209,11 @@ other      ``DROPOUT``, ``SYNC_*``, ``CARRIER_CTRL``,          ``o_ictl_cfg.drop
                                                                ``o_track_cfg``, ``o_fll_cfg``
 =========  ==================================================  =======================================
 
+The step of the ted group is the exception to the strobe-edge rule. The
+sequencer samples the shadow step in the clock in which the commit starts, and
+the ted strobe loads that value, so the active step always equals the step at
+which ``rdm_ictl`` switched.
+
 ``o_eq_cfg.tap_sel`` follows ``EQ_TAP_SEL`` directly. ``COMMIT_STATUS`` shows the
 sequencer's ``i_commit_stat`` (``PENDING``, ``IN_FLIGHT``, ``DONE``) as it is at
 the edge that ends the setup phase, and ``BANK`` is the current ``o_bank``.
@@ -235,6 +240,7 @@ shadow write completing on a group's strobe edge          not included (the stro
 frame start in the cycle before the bank strobe edge      synchronizer samples the old ``o_bank`` and the old active bank
 two bank strobes without a frame start in between         the second overwrites the bank the first one filled
 ``CTRL.COMMIT`` and ``CTRL.CNT_CLEAR`` in one write       both act
+``ICTL_STEP_LO``/``HI`` write after the commit starts     not included, it waits for the next commit
 ========================================================  ======================================================================
 
 Counters
@@ -615,13 +621,13 @@ offset  register             bits     field               reset
 0x0400  ``EQ_CTRL``          2        ``freeze``          0
 0x0400  ``EQ_CTRL``          3        ``restart``         0
 0x0400  ``EQ_CTRL``          11:8     ``cma_shift``       10
-0x0400  ``EQ_CTRL``          15:12    ``dd_shift``        12
-0x0400  ``EQ_CTRL``          21:16    ``mer_shift``       4
+0x0400  ``EQ_CTRL``          15:12    ``dd_shift``        9
+0x0400  ``EQ_CTRL``          21:16    ``mer_shift``       6
 0x0404  ``EQ_RADIUS``        15:0     ``cma_radius``      0x1000
 0x0408  ``EQ_TAP_SEL``       3:0      ``tap_sel``         0
 ======  ===================  =======  ==================  ============
 
-Register reset values: ``EQ_CTRL`` 0x0004CA00, ``EQ_RADIUS`` 0x00001000,
+Register reset values: ``EQ_CTRL`` 0x00069A00, ``EQ_RADIUS`` 0x00001000,
 ``EQ_TAP_SEL`` 0.
 
 Carrier tracking
@@ -774,9 +780,17 @@ Every RAM of the block is an ``rdm_ram_1p`` (one port, ``DEPTH`` words of
 ``WIDTH`` bits, one clock of read latency). ``o_rdata`` is valid in the cycle
 after a read (``i_en`` high, ``i_we`` low) and must be taken then, because a
 macro does not hold it through later cycles. The read data after a write cycle is
-undefined. In simulation the wrapper is a behavioural array. With ``RDM_ASAP7``
-defined, an array of more than 4,096 bits is built from ASAP7 ``fakeram7`` macros
-and a smaller one stays in flops. The macro is chosen by depth and width:
+undefined. In simulation the wrapper is a behavioural array that drives a
+pseudo-random pattern on ``o_rdata`` in every cycle that does not follow a read,
+so a user that takes the data late reads noise in its tests. Assertions check
+that ``i_en`` is known and that, with ``i_en`` high, ``i_we`` and ``i_addr`` are
+known and ``i_addr`` is below ``DEPTH``. They start at the second clock of the
+simulation, because the wrapper has no reset and its users' control state is
+random until their first reset edge.
+
+With ``RDM_ASAP7`` defined, an array of more than 4,096 bits is built from ASAP7
+``fakeram7`` macros and a smaller one stays in flops. The macro is chosen by
+depth and width:
 
 ==================  ===========  =======================  ===================================
 depth               width        macro                    tiling

@@ -55,11 +55,14 @@ module rdm_commit
   localparam int HOLD_W = $clog2(HOLD_VECTORS + 1);
   localparam int UP_LAT = FRONT_LAT + DECIM_BASE_LAT + DECIM_STAGE_LAT * DECIM_STAGES
       + DEROT_LAT + MFILT_LAT;
-  localparam logic [31:0] LEAD = $unsigned((UP_LAT + 4) * LANES);
-  localparam logic [THRESH_W-1:0] MFILT_AT = $unsigned(THRESH_W'(MFILT_LAT * LANES));
-  localparam logic [THRESH_W-1:0] DEROT_AT = $unsigned(THRESH_W'((MFILT_LAT + DEROT_LAT) * LANES));
+  localparam int REMAIN_LAT = 1;
+  localparam logic [31:0] LEAD = $unsigned((UP_LAT + 4 + REMAIN_LAT) * LANES);
+  localparam logic [THRESH_W-1:0] MFILT_AT = $unsigned(THRESH_W'((MFILT_LAT + REMAIN_LAT) * LANES));
+  localparam logic [THRESH_W-1:0] DEROT_AT = $unsigned(
+      THRESH_W'((MFILT_LAT + DEROT_LAT + REMAIN_LAT) * LANES)
+  );
   localparam logic [THRESH_W-1:0] FRONT_AT = $unsigned(
-      THRESH_W'((MFILT_LAT + DEROT_LAT + FRONT_LAT + DECIM_BASE_LAT) * LANES)
+      THRESH_W'((MFILT_LAT + DEROT_LAT + FRONT_LAT + DECIM_BASE_LAT + REMAIN_LAT) * LANES)
   );
   localparam logic [THRESH_W-1:0] DECIM_STEP = $unsigned(THRESH_W'(DECIM_STAGE_LAT * LANES));
   localparam int SYM_COUNT_W = $clog2(WORD_SYMS + 1);
@@ -111,7 +114,9 @@ module rdm_commit
   // upstream timing from the strobes left before the target
   logic signed [31:0] left_strobes;
   logic [REM_W-1:0] remain;
+  logic [REM_W-1:0] remain_r;
   logic [SAMPLE_W-1:0] samples_r;
+  logic settled_r;
   logic [2:0] stages;
   logic [THRESH_W-1:0] mfilt_at;
   logic [THRESH_W-1:0] derot_at;
@@ -125,15 +130,26 @@ module rdm_commit
   assign derot_at = DEROT_AT >> stages;
   assign front_at = (FRONT_AT + DECIM_STEP * THRESH_W'(stages)) >> stages;
 
-  // samples left, floor(remain * H), one stage
+  // samples left, floor(remain * H), one stage after the remain stage
   /* verilator lint_off UNUSEDSIGNAL */
   logic [REM_W+STEP_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign product = (REM_W + STEP_W)'(remain) * (REM_W + STEP_W)'(i_step_active);
+  assign product = (REM_W + STEP_W)'(remain_r) * (REM_W + STEP_W)'(i_step_active);
 
   always_ff @(posedge i_clk) begin
+    remain_r  <= remain;
     samples_r <= SAMPLE_W'(product >> FRAC_W);
+  end
+
+  // The first flight clock still sees samples of a target candidate that the search
+  // may have replaced, so the thresholds count from the second one on.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= 1'b0;
+    end else begin
+      settled_r <= state_r == ST_FLIGHT;
+    end
   end
 
   // symbols of the output word, flush symbols left out
@@ -149,9 +165,9 @@ module rdm_commit
   always_comb begin
     fire = '0;
     if (state_r == ST_FLIGHT) begin
-      if (samples_r <= SAMPLE_W'(mfilt_at)) fire.mfilt = left_r.mfilt;
-      if (samples_r <= SAMPLE_W'(derot_at)) fire.derot = left_r.derot;
-      if (samples_r <= SAMPLE_W'(front_at)) begin
+      if (settled_r && samples_r <= SAMPLE_W'(mfilt_at)) fire.mfilt = left_r.mfilt;
+      if (settled_r && samples_r <= SAMPLE_W'(derot_at)) fire.derot = left_r.derot;
+      if (settled_r && samples_r <= SAMPLE_W'(front_at)) begin
         fire.front = left_r.front;
         fire.decim = left_r.decim;
       end
@@ -227,8 +243,9 @@ module rdm_commit
       case (state_r)
         ST_IDLE: begin
           if (start) begin
-            pending_r <= 1'b0;
-            done_r    <= 1'b0;
+            pending_r     <= 1'b0;
+            done_r        <= 1'b0;
+            o_switch_step <= i_step;
             if (immediate) begin
               o_apply <= '1;
               if (decim_change) begin
@@ -260,7 +277,6 @@ module rdm_commit
             state_r <= ST_IDLE;
           end else if (find_done) begin
             o_ictl_switch   <= 1'b1;
-            o_switch_step   <= i_step;
             o_switch_strobe <= {target_r[30:0], 1'b0};
             left_r          <= '1;
             bank_from_r     <= i_bank;
@@ -320,6 +336,13 @@ module rdm_commit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_ictl_switch
   ) |-> left_strobes > LANES_SIGNED);
+
+  a_switch_step_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ictl_switch && $past(
+      o_ictl_switch
+  ) |-> $stable(
+      o_switch_step
+  ));
 
   a_bank_flip_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

@@ -86,4 +86,22 @@ module rdm_interp_branch
     end
   end
 
+`ifndef SYNTHESIS
+  for (genvar m = 0; m < LANES; m++) begin : g_check
+    logic [FARROW_TAPS*SMP_W-1:0] lane_win;
+
+    for (genvar k = 0; k < FARROW_TAPS; k++) begin : g_tap
+      assign lane_win[k*SMP_W+:SMP_W] = $unsigned(i_win[m+k]);
+    end
+
+    for (genvar b = 1; b < FARROW_BRANCHES; b++) begin : g_branch
+      a_branch_known :
+      assert property (@(posedge i_clk) !$isunknown(lane_win) |-> ##2 !$isunknown(o_branch[m][b]));
+    end
+
+    a_center_known :
+    assert property (@(posedge i_clk) !$isunknown(lane_win) |-> ##2 !$isunknown(o_center[m]));
+  end
+`endif
+
 endmodule

@@ -2,7 +2,8 @@ module rdm_obuf
   import rdm_pkg::*;
 #(
     parameter int DATA_W = TDATA_W,
-    parameter int DROPOUT_WAIT = 1024
+    parameter int DROPOUT_WAIT = 1024,
+    parameter int ROWS = 256
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -19,15 +20,15 @@ module rdm_obuf
     output obuf_evt_t                o_evt
 );
 
-  localparam int ROWS = 256;
   localparam int ROW_AW = $clog2(ROWS);
   localparam int USED_W = ROW_AW + 1;
-  localparam int NEED_W = USED_W + 1;
+  localparam int NEED_W = BEATS_W + 1;
+  localparam int SUM_W = (NEED_W > USED_W ? NEED_W : USED_W) + 1;
   localparam int LEFT_W = BEATS_W + 1;
   localparam int QROWS = 3;
   localparam int QPTR_W = 2;
   localparam int WAIT_W = $clog2(DROPOUT_WAIT + 1);
-  localparam logic [USED_W:0] ROWS_LIMIT = (USED_W + 1)'(ROWS);
+  localparam logic [SUM_W-1:0] ROWS_LIMIT = SUM_W'(ROWS);
   localparam logic [QPTR_W-1:0] QROWS_LIMIT = QPTR_W'(QROWS);
   localparam logic [QPTR_W-1:0] QPTR_LAST = QPTR_W'(QROWS - 1);
   localparam logic [WAIT_W-1:0] WAIT_DONE = WAIT_W'(DROPOUT_WAIT);
@@ -109,8 +110,8 @@ module rdm_obuf
   beat_t              in_beat;
 
   assign declared = (i_info.beats == '0) ? LEFT_W'(1) : LEFT_W'(i_info.beats);
-  assign need = NEED_W'((declared + 1'b1) >> 1);
-  assign fits = ({1'b0, used_r} + need) <= ROWS_LIMIT;
+  assign need = (declared + 1'b1) >> 1;
+  assign fits = (SUM_W'(used_r) + SUM_W'(need)) <= ROWS_LIMIT;
   assign admit = i_valid & i_info.first & fits;
   assign drop = i_valid & i_info.first & ~fits;
   assign cont = i_valid & ~i_info.first & open_r & (i_info.frame_id == open_id_r);
@@ -349,7 +350,15 @@ module rdm_obuf
     end
   end
 
-  assign o_stat.level = {used_r, 1'b0};
+  // level in beats, two per row
+  logic [BEATS_W-1:0] level;
+
+  always_comb begin
+    level = '0;
+    level[USED_W:0] = {used_r, 1'b0};
+  end
+
+  assign o_stat.level = level;
   assign o_evt.frame_out = out_r;
   assign o_evt.frame_drop = drop_r;
   assign o_evt.frame_abort = abort_r;
@@ -362,7 +371,7 @@ module rdm_obuf
         + USED_W'(rd_inflight_r) + USED_W'(q_count_r));
 
   a_used_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) {1'b0, used_r} <= ROWS_LIMIT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) SUM_W'(used_r) <= ROWS_LIMIT);
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

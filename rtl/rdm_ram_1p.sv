@@ -139,21 +139,69 @@ module rdm_ram_1p #(
 `else
 
   // simulation model
-  logic [WIDTH-1:0] mem_r[DEPTH];
+  localparam int CHUNKS = (WIDTH + 31) / 32;
+
+  logic [WIDTH-1:0] mem_r   [DEPTH];
   logic [WIDTH-1:0] rdata_r;
+  logic [     31:0] noise_r;
+  logic [WIDTH-1:0] noise;
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) begin
-        mem_r[i_addr] <= i_wdata;
-      end else begin
-        rdata_r <= mem_r[i_addr];
-      end
+    if (i_en && i_we) begin
+      mem_r[i_addr] <= i_wdata;
+    end
+  end
+
+  // The read data is scrambled in every cycle that does not follow a read, because a
+  // macro does not hold it. A user that takes o_rdata late then reads noise.
+  always_ff @(posedge i_clk) begin
+    noise_r <= noise_r * 32'h9e37_79b1 + 32'h7f4a_7c15;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // chunks above WIDTH are dropped
+  logic [CHUNKS*32-1:0] noise_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int c = 0; c < CHUNKS; c++) begin
+      noise_wide[c*32+:32] = noise_r ^ (unsigned'(c) * 32'h6d2b_79f5);
+    end
+  end
+
+  assign noise = noise_wide[WIDTH-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (i_en && !i_we) begin
+      rdata_r <= mem_r[i_addr];
+    end else begin
+      rdata_r <= noise;
     end
   end
 
   assign o_rdata = rdata_r;
 
+`endif
+
+`ifndef SYNTHESIS
+  // The wrapper has no reset, and the users' control state is random until their first
+  // reset edge, so the checks start at the second clock.
+  bit checking;
+
+  initial begin
+    checking = 1'b0;
+    @(posedge i_clk);
+    checking <= 1'b1;
+  end
+
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!checking) i_en |-> !$isunknown({i_we, i_addr}));
+
+  a_enable_known :
+  assert property (@(posedge i_clk) disable iff (!checking) !$isunknown(i_en));
+
+  a_address_in_range :
+  assert property (@(posedge i_clk) disable iff (!checking) i_en |-> int'(i_addr) < DEPTH);
 `endif
 
 endmodule

@@ -27,6 +27,7 @@ module rdm_regs
     output logic          [    STEP_W-1:0] o_shadow_step,
     output decim_cfg_t                     o_shadow_decim,
     input  commit_apply_t                  i_commit_apply,
+    input  logic          [    STEP_W-1:0] i_commit_step,
     input  commit_stat_t                   i_commit_stat,
     output front_cfg_t                     o_front_cfg,
     output decim_cfg_t                     o_decim_cfg,
@@ -334,8 +335,8 @@ module rdm_regs
     end
   end
 
-  assign o_commit_req = commit_req_r;
-  assign o_shadow_step = step_shadow;
+  assign o_commit_req   = commit_req_r;
+  assign o_shadow_step  = step_shadow;
   assign o_shadow_decim = decim_fields(cfg_r);
 
   // shadow set
@@ -405,7 +406,7 @@ module rdm_regs
       step_r <= step_field(CFG_RESET);
     end else if (i_commit_apply.ted) begin
       ted_cfg_r <= ted_fields(cfg_r);
-      step_r <= step_field(cfg_r);
+      step_r <= i_commit_step;
     end
   end
 

@@ -399,11 +399,12 @@ module rdm_ted
     end
   end
 
-  // lock detector: energies
+  // lock detector: energies, squares in one stage and their sum in the next
   logic lvalid2_r;
   logic [LANES-1:0] on2_r;
   logic [LANES-1:0] mid2_r;
-  logic [LANES-1:0][SQ_W-1:0] energy2_r;
+  logic [LANES-1:0][SQ_W-1:0] re_square2_r;
+  logic [LANES-1:0][SQ_W-1:0] im_square2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -417,27 +418,15 @@ module rdm_ted
     on2_r  <= on1_r;
     mid2_r <= mid1_r;
     for (int j = 0; j < LANES; j++) begin
-      energy2_r[j] <= $unsigned(SQ_W'(pts1_r[j].re) * SQ_W'(pts1_r[j].re)) +
-          $unsigned(SQ_W'(pts1_r[j].im) * SQ_W'(pts1_r[j].im));
+      re_square2_r[j] <= $unsigned(SQ_W'(pts1_r[j].re) * SQ_W'(pts1_r[j].re));
+      im_square2_r[j] <= $unsigned(SQ_W'(pts1_r[j].im) * SQ_W'(pts1_r[j].im));
     end
   end
 
   logic lvalid3_r;
-  logic [GROUPS-1:0][ESQ_W-1:0] on_group3_r;
-  logic [GROUPS-1:0][ESQ_W-1:0] mid_group3_r;
-  logic [GROUPS-1:0][ESQ_W-1:0] on_group;
-  logic [GROUPS-1:0][ESQ_W-1:0] mid_group;
-
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      on_group[g]  = '0;
-      mid_group[g] = '0;
-      for (int k = 0; k < 4; k++) begin
-        if (on2_r[4*g+k]) on_group[g] = on_group[g] + ESQ_W'(energy2_r[4*g+k]);
-        if (mid2_r[4*g+k]) mid_group[g] = mid_group[g] + ESQ_W'(energy2_r[4*g+k]);
-      end
-    end
-  end
+  logic [LANES-1:0] on3_r;
+  logic [LANES-1:0] mid3_r;
+  logic [LANES-1:0][SQ_W-1:0] energy3_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -448,23 +437,27 @@ module rdm_ted
   end
 
   always_ff @(posedge i_clk) begin
-    on_group3_r  <= on_group;
-    mid_group3_r <= mid_group;
+    on3_r  <= on2_r;
+    mid3_r <= mid2_r;
+    for (int j = 0; j < LANES; j++) begin
+      energy3_r[j] <= re_square2_r[j] + im_square2_r[j];
+    end
   end
 
-  // lock detector: window sums
   logic lvalid4_r;
-  logic [EVEC_W-1:0] on_energy;
-  logic [EVEC_W-1:0] mid_energy;
-  logic [EVEC_W-1:0] on_energy4_r;
-  logic [EVEC_W-1:0] mid_energy4_r;
+  logic [GROUPS-1:0][ESQ_W-1:0] on_group4_r;
+  logic [GROUPS-1:0][ESQ_W-1:0] mid_group4_r;
+  logic [GROUPS-1:0][ESQ_W-1:0] on_group;
+  logic [GROUPS-1:0][ESQ_W-1:0] mid_group;
 
   always_comb begin
-    on_energy  = '0;
-    mid_energy = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      on_energy  = on_energy + EVEC_W'(on_group3_r[g]);
-      mid_energy = mid_energy + EVEC_W'(mid_group3_r[g]);
+      on_group[g]  = '0;
+      mid_group[g] = '0;
+      for (int k = 0; k < 4; k++) begin
+        if (on3_r[4*g+k]) on_group[g] = on_group[g] + ESQ_W'(energy3_r[4*g+k]);
+        if (mid3_r[4*g+k]) mid_group[g] = mid_group[g] + ESQ_W'(energy3_r[4*g+k]);
+      end
     end
   end
 
@@ -477,8 +470,37 @@ module rdm_ted
   end
 
   always_ff @(posedge i_clk) begin
-    on_energy4_r  <= on_energy;
-    mid_energy4_r <= mid_energy;
+    on_group4_r  <= on_group;
+    mid_group4_r <= mid_group;
+  end
+
+  // lock detector: window sums
+  logic lvalid5_r;
+  logic [EVEC_W-1:0] on_energy;
+  logic [EVEC_W-1:0] mid_energy;
+  logic [EVEC_W-1:0] on_energy5_r;
+  logic [EVEC_W-1:0] mid_energy5_r;
+
+  always_comb begin
+    on_energy  = '0;
+    mid_energy = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      on_energy  = on_energy + EVEC_W'(on_group4_r[g]);
+      mid_energy = mid_energy + EVEC_W'(mid_group4_r[g]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lvalid5_r <= 1'b0;
+    end else begin
+      lvalid5_r <= lvalid4_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    on_energy5_r  <= on_energy;
+    mid_energy5_r <= mid_energy;
   end
 
   localparam logic signed [LOCK_ACC_W-1:0] ZERO_ACC = '0;
@@ -498,16 +520,16 @@ module rdm_ted
       diff_acc_r  <= '0;
       sum_acc_r   <= '0;
     end else begin
-      win_done_r <= lvalid4_r && win_last;
-      if (lvalid4_r) begin
+      win_done_r <= lvalid5_r && win_last;
+      if (lvalid5_r) begin
         win_count_r <= win_last ? '0 : win_count_r + 16'd1;
         diff_acc_r <= (win_done_r ? ZERO_ACC : diff_acc_r) + $signed(
-            LOCK_ACC_W'(on_energy4_r)
+            LOCK_ACC_W'(on_energy5_r)
         ) - $signed(
-            LOCK_ACC_W'(mid_energy4_r)
+            LOCK_ACC_W'(mid_energy5_r)
         );
-        sum_acc_r <= (win_done_r ? '0 : sum_acc_r) + LOCK_ACC_W'(on_energy4_r)
-            + LOCK_ACC_W'(mid_energy4_r);
+        sum_acc_r <= (win_done_r ? '0 : sum_acc_r) + LOCK_ACC_W'(on_energy5_r)
+            + LOCK_ACC_W'(mid_energy5_r);
       end else if (win_done_r) begin
         diff_acc_r <= '0;
         sum_acc_r  <= '0;

@@ -21,7 +21,7 @@ Group         Registers                                           Applied in loc
 ``decim``     ``decim_cfg``                                       with ``front``
 ``derot``     ``derot_cfg``                                       upstream rule below
 ``mfilt``     ``mfilt_cfg``                                       upstream rule below
-``ted``       ``ted_cfg`` and the ``ictl_cfg`` step               with ``o_switch_done``
+``ted``       ``ted_cfg`` and the ``ictl_cfg`` step               with ``i_switch_done``
 ``bank``      ``frame_cfg`` into the inactive bank, bank flip,    before the target frame is
               banked demapper, carrier, tracking and equalizer    armed (bank rule below)
               settings
@@ -58,7 +58,8 @@ Port                     Direction  Use
 ``i_switch_done``        in         ``rdm_ictl`` ``o_switch_done``
 ``o_apply``              out        ``commit_apply_t``, one-clock strobes
 ``o_ictl_switch``        out        to ``rdm_ictl`` ``i_switch`` (level)
-``o_switch_step``        out        to ``rdm_ictl`` ``i_switch_step``
+``o_switch_step``        out        to ``rdm_ictl`` ``i_switch_step`` and
+                                    ``rdm_regs`` ``i_commit_step``
 ``o_switch_strobe``      out        to ``rdm_ictl`` ``i_switch_strobe``
 ``o_decim_flush``        out        to ``rdm_decim`` ``i_flush`` (pulse)
 ``o_rescale``            out        to ``rdm_derot`` and ``rdm_carrier``
@@ -109,7 +110,12 @@ Field            Meaning
 
 A commit starts in clock t (``i_req`` in clock t, or the end of the previous
 commit) and is immediate when, in clock t, ``i_sync_lock`` is low or
-``i_decim.stages`` differs from ``i_decim_active.stages``.
+``i_decim.stages`` differs from ``i_decim_active.stages``. In clock t + 1
+``o_switch_step`` takes ``i_step`` of clock t and holds it until the next
+commit starts. ``rdm_regs`` loads the active step from ``o_switch_step`` with
+the ``ted`` group, while the other ``ted`` registers come from the shadow set
+at the strobe edge. A step written after clock t therefore waits for the next
+commit, in lock and out of lock alike.
 
 Immediate commit
 ----------------
@@ -141,7 +147,7 @@ target is the least symbol number P = P0 + j F, j >= 0, with
 
 - 2P - (``i_strobe_cnt`` + ``i_count`` in clock t) >= LEAD, where
   LEAD = (FRONT_LAT + DECIM_BASE_LAT + 5 DECIM_STAGE_LAT + DEROT_LAT +
-  MFILT_LAT + 4) * LANES strobes (992 in the gateway build, 248 in the
+  MFILT_LAT + 5) * LANES strobes (1008 in the gateway build, 252 in the
   telemetry build),
 - P not armed by the synchronizer (P is at or after ``i_next_sym``, and no
   ``i_arm`` for P in the clock of the decision).
@@ -155,24 +161,28 @@ arms it, one or more frames ahead. A request made less than the lead before a
 frame start therefore takes effect at a later frame start, never partly.
 
 Step. In the clock after the target is found, ``o_ictl_switch`` rises with
-``o_switch_step`` = ``i_step`` and ``o_switch_strobe`` = 2P, and stays high
-until ``i_switch_done``. ``rdm_ictl`` places instant 2P with the old step and
-every later step with the new one (see its chapter). The ``ted`` group
-applies in the clock after ``i_switch_done``, so the active step that
-``rdm_regs`` then presents equals the switched step and no instant is lost
-or repeated.
+``o_switch_strobe`` = 2P, and stays high until ``i_switch_done``.
+``o_switch_step`` is the step latched when the commit started. ``rdm_ictl``
+places instant 2P with the old step and every later step with the new one
+(see its chapter). The ``ted`` group applies in the clock after
+``i_switch_done`` and ``rdm_regs`` loads ``o_switch_step``, so the active step
+equals the switched step even when ``ICTL_STEP_LO`` or ``ICTL_STEP_HI`` was
+written after the request, and no instant is lost or repeated.
 
-Upstream. After every placement the unit forms r = 2P - (``i_strobe_cnt`` +
-``i_count``), limited to 0 to 2^20 - 1, and in the next clock the samples
-left, S = floor(r * ``i_step_active`` / 2^32). With k the active stages, a
-group applies when
+Upstream. In every clock c the unit registers r = 2P - (``i_strobe_cnt`` +
+``i_count``), limited to 0 to 2^20 - 1, and in clock c + 1 it registers the
+samples left, S = floor(r * ``i_step_active`` / 2^32), which the thresholds
+compare in clock c + 2. The extra clock of the r register is counted in the
+thresholds and in LEAD. With k the active stages, a group applies when
 
-- ``mfilt``: S <= floor(MFILT_LAT * LANES / 2^k),
-- ``derot``: S <= floor((MFILT_LAT + DEROT_LAT) * LANES / 2^k),
+- ``mfilt``: S <= floor((MFILT_LAT + 1) * LANES / 2^k),
+- ``derot``: S <= floor((MFILT_LAT + DEROT_LAT + 1) * LANES / 2^k),
 - ``front`` and ``decim``: S <= floor((MFILT_LAT + DEROT_LAT + FRONT_LAT +
-  DECIM_BASE_LAT + k DECIM_STAGE_LAT) * LANES / 2^k),
+  DECIM_BASE_LAT + 1 + k DECIM_STAGE_LAT) * LANES / 2^k),
 
-and every upstream group left applies with ``i_switch_done``. The samples
+and every upstream group left applies with ``i_switch_done``. The thresholds
+act from the second clock of the flight on, because S in the first one can
+still belong to a candidate that the search replaced. The samples
 left are predicted with the step without the loop correction, so a unit
 switches within one vector of the vector that holds the target strobe.
 
@@ -208,8 +218,9 @@ Assertions
 
 A group applies at most once per commit, ``done`` is never set while a commit
 is placed in lock, the target is never armed with the old bank, the switch is
-requested more than LANES strobes before the target, and the bank flips
-within 8 clocks of its strobe.
+requested more than LANES strobes before the target, ``o_switch_step`` stays
+stable while the switch is requested, and the bank flips within 8 clocks of
+its strobe.
 
 Limitations
 -----------
@@ -239,6 +250,10 @@ Run               Content
                   the new bank and the frame before it with the old one
 ``back_to_back``  a request while one is in flight stays pending, a third merges,
                   ``done`` only after the second
+``step_rewrite``  the step is rewritten in the clock after an immediate request
+                  and between the request and the switch of two commits in lock,
+                  and the switched and ``ted`` group step must be the one of the
+                  request clock, then a commit without a rewrite
 ``decim``         flush, rescale with shift 2, cut, and the hold of 64 placements
 ``lock_loss``     loss of lock in flight applies the rest at once
 ``dropout``       a dropout, loss and regain of lock, then a commit in lock,
@@ -252,5 +267,14 @@ Run               Content
 The ``dropout_flip`` run of ``dv/unit/sync`` checks the synchronizer side of
 a commit after a dropout (see its chapter).
 
-Not run: the unit inside ``rdm_top`` with the real synchronizer and
-controller, and the exactness of a rate switch through the whole chain.
+Inside ``rdm_top``, the top-level ``ctrl_commit`` run of both builds commits
+step changes in lock through the real synchronizer and controller and checks
+that the step changes exactly at a frame start, within the lead, and never
+reverts. It passes in both builds. Not run:
+the exactness of a rate switch through the upstream units, whose switching
+vector is not compared.
+
+Synthesized alone with the gateway parameters (``syn/synth.sh gateway OUT
+rdm_commit``, ASAP7 slow corner, data pins, before placement), the unit has
+9,331 cells and a worst slack of +828 ps at 2,778 ps, on the samples-left
+multiply. The unit has not been placed.

@@ -17,6 +17,8 @@ Port              Direction  Use
 ================  =========  ======================================================
 ``DATA_W``        parameter  payload width, at most 256
 ``DROPOUT_WAIT``  parameter  clocks of dropout before an open frame is closed, 1024
+``ROWS``          parameter  RAM rows of two beat slots, 256 (smaller only for
+                             formal proofs)
 ``i_dropout``     in         ``dropout_t`` from the dropout watchdog
 ``i_valid``       in         beat valid, at most one beat per clock, no backpressure
 ``i_data``        in         beat payload
@@ -33,7 +35,7 @@ Port              Direction  Use
 Storage
 -------
 
-The RAM (``rdm_ram_1p``) has 256 rows of two slots. A slot holds either a beat,
+The RAM (``rdm_ram_1p``) has ``ROWS`` rows of two slots (256 in both builds). A slot holds either a beat,
 with its payload, ``count``, ``last`` and ``aborted``, or a pad record, which
 stands for a run of zero beats that completes a frame cut short (see below).
 Rows are written whole, because the RAM has no write mask, so the unit gathers

@@ -179,8 +179,8 @@ A vector presented on ``i_valid`` in cycle t updates ``P`` and ``I`` at edge
 t + 8 and first reaches ``o_corr`` in cycle t + 9. With the controller's three
 clocks from ``i_corr`` to its placement register, ``TED_LAT`` is 11 and
 ``LOOP_DELAY`` (D_T) is 1 + 10 + 11 = 22 clocks. When the last vector of a lock
-window is presented in cycle t, ``lock_metric`` changes in cycle t + 7 and
-``lock`` with its event in cycle t + 9. The lock detector is not part of the
+window is presented in cycle t, ``lock_metric`` changes in cycle t + 8 and
+``lock`` with its event in cycle t + 10. The lock detector is not part of the
 loop.
 
 All loop state is reset: ``F``, ``P``, ``I``, the history of ``E``,
@@ -297,6 +297,11 @@ of 33,000 symbols against the channel's true delay, from clock 40,000 in the
 telemetry build and clock 20,000 in the gateway build, with a noisy and a
 noiseless loop on the same symbols (``jit_tm_*`` and ``jit_gw_*``). The
 target is 1% of T.
+
+Synthesized alone with the gateway parameters (``syn/synth.sh gateway OUT
+rdm_ted``, ASAP7 slow corner, data pins, before placement), the unit has
+135,016 cells and a worst slack of +345 ps at 2,778 ps, on the correction path
+from ``i_cfg`` to ``o_corr``. The unit has not been placed.
 
 =============  =======  ===================  ===================
 Build          Offset   rms at 20 dB         rms without noise

@@ -7,7 +7,7 @@ module tb_commit;
   localparam int COUNT_W = $clog2(LANES + 1);
   localparam int LEN_W = 14;
   localparam int HOLD_VECTORS = 64;
-  localparam longint LEAD = (6 + 1 + 30 + 11 + 10 + 4) * LANES;
+  localparam longint LEAD = (6 + 1 + 30 + 11 + 10 + 5) * LANES;
   localparam longint FRAME = 300;
   localparam longint ARM_AHEAD = 450;
   localparam longint SYNC_LAG = 120;
@@ -143,6 +143,8 @@ module tb_commit;
   longint chain;
   bit switch_pending;
   longint switch_at;
+  logic [STEP_W-1:0] switch_seen;
+  bit rewrite_step;
   bit frame_bank[longint];
   int bank_delay;
 
@@ -194,6 +196,7 @@ module tb_commit;
       if (ictl_switch && !switch_pending) begin
         switch_pending = 1;
         switch_at = longint'(switch_strobe);
+        switch_seen = switch_step;
       end
       n = ((phase % 3) == 2) ? 14 : 13;
       phase++;
@@ -248,8 +251,11 @@ module tb_commit;
     longint next_req;
     logic bank_before;
     longint fired[7];
+    longint left_at[7];
     int cycles;
     commit_apply_t seen;
+    logic [STEP_W-1:0] step_req;
+    logic [STEP_W-1:0] step_ted;
 
     // wait until the next unarmed start lies at_lead strobes beyond the threshold
     forever begin
@@ -264,8 +270,10 @@ module tb_commit;
     next_req = longint'(next_sym);
     want = expected_target(placed_req, next_req);
     bank_before = bank;
+    step_req = step;
     @(negedge clk);
     req = 1'b0;
+    if (rewrite_step) step = step + STEP_W'(ONE / 1000);
 
     seen = '0;
     foreach (fired[g]) fired[g] = -1;
@@ -278,7 +286,13 @@ module tb_commit;
       if (apply.decim) fired[5] = cycles;
       if (apply.derot) fired[4] = cycles;
       if (apply.mfilt) fired[3] = cycles;
-      if (apply.ted) fired[2] = cycles;
+      if (apply.ted) begin
+        fired[2] = cycles;
+        step_ted = switch_step;
+      end
+      if (apply.front) left_at[6] = 2 * (longint'(switch_strobe) / 2) - placed;
+      if (apply.derot) left_at[4] = 2 * (longint'(switch_strobe) / 2) - placed;
+      if (apply.mfilt) left_at[3] = 2 * (longint'(switch_strobe) / 2) - placed;
       if (apply.bank) fired[1] = cycles;
       if (apply.other) begin
         fired[0] = cycles;
@@ -300,6 +314,11 @@ module tb_commit;
           $sformatf("upstream order front %0d derot %0d mfilt %0d ted %0d", fired[6], fired[4],
                     fired[3], fired[2]));
     check(fired[2] <= fired[0], "other before the switch");
+    check(switch_seen == step_req, $sformatf(
+          "switched to step 0x%0h, shadow step at the request 0x%0h", switch_seen, step_req));
+    check(step_ted == switch_seen, $sformatf(
+          "ted group loads step 0x%0h, switched step 0x%0h", step_ted, switch_seen));
+    $display("strobes left at front %0d derot %0d mfilt %0d", left_at[6], left_at[4], left_at[3]);
     check(frame_bank.exists(target) && frame_bank[target] != bank_before,
           "target frame not armed with the new bank");
     check(!frame_bank.exists(target - FRAME) || frame_bank[target - FRAME] == bank_before,
@@ -331,6 +350,7 @@ module tb_commit;
     errors = 0;
     plant = 1'b0;
     plant_left = 0;
+    rewrite_step = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "unlocked";
     reset_all();
     repeat (3) @(negedge clk);
@@ -360,6 +380,26 @@ module tb_commit;
         locked_commit(26, target);
         repeat (50) @(negedge clk);
         locked_commit(200, target);
+      end
+      "step_rewrite": begin
+        logic [STEP_W-1:0] step_req;
+        // immediate: the step of the request clock, not the one written a clock later
+        step_req = step;
+        req = 1'b1;
+        @(negedge clk);
+        req = 1'b0;
+        step = step + STEP_W'(ONE / 1000);
+        check(apply.ted && switch_step == step_req, "immediate commit took a later step");
+        @(negedge clk);
+
+        // in lock: ICTL_STEP rewritten between the request and the switch
+        lock = 1'b1;
+        repeat (200) @(negedge clk);
+        rewrite_step = 1'b1;
+        locked_commit(100, target);
+        locked_commit(180, target);
+        rewrite_step = 1'b0;
+        locked_commit(60, target);
       end
       "back_to_back": begin
         lock = 1'b1;

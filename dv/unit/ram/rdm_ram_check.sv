@@ -4,6 +4,7 @@ module rdm_ram_check #(
     parameter int DEPTH = 256,
     parameter int WIDTH = 256,
     parameter int OPS = 4000,
+    parameter bit SCRAMBLED = 1'b0,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic i_clk,
@@ -39,9 +40,16 @@ module rdm_ram_check #(
     return word;
   endfunction
 
+  // a read value still on o_rdata one clock after its cycle
+  logic [WIDTH-1:0] last_read;
+  bit               was_read;
+  int               held;
+
   initial begin
     o_done = 1'b0;
     o_errors = 0;
+    was_read = 1'b0;
+    held = 0;
     en = 1'b0;
     we = 1'b0;
     addr = '0;
@@ -51,6 +59,7 @@ module rdm_ram_check #(
       logic [WIDTH-1:0] want;
       bit               check;
       @(negedge i_clk);
+      if (was_read && rdata === last_read) held++;
       en = $urandom_range(3, 0) != 0;
       we = $urandom_range(1, 0) == 1;
       addr = ADDR_W'($urandom_range(DEPTH - 1, 0));
@@ -69,6 +78,15 @@ module rdm_ram_check #(
                want);
         o_errors++;
       end
+      was_read = read;
+      last_read = rdata;
+    end
+
+    // Read data must not survive the idle cycle after its read where the model
+    // scrambles it. Two chance matches are allowed for the narrow shapes.
+    if (SCRAMBLED && held > 2) begin
+      $error("ram %0dx%0d: read data held through %0d idle cycles", DEPTH, WIDTH, held);
+      o_errors++;
     end
     o_done = 1'b1;
   end

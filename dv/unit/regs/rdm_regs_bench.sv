@@ -36,6 +36,8 @@ module rdm_regs_bench
   track_cfg_t                     track_cfg;
   eq_cfg_t                        eq_cfg;
   logic                           commit_req;
+  logic          [    STEP_W-1:0] shadow_step;
+  logic          [    STEP_W-1:0] commit_step;
   commit_apply_t                  commit_apply;
   commit_stat_t                   commit_stat;
   decim_evt_t                     decim_evt;
@@ -99,7 +101,9 @@ module rdm_regs_bench
       .o_pslverr     (pslverr),
       .o_irq         (irq),
       .o_commit_req  (commit_req),
+      .o_shadow_step (shadow_step),
       .i_commit_apply(commit_apply),
+      .i_commit_step (commit_step),
       .i_commit_stat (commit_stat),
       .o_front_cfg   (front_cfg),
       .o_decim_cfg   (decim_cfg),
@@ -154,6 +158,13 @@ module rdm_regs_bench
   always @(posedge i_clk) begin
     if (auto_commit) begin
       commit_apply <= commit_req ? '1 : '0;
+    end
+  end
+
+  // the sequencer latches the shadow step in the clock a commit starts
+  always @(posedge i_clk) begin
+    if (commit_req) begin
+      commit_step <= shadow_step;
     end
   end
 

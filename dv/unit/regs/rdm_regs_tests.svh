@@ -277,6 +277,8 @@
     logic [31:0] data;
     logic        old_bank;
     logic [31:0] old_frame[string];
+    logic [31:0] step_lo;
+    logic [31:0] step_hi;
 
     do_reset(3);
     shadow_reset();
@@ -297,6 +299,8 @@
             "EQ_TAP_SEL.TAP_SEL", shadow["EQ_TAP_SEL"]));
       old_bank = bank;
       old_frame = active;
+      step_lo = shadow["ICTL_STEP_LO"];
+      step_hi = shadow["ICTL_STEP_HI"];
       commit_request();
       if (commit_req !== 1'b1) fail("no commit request in the cycle after the write");
       if (bank !== old_bank) fail("commit applied on the request edge");
@@ -350,6 +354,12 @@
       commit_apply = '0;
       foreach (shadow[name]) if (group_of(name) == g) active[name] = shadow[name];
       if (g == 3) active_coef = coef_shadow;
+
+      // the step written after the last request waits for the next one
+      if (g == 4) begin
+        active["ICTL_STEP_LO"] = step_lo;
+        active["ICTL_STEP_HI"] = step_hi;
+      end
       check_active(active, active_coef);
       if (g == 5) begin
         if (bank === old_bank) fail("bank strobe did not flip the bank");

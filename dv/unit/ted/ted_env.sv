@@ -318,15 +318,15 @@ module ted_env
       fail($sformatf("o_evt.int_sat %0b expected %0b", evt.int_sat, sat_c || sat_u));
     if (evt.int_sat) n_sat++;
 
-    // lock detector window from the vector of cycle u - 5
+    // lock detector window from the vector of cycle u - 6
     if (win_done) begin
       diff_acc = 0;
       sum_acc  = 0;
     end
     win_done = 0;
-    if (h_vec[slot(u-5)]) begin
-      diff_acc += h_eon[slot(u-5)] - h_emid[slot(u-5)];
-      sum_acc += h_eon[slot(u-5)] + h_emid[slot(u-5)];
+    if (h_vec[slot(u-6)]) begin
+      diff_acc += h_eon[slot(u-6)] - h_emid[slot(u-6)];
+      sum_acc += h_eon[slot(u-6)] + h_emid[slot(u-6)];
       if (win_count >= (1 << h_cfg[slot(u-1)].lock_win) - 1) begin
         win_count = 0;
         win_done = 1;
