@@ -75,11 +75,18 @@ Top-level tests
 
 Both builds run the same tests unless marked. Unit boundaries from the front end
 to the compactor, the decimator, the equalizer, the tracking section, the
-demapper and the output buffer are compared with the bit-exact model on every
-clock. The synchronizer and the carrier feedforward section are checked at their
-tags and beat counts and through the final symbols. Every control run checks the
-invariants: strobes equal symbols in order, every step between 1.0 and 2.5
-samples, and every saturation counter against its events.
+demapper and the output buffers are compared with the bit-exact model on every
+clock, each model fed with its unit's own inputs. The carrier feedforward section
+is compared word by word with its model, in order and at a fixed latency, and
+the telemetry soft stream is compared beat by beat with the demapper model's
+soft symbols passed through the output buffer's admission model. The
+synchronizer is checked at its word delay, its tags against the frame format and
+its beat counts, but its decisions have no bit-exact model. Every control run
+checks the invariants: strobes equal symbols in order and every step between 1.0
+and 2.5 samples. The rate, stall and random runs also compare every saturation
+counter with its events, and the event counters and status registers that the
+models produce (demapper, tracking section, equalizer, output buffers) with the
+models.
 
 ====================  =======================================================================
 run                   checks
@@ -97,7 +104,10 @@ run                   checks
 ``acquire``           timing and carrier lock points in symbols from 200 ppm and 1% carrier
                       offset at 6 dB with pilots every 1,024 symbols (DR1)
 ``pullin_*``          FLL pull-in from +2% and -2% of the symbol rate
-``frames_*``          8PSK, 16APSK and 32APSK frames with LLRs against the model
+``frames_*``          8PSK, 16APSK and 32APSK frames with LLRs against the model, and in
+                      the long runs the ring ratios at both ends of their range, with the
+                      channel's constellation built from the programmed ``DEMAP_RING``
+                      values
 ``dr7``               a modulation change between frames of 4 mod 8 data symbols
 ``dr11``              32APSK without pilots with a residual frequency offset
 ``dr12``              N 2,047, P 1,024, unique word 64: MER of the last segment (gateway)
@@ -114,16 +124,35 @@ run                   checks
                       back-to-back requests
 ``ctrl_dropout``      dropouts in the unique word, header, data and pilots, during a stall,
                       and R1
-``ctrl_stall_*``      stalls at the buffer limit at the highest beat rate (gateway 32APSK,
-                      telemetry soft stream at 8PSK)
+``ctrl_stall_*``      ``tready`` low on exactly 256 edges at the highest beat rate (gateway
+                      32APSK at 2.4 Gbaud, telemetry LLR and soft streams at 600 Mbaud
+                      8PSK) without a drop, then longer stalls that drop whole frames,
+                      counted and equal to the frames missing at the port
 ``ctrl_capture``      capture armed at once and at a frame start, reads while filling and
-                      after, against the model's symbols
-``ctrl_irq``          every interrupt source raised, masked and cleared
-``ctrl_random_*``     random frame length, unique word, pilots, modulation, rate, stalls and
-                      dropouts on fixed seeds
+                      after, against the tracking model's output words, reset in
+                      mid-capture
+``ctrl_irq``          interrupt sources from lock, MER, commit, dropout, buffer drops and
+                      aborts, capture, header mismatch and saturation, each raised,
+                      masked, enabled and cleared
+``ctrl_irq_rare``     the other sources from channel events: header failure and cycle
+                      slip (a half turn over the last 16 header symbols), unique-word
+                      miss (a half turn inside the unique word), timing slip and its
+                      frame drop (two samples lost), soft-stream drop and abort
+                      (telemetry), timing lock loss (a fade)
+``ctrl_random_*``     random frame length, unique word, pilot spacing, modulation (APSK
+                      without noise, after 10 frames), rate, stalls and dropouts on fixed
+                      seeds
 ``ctrl_reset``        resets while a capture fills, a commit is in flight, a dropout is under
                       way and the output is stalled, each followed by an access and a sample
 ====================  =======================================================================
+
+The gateway runs write ``CARRIER_CTRL`` with ``amp_enable`` 0, because the
+equalizer sets the gain there (equalizer chapter, register settings).
+
+The synchronizer's own decisions (search peaks, frequency estimates, header
+combining and the state machine) have no bit-exact model at the top level. They
+are covered by the tag-structure check, by the LLR scoreboard, which matches
+every delivered frame to a transmitted one, and by the unit testbench.
 
 The long runs (``runs_long`` and ``runs_long_*`` lists, ``make test-long``,
 outside CI) are the BER sweep from 1 to 8 dB with 10^6 symbols per point, the

@@ -84,6 +84,13 @@ always @(posedge clk) begin
   end
 end
 
+// vectors placed since the controller's reset
+longint place_seq;
+always @(posedge clk) begin
+  if (!u_dut.u_top.u_ictl.i_rst_n) place_seq <= 0;
+  else if (u_dut.u_top.u_ictl.o_place_valid) place_seq <= place_seq + 1;
+end
+
 // mean on-time energy at the detector input during the timing measurement
 real es_sum;
 longint es_count;
@@ -109,7 +116,7 @@ always @(posedge clk) begin
         if (j < int'(u_dut.u_top.u_ictl.o_count)) begin
           if (((j & 1) ^ int'(u_dut.u_top.u_ictl.o_parity)) == 0)
             rdm_dpi_instant(
-                real'(first_sample) + real'(u_dut.u_top.u_ictl.o_vec_seq) * LANES
+                real'(first_sample) + real'(place_seq) * LANES
                               + real'(u_dut.u_top.u_ictl.o_base[j])
                               + real'(u_dut.u_top.u_ictl.o_mu[j]) / 65536.0 - 24.0);
         end
@@ -130,7 +137,6 @@ rdm_boundary b_interp = new("interp");
 rdm_boundary b_ted = new("ted");
 rdm_boundary b_compact = new("compact");
 rdm_boundary b_demap = new("demap");
-rdm_boundary b_obuf = new("obuf");
 bit units_on;
 longint sync_accepted;
 longint sync_dropped;
@@ -140,6 +146,11 @@ int sync_short;
 
 function automatic bit [383:0] pack_vec(cplx_t [LANES-1:0] v);
   return 384'(v);
+endfunction
+
+// tags of a word as the models take them, symbol s at [13 s +: 13]
+function automatic bit [127:0] pack_tags(sym_tag_t [WORD_SYMS-1:0] t);
+  return 128'(t);
 endfunction
 
 function automatic bit [511:0] pack_pts(sym_t [LANES-1:0] p, int count);
@@ -269,7 +280,6 @@ always @(posedge clk) begin
         ok = count == int'(u_dut.u_top.u_ictl.o_count)
             && parity == int'(u_dut.u_top.u_ictl.o_parity)
             && base == 64'(u_dut.u_top.u_ictl.o_base) && mu == 256'(u_dut.u_top.u_ictl.o_mu)
-            && vec_seq == int'(u_dut.u_top.u_ictl.o_vec_seq)
             && strobe_cnt == int'(u_dut.u_top.u_ictl.o_strobe_cnt)
             && clamp == int'(u_dut.u_top.u_ictl.o_evt.clamp)
             && switch_done == int'(u_dut.u_top.u_ictl.o_switch_done);
@@ -278,7 +288,7 @@ always @(posedge clk) begin
         b_ictl.compare(ok, $sformatf(
                        "cycle %0d seq %0d/%0d count %0d/%0d parity %0d/%0d base %h/%h mu %h/%h",
                        cycle,
-                       u_dut.u_top.u_ictl.o_vec_seq,
+                       place_seq,
                        vec_seq,
                        u_dut.u_top.u_ictl.o_count,
                        count,
@@ -413,10 +423,12 @@ function automatic void report_boundaries();
       b_sync_delay,
       b_sync_tags,
       b_carrier_tags,
+      b_ff,
       b_eq,
       b_track,
       b_demap,
-      b_obuf
+      m_obuf.check,
+      m_soft.check
   };
   foreach (all[i]) begin
     all[i].report();
@@ -425,28 +437,43 @@ function automatic void report_boundaries();
   $display("frames cut short by the next frame start at the synchronizer: %0d", sync_short);
   $display("frames closed as aborted by the carrier tracking section: %0d", carrier_aborts);
   $display("not compared bit by bit: synchronizer decisions (only the word delay and the tag");
-  $display("structure are checked), carrier recovery and equalizer points (only tags and beats,");
-  $display("and the mer of the final soft symbols against the channel), the telemetry");
-  $display("soft-symbol buffer, status and event outputs");
+  $display("structure are checked)");
 endfunction
 
 // demapper boundary against its model
 typedef struct {
   longint unsigned due;
   logic [BEAT_LLRS*LLR_W-1:0] llr;
+  logic [255:0] soft_syms;
   beat_info_t info;
 } dm_beat_t;
 dm_beat_t dm_queue[$];
+// soft symbols of the model's beats, in the order the output buffers take them
+logic [255:0] soft_payload[$];
+rdm_obuf_model m_soft = new("soft");
 longint dm_checked;
 localparam int DEMAP_LAT_TB = 17;
+
+// events and status of the models since reset, for the counters and status registers
+typedef struct {
+  longint llr_sat, mer_done, nvar_sat;
+  longint mer_sig, mer_err;
+  longint track_slip, track_slip_abort, track_int_sat;
+  longint eq_restart, eq_uw_restart, eq_tap_sat, eq_acc_sat;
+} model_events_t;
+model_events_t model_events;
 
 always @(posedge clk) begin
   if (!rst_n) begin
     dm_queue.delete();
+    soft_payload.delete();
+    m_soft.reset();
     rdm_dpi_dm_reset();
+    model_events = '{default: 0};
   end else if (probes_on) begin
     if (u_dut.u_top.u_demap.i_valid) begin
       dm_beat_t b;
+      int valid;
       for (int s = 0; s < WORD_SYMS; s++) begin
         sym_tag_t tag;
         tag = u_dut.u_top.u_demap.i_tags[s];
@@ -455,19 +482,30 @@ always @(posedge clk) begin
                        int'(tag.aborted), int'(tag.frame_id),
                        int'(u_dut.u_top.u_demap.i_frame_cfg[tag.bank].modulation));
       end
-      if (rdm_dpi_dm_word(
-              int'(u_dut.u_top.u_demap.i_beats),
-              int'(u_dut.u_top.u_demap.i_cfg.mer_win),
-              int'(u_dut.u_top.u_demap.i_cfg.nvar_override),
-              int'(u_dut.u_top.u_demap.i_cfg.nvar),
-              int'(u_dut.u_top.u_demap.i_cfg.ring1),
-              int'(u_dut.u_top.u_demap.i_cfg.ring2),
-              int'(LANES == GW_LANES ? GW_HAS_APSK : TM_HAS_APSK)
-          ) != 0) begin
+      valid = rdm_dpi_dm_word(
+          int'(u_dut.u_top.u_demap.i_beats),
+          int'(u_dut.u_top.u_demap.i_cfg.mer_win),
+          int'(u_dut.u_top.u_demap.i_cfg.nvar_override),
+          int'(u_dut.u_top.u_demap.i_cfg.nvar),
+          int'(u_dut.u_top.u_demap.i_cfg.ring1),
+          int'(u_dut.u_top.u_demap.i_cfg.ring2),
+          int'(LANES == GW_LANES ? GW_HAS_APSK : TM_HAS_APSK)
+      );
+      model_events.llr_sat += rdm_dpi_dm_get("llr_sat");
+      model_events.nvar_sat += rdm_dpi_dm_get("nvar_sat");
+      if (rdm_dpi_dm_get("mer_done") != 0) begin
+        model_events.mer_done++;
+        model_events.mer_sig = longint'(unsigned'(rdm_dpi_dm_get("mer_sig")));
+        model_events.mer_err = longint'(unsigned'(rdm_dpi_dm_get("mer_err")));
+      end
+      if (valid != 0) begin
         b.due = cycle + DEMAP_LAT_TB;
         b.llr = '0;
         for (int j = 0; j < rdm_dpi_dm_get("count"); j++)
         for (int k = 0; k < LLR_PER_SYM; k++) b.llr[30*j+6*k+:6] = 6'(rdm_dpi_dm_llr(j, k));
+        b.soft_syms = '0;
+        for (int j = 0; j < rdm_dpi_dm_get("count"); j++)
+          b.soft_syms[32*j+:32] = {16'(rdm_dpi_dm_soft(j, 1)), 16'(rdm_dpi_dm_soft(j, 0))};
         b.info.count = SYM_CNT_W'(rdm_dpi_dm_get("count"));
         b.info.first = 1'(rdm_dpi_dm_get("first"));
         b.info.last = 1'(rdm_dpi_dm_get("last"));
@@ -483,9 +521,11 @@ always @(posedge clk) begin
       end else begin
         dm_beat_t b;
         b = dm_queue.pop_front();
+        if (LANES == TM_LANES) soft_payload.push_back(b.soft_syms);
         dm_checked++;
         b_demap.compare(
             b.due == cycle && u_dut.u_top.u_demap.o_llr === b.llr
+                          && u_dut.u_top.u_demap.o_soft === b.soft_syms
                           && u_dut.u_top.u_demap.o_info === b.info,
             $sformatf(
             "cycle %0d (due %0d) llr %h model %h info %h model %h",
@@ -498,6 +538,7 @@ always @(posedge clk) begin
             ));
       end
     end
+    soft_clock();
   end
 end
 
@@ -686,12 +727,8 @@ always @(posedge clk) begin
     bit [255:0] syms;
     bit [127:0] tags_in, tags_out, tags_dut;
     int ev;
-    for (int s = 0; s < WORD_SYMS; s++) begin
-      tags_in[13*s+:13]  = `RDM_TB_EQ_PROBE.i_tags[s];
-      tags_dut[13*s+:13] = `RDM_TB_EQ_PROBE.o_tags[s];
-    end
-    tags_in[127:104]  = '0;
-    tags_dut[127:104] = '0;
+    tags_in  = pack_tags(`RDM_TB_EQ_PROBE.i_tags);
+    tags_dut = pack_tags(`RDM_TB_EQ_PROBE.o_tags);
     ev = rdm_dpi_eq(
       int'(rst_n),
       int'(`RDM_TB_EQ_PROBE.i_valid),
@@ -723,6 +760,10 @@ always @(posedge clk) begin
       if (ok && ev != 0)
         ok = syms == 256'(`RDM_TB_EQ_PROBE.o_syms) && tags_out == tags_dut
             && rdm_dpi_eq_get("beats") == int'(`RDM_TB_EQ_PROBE.o_beats);
+      model_events.eq_restart += rdm_dpi_eq_get("restart");
+      model_events.eq_uw_restart += rdm_dpi_eq_get("uw_restart");
+      model_events.eq_tap_sat += rdm_dpi_eq_get("tap_sat");
+      model_events.eq_acc_sat += rdm_dpi_eq_get("acc_sat");
       ok = ok && rdm_dpi_eq_get("dd") == int'(`RDM_TB_EQ_PROBE.o_stat.dd)
           && rdm_dpi_eq_get("adapting") == int'(`RDM_TB_EQ_PROBE.o_stat.adapting)
           && rdm_dpi_eq_get("frozen") == int'(`RDM_TB_EQ_PROBE.o_stat.frozen)
@@ -751,18 +792,24 @@ end
 // tracking section boundary against its model, built where the top defines
 // RDM_TB_TRACK_PROBE with the instance path of rdm_carrier_track
 rdm_boundary b_track = new("track");
+// the model's output words by number since reset, for the capture check
+localparam int TRACK_KEEP = 2048;
+longint track_model_count;
+logic [255:0] track_model_syms[longint];
+logic [WORD_SYMS-1:0] track_model_sof[longint];
 `ifdef RDM_TB_TRACK_PROBE
 always @(posedge clk) begin
+  if (!rst_n) begin
+    track_model_count = 0;
+    track_model_syms.delete();
+    track_model_sof.delete();
+  end
   if (units_on) begin
     bit [255:0] syms;
     bit [127:0] tags_in, tags_out, tags_dut;
     int ev;
-    tags_in  = '0;
-    tags_dut = '0;
-    for (int s = 0; s < WORD_SYMS; s++) begin
-      tags_in[13*s+:13]  = `RDM_TB_TRACK_PROBE.i_tags[s];
-      tags_dut[13*s+:13] = `RDM_TB_TRACK_PROBE.o_tags[s];
-    end
+    tags_in  = pack_tags(`RDM_TB_TRACK_PROBE.i_tags);
+    tags_dut = pack_tags(`RDM_TB_TRACK_PROBE.o_tags);
     ev = rdm_dpi_track(
       int'(rst_n),
       int'(`RDM_TB_TRACK_PROBE.i_valid),
@@ -786,10 +833,23 @@ always @(posedge clk) begin
     );
     if (rst_n) begin
       bit ok;
+      if (ev != 0) begin
+        track_model_syms[track_model_count] = syms;
+        for (int s = 0; s < WORD_SYMS; s++) track_model_sof[track_model_count][s] = tags_out[13*s+9];
+        if (track_model_syms.exists(track_model_count - TRACK_KEEP)) begin
+          track_model_syms.delete(track_model_count - TRACK_KEEP);
+          track_model_sof.delete(track_model_count - TRACK_KEEP);
+        end
+        track_model_count++;
+      end
       ok = ev == int'(`RDM_TB_TRACK_PROBE.o_valid);
       if (ok && ev != 0)
         ok = syms == 256'(`RDM_TB_TRACK_PROBE.o_syms) && tags_out == tags_dut
             && rdm_dpi_track_get("beats") == int'(`RDM_TB_TRACK_PROBE.o_beats);
+      model_events.track_slip += rdm_dpi_track_get("slip");
+      model_events.track_slip_abort += rdm_dpi_track_get("slip_abort");
+      // int_sat is a one-clock pulse however many values were limited in the clock
+      model_events.track_int_sat += longint'(rdm_dpi_track_get("int_sat") != 0);
       ok = ok && rdm_dpi_track_get("phase") == int'(`RDM_TB_TRACK_PROBE.o_phase)
           && rdm_dpi_track_get("freq") == int'(`RDM_TB_TRACK_PROBE.o_stat.freq)
           && rdm_dpi_track_get("uw_error") == int'(`RDM_TB_TRACK_PROBE.o_stat.uw_error)
@@ -811,6 +871,77 @@ always @(posedge clk) begin
 end
 `endif
 
+// carrier feedforward section against its model, fed with the section's own inputs, and its
+// output words compared in order and at a fixed latency
+`define RDM_TB_FF u_dut.u_top.u_carrier.u_ff
+rdm_boundary b_ff = new("carrier");
+longint ff_latency;
+always @(posedge clk) begin
+  if (units_on) begin
+    longint banks[10];
+    bit [127:0] tags_in;
+    bit out_valid;
+    bit [511:0] out_pts;
+    bit [127:0] out_tags;
+    int out_beats;
+    tags_in = pack_tags(`RDM_TB_FF.i_tags);
+    for (int k = 0; k < 2; k++) begin
+      banks[5*k] = longint'(`RDM_TB_FF.i_frame_cfg[k].uw_len);
+      banks[5*k+1] = longint'(`RDM_TB_FF.i_frame_cfg[k].uw);
+      banks[5*k+2] = longint'(`RDM_TB_FF.i_frame_cfg[k].data_len);
+      banks[5*k+3] = longint'(`RDM_TB_FF.i_frame_cfg[k].pilot_en);
+      banks[5*k+4] = longint'(`RDM_TB_FF.i_frame_cfg[k].pilot_code);
+    end
+    void'(rdm_dpi_ff(
+        int'(rst_n),
+        int'(`RDM_TB_FF.i_valid),
+        512'(`RDM_TB_FF.i_pts),
+        WORD_PTS_TB,
+        int'(`RDM_TB_FF.i_freq),
+        longint'(`RDM_TB_FF.i_step),
+        tags_in,
+        int'(`RDM_TB_FF.i_beats),
+        banks,
+        int'(`RDM_TB_FF.i_cfg.ff_enable),
+        int'(`RDM_TB_FF.i_cfg.amp_enable),
+        int'(`RDM_TB_FF.i_cfg.amp_target),
+        int'(`RDM_TB_FF.i_interp_en),
+        int'(`RDM_TB_FF.i_slip_en),
+        int'(`RDM_TB_FF.i_slip_limit)
+    ));
+    out_valid = `RDM_TB_FF.o_valid;
+    out_pts = 512'(`RDM_TB_FF.o_pts);
+    out_tags = pack_tags(`RDM_TB_FF.o_tags);
+    out_beats = int'(`RDM_TB_FF.o_beats);
+    if (!rst_n) ff_latency = -1;
+    if (rst_n && out_valid) begin
+      bit [511:0] want_pts;
+      bit [127:0] want_tags;
+      if (rdm_dpi_ff_pop(want_pts, want_tags) == 0) begin
+        b_ff.compare(1'b0, $sformatf("cycle %0d word out with none from the model", cycle));
+      end else begin
+        longint latency;
+        bit [511:0] mask;
+        mask = WORD_PTS_TB == 16 ? '1 : {256'h0, {256{1'b1}}};
+        latency = longint'(cycle) - rdm_dpi_ff_get("due");
+        if (ff_latency < 0) ff_latency = latency;
+        // rot_sat also counts a gain saturation in the clock before, which the model does
+        // not place in time, so the counts are compared until the first gain saturation
+        b_ff.compare((out_pts & mask) == (want_pts & mask) && out_tags == want_tags
+                     && out_beats == int'(rdm_dpi_ff_get("beats")) && latency == ff_latency
+                     && `RDM_TB_FF.o_evt.ref_miss == 1'(rdm_dpi_ff_get("ref_miss"))
+                     && (rdm_dpi_ff_get("gain_sat") != 0
+                         || longint'(`RDM_TB_FF.o_evt.rot_sat) == rdm_dpi_ff_get("rot_sat")),
+                     $sformatf("cycle %0d latency %0d/%0d tags %h/%h ref_miss %0d/%0d rot_sat %0d/%0d pts %h model %h",
+                               cycle, latency, ff_latency, out_tags, want_tags,
+                               `RDM_TB_FF.o_evt.ref_miss, rdm_dpi_ff_get("ref_miss"),
+                               `RDM_TB_FF.o_evt.rot_sat, rdm_dpi_ff_get("rot_sat"),
+                               out_pts & mask, want_pts & mask));
+      end
+    end
+  end
+end
+
 // final soft symbols against the channel's symbols
 bit mer_on;
 always @(posedge clk) begin
@@ -824,138 +955,39 @@ always @(posedge clk) begin
   end
 end
 
-// output buffer admission model and port order, a record is a beat or a pad of zero beats
-typedef struct {
-  logic [255:0] data;
-  logic [4:0] user;
-  logic last;
-  int pad;
-  bit row_end;
-} port_beat_t;
-port_beat_t obuf_queue[$];
-int obuf_used;
-int obuf_slot;
-bit obuf_open;
-logic [FRAME_ID_W-1:0] obuf_open_id;
-int obuf_open_left;
-int obuf_open_rows;
-int obuf_open_records;
-int obuf_dropout_count;
-longint obuf_admitted;
-longint obuf_dropped;
-longint obuf_checked;
-localparam int OBUF_DROPOUT_WAIT = 1024;
-
-function automatic void obuf_store(port_beat_t b);
-  b.row_end = 1'b0;
-  obuf_queue.push_back(b);
-  obuf_open_records++;
-  // a row ends with its second record or with the frame's last one
-  if (obuf_open_records % 2 == 0 || b.last) obuf_queue[$].row_end = 1'b1;
-endfunction
-
-// the frame closes, its unused rows return at once
-function automatic void obuf_close();
-  obuf_open = 1'b0;
-  obuf_used -= obuf_open_rows - (obuf_open_records + 1) / 2;
-endfunction
-
-function automatic void obuf_pad();
-  port_beat_t b;
-  b.data = '0;
-  b.user = {1'b1, 4'd8};
-  b.last = 1'b1;
-  b.pad  = obuf_open_left;
-  obuf_store(b);
-  obuf_close();
-endfunction
+// output buffer against its admission model, fed with the buffer's own input beats
+rdm_obuf_model m_obuf = new("obuf");
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    obuf_queue.delete();
-    obuf_used = 0;
-    obuf_open = 1'b0;
-    obuf_dropout_count = 0;
+    m_obuf.reset();
   end else if (probes_on && obuf_check_on) begin
-    int used_before;
-    used_before = obuf_used;
-
-    // port side, a pad record leaves as zero beats with tlast and the abort flag on the last
-    if (llr_if.tvalid && llr_if.tready) begin
-      if (obuf_queue.size() == 0) begin
-        b_obuf.compare(1'b0, $sformatf("cycle %0d beat on the port with none stored", cycle));
-      end else begin
-        port_beat_t b;
-        bit last_of_record;
-        b = obuf_queue[0];
-        last_of_record = b.pad <= 1;
-        obuf_checked++;
-        b_obuf.compare(
-            llr_if.tdata === b.data && llr_if.tuser === (last_of_record ? b.user : 5'd8)
-            && llr_if.tlast === (last_of_record ? b.last : 1'b0),
-            $sformatf(
-            "cycle %0d port beat user %h last %b, model user %h last %b",
-            cycle,
-            llr_if.tuser,
-            llr_if.tlast,
-            b.user,
-            b.last
-            ));
-        if (last_of_record) begin
-          void'(obuf_queue.pop_front());
-          if (b.row_end) obuf_used--;
-        end else begin
-          obuf_queue[0].pad--;
-        end
-      end
-    end
-
-    // input side, admission on the used count at the start of the clock
-    if (u_dut.u_top.u_obuf.i_dropout.start) obuf_dropout_count = 0;
-    if (u_dut.u_top.u_obuf.i_valid) begin
-      beat_info_t info;
-      port_beat_t b;
-      info   = u_dut.u_top.u_obuf.i_info;
-      b.data = 256'(u_dut.u_top.u_obuf.i_data);
-      b.user = {info.aborted & info.last, info.count};
-      b.last = info.last;
-      b.pad  = 0;
-      if (info.first) begin
-        int need;
-        if (obuf_open) obuf_pad();
-        need = (info.beats == 0) ? 1 : (int'(info.beats) + 1) / 2;
-        if (used_before + need <= 256) begin
-          obuf_used += need;
-          obuf_open = 1'b1;
-          obuf_open_id = info.frame_id;
-          obuf_open_left = info.beats == 0 ? 1 : int'(info.beats);
-          obuf_open_rows = need;
-          obuf_open_records = 0;
-          obuf_admitted++;
-        end else begin
-          obuf_dropped++;
-        end
-      end
-      if (obuf_open && info.frame_id == obuf_open_id) begin
-        if (info.last && info.aborted && (obuf_open_left > 1 || info.count == 0)) begin
-          obuf_pad();
-        end else begin
-          obuf_open_left--;
-          if (!info.last && obuf_open_left == 0) b.user[4] = 1'b1;
-          if (obuf_open_left == 0) b.last = 1'b1;
-          obuf_store(b);
-          if (b.last) obuf_close();
-        end
-      end
-    end else if (obuf_open && obuf_dropout_count == OBUF_DROPOUT_WAIT) begin
-      obuf_pad();
-    end
-    if (!u_dut.u_top.u_obuf.i_dropout.active) obuf_dropout_count = 0;
-    else if (obuf_dropout_count < OBUF_DROPOUT_WAIT) obuf_dropout_count++;
+    m_obuf.clock_start();
+    if (llr_if.tvalid && llr_if.tready) m_obuf.port(llr_if.tdata, llr_if.tuser, llr_if.tlast, cycle);
+    m_obuf.input_clock(u_dut.u_top.u_obuf.i_valid, 256'(u_dut.u_top.u_obuf.i_data),
+                       u_dut.u_top.u_obuf.i_info, u_dut.u_top.u_obuf.i_dropout.start,
+                       u_dut.u_top.u_obuf.i_dropout.active);
   end
 end
 
-// the telemetry top holds the soft stream to the port rules only
+// telemetry soft stream against the same admission model, with the model's soft symbols as
+// payload and the beat timing of the LLR buffer, which sees the same beats. It is clocked
+// from the demapper check so that a beat's payload is queued before the buffers take it.
+function automatic void soft_clock();
+  logic [255:0] payload;
+  if (LANES != TM_LANES || !obuf_check_on) return;
+  payload = '0;
+  if (u_dut.u_top.u_obuf.i_valid) begin
+    if (soft_payload.size() == 0)
+      m_soft.check.compare(1'b0, $sformatf("cycle %0d beat at the buffers with no model beat", cycle));
+    else payload = soft_payload.pop_front();
+  end
+  m_soft.clock_start();
+  if (u_dut.u_top.o_soft_tvalid && u_dut.u_top.i_soft_tready)
+    m_soft.port(u_dut.u_top.o_soft_tdata, u_dut.u_top.o_soft_tuser, u_dut.u_top.o_soft_tlast, cycle);
+  m_soft.input_clock(u_dut.u_top.u_obuf.i_valid, payload, u_dut.u_top.u_obuf.i_info,
+                     u_dut.u_top.u_obuf.i_dropout.start, u_dut.u_top.u_obuf.i_dropout.active);
+endfunction
 
 task automatic reset_block(int cycles);
   rst_n <= 1'b0;
@@ -1082,6 +1114,8 @@ task automatic program_block();
   apb.write(REG_DEMAP_RING, {ring2, ring1});
   apb.write(REG_EQ_CTRL, eq_ctrl);
   apb.write(REG_EQ_RADIUS, 32'(rdm_dpi_cma_radius(modulation, int'(ring1), int'(ring2))));
+  // the equalizer sets the gain in the gateway, so the feedforward section leaves it alone
+  if (LANES == GW_LANES) apb.write(REG_CARRIER_CTRL, 32'h2000_0001);
   program_carrier();
   apb.write(REG_CTRL, CTRL_COMMIT);
   wait_commit();
@@ -1166,6 +1200,72 @@ task automatic read_counter(int n, output logic [31:0] value);
   apb.read(cnt_addr(n), value);
 endtask
 
+task automatic model_check(logic [15:0] addr, int lsb, int width, longint expected, string what);
+  logic [31:0] value;
+  longint mask;
+  mask = (longint'(1) << width) - 1;
+  apb.read(addr, value);
+  if ((longint'(value >> lsb) & mask) != (expected & mask))
+    fail($sformatf("%s reads 0x%0h, model 0x%0h", what, (longint'(value >> lsb) & mask), expected & mask));
+endtask
+
+// counters and status registers against the models' events since reset, with the chain drained
+task automatic check_model_counters();
+  int checked;
+  checked = 0;
+  if (probes_on) begin
+    model_check(cnt_addr(CNT_DEMAP_LLR_SAT), 0, 32, model_events.llr_sat, "CNT_DEMAP_LLR_SAT");
+    model_check(cnt_addr(24), 0, 32, model_events.mer_done, "CNT_DEMAP_MER_DONE");
+    model_check(cnt_addr(42), 0, 32, model_events.nvar_sat, "CNT_DEMAP_NVAR_SAT");
+    model_check(REG_MER_SIG, 0, 32, model_events.mer_sig, "MER_SIG");
+    model_check(REG_MER_ERR, 0, 32, model_events.mer_err, "MER_ERR");
+    model_check(REG_NVAR_EST, 0, 16,
+                u_dut.u_top.u_demap.i_cfg.nvar_override ? longint'(u_dut.u_top.u_demap.i_cfg.nvar)
+                : longint'(rdm_dpi_dm_get("estimate")), "NVAR_EST");
+    checked += 6;
+  end
+  if (probes_on && obuf_check_on) begin
+    model_check(cnt_addr(CNT_OBUF_FRAME_OUT), 0, 32, m_obuf.frames_out, "CNT_OBUF_FRAME_OUT");
+    model_check(cnt_addr(CNT_OBUF_FRAME_DROP), 0, 32, m_obuf.dropped, "CNT_OBUF_FRAME_DROP");
+    model_check(cnt_addr(CNT_OBUF_FRAME_ABORT), 0, 32, m_obuf.frames_aborted, "CNT_OBUF_FRAME_ABORT");
+    model_check(REG_OBUF_LEVEL, 0, 10, 2 * m_obuf.used, "OBUF_LEVEL.LLR_LEVEL");
+    checked += 4;
+    if (LANES == TM_LANES) begin
+      model_check(cnt_addr(CNT_SOFT_FRAME_OUT), 0, 32, m_soft.frames_out, "CNT_SOFT_FRAME_OUT");
+      model_check(cnt_addr(CNT_SOFT_FRAME_DROP), 0, 32, m_soft.dropped, "CNT_SOFT_FRAME_DROP");
+      model_check(cnt_addr(30), 0, 32, m_soft.frames_aborted, "CNT_SOFT_FRAME_ABORT");
+      model_check(REG_OBUF_LEVEL, 16, 10, 2 * m_soft.used, "OBUF_LEVEL.SOFT_LEVEL");
+      checked += 4;
+    end
+  end
+`ifdef RDM_TB_TRACK_PROBE
+  if (units_on) begin
+    model_check(cnt_addr(CNT_TRACK_SLIP), 0, 32, model_events.track_slip, "CNT_TRACK_SLIP");
+    model_check(cnt_addr(CNT_TRACK_SLIP_ABORT), 0, 32, model_events.track_slip_abort,
+                "CNT_TRACK_SLIP_ABORT");
+    model_check(cnt_addr(37), 0, 32, model_events.track_int_sat, "CNT_TRACK_INT_SAT");
+    model_check(REG_TRACK_EST, 0, 16, longint'(rdm_dpi_track_get("phase")), "TRACK_EST.PHASE");
+    model_check(REG_TRACK_EST, 16, 16, longint'(rdm_dpi_track_get("freq")), "TRACK_EST.FREQ");
+    model_check(REG_TRACK_UW_ERR, 0, 16, longint'(rdm_dpi_track_get("uw_error")), "TRACK_UW_ERR");
+    checked += 6;
+  end
+`endif
+`ifdef RDM_TB_EQ_PROBE
+  if (units_on) begin
+    model_check(cnt_addr(CNT_EQ_RESTART), 0, 32, model_events.eq_restart, "CNT_EQ_RESTART");
+    model_check(cnt_addr(CNT_EQ_UW_RESTART), 0, 32, model_events.eq_uw_restart, "CNT_EQ_UW_RESTART");
+    model_check(cnt_addr(40), 0, 32, model_events.eq_tap_sat, "CNT_EQ_TAP_SAT");
+    model_check(cnt_addr(41), 0, 32, model_events.eq_acc_sat, "CNT_EQ_ACC_SAT");
+    model_check(REG_EQ_STATE, 0, 3, longint'({rdm_dpi_eq_get("frozen") != 0,
+                rdm_dpi_eq_get("adapting") != 0, rdm_dpi_eq_get("dd") != 0}), "EQ_STATE");
+    model_check(REG_EQ_TAP, 16, 16, longint'(rdm_dpi_eq_get("tap_re")), "EQ_TAP.TAP_RE");
+    model_check(REG_EQ_TAP, 0, 16, longint'(rdm_dpi_eq_get("tap_im")), "EQ_TAP.TAP_IM");
+    checked += 7;
+  end
+`endif
+  $display("counters and status registers checked against the models: %0d", checked);
+endtask
+
 // test 1, access in the first cycle after reset and reset in mid-traffic
 task automatic test_reset();
   logic [31:0] data;
@@ -1217,7 +1317,7 @@ task automatic test_qpsk();
   wait_frames(int'(frames), frame_cycles());
   check_clean("qpsk", frames - 1);
   $display("demapper beats checked against the model: %0d", dm_checked);
-  $display("output buffer beats checked against the model: %0d", obuf_checked);
+  $display("output buffer beats checked against the model: %0d", m_obuf.checked);
   if (dm_checked == 0) fail("no demapper beat checked");
 endtask
 
@@ -1619,7 +1719,8 @@ task automatic test_slip();
            rdm_dpi_sb_get("bit_errors"), rdm_dpi_sb_get("unmatched"));
   if (!rdm_dpi_phase_step_done()) fail("slip: the channel never reached the phase step");
   if (slips_after == slips_before) fail("slip: no cycle slip counted");
-  if (lost + aborted != 1) fail("slip: the damaged frame was neither dropped nor flagged alone");
+  // a flagged frame matches no transmitted frame, so it is also one of the lost
+  if (lost != 1 || aborted > 1) fail("slip: the damaged frame was neither dropped nor flagged alone");
   if (rdm_dpi_sb_get("bit_errors") != 0 || rdm_dpi_sb_get("unmatched") != 0
       || rdm_dpi_sb_get("structure_errors") != 0)
     fail("slip: a damaged frame was delivered as good");
@@ -1830,8 +1931,9 @@ initial begin
   void'($value$plusargs("ring2=%h", ring2));
   void'($value$plusargs("eq_ctrl=%h", eq_ctrl));
   rdm_dpi_frame_set("modulation", modulation);
-  rdm_dpi_chan_set("ring1", real'(ring1) / 4096.0);
-  rdm_dpi_chan_set("ring2", real'(ring2) / 4096.0);
+  // the channel builds its constellation from the register values themselves
+  rdm_dpi_frame_set("ring1", longint'(ring1));
+  rdm_dpi_frame_set("ring2", longint'(ring2));
   void'($value$plusargs("bnt=%f", loop_bnt));
   void'($value$plusargs("sync_search=%h", sync_search));
   void'($value$plusargs("sync_check=%h", sync_check));

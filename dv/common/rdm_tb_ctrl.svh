@@ -43,7 +43,7 @@ localparam int COMMIT_IN_FLIGHT_BIT = 3;
 // commit in lock: the lead in symbols from a request to the frame start that it can target
 // (half the sequencer's lead in strobes), and the last instant with the old step relative to
 // that frame's first instant
-localparam int CTL_MIN_LEAD = LANES == GW_LANES ? 496 : 124;
+localparam int CTL_MIN_LEAD = LANES == GW_LANES ? 504 : 126;
 localparam int CTL_SWITCH_OFFSET = 0;
 
 localparam int IRQ_TIMING_LOCK = 0;
@@ -261,6 +261,7 @@ task automatic ctl_check_counters();
   ctl_counter_check(CNT_DEMAP_MER_DONE_N, ctl_data_syms / 1024, "MER windows of 1,024 data symbols");
   ctl_counter_check(CNT_DROPOUT, ctl_dropouts_rst, "dropouts");
   if (LANES == TM_LANES) ctl_counter_check(CNT_SOFT_OUT, ctl_soft_frames_rst, "soft frames out");
+  check_model_counters();
   read_counter(CNT_DECIM_SAT, value);
   $display("saturation counters checked: decimator %0d (model %0d), %0d counters", value,
            rdm_ctrl_decim_get("sat"), sat_list.size());
@@ -320,6 +321,7 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_stall": ctl_test_stall();
     "ctrl_capture": ctl_test_capture();
     "ctrl_irq": ctl_test_irq();
+    "ctrl_irq_rare": ctl_test_irq_rare();
     "ctrl_random": ctl_test_random();
     "ctrl_reset": ctl_test_reset();
     "ctrl_bandwidth": ctl_test_bandwidth();

@@ -112,7 +112,7 @@ always @(posedge clk) begin
       for (int j = 0; j < LANES; j++) begin
         if (j < p.count) begin
           real t, gap;
-          t = real'(u_dut.u_top.u_ictl.o_vec_seq) * LANES + real'(u_dut.u_top.u_ictl.o_base[j])
+          t = real'(place_seq) * LANES + real'(u_dut.u_top.u_ictl.o_base[j])
               + real'(u_dut.u_top.u_ictl.o_mu[j]) / 65536.0;
           if (ctl_prev_valid) begin
             gap = t - ctl_prev_instant;
@@ -120,7 +120,7 @@ always @(posedge clk) begin
                             "cycle %0d instant %0d of vector %0d is %.6f samples after the one before",
                             cycle,
                             j,
-                            u_dut.u_top.u_ictl.o_vec_seq,
+                            place_seq,
                             gap
                             ));
           end
@@ -352,7 +352,7 @@ always @(posedge clk) begin
       for (int j = 0; j < LANES; j++) begin
         if (j < count) begin
           real pos;
-          pos = real'(u_dut.u_top.u_ictl.o_vec_seq) * LANES + real'(u_dut.u_top.u_ictl.o_base[j])
+          pos = real'(place_seq) * LANES + real'(u_dut.u_top.u_ictl.o_base[j])
               + real'(u_dut.u_top.u_ictl.o_mu[j]) / 65536.0;
           if (ctl_switch_armed && ctl_last_ok) begin
             real gap;

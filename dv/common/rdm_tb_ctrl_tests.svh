@@ -108,7 +108,7 @@ task automatic ctl_defaults();
   ctl_delay = 40.0;
   ctl_measure = 1'b0;
   ctl_soft_on = LANES == TM_LANES;
-  if (test_name inside {"ctrl_dropout", "ctrl_irq", "ctrl_random", "ctrl_reset"})
+  if (test_name inside {"ctrl_dropout", "ctrl_irq", "ctrl_irq_rare", "ctrl_random", "ctrl_reset"})
     ctl_dropout_limit = 1000;
   void'($value$plusargs("dropout_limit=%d", ctl_dropout_limit));
   if ($test$plusargs("no_probes")) probes_on = 1'b0;
@@ -421,29 +421,46 @@ task automatic ctl_test_stall();
   ctl_check_counters();
 endtask
 
-// capture words as the register file receives them, and the edge of each arming write
+// capture words as the register file receives them, each replaced by the tracking model's
+// word of the same number since reset, and the edge of each arming write
 typedef struct {
+  longint index;
+  bit resolved;
   sym_t [WORD_SYMS-1:0] syms;
   logic [WORD_SYMS-1:0] sof;
 } ctl_cap_word_t;
 ctl_cap_word_t ctl_cap_log[$];
 bit ctl_cap_logging;
-bit ctl_cap_armed_now;
+longint ctl_cap_words;
+int ctl_cap_next;
 
 always @(posedge clk) begin
   if (!rst_n) begin
     ctl_cap_logging = 1'b0;
+    ctl_cap_words = 0;
   end else begin
     if (ctl_cap_logging && u_dut.u_top.u_regs.i_cap_valid && ctl_cap_log.size() < 2 * CAP_SYMS) begin
       ctl_cap_word_t w;
-      w.syms = u_dut.u_top.u_regs.i_cap_syms;
-      for (int s = 0; s < WORD_SYMS; s++) w.sof[s] = u_dut.u_top.u_regs.i_cap_tags[s].sof;
+      w.index = ctl_cap_words;
+      w.resolved = 1'b0;
+      w.syms = '0;
+      w.sof = '0;
       ctl_cap_log.push_back(w);
+    end
+    if (u_dut.u_top.u_regs.i_cap_valid) ctl_cap_words++;
+    // the model's word of the same number is there within a clock
+    while (ctl_cap_next < ctl_cap_log.size()
+           && track_model_syms.exists(ctl_cap_log[ctl_cap_next].index)) begin
+      ctl_cap_log[ctl_cap_next].syms = track_model_syms[ctl_cap_log[ctl_cap_next].index];
+      ctl_cap_log[ctl_cap_next].sof = track_model_sof[ctl_cap_log[ctl_cap_next].index];
+      ctl_cap_log[ctl_cap_next].resolved = 1'b1;
+      ctl_cap_next++;
     end
     // the write that completes on this edge arms the capture, words from the next edge on count
     if (apb_if.psel && apb_if.penable && apb_if.pready && apb_if.pwrite
         && apb_if.paddr == ADDR_CAP_CTRL && apb_if.pwdata[0] && apb_if.pstrb[0]) begin
       ctl_cap_log.delete();
+      ctl_cap_next = 0;
       ctl_cap_logging = 1'b1;
     end
   end
@@ -474,7 +491,10 @@ task automatic ctl_capture_compare(int first, string what);
     sym_t want;
     ctl_access(1'b0, ADDR_CAP_DATA + 16'(4 * n), '0, data, err, clocks);
     want = ctl_cap_log[first+n/WORD_SYMS].syms[n%WORD_SYMS];
-    if (err || data !== {want.re, want.im}) begin
+    if (!ctl_cap_log[first+n/WORD_SYMS].resolved) begin
+      bad++;
+      if (bad <= 4) $display("%s: symbol %0d has no model word", what, n);
+    end else if (err || data !== {want.re, want.im}) begin
       bad++;
       if (bad <= 4)
         $display("%s: symbol %0d reads 0x%08h err %0d, 0x%04h%04h expected", what, n, data, err,
@@ -688,6 +708,66 @@ task automatic ctl_test_irq();
   if (status[31:IRQ_BITS] != 0) fail($sformatf("IRQ_STATUS 0x%08h has bits above %0d", status, IRQ_BITS - 1));
 endtask
 
+// a carrier phase step of the channel at a symbol of the next frame, and its frames
+task automatic ctl_phase_step(int position, real degrees, int frames);
+  longint n0;
+  n0 = rdm_dpi_tx_frames() + 1;
+  rdm_dpi_phase_step(n0, position, degrees * 3.14159265358979 / 180.0);
+  ctl_frames(frames, 20000.0);
+  if (!rdm_dpi_phase_step_done()) fail($sformatf("the channel never reached the step at %0d", position));
+endtask
+
+// the interrupt sources that ctrl_irq leaves out, each from a channel event
+task automatic ctl_test_irq_rare();
+  ctl_start(LANES == TM_LANES ? 600.0e6 : 2400.0e6, 0, esn0_db, ctl_bnt);
+  apb.write(REG_IRQ_ENABLE, 32'h0);
+  ctl_frames(4, 20000.0);
+
+  // half a turn over the last 16 header symbols, four code bits inverted, which the
+  // extended Golay code detects and cannot correct
+  apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+  ctl_phase_step(uw_len + 80, 180.0, 4);
+  ctl_irq_source(4, "header failure", 1'b1);
+  ctl_irq_source(16, "cycle slip", 1'b1);
+
+  // half a turn in the middle of a unique word, so that its coherent sum vanishes
+  apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+  ctl_phase_step(uw_len / 2, 180.0, 4);
+  ctl_irq_source(15, "unique-word miss", 1'b1);
+
+  // two converter samples lost without a valid gap, so the loop settles one symbol on
+  apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+  repeat (2) begin
+    int re, im;
+    rdm_dpi_sample(re, im);
+  end
+  ctl_frames(6, 20000.0);
+  ctl_irq_source(6, "timing slip", 1'b1);
+  ctl_irq_source(7, "frame dropped around a timing slip", 1'b1);
+
+  // the soft stream held past its buffer, and a dropout at a frame's end
+  if (LANES == TM_LANES) begin
+    apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+    ctl_soft_ready(1'b0);
+    repeat (3 * ctl_frame_clocks) @(posedge clk);
+    ctl_soft_ready(1'b1);
+    ctl_frames(3, 0.0);
+    ctl_irq_source(IRQ_SOFT_DROP, "soft frame dropped", 1'b0);
+    apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+    ctl_dropout_at(ctl_frame_sample(real'(rdm_dpi_samples()), ctl_field_pos("data_end")), 3000);
+    ctl_frames(3, 20000.0);
+    ctl_irq_source(IRQ_SOFT_ABORT, "soft frame aborted", 1'b0);
+  end
+
+  // a fade with valid high takes the timing lock away
+  apb.write(REG_IRQ_STATUS, 32'hFFFFFFFF);
+  rdm_dpi_fade(0.0);
+  repeat (20000) @(posedge clk);
+  rdm_dpi_fade(1.0);
+  ctl_frames(3, 20000.0);
+  ctl_irq_source(1, "timing lock loss", 1'b1);
+endtask
+
 // resets while a capture fills, a commit is in flight, a dropout is under way and the output
 // is stalled
 task automatic ctl_test_reset();
@@ -750,7 +830,7 @@ task automatic ctl_test_random();
   obuf_check_on = 1'b0;
   for (int g = 0; g < segments; g++) begin
     int u, stages, events;
-    real baud, sps;
+    real baud, sps, esn0;
     logic [31:0] drops_before, drops_after;
     u = $urandom(seed + g) % 3;
     uw = uw_table[u];
@@ -758,15 +838,19 @@ task automatic ctl_test_random();
     data_len = $urandom_range(200, 2048);
     pilot_en = $urandom_range(0, 1);
     pilot_code = $urandom_range(0, 31);
+    modulation = $urandom_range(0, LANES == TM_LANES ? int'(MOD_8PSK) : int'(MOD_32APSK));
+    // APSK frames run without noise and after the equalizer has converged, so that a
+    // clean frame has no bit error
+    esn0 = modulation >= int'(MOD_16APSK) ? 100.0 : esn0_db;
     baud = LANES == TM_LANES ? baud_tm[$urandom_range(0, 4)] : baud_gw[$urandom_range(0, 4)];
     sps = CTL_CLOCK_HZ * real'(LANES) / (baud * 1e6);
     stages = 0;
     while (sps / real'(1 << stages) > 4.8) stages++;
     if (stages > 0 && sps / real'(1 << stages) < 2.4) stages--;
-    $display("segment %0d: uw %0d, data %0d, pilots %0d code %0d, %.1f Mbaud, decimation %0d", g,
-             uw_len, data_len, pilot_en, pilot_code, baud, 1 << stages);
-    ctl_start(baud * 1e6, stages, esn0_db, ctl_bnt);
-    ctl_frames(3, 20000.0);
+    $display("segment %0d: uw %0d, data %0d, pilots %0d code %0d, modulation %0d, %.1f Mbaud, decimation %0d",
+             g, uw_len, data_len, pilot_en, pilot_code, modulation, baud, 1 << stages);
+    ctl_start(baud * 1e6, stages, esn0, ctl_bnt);
+    ctl_frames(modulation >= int'(MOD_16APSK) ? 10 : 3, 20000.0);
     rdm_dpi_sb_clear();
     read_counter(CNT_OBUF_FRAME_DROP, drops_before);
     events = $urandom_range(2, 4);

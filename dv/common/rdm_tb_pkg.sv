@@ -93,6 +93,10 @@ package rdm_tb_pkg;
     input int j,
     input int b
   );
+  import "DPI-C" function int rdm_dpi_dm_soft(
+    input int j,
+    input int rail
+  );
   import "DPI-C" function int rdm_dpi_dm_get(input string key);
   import "DPI-C" function int rdm_dpi_mod_point(
     input int modulation,
@@ -254,6 +258,31 @@ package rdm_tb_pkg;
   );
   import "DPI-C" function int rdm_dpi_track_get(input string key);
 
+  // carrier feedforward model, one call per clock with the unit's port values, and its
+  // output words in order
+  import "DPI-C" function int rdm_dpi_ff(
+    input int rst_n,
+    input int valid,
+    input bit [511:0] pts,
+    input int word_pts,
+    input int freq,
+    input longint step,
+    input bit [127:0] tags,
+    input int beats,
+    input longint banks[10],
+    input int ff_enable,
+    input int amp_enable,
+    input int amp_target,
+    input int interp_en,
+    input int slip_en,
+    input int slip_limit
+  );
+  import "DPI-C" function int rdm_dpi_ff_pop(
+    output bit [511:0] pts,
+    output bit [127:0] tags
+  );
+  import "DPI-C" function longint rdm_dpi_ff_get(input string key);
+
   // mismatch bookkeeping per unit boundary
   class rdm_boundary;
     string  name;
@@ -335,6 +364,152 @@ package rdm_tb_pkg;
     errors++;
     $display("ERROR: [%0t] %s", $time, msg);
   endfunction
+
+  // output buffer admission model and port order, where a record is a beat or a pad of
+  // zero beats
+  class rdm_obuf_model;
+    typedef struct {
+      logic [255:0] data;
+      logic [4:0] user;
+      logic last;
+      int pad;
+      bit row_end;
+    } record_t;
+
+    localparam int ROWS = 256;
+    localparam int DROPOUT_WAIT = 1024;
+
+    rdm_boundary check;
+    record_t queue[$];
+    int used;
+    int used_before;
+    bit open;
+    logic [rdm_pkg::FRAME_ID_W-1:0] open_id;
+    int open_left;
+    int open_rows;
+    int open_records;
+    int dropout_count;
+    longint admitted;
+    longint dropped;
+    longint checked;
+    longint frames_out;
+    longint frames_aborted;
+
+    function new(string name);
+      check = new(name);
+      reset();
+    endfunction
+
+    function void reset();
+      queue.delete();
+      used = 0;
+      admitted = 0;
+      dropped = 0;
+      frames_out = 0;
+      frames_aborted = 0;
+      open = 1'b0;
+      dropout_count = 0;
+    endfunction
+
+    function void store(record_t b);
+      b.row_end = 1'b0;
+      queue.push_back(b);
+      open_records++;
+      // a row ends with its second record or with the frame's last one
+      if (open_records % 2 == 0 || b.last) queue[$].row_end = 1'b1;
+    endfunction
+
+    // the frame closes, its unused rows return at once
+    function void close();
+      open = 1'b0;
+      used -= open_rows - (open_records + 1) / 2;
+    endfunction
+
+    function void pad();
+      record_t b;
+      b.data = '0;
+      b.user = {1'b1, 4'd8};
+      b.last = 1'b1;
+      b.pad  = open_left;
+      store(b);
+      close();
+    endfunction
+
+    // start of a clock, the used count that admission sees
+    function void clock_start();
+      used_before = used;
+    endfunction
+
+    // a beat taken at the port, a pad record leaves as zero beats with tlast and the abort
+    // flag on the last
+    function void port(logic [255:0] data, logic [4:0] user, logic last, longint cycle);
+      record_t b;
+      bit last_of_record;
+      if (queue.size() == 0) begin
+        check.compare(1'b0, $sformatf("cycle %0d beat on the port with none stored", cycle));
+        return;
+      end
+      b = queue[0];
+      last_of_record = b.pad <= 1;
+      checked++;
+      check.compare(data === b.data && user === (last_of_record ? b.user : 5'd8)
+                    && last === (last_of_record ? b.last : 1'b0), $sformatf(
+                    "cycle %0d port beat user %h last %b data %h, model user %h last %b data %h",
+                    cycle, user, last, data[63:0], b.user, b.last, b.data[63:0]));
+      if (last_of_record) begin
+        if (b.last) frames_out++;
+        if (b.last && b.user[4]) frames_aborted++;
+        void'(queue.pop_front());
+        if (b.row_end) used--;
+      end else begin
+        queue[0].pad--;
+      end
+    endfunction
+
+    // input side of one clock, with the dropout state of the clock
+    function void input_clock(bit valid, logic [255:0] data, rdm_pkg::beat_info_t info,
+                              bit dropout_start, bit dropout_active);
+      if (dropout_start) dropout_count = 0;
+      if (valid) begin
+        record_t b;
+        b.data = data;
+        b.user = {info.aborted & info.last, info.count};
+        b.last = info.last;
+        b.pad  = 0;
+        if (info.first) begin
+          int need;
+          if (open) pad();
+          need = (info.beats == 0) ? 1 : (int'(info.beats) + 1) / 2;
+          if (used_before + need <= ROWS) begin
+            used += need;
+            open = 1'b1;
+            open_id = info.frame_id;
+            open_left = info.beats == 0 ? 1 : int'(info.beats);
+            open_rows = need;
+            open_records = 0;
+            admitted++;
+          end else begin
+            dropped++;
+          end
+        end
+        if (open && info.frame_id == open_id) begin
+          if (info.last && info.aborted && (open_left > 1 || info.count == 0)) begin
+            pad();
+          end else begin
+            open_left--;
+            if (!info.last && open_left == 0) b.user[4] = 1'b1;
+            if (open_left == 0) b.last = 1'b1;
+            store(b);
+            if (b.last) close();
+          end
+        end
+      end else if (open && dropout_count == DROPOUT_WAIT) begin
+        pad();
+      end
+      if (!dropout_active) dropout_count = 0;
+      else if (dropout_count < DROPOUT_WAIT) dropout_count++;
+    endfunction
+  endclass
 
   class rdm_apb_driver;
     virtual rdm_apb_if vif;

@@ -66,7 +66,7 @@ package rdm_tb_regs_pkg;
   localparam logic [15:0] REG_FLL_LIMIT = 16'h0448;
 
   // reset values of the registers that the tests change and restore
-  localparam logic [31:0] EQ_CTRL_RESET = 32'h0004CA00;
+  localparam logic [31:0] EQ_CTRL_RESET = 32'h00069A00;
   localparam logic [31:0] DEMAP_RING_RESET = 32'h45002900;
 
   // event counters, counter n at 0x1000 + 4n

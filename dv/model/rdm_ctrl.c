@@ -5,7 +5,7 @@
 #include <string.h>
 
 #include "rdm_model.h"
-#include "svdpi.h"
+#include "rdm_svbits.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -194,14 +194,13 @@ int rdm_ctrl_decim(int lanes, int rst_n, int stages, int flush, int valid,
   for (int i = 0; i < dec.n_vecs; i++) {
     if (dec.vecs[i].due == c) {
       out_valid = 1;
+      int y[16][2];
       for (int w = 0; w < 384 / 32; w++) out_vec[w] = 0;
       for (int l = 0; l < lanes; l++) {
-        // packed cplx_t array, lane l at bits 24l, re above im
-        uint32_t bits = ((uint32_t)(dec.vecs[i].smp[l].re & 0xFFF) << 12) |
-                        (uint32_t)(dec.vecs[i].smp[l].im & 0xFFF);
-        for (int b = 0; b < 24; b++)
-          if ((bits >> b) & 1) out_vec[(24 * l + b) / 32] |= 1u << ((24 * l + b) % 32);
+        y[l][0] = dec.vecs[i].smp[l].re;
+        y[l][1] = dec.vecs[i].smp[l].im;
       }
+      put_vec(out_vec, lanes, y);
       memmove(&dec.vecs[i], &dec.vecs[i + 1], sizeof(dec_vec_t) * (dec.n_vecs - i - 1));
       dec.n_vecs--;
       break;
@@ -237,15 +236,12 @@ int rdm_ctrl_decim(int lanes, int rst_n, int stages, int flush, int valid,
 
   if (valid) {
     dec.vectors_in++;
+    int u[16][2];
+    get_vec(vec, lanes, u);
     for (int l = 0; l < lanes; l++) {
-      uint32_t bits = 0;
-      for (int b = 0; b < 24; b++)
-        bits |= ((vec[(24 * l + b) / 32] >> ((24 * l + b) % 32)) & 1u) << b;
       dec_smp_t x;
-      x.im = (int)(bits & 0xFFF);
-      x.re = (int)((bits >> 12) & 0xFFF);
-      if (x.im & 0x800) x.im -= 4096;
-      if (x.re & 0x800) x.re -= 4096;
+      x.re = u[l][0];
+      x.im = u[l][1];
       if (dec.k == 0) dec_gearbox(x, c, lanes);
       else dec_push(0, x, c, lanes);
     }

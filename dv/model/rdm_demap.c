@@ -65,8 +65,9 @@ int rdm_point_table(int modulation, int ring1, int ring2, int px[8], int py[8]) 
   }
 }
 
-// transmitted point of a label, b0 in the top bit, from the same radii in double precision
-rdm_cpx_t rdm_mod_point(int modulation, int label, double ring1, double ring2) {
+// transmitted point of a label, b0 in the top bit, from the demapper's own radii of the
+// programmed ratios, in double precision
+rdm_cpx_t rdm_mod_point(int modulation, int label, int ring1, int ring2) {
   static const double quadrant_angle[4][8] = {
       {1 / 4.0},
       {1 / 8.0, 3 / 8.0},
@@ -80,8 +81,7 @@ rdm_cpx_t rdm_mod_point(int modulation, int label, double ring1, double ring2) {
   int m = modulation & 3;
   int radius[4] = {4096, 0, 0, 0};
   if (m >= RDM_MOD_16APSK)
-    rdm_radii(m, (int)lround(ring1 * 4096.0), (int)lround(ring2 * 4096.0), &radius[1], &radius[2],
-              &radius[3]);
+    rdm_radii(m, ring1, ring2, &radius[1], &radius[2], &radius[3]);
   double r = radius[ring_of[m][k]] / 4096.0;
   double a = M_PI * quadrant_angle[m][k];
   rdm_cpx_t p = {(1 - 2 * b0) * r * cos(a), (1 - 2 * b1) * r * sin(a)};
@@ -212,6 +212,8 @@ static void demap_symbol(int modulation, int ring1, int ring2, int re, int im, i
     llr[b] = llr_of(one - zero, v, sat);
   }
 }
+
+int rdm_dm_estimate(void) { return estimate; }
 
 void rdm_dm_word(const rdm_dm_sym_t *syms, int beats, int mer_win, int nvar_override, int nvar,
                  int ring1, int ring2, int has_apsk, rdm_dm_beat_t *beat) {

@@ -4,7 +4,7 @@
 #include <string.h>
 
 #include "rdm_model.h"
-#include "svdpi.h"
+#include "rdm_svbits.h"
 
 // exported to the testbench with c linkage, also when built as c++
 #ifdef __cplusplus
@@ -170,8 +170,8 @@ static void defaults(void) {
   frame_cfg.pilot_en = 0;
   frame_cfg.pilot_code = 31;
   frame_cfg.modulation = RDM_MOD_QPSK;
-  frame_cfg.ring1 = 2.5625;
-  frame_cfg.ring2 = 4.3125;
+  frame_cfg.ring1 = 0x2900;
+  frame_cfg.ring2 = 0x4500;
   frame_cfg.seed = 1;
   frx_cfg.taps = 49;
   frx_cfg.bnt = 1e-3;
@@ -198,8 +198,6 @@ void rdm_dpi_chan_set(const char *key, double value) {
   else if (!strcmp(key, "echo_gain")) chan_cfg.echo_gain = value;
   else if (!strcmp(key, "echo_phase")) chan_cfg.echo_phase = value;
   else if (!strcmp(key, "echo_delay")) chan_cfg.echo_delay = value;
-  else if (!strcmp(key, "ring1")) frame_cfg.ring1 = value;
-  else if (!strcmp(key, "ring2")) frame_cfg.ring2 = value;
   else if (!strcmp(key, "frx")) frx_enable = value != 0.0;
   else if (!strcmp(key, "frx_bnt")) frx_cfg.bnt = value;
   else if (!strcmp(key, "frx_skip")) frx_cfg.skip = (int64_t)value;
@@ -217,6 +215,8 @@ void rdm_dpi_frame_set(const char *key, long long value) {
   else if (!strcmp(key, "pilot_en")) frame_cfg.pilot_en = (int)value;
   else if (!strcmp(key, "pilot_code")) frame_cfg.pilot_code = (int)value;
   else if (!strcmp(key, "modulation")) frame_cfg.modulation = (int)value;
+  else if (!strcmp(key, "ring1")) frame_cfg.ring1 = (int)value;
+  else if (!strcmp(key, "ring2")) frame_cfg.ring2 = (int)value;
   else if (!strcmp(key, "seed")) frame_cfg.seed = (uint64_t)value;
   else {
     fprintf(stderr, "rdm_dpi_frame_set: unknown key %s\n", key);
@@ -392,10 +392,7 @@ int rdm_dpi_beat(const svBitVecVal *tdata, int count, int last, int aborted) {
   sb_beats++;
   for (int j = 0; j < count && j < 8; j++) {
     for (int b = 0; b < RDM_BITS_MAX; b++) {
-      int pos = 30 * j + 6 * b;
-      uint32_t raw = 0;
-      for (int i = 0; i < 6; i++) raw |= ((tdata[(pos + i) / 32] >> ((pos + i) % 32)) & 1u) << i;
-      int v = (raw & 0x20) ? (int)raw - 64 : (int)raw;
+      int v = (int)get_signed(tdata, 30 * j + 6 * b, 6);
       if (sb_symbols < RDM_DATA_MAX) sb_llr[sb_symbols][b] = v;
     }
     if (sb_symbols < RDM_DATA_MAX)
@@ -490,7 +487,7 @@ double rdm_dpi_timing_get(const char *key) {
 
 // transmitted point of a label at the 4096 scale, one rail
 int rdm_dpi_mod_point(int modulation, int label, int ring1, int ring2, int rail) {
-  rdm_cpx_t p = rdm_mod_point(modulation, label, ring1 / 4096.0, ring2 / 4096.0);
+  rdm_cpx_t p = rdm_mod_point(modulation, label, ring1, ring2);
   return (int)lround(4096.0 * (rail ? p.im : p.re));
 }
 
@@ -518,6 +515,8 @@ int rdm_dpi_dm_word(int beats, int mer_win, int nvar_override, int nvar, int rin
 
 int rdm_dpi_dm_llr(int j, int b) { return dm_beat.llr[j & 7][b % RDM_BITS_MAX]; }
 
+int rdm_dpi_dm_soft(int j, int rail) { return dm_beat.soft[j & 7][rail & 1]; }
+
 int rdm_dpi_dm_get(const char *key) {
   if (!strcmp(key, "count")) return dm_beat.count;
   if (!strcmp(key, "first")) return dm_beat.first;
@@ -531,38 +530,46 @@ int rdm_dpi_dm_get(const char *key) {
   if (!strcmp(key, "mer_sig")) return (int)dm_beat.mer_sig;
   if (!strcmp(key, "mer_err")) return (int)dm_beat.mer_err;
   if (!strcmp(key, "nvar")) return dm_beat.nvar;
+  if (!strcmp(key, "estimate")) return rdm_dm_estimate();
   fprintf(stderr, "rdm_dpi_dm_get: unknown key %s\n", key);
   exit(2);
 }
 
-// equalizer model over dpi, tags as 13-bit sym_tag_t and the config as eq_cfg_t
+// tag words of sym_tag_t, 13 bits a symbol, fields msb first: field 3, sof, eof, aborted,
+// frame_id 4, bank, hdr_known, hdr_bit
 static rdm_eq_tag_t unpack_tag(const svBitVecVal *v, int s) {
-  static const int widths[8] = {3, 1, 1, 1, 4, 1, 1, 1};
-  int lsb = 13 * s + 13, f[8];
-  for (int i = 0; i < 8; i++) {
-    lsb -= widths[i];
-    uint32_t r = 0;
-    for (int b = 0; b < widths[i]; b++) r |= ((v[(lsb + b) / 32] >> ((lsb + b) % 32)) & 1u) << b;
-    f[i] = (int)r;
-  }
-  rdm_eq_tag_t t = {f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7]};
+  uint32_t r = (uint32_t)get_bits(v, 13 * s, 13);
+  rdm_eq_tag_t t = {(int)(r >> 10) & 7, (int)(r >> 9) & 1,  (int)(r >> 8) & 1,
+                    (int)(r >> 7) & 1,  (int)(r >> 3) & 15, (int)(r >> 2) & 1,
+                    (int)(r >> 1) & 1,  (int)r & 1};
   return t;
 }
 
-static uint32_t bits_of(const svBitVecVal *v, int lsb, int width) {
-  uint32_t r = 0;
-  for (int b = 0; b < width; b++) r |= ((v[(lsb + b) / 32] >> ((lsb + b) % 32)) & 1u) << b;
-  return r;
+static uint32_t pack_tag(const rdm_eq_tag_t *t) {
+  return ((uint32_t)t->field << 10) | ((uint32_t)t->sof << 9) | ((uint32_t)t->eof << 8) |
+         ((uint32_t)t->aborted << 7) | ((uint32_t)t->frame_id << 3) | ((uint32_t)t->bank << 2) |
+         ((uint32_t)t->hdr_known << 1) | (uint32_t)t->hdr_bit;
 }
 
-static void put_bits32(svBitVecVal *v, int lsb, int width, uint32_t value) {
-  for (int b = 0; b < width; b++) {
-    int i = lsb + b;
-    if ((value >> b) & 1)
-      v[i / 32] |= 1u << (i % 32);
-    else
-      v[i / 32] &= ~(1u << (i % 32));
-  }
+// frame fields of both banks, as the eq and track models take them
+static void unpack_banks(int mod0, int mod1, int uw_len0, int uw_len1, long long uw0,
+                         long long uw1, int modulation[2], int uw_len[2], uint64_t uw[2]) {
+  modulation[0] = mod0;
+  modulation[1] = mod1;
+  uw_len[0] = uw_len0;
+  uw_len[1] = uw_len1;
+  uw[0] = (uint64_t)uw0;
+  uw[1] = (uint64_t)uw1;
+}
+
+// one output word of 8 symbols and their tags, all zero when the model has none
+static void put_word(int valid, int syms[8][2], const rdm_eq_tag_t tags[8], svBitVecVal *out_syms,
+                     svBitVecVal *out_tags) {
+  memset(out_syms, 0, 32);
+  memset(out_tags, 0, 16);
+  if (!valid) return;
+  put_pts(out_syms, 8, syms);
+  for (int s = 0; s < 8; s++) put_bits(out_tags, 13 * s, 13, pack_tag(&tags[s]));
 }
 
 static rdm_eq_out_t eq_out;
@@ -576,28 +583,20 @@ int rdm_dpi_eq(int rst_n, int valid, const svBitVecVal *pts, const svBitVecVal *
   rdm_eq_in_t in;
   memset(&in, 0, sizeof(in));
   in.valid = valid;
-  for (int i = 0; i < 16; i++) {
-    in.pts[i][0] = (int)(int16_t)bits_of(pts, 32 * i + 16, 16);
-    in.pts[i][1] = (int)(int16_t)bits_of(pts, 32 * i, 16);
-  }
+  get_pts(pts, 16, in.pts);
   for (int s = 0; s < 8; s++) in.tags[s] = unpack_tag(tags, s);
   in.beats = beats;
   // eq_cfg_t, msb first: mode 2, freeze, restart, cma_shift 4, dd_shift 4, mer_shift 6,
   // cma_radius 16, tap_sel 4
-  in.tap_sel = (int)bits_of(cfg, 0, 4);
-  in.cma_radius = (int)bits_of(cfg, 4, 16);
-  in.mer_shift = (int)bits_of(cfg, 20, 6);
-  in.dd_shift = (int)bits_of(cfg, 26, 4);
-  in.cma_shift = (int)bits_of(cfg, 30, 4);
-  in.restart = (int)bits_of(cfg, 34, 1);
-  in.freeze = (int)bits_of(cfg, 35, 1);
-  in.mode = (int)bits_of(cfg, 36, 2);
-  in.modulation[0] = mod0;
-  in.modulation[1] = mod1;
-  in.uw_len[0] = uw_len0;
-  in.uw_len[1] = uw_len1;
-  in.uw[0] = (uint64_t)uw0;
-  in.uw[1] = (uint64_t)uw1;
+  in.tap_sel = (int)get_bits(cfg, 0, 4);
+  in.cma_radius = (int)get_bits(cfg, 4, 16);
+  in.mer_shift = (int)get_bits(cfg, 20, 6);
+  in.dd_shift = (int)get_bits(cfg, 26, 4);
+  in.cma_shift = (int)get_bits(cfg, 30, 4);
+  in.restart = (int)get_bits(cfg, 34, 1);
+  in.freeze = (int)get_bits(cfg, 35, 1);
+  in.mode = (int)get_bits(cfg, 36, 2);
+  unpack_banks(mod0, mod1, uw_len0, uw_len1, uw0, uw1, in.modulation, in.uw_len, in.uw);
   in.ring1 = ring1;
   in.ring2 = ring2;
   in.timing_lock = timing_lock;
@@ -608,20 +607,7 @@ int rdm_dpi_eq(int rst_n, int valid, const svBitVecVal *pts, const svBitVecVal *
   in.dropout_active = dropout_active;
   in.track_phase = track_phase;
   int v = rdm_eq_clock(rst_n, &in, &eq_out);
-  memset(out_syms, 0, 32);
-  memset(out_tags, 0, 16);
-  if (v) {
-    for (int s = 0; s < 8; s++) {
-      put_bits32(out_syms, 32 * s + 16, 16, (uint32_t)eq_out.syms[s][0]);
-      put_bits32(out_syms, 32 * s, 16, (uint32_t)eq_out.syms[s][1]);
-      const rdm_eq_tag_t *t = &eq_out.tags[s];
-      uint32_t packed = ((uint32_t)t->field << 10) | ((uint32_t)t->sof << 9) |
-                        ((uint32_t)t->eof << 8) | ((uint32_t)t->aborted << 7) |
-                        ((uint32_t)t->frame_id << 3) | ((uint32_t)t->bank << 2) |
-                        ((uint32_t)t->hdr_known << 1) | (uint32_t)t->hdr_bit;
-      put_bits32(out_tags, 13 * s, 13, packed);
-    }
-  }
+  put_word(v, eq_out.syms, eq_out.tags, out_syms, out_tags);
   return v;
 }
 
@@ -637,44 +623,63 @@ int rdm_dpi_track(int rst_n, int valid, const svBitVecVal *syms, const svBitVecV
   rdm_track_in_t in;
   memset(&in, 0, sizeof(in));
   in.valid = valid;
-  for (int i = 0; i < 8; i++) {
-    in.syms[i][0] = (int)(int16_t)bits_of(syms, 32 * i + 16, 16);
-    in.syms[i][1] = (int)(int16_t)bits_of(syms, 32 * i, 16);
-    in.tags[i] = unpack_tag(tags, i);
-  }
+  get_pts(syms, 8, in.syms);
+  for (int s = 0; s < 8; s++) in.tags[s] = unpack_tag(tags, s);
   in.beats = beats;
-  in.slip_limit = (int)bits_of(cfg, 0, 16);
-  in.ki_shift = (int)bits_of(cfg, 16, 5);
-  in.kp_shift = (int)bits_of(cfg, 21, 5);
-  in.hold = (int)bits_of(cfg, 26, 1);
-  in.enable = (int)bits_of(cfg, 27, 1);
-  in.modulation[0] = mod0;
-  in.modulation[1] = mod1;
-  in.uw_len[0] = uw_len0;
-  in.uw_len[1] = uw_len1;
-  in.uw[0] = (uint64_t)uw0;
-  in.uw[1] = (uint64_t)uw1;
+  in.slip_limit = (int)get_bits(cfg, 0, 16);
+  in.ki_shift = (int)get_bits(cfg, 16, 5);
+  in.kp_shift = (int)get_bits(cfg, 21, 5);
+  in.hold = (int)get_bits(cfg, 26, 1);
+  in.enable = (int)get_bits(cfg, 27, 1);
+  unpack_banks(mod0, mod1, uw_len0, uw_len1, uw0, uw1, in.modulation, in.uw_len, in.uw);
   in.ring1 = ring1;
   in.ring2 = ring2;
   in.has_apsk = has_apsk;
   in.dropout_start = dropout_start;
   in.dropout_active = dropout_active;
   int v = rdm_track_clock(rst_n, &in, &track_out);
-  memset(out_syms, 0, 32);
-  memset(out_tags, 0, 16);
-  if (v) {
-    for (int s = 0; s < 8; s++) {
-      put_bits32(out_syms, 32 * s + 16, 16, (uint32_t)track_out.syms[s][0]);
-      put_bits32(out_syms, 32 * s, 16, (uint32_t)track_out.syms[s][1]);
-      const rdm_eq_tag_t *t = &track_out.tags[s];
-      uint32_t packed = ((uint32_t)t->field << 10) | ((uint32_t)t->sof << 9) |
-                        ((uint32_t)t->eof << 8) | ((uint32_t)t->aborted << 7) |
-                        ((uint32_t)t->frame_id << 3) | ((uint32_t)t->bank << 2) |
-                        ((uint32_t)t->hdr_known << 1) | (uint32_t)t->hdr_bit;
-      put_bits32(out_tags, 13 * s, 13, packed);
-    }
-  }
+  put_word(v, track_out.syms, track_out.tags, out_syms, out_tags);
   return v;
+}
+
+// carrier feedforward model over dpi, the step as ictl_cfg.step (top 18 of 34 bits used)
+int rdm_dpi_ff(int rst_n, int valid, const svBitVecVal *pts, int word_pts, int freq,
+               long long step, const svBitVecVal *tags, int beats, const long long *banks,
+               int ff_enable, int amp_enable, int amp_target, int interp_en, int slip_en,
+               int slip_limit) {
+  int p[16][2];
+  rdm_eq_tag_t t[8];
+  get_pts(pts, word_pts, p);
+  for (int s = 0; s < 8; s++) t[s] = unpack_tag(tags, s);
+  return rdm_ff_clock(rst_n, valid, p, word_pts, (uint32_t)freq, (uint32_t)((uint64_t)step >> 16),
+                      t, beats, banks, ff_enable, amp_enable, amp_target, interp_en, slip_en,
+                      slip_limit);
+}
+
+// the oldest model output word, points of the gateway's 16 or the telemetry's 8
+static struct {
+  int beats, ref_miss, rot_sat;
+  long long due;
+} ff_last;
+
+int rdm_dpi_ff_pop(svBitVecVal *pts, svBitVecVal *tags) {
+  int p[16][2];
+  rdm_eq_tag_t t[8];
+  memset(pts, 0, 64);
+  memset(tags, 0, 16);
+  if (!rdm_ff_pop(p, t, &ff_last.beats, &ff_last.ref_miss, &ff_last.rot_sat, &ff_last.due))
+    return 0;
+  put_pts(pts, 16, p);
+  for (int s = 0; s < 8; s++) put_bits(tags, 13 * s, 13, pack_tag(&t[s]));
+  return 1;
+}
+
+long long rdm_dpi_ff_get(const char *key) {
+  if (!strcmp(key, "beats")) return ff_last.beats;
+  if (!strcmp(key, "ref_miss")) return ff_last.ref_miss;
+  if (!strcmp(key, "rot_sat")) return ff_last.rot_sat;
+  if (!strcmp(key, "due")) return ff_last.due;
+  return rdm_ff_get(key);
 }
 
 int rdm_dpi_track_get(const char *key) {

@@ -1,4 +1,5 @@
 // equalizer model, one call per clock with the unit's port values of that clock
+#include <math.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <string.h>
@@ -8,41 +9,27 @@
 #define HIST 64
 #define TAPS 16
 #define START_ACC ((int64_t)1 << 30)
+#define WORDS 64
+#define DLMS_WORDS 21
 
 enum { MODE_AUTO = 0, MODE_CMA = 1, MODE_DD = 2, MODE_OFF = 3 };
-
-static const int64_t atan_table[14] = {32768, 19344, 10221, 5188, 2604, 1303, 652,
-                                       326,   163,   81,    41,   20,   10,   5};
 
 static int64_t sat(int64_t x, int bits) {
   int64_t hi = ((int64_t)1 << (bits - 1)) - 1, lo = -((int64_t)1 << (bits - 1));
   return x > hi ? hi : x < lo ? lo : x;
 }
 
-// phasor 2^14 (cos, sin) of a 16-bit phase
+// phasor 2^14 (cos, sin) of a 16-bit phase, rounded to 1/1,024 turn
 static void phasor(int phase, int64_t *wr, int64_t *wi) {
-  int p = phase & 0xFFFF;
-  int q = ((p + 8192) >> 14) & 3;
-  int64_t z = (int64_t)(int16_t)(uint16_t)((p - q * 16384) & 0xFFFF) * 4;
-  int64_t x = 39797, y = 0;
-  for (int i = 0; i < 14; i++) {
-    int64_t xs = x >> i, ys = y >> i;
-    if (z >= 0) {
-      x -= ys;
-      y += xs;
-      z -= atan_table[i];
-    } else {
-      x += ys;
-      y -= xs;
-      z += atan_table[i];
-    }
-  }
-  int64_t a = (x + 2) >> 2, b = (y + 2) >> 2;
+  int c = ((phase + 32) & 0xFFFF) >> 6;
+  int q = c >> 8, m = c & 255;
+  int64_t cs = (int64_t)floor(16384.0 * cos(2.0 * M_PI * m / 1024.0) + 0.5);
+  int64_t sn = (int64_t)floor(16384.0 * sin(2.0 * M_PI * m / 1024.0) + 0.5);
   switch (q) {
-    case 0: *wr = a; *wi = b; break;
-    case 1: *wr = -b; *wi = a; break;
-    case 2: *wr = -a; *wi = -b; break;
-    default: *wr = b; *wi = -a; break;
+    case 0: *wr = cs; *wi = sn; break;
+    case 1: *wr = -sn; *wi = cs; break;
+    case 2: *wr = -cs; *wi = -sn; break;
+    default: *wr = sn; *wi = -cs; break;
   }
 }
 
@@ -50,6 +37,7 @@ static void phasor(int phase, int64_t *wr, int64_t *wi) {
 typedef struct {
   int active;
   int64_t t;
+  int64_t seq;
   int64_t pts[32][2];  // p[16 n - 8] to p[16 n + 23]
   rdm_eq_tag_t tags[8];
   int beats;
@@ -72,20 +60,21 @@ static struct {
   int cur_beats;
   int64_t acc[TAPS][2];
   int64_t next_acc[TAPS][2];
+  int64_t prev_acc[TAPS][2];
+  int64_t filtered;
+  int since_restart;
+  int tap_sat_pipe[2];
   int restart[HIST];
-  int block[HIST];
   int set[HIST];
   int flag[HIST];
   int allowed[HIST];
   int dd_state[HIST];
   int uw_fail[HIST];
-  word_t words[40];
+  word_t words[WORDS];
   int k;
   int64_t c0[2], cm[2], cp[2];
-  int stat_tap[2];
-  int stat_tap_out[2];
   int stat_dd, stat_adapting, stat_frozen;
-  int evt_restart, evt_uw_restart, evt_tap_sat, evt_acc_sat;
+  int evt_restart, evt_uw_restart, evt_acc_sat;
 } eq;
 
 static const rdm_eq_in_t *port_at(int64_t c) {
@@ -105,6 +94,7 @@ static void start_taps(int64_t acc[TAPS][2]) {
 void rdm_eq_reset(void) {
   memset(&eq, 0, sizeof(eq));
   start_taps(eq.acc);
+  start_taps(eq.prev_acc);
 }
 
 static int64_t tap(int k, int rail) { return eq.acc[k][rail] >> 16; }
@@ -129,10 +119,10 @@ static void filter(word_t *w) {
 static void errors(word_t *w) {
   int64_t t = w->t;
   int dd = eq.dd_state[(t + 16) % HIST];
-  int64_t radius = reg_at(t + 16)->cma_radius;
+  int64_t radius = reg_at(t + 10)->cma_radius;
   int64_t wr, wi;
-  phasor(port_at(t - 9)->track_phase, &wr, &wi);
-  const rdm_eq_in_t *fc = reg_at(t + 8);
+  phasor(port_at(t + 7)->track_phase, &wr, &wi);
+  const rdm_eq_in_t *fc = port_at(t + 8);
   const rdm_eq_in_t *rc = port_at(t + 10);
   w->dd = dd;
   for (int s = 0; s < 8; s++) {
@@ -167,8 +157,9 @@ static void errors(word_t *w) {
   }
 }
 
+// the write at the end of clock t, with the step size as registered in t
 static int update(word_t *w, int64_t t) {
-  const rdm_eq_in_t *c = reg_at(t - 1);
+  const rdm_eq_in_t *c = reg_at(t);
   int shift = w->dd ? c->dd_shift : c->cma_shift;
   int sats = 0;
   for (int k = 0; k < TAPS; k++) {
@@ -254,9 +245,8 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   memset(out, 0, sizeof(*out));
   if (!rst_n) {
     rdm_eq_reset();
-    // registered inputs clear and writes stay blocked for 21 clocks after the reset
+    // registered inputs clear, and the first 21 words after the reset make no write
     memset(&eq.port[h], 0, sizeof(eq.port[h]));
-    for (int i = 0; i < HIST; i++) eq.block[i] = 1;
     eq.cycle = t + 1;
     return 0;
   }
@@ -270,23 +260,34 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   int from_uw = eq.uw_fail[hp];
   eq.uw_fail[h] = 0;
   eq.restart[h] = restart;
-  int blocked = 0;
-  for (int i = 1; i <= 21; i++) blocked |= eq.block[(t - i + 64 * HIST) % HIST];
-  eq.block[h] = restart;
   // the mer inputs are read on the port, frame lock and the threshold as registered
   eq.set[h] = in->mer_done && r->frame_lock &&
               ((uint64_t)in->mer_err << (r->mer_shift & 63)) <= in->mer_sig;
+  // the write condition of the clock, also shown as adapting
   eq.allowed[h] = r->timing_lock && r->frame_lock && !r->dropout_active && !r->freeze &&
-                  r->mode != MODE_OFF && !blocked;
+                  r->mode != MODE_OFF && !restart && eq.since_restart == DLMS_WORDS;
   eq.dd_state[h] = r->mode == MODE_DD || (r->mode == MODE_AUTO && eq.flag[h]);
   memcpy(eq.next_acc, eq.acc, sizeof(eq.acc));
   int y_sat = 0, e_sat = 0, tap_sat = 0;
 
   // words of this clock
-  for (int i = 0; i < 40; i++) {
+  int filtered_now = 0;
+  for (int i = 0; i < WORDS; i++) {
     word_t *w = &eq.words[i];
     if (!w->active) continue;
-    if (w->t + 1 == t) filter(w);
+    if (w->t + 1 == t) {
+      // the filter of word m writes the update of word m - 21 at the end of the clock
+      filter(w);
+      w->seq = eq.filtered++;
+      filtered_now = 1;
+      for (int j = 0; j < WORDS; j++) {
+        word_t *old = &eq.words[j];
+        if (old->active && old->seq == w->seq - DLMS_WORDS && old != w && old->t + 1 < t) {
+          if (eq.allowed[h]) tap_sat += update(old, t);
+          old->active = 0;
+        }
+      }
+    }
     if (w->t + 8 == t) {
       out->valid = 1;
       for (int s = 0; s < 8; s++) {
@@ -297,7 +298,7 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
       out->beats = w->beats;
       y_sat += w->y_sat;
       w->uw_check = uw_word(w, t);
-      w->uw_at = t + 11;
+      w->uw_at = t + 10;
     }
     if (w->uw_check && w->uw_at == t) {
       if (w->uw_check == 1 && eq.dd_state[h] && eq.allowed[h]) eq.uw_fail[h] = 1;
@@ -307,20 +308,16 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
       errors(w);
       e_sat += w->e_sat;
     }
-    if (w->t + 22 == t) {
-      if (eq.allowed[h]) tap_sat += update(w, t);
-      w->active = 0;
-    }
   }
 
   // a new word on the inputs is T of the word before it
   if (in->valid) {
     if (eq.have_cur) {
       word_t *w = NULL;
-      for (int i = 0; i < 40 && !w; i++)
+      for (int i = 0; i < WORDS && !w; i++)
         if (!eq.words[i].active) w = &eq.words[i];
       if (!w) {
-        fprintf(stderr, "rdm_eq_clock: more than 40 words in flight\n");
+        fprintf(stderr, "rdm_eq_clock: more than %d words in flight\n", WORDS);
         return 0;
       }
       memset(w, 0, sizeof(*w));
@@ -349,26 +346,26 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   out->dd = eq.stat_dd;
   out->adapting = eq.stat_adapting;
   out->frozen = eq.stat_frozen;
-  out->tap[0] = eq.stat_tap_out[0];
-  out->tap[1] = eq.stat_tap_out[1];
+  // the selected tap on the port, from the accumulators of the clock before
+  out->tap[0] = (int)sat((eq.prev_acc[in->tap_sel & 15][0] + 32768) >> 16, 16);
+  out->tap[1] = (int)sat((eq.prev_acc[in->tap_sel & 15][1] + 32768) >> 16, 16);
   eq.stat_dd = eq.dd_state[h];
   eq.stat_adapting = eq.allowed[h];
   eq.stat_frozen = r->freeze;
-  eq.stat_tap_out[0] = eq.stat_tap[0];
-  eq.stat_tap_out[1] = eq.stat_tap[1];
   out->restart = eq.evt_restart;
   out->uw_restart = eq.evt_uw_restart;
-  out->tap_sat = eq.evt_tap_sat;
+  out->tap_sat = eq.tap_sat_pipe[1];
   out->acc_sat = eq.evt_acc_sat;
   eq.evt_restart = restart;
   eq.evt_uw_restart = from_uw;
-  eq.evt_tap_sat = tap_sat;
+  eq.tap_sat_pipe[1] = eq.tap_sat_pipe[0];
+  eq.tap_sat_pipe[0] = tap_sat;
   eq.evt_acc_sat = y_sat + e_sat;
 
   // state for the next clock
-  int sel = r->tap_sel & 15;
-  eq.stat_tap[0] = (int)sat((eq.acc[sel][0] + 32768) >> 16, 16);
-  eq.stat_tap[1] = (int)sat((eq.acc[sel][1] + 32768) >> 16, 16);
+  if (restart) eq.since_restart = 0;
+  else if (filtered_now && eq.since_restart < DLMS_WORDS) eq.since_restart++;
+  memcpy(eq.prev_acc, eq.acc, sizeof(eq.acc));
   if (restart || r->mode == MODE_OFF) start_taps(eq.next_acc);
   memcpy(eq.acc, eq.next_acc, sizeof(eq.acc));
   int setting = t >= 2 && eq.set[(t - 2 + HIST) % HIST];

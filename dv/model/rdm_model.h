@@ -47,8 +47,8 @@ typedef struct {
   int pilot_en;
   int pilot_code;
   int modulation;
-  double ring1;
-  double ring2;
+  int ring1;
+  int ring2;
   uint64_t seed;
 } rdm_frame_cfg_t;
 
@@ -77,7 +77,8 @@ void rdm_frame_build(const rdm_frame_cfg_t *cfg, rdm_rng_t *rng, rdm_tx_frame_t 
 rdm_cpx_t rdm_bpsk_point(int bit, int64_t k);
 rdm_cpx_t rdm_pilot_point(int i);
 int rdm_mod_bits(int modulation);
-rdm_cpx_t rdm_mod_point(int modulation, int label, double ring1, double ring2);
+// ring ratios as DEMAP_RING holds them, unsigned uq4.12
+rdm_cpx_t rdm_mod_point(int modulation, int label, int ring1, int ring2);
 
 // channel
 typedef struct {
@@ -178,6 +179,7 @@ typedef struct {
 } rdm_dm_beat_t;
 
 void rdm_dm_reset(void);
+int rdm_dm_estimate(void);
 void rdm_dm_word(const rdm_dm_sym_t *syms, int beats, int mer_win, int nvar_override, int nvar,
                  int ring1, int ring2, int has_apsk, rdm_dm_beat_t *beat);
 void rdm_radii(int modulation, int ring1, int ring2, int *r1, int *r2, int *r3);
@@ -243,6 +245,16 @@ typedef struct {
 } rdm_track_out_t;
 
 void rdm_track_reset(void);
+
+// carrier feedforward section, one call per clock; banks holds uw_len, uw, data_len,
+// pilot_en and pilot_code of bank 0 and then of bank 1
+int rdm_ff_clock(int rst_n, int valid, const int pts[][2], int word_pts, uint32_t freq,
+                 uint32_t step, const rdm_eq_tag_t *tags, int beats, const long long *banks,
+                 int ff_enable, int amp_enable, int amp_target, int interp_en, int slip_en,
+                 int slip_limit);
+int rdm_ff_pop(int pts[16][2], rdm_eq_tag_t tags[8], int *beats, int *ref_miss, int *rot_sat,
+               long long *due);
+long long rdm_ff_get(const char *key);
 int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out);
 
 // theory

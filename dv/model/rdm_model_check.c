@@ -76,9 +76,9 @@ static int check_constellations(void) {
   for (int m = 0; m < 4; m++) {
     int nb = rdm_mod_bits(m);
     for (int r = 0; r < 5; r++) {
-      double ring1 = ratios[r][0] / 4096.0, ring2 = ratios[r][1] / 4096.0, energy = 0.0;
+      double energy = 0.0;
       for (int label = 0; label < (1 << nb); label++) {
-        rdm_cpx_t p = rdm_mod_point(m, label, ring1, ring2);
+        rdm_cpx_t p = rdm_mod_point(m, label, ratios[r][0], ratios[r][1]);
         energy += p.re * p.re + p.im * p.im;
         rdm_dm_sym_t sym = {(int)lround(p.re * 4096), (int)lround(p.im * 4096), RDM_FLD_DATA, 0,
                             0, 0, m};

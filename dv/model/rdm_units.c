@@ -4,7 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "svdpi.h"
+#include "rdm_svbits.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -14,29 +14,6 @@ extern "C" {
 #define RING 64
 
 typedef __int128 wide_t;
-
-// packed-vector access, bit 0 is the lsb of word 0
-static uint64_t get_bits(const svBitVecVal *v, int lsb, int width) {
-  uint64_t r = 0;
-  for (int i = 0; i < width; i++) r |= (uint64_t)((v[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1u) << i;
-  return r;
-}
-
-static int64_t get_signed(const svBitVecVal *v, int lsb, int width) {
-  uint64_t r = get_bits(v, lsb, width);
-  if (width < 64 && ((r >> (width - 1)) & 1)) r |= ~0ull << width;
-  return (int64_t)r;
-}
-
-static void put_bits(svBitVecVal *v, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    int b = lsb + i;
-    if ((value >> i) & 1)
-      v[b / 32] |= 1u << (b % 32);
-    else
-      v[b / 32] &= ~(1u << (b % 32));
-  }
-}
 
 // field i of a packed struct whose widths are listed msb first
 static int64_t field(const svBitVecVal *v, const int *widths, int count, int index, int is_signed) {
@@ -55,36 +32,6 @@ static int64_t sat(int64_t x, int bits) {
 static int64_t clamp64(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo : x > hi ? hi : x; }
 
 static int log2_lanes(int lanes) { return lanes == 16 ? 4 : lanes == 8 ? 3 : lanes == 4 ? 2 : 1; }
-
-// cplx_t vectors, lane l at [24l +: 24] with re above im
-static void get_vec(const svBitVecVal *v, int lanes, int x[][2]) {
-  for (int l = 0; l < lanes; l++) {
-    x[l][0] = (int)get_signed(v, 24 * l + 12, 12);
-    x[l][1] = (int)get_signed(v, 24 * l, 12);
-  }
-}
-
-static void put_vec(svBitVecVal *v, int lanes, int x[][2]) {
-  for (int l = 0; l < lanes; l++) {
-    put_bits(v, 24 * l + 12, 12, (uint64_t)(int64_t)x[l][0]);
-    put_bits(v, 24 * l, 12, (uint64_t)(int64_t)x[l][1]);
-  }
-}
-
-// sym_t points, element j at [32j +: 32] with re above im
-static void put_pts(svBitVecVal *v, int count, int p[][2]) {
-  for (int j = 0; j < count; j++) {
-    put_bits(v, 32 * j + 16, 16, (uint64_t)(int64_t)p[j][0]);
-    put_bits(v, 32 * j, 16, (uint64_t)(int64_t)p[j][1]);
-  }
-}
-
-static void get_pts(const svBitVecVal *v, int count, int p[][2]) {
-  for (int j = 0; j < count; j++) {
-    p[j][0] = (int)get_signed(v, 32 * j + 16, 16);
-    p[j][1] = (int)get_signed(v, 32 * j, 16);
-  }
-}
 
 // front end
 static const int front_widths[15] = {1, 1, 4, 16, 16, 1, 1, 4, 16, 16, 1, 1, 4, 16, 16};

@@ -13,5 +13,6 @@ dv/model/rdm_regmap.c
 dv/model/rdm_ctrl.c
 dv/model/rdm_eq.c
 dv/model/rdm_track.c
+dv/model/rdm_carrier_ff.c
 +define+RDM_TB_EQ_PROBE=u_dut.u_top.g_eq.u_eq
 +define+RDM_TB_TRACK_PROBE=u_dut.u_top.u_carrier.u_track
