@@ -82,14 +82,14 @@ package rdm_pkg;
   } field_e;
 
   typedef struct packed {
-    field_e                  field;
-    logic                    sof;
-    logic                    eof;
-    logic                    aborted;
-    logic [FRAME_ID_W-1:0]   frame_id;
-    logic                    bank;
-    logic                    hdr_known;
-    logic                    hdr_bit;
+    field_e                field;
+    logic                  sof;
+    logic                  eof;
+    logic                  aborted;
+    logic [FRAME_ID_W-1:0] frame_id;
+    logic                  bank;
+    logic                  hdr_known;
+    logic                  hdr_bit;
   } sym_tag_t;
 
   typedef enum logic [1:0] {
@@ -153,13 +153,9 @@ package rdm_pkg;
   /* verilator lint_on UNUSEDPARAM */
   localparam int DECIM_SEL_W = 3;
 
-  typedef struct packed {
-    logic [DECIM_SEL_W-1:0] stages;
-  } decim_cfg_t;
+  typedef struct packed {logic [DECIM_SEL_W-1:0] stages;} decim_cfg_t;
 
-  typedef struct packed {
-    evt_cnt_t sat;
-  } decim_evt_t;
+  typedef struct packed {evt_cnt_t sat;} decim_evt_t;
 
   // derotator
   typedef struct packed {
@@ -169,9 +165,7 @@ package rdm_pkg;
     logic                     ramp_clear;
   } derot_cfg_t;
 
-  typedef struct packed {
-    logic signed [FREQ_W-1:0] freq;
-  } derot_stat_t;
+  typedef struct packed {logic signed [FREQ_W-1:0] freq;} derot_stat_t;
 
   typedef struct packed {
     logic     freq_sat;
@@ -188,9 +182,7 @@ package rdm_pkg;
     logic [EST_W-1:0]                   agc_target;
   } mfilt_cfg_t;
 
-  typedef struct packed {
-    logic [EST_W-1:0] gain;
-  } mfilt_stat_t;
+  typedef struct packed {logic [EST_W-1:0] gain;} mfilt_stat_t;
 
   typedef struct packed {
     evt_cnt_t out_sat;
@@ -204,9 +196,7 @@ package rdm_pkg;
     logic [15:0]       dropout_limit;
   } ictl_cfg_t;
 
-  typedef struct packed {
-    logic clamp;
-  } ictl_evt_t;
+  typedef struct packed {logic clamp;} ictl_evt_t;
 
   // timing detector and loop filter
   typedef struct packed {
@@ -349,21 +339,21 @@ package rdm_pkg;
   localparam int EQ_TAP_SEL_W = 4;
 
   typedef struct packed {
-    eq_mode_e                  mode;
-    logic                      freeze;
-    logic                      restart;
-    logic [3:0]                cma_shift;
-    logic [3:0]                dd_shift;
-    logic [5:0]                mer_shift;
-    logic [15:0]               cma_radius;
-    logic [EQ_TAP_SEL_W-1:0]   tap_sel;
+    eq_mode_e                mode;
+    logic                    freeze;
+    logic                    restart;
+    logic [3:0]              cma_shift;
+    logic [3:0]              dd_shift;
+    logic [5:0]              mer_shift;
+    logic [15:0]             cma_radius;
+    logic [EQ_TAP_SEL_W-1:0] tap_sel;
   } eq_cfg_t;
 
   typedef struct packed {
-    logic              dd;
-    logic              adapting;
-    logic              frozen;
-    sym_t              tap;
+    logic dd;
+    logic adapting;
+    logic frozen;
+    sym_t tap;
   } eq_stat_t;
 
   typedef struct packed {
@@ -423,9 +413,7 @@ package rdm_pkg;
   } capture_cfg_t;
 
   // output buffer
-  typedef struct packed {
-    logic [BEATS_W-1:0] level;
-  } obuf_stat_t;
+  typedef struct packed {logic [BEATS_W-1:0] level;} obuf_stat_t;
 
   typedef struct packed {
     logic frame_out;
