@@ -20,7 +20,6 @@ module rdm_ictl
     output logic                                        o_parity,
     output logic        [        LANES-1:0][BASE_W-1:0] o_base,
     output logic        [        LANES-1:0][  MU_W-1:0] o_mu,
-    output logic        [             31:0]             o_vec_seq,
     output logic        [             31:0]             o_strobe_cnt,
     output logic signed [CORR_W+BASE_W+5:0]             o_wsum,
     output ictl_evt_t                                   o_evt
@@ -114,7 +113,6 @@ module rdm_ictl
   logic [TAU_W-1:0] tau_r;
   logic parity_r;
   logic held_r;
-  logic placed_any_r;
   logic primed_r;
   logic placing;
   logic empty;
@@ -278,14 +276,12 @@ module rdm_ictl
       tau_r <= '0;
       parity_r <= 1'b0;
       held_r <= 1'b0;
-      placed_any_r <= 1'b0;
       primed_r <= 1'b0;
       o_place_valid <= 1'b0;
       o_switch_done <= 1'b0;
       o_evt <= '0;
       o_count <= '0;
       o_parity <= 1'b0;
-      o_vec_seq <= '0;
       o_strobe_cnt <= '0;
     end else begin
       o_place_valid <= placing;
@@ -293,10 +289,8 @@ module rdm_ictl
       o_evt.clamp   <= placing && !empty && clamp_used;
       if (i_valid) held_r <= 1'b1;
       if (placing) begin
-        placed_any_r <= 1'b1;
         primed_r <= 1'b1;
         o_parity <= parity_r;
-        o_vec_seq <= placed_any_r ? o_vec_seq + 32'd1 : '0;
         o_strobe_cnt <= o_strobe_cnt + 32'(o_count);
         if (empty) begin
           o_count <= '0;

@@ -33,7 +33,6 @@ Port                   Direction  Use
 ``o_parity``           out        kind of the first instant (0 on-time, 1 mid)
 ``o_base[j]``          out        base point of instant ``j``, 0 to ``LANES`` - 1
 ``o_mu[j]``            out        fraction of instant ``j``, u0.16
-``o_vec_seq``          out        sequence number of the placed vector
 ``o_strobe_cnt``       out        instants placed before the placed vector
 ``o_wsum``             out        window sum W, signed, 2^-32 samples
 ``o_evt.clamp``        out        the placed vector used a clamped step
@@ -77,11 +76,9 @@ the gap. tau, the parity, the step state, a pending rate switch and the
 counters carry on unchanged, so the instants after the gap continue the
 numbering and the on-time/mid-symbol alternation.
 
-``o_vec_seq`` is 0 for the placement of vector 0 after reset and increments
-by one with every later placement, including the empty placement after a
-dropout. ``o_strobe_cnt`` of a placement is the previous
-placement's ``o_strobe_cnt`` plus its ``o_count``, and is 0 for vector 0. Both
-counters wrap modulo 2^32, which is the only wrap in the unit.
+``o_strobe_cnt`` of a placement is the previous placement's ``o_strobe_cnt``
+plus its ``o_count``, and is 0 for vector 0. It wraps modulo 2^32, which is
+the only wrap in the unit.
 
 Step pipeline
 -------------
@@ -194,10 +191,10 @@ Reset and latency
 Register                               Reset value
 =====================================  =========================================
 tau, ``par``                           0
-held vector, placed-any, primed flags  0
+held vector and primed flags           0
 ``o_place_valid``, ``o_switch_done``,  0
 ``o_evt``, ``o_count``
-``o_vec_seq``, ``o_strobe_cnt``        0
+``o_strobe_cnt``                       0
 increment history and W                0
 switch request state                   idle, no switch applied
 =====================================  =========================================

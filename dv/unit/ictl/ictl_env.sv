@@ -34,7 +34,6 @@ module ictl_env
   logic parity;
   logic [LANES-1:0][BASE_W-1:0] base;
   logic [LANES-1:0][MU_W-1:0] mu;
-  logic [31:0] vec_seq;
   logic [31:0] strobe_cnt;
   logic signed [CORR_W+BASE_W+5:0] wsum;
   ictl_evt_t evt;
@@ -57,7 +56,6 @@ module ictl_env
       .o_parity       (parity),
       .o_base         (base),
       .o_mu           (mu),
-      .o_vec_seq      (vec_seq),
       .o_strobe_cnt   (strobe_cnt),
       .o_wsum         (wsum),
       .o_evt          (evt)
@@ -97,7 +95,6 @@ module ictl_env
   bit primed;
   int drop_left;
   longint placed;
-  longint seq;
   bit override;
   longint active;
   longint sw_step;
@@ -255,8 +252,6 @@ module ictl_env
       if (exp_done) n_switch_done++;
       if (count !== COUNT_W'(exp_count))
         fail($sformatf("o_count %0d expected %0d", count, exp_count));
-      if (placed_any) seq = seq + 1;
-      if (vec_seq !== 32'(seq)) fail($sformatf("o_vec_seq %0d expected %0d", vec_seq, seq));
       if (strobe_cnt !== 32'(placed))
         fail($sformatf("o_strobe_cnt %0d expected %0d", strobe_cnt, placed));
       if (placed_any && parity !== (par ^ exp_count[0])) fail("o_parity");
@@ -463,7 +458,7 @@ module ictl_env
       default: fail({"unknown mode ", mode});
     endcase
     if (v && !valid) n_gap++;
-    drop.start = (drop_left > 0) && !drop.active;
+    drop.start  = (drop_left > 0) && !drop.active;
     drop.active = drop_left > 0;
     if (drop.start) n_dropout++;
     valid = v;
@@ -501,7 +496,6 @@ module ictl_env
       drop_left = 0;
       drop = '0;
       placed = 0;
-      seq = 0;
       override = 0;
       active = 0;
       sw_state = 0;
@@ -567,8 +561,9 @@ module ictl_env
         fail("switch cases not reached");
       if (mode == "random" && (n_clamp == 0 || n_switch_done == 0 || n_gap == 0))
         fail("random run missed clamps, switches or gaps");
-      $display("ictl L=%0d switches at the last instant of a vector %0d, on a lane boundary %0d, dropouts %0d",
-               LANES, n_switch_last, n_switch_lane, n_dropout);
+      $display(
+          "ictl L=%0d switches at the last instant of a vector %0d, on a lane boundary %0d, dropouts %0d",
+          LANES, n_switch_last, n_switch_lane, n_dropout);
       if (mode == "switch_edges" && (n_switch_last == 0 || n_switch_first == 0 || n_switch_lane == 0))
         fail("switch edge cases not reached");
       if (mode == "dropout" && (n_dropout < 10 || n_switch_done == 0))

@@ -35,7 +35,6 @@ module loop_inst
   logic place_parity;
   logic [LANES-1:0][BASE_W-1:0] place_base;
   logic [LANES-1:0][MU_W-1:0] place_mu;
-  logic [31:0] place_seq;
   logic [31:0] place_strobes;
   logic signed [CORR_W+BASE_W+5:0] wsum;
   logic switch_done;
@@ -73,7 +72,6 @@ module loop_inst
       .o_parity       (place_parity),
       .o_base         (place_base),
       .o_mu           (place_mu),
-      .o_vec_seq      (place_seq),
       .o_strobe_cnt   (place_strobes),
       .o_wsum         (wsum),
       .o_evt          (ictl_evt)
@@ -238,6 +236,9 @@ module loop_inst
   real vec_sq[];
   int vec_on[];
   longint n_vec;
+  // index of the latest placed vector, counted from the first placement after reset
+  longint place_seq;
+  bit placed_any;
   longint cyc;
   real sum_err;
   real sum_err2;
@@ -318,6 +319,8 @@ module loop_inst
       for (int d = 0; d <= INTERP_LAT; d++) p_valid[d] = 1'b0;
       cyc = 0;
       n_vec = 0;
+      place_seq = 0;
+      placed_any = 1'b0;
       sum_err = 0.0;
       sum_err2 = 0.0;
       n_err = 0;
@@ -328,6 +331,10 @@ module loop_inst
       step_time = -1.0e9;
     end else begin
       cyc++;
+      if (place_valid) begin
+        place_seq  = placed_any ? place_seq + 1 : 0;
+        placed_any = 1'b1;
+      end
       if (ictl_evt.clamp) clamps++;
       if (ted_evt.int_sat) sat_events++;
       for (int d = INTERP_LAT; d > 0; d--) begin
