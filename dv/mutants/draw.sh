@@ -41,16 +41,20 @@ pick() {
   while IFS=$'\t' read -r file line text; do
     [ "$n" -ge "$want" ] && break
     if grep -q "$file	$line	" "$table" 2>/dev/null; then continue; fi
+    # a row whose line has moved still holds its text
+    trimmed=$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' <<<"$text")
+    if awk -F'\t' -v f="$file" -v t="$trimmed" '$3 == f && $7 == t { found = 1 } END { exit !found }' "$table" 2>/dev/null; then
+      continue
+    fi
     for op in "${ops[@]}"; do
       old=${op%%:*}
       new=${op#*:}
       if [[ "$text" == *"$old"* ]]; then
         id=$(($(grep '^M' "$table" | cut -f1 | tr -d M | sed 's/^0*//' | sort -n | tail -n 1) + 1))
-        trimmed=$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' <<<"$text")
         mutated=${trimmed/"$old"/"$new"}
         label="$(sed 's/^ *//; s/ *$//' <<<"$old") -> $(sed 's/^ *//; s/ *$//' <<<"$new")"
         [ -n "$new" ] || label="$(sed 's/^ *//; s/ *$//' <<<"$old") -> (removed)"
-        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$class" "$label" "$trimmed" "$mutated" "$test" >>"$table"
+        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$id" "$unit" "$file" "$line" "$class" "$label" "$trimmed" "$mutated" "$test" >>"$table"
         n=$((n + 1))
         break
       fi
@@ -58,7 +62,7 @@ pick() {
   done < <(grep -P "$filter" "$candidates" | shuf --random-source="$seed_file")
 }
 
-[ -f "$table" ] || printf '# Deliberate test bugs. Each row is a one-line fault applied to a copy of the RTL by run.sh, never to the product.\nid\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n' >"$table"
+[ -f "$table" ] || printf '# Deliberate test bugs. Each row is a one-line fault applied to a copy of the RTL by run.sh, never to the product.\nid\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\truns\n' >"$table"
 ctrl=$(((count + 1) / 2))
 pick "$ctrl" control "\t[0-9]+\t.*($control_re)"
 pick "$((count - ctrl))" data "^(?!.*($control_re))"

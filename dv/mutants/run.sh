@@ -1,65 +1,173 @@
 #!/usr/bin/env bash
 # Apply every mutant of the table to its own copy of the tree and run its catching test.
-# usage: run.sh BUILD_DIR
+# usage: run.sh BUILD_DIR [UNIT_BUILD_DIR]
+# A mutant runs only when its bench passes without it. The verdict of that bench is taken from
+# UNIT_BUILD_DIR/<bench>/status when it is newer than every file of rtl/ and dv/, and is
+# measured here otherwise. The runs named in the table go first, and the first failing run
+# kills the mutant; a survivor has passed every run of its bench.
+# A survivor listed in equivalent.tsv passes only when eqy proves the mutated module
+# equivalent to the original.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(mkdir -p "$1" && cd "$1" && pwd)
+units=${2:-}
 table="$root/dv/mutants/mutants.tsv"
 known="$root/dv/known_failures.txt"
 waivers="$root/dv/mutants/waivers.tsv"
+equivalent="$root/dv/mutants/equivalent.tsv"
+jobs=${MUTANT_JOBS:-$(nproc)}
 
 if [ ! -f "$table" ]; then
   echo "mutants: no table"
   exit 1
 fi
 
+# the copies share the cache of the original tree
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export out root table equivalent
+
+# benches without the mutants
+baseline() {
+  local test=$1 name
+  name=$(basename "$test")
+  VERILATOR_JOBS=1 "$root/dv/scripts/run_unit.sh" "$root/$test" "$out/base/$name" >"$out/base/$name.log" 2>&1
+  rm -rf "$out/base/$name/obj"
+}
+export -f baseline
+
+mkdir -p "$out/base"
+benches=$(grep '^M' "$table" | cut -f9 | sort -u)
+need=()
+for test in $benches; do
+  name=$(basename "$test")
+  status="$units/$name/status"
+  if [ -n "$units" ] && [ -f "$status" ] && [ -z "$(find "$root/rtl" "$root/dv" -type f -newer "$status" -not -path '*/__pycache__/*' -print -quit)" ]; then
+    mkdir -p "$out/base/$name"
+    cp "$status" "$out/base/$name/status"
+    # the bench time orders the mutants, longest first
+    echo $(($(stat -c %Y "$status") - $(stat -c %Y "$units/$name/runs.all" 2>/dev/null || stat -c %Y "$status"))) \
+      >"$out/base/$name/seconds"
+  else
+    need+=("$test")
+  fi
+done
+if [ ${#need[@]} -gt 0 ]; then
+  echo "mutants: running ${need[*]} without mutants first"
+  printf '%s\n' "${need[@]}" | xargs -n 1 -P "$jobs" bash -c 'start=$(date +%s); baseline "$1"; echo $(($(date +%s) - start)) >"$out/base/$(basename "$1")/seconds"' _
+fi
+
+# eqy over the packages of the build and the one mutated module
+prove_equivalent() {
+  local file=$1 copy=$2 module pkgs gold gate
+  module=$(basename "$file" .sv)
+  pkgs=$(grep '_pkg\.sv$' "$root/rtl/gateway.f" | tr '\n' ' ')
+  gold="$(for p in $pkgs; do printf '%s ' "$root/$p"; done)$root/$file"
+  gate="$(for p in $pkgs; do printf '%s ' "$root/$p"; done)$copy/$file"
+  mkdir -p "$copy/eqy"
+  cat >"$copy/eqy/proof.eqy" <<EOF
+[gold]
+read_slang -D SYNTHESIS $gold --top $module
+prep -top $module
+
+[gate]
+read_slang -D SYNTHESIS $gate --top $module
+prep -top $module
+
+[strategy sby]
+use sby
+depth 4
+engine smtbmc bitwuzla
+EOF
+  (cd "$copy/eqy" && eqy -f proof.eqy) && [ -f "$copy/eqy/proof/PASS" ]
+}
+export -f prove_equivalent
+
 run_one() {
   local id=$1
   field() { awk -F'\t' -v id="$id" -v n="$1" '$1 == id { print $n }' "$table"; }
-  local file line old new test
+  local file line old new test first name
   file=$(field 3)
   line=$(field 4)
   old=$(field 7)
   new=$(field 8)
   test=$(field 9)
+  first=$(field 10)
+  name=$(basename "$test")
   local copy="$out/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$copy/"
   [ -d "$root/sw" ] && cp -r "$root/sw" "$copy/"
   # the recorded line, or the nearest line that still holds the same text
+  local recorded=$line
   line=$(awk -v want="$old" -v rec="$line" '
     { t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) }
     t == want { d = NR - rec; if (d < 0) d = -d; if (best == "" || d < bd) { best = NR; bd = d } }
     END { print best }' "$copy/$file")
   if [ -z "$line" ]; then
+    rm -rf "$copy"
     echo "STALE $id $file no longer holds: $old"
     return 2
   fi
+  local moved=""
+  [ "$line" = "$recorded" ] || moved=", recorded at line $recorded"
   # keep the indentation and replace the text of the line
   LINE="$line" NEW="$new" perl -i -pe 'if ($. == $ENV{LINE}) { s/^(\s*).*$/$1$ENV{NEW}/ }' "$copy/$file"
-  if VERILATOR_JOBS=1 RUN_TIMEOUT=600 "$copy/dv/scripts/run_unit.sh" "$copy/$test" "$copy/build" >"$copy/run.log" 2>&1; then
-    echo "SURVIVED $id $file:$line '$old' -> '$new' ($test)"
+  # the build keeps the depth of the original tree below its root, so the cache paths match
+  local verdict=0
+  RUN_FIRST="$first" RUN_STOP=1 VERILATOR_JOBS=1 RUN_TIMEOUT=600 \
+    "$copy/dv/scripts/run_unit.sh" "$copy/$test" "$copy/build/unit/$name" >"$copy/run.log" 2>&1 || verdict=1
+  # a survivor listed as equivalent must be proved so by eqy against the unchanged module
+  local proof=""
+  if [ $verdict -eq 0 ] && [ -f "$equivalent" ] && cut -f1 "$equivalent" | grep -qx "$id"; then
+    proof=fail
+    if prove_equivalent "$file" "$copy" >"$copy/eqy.log" 2>&1; then proof=pass; fi
+  fi
+  # only the logs of the copy are kept, so the copies never fill the disk
+  rm -rf "$copy/rtl" "$copy/dv" "$copy/sw" "$copy/build" "$copy/eqy"
+  if [ "$proof" = pass ]; then
+    echo "EQUIVALENT $id $file:$line '$old' -> '$new' (survives $test, proved equivalent by eqy)"
+    return 0
+  fi
+  if [ $verdict -eq 0 ]; then
+    echo "SURVIVED $id $file:$line '$old' -> '$new' ($test$moved${proof:+, eqy did not prove it equivalent})"
     return 1
   fi
   if grep -q "build failed" "$copy/run.log"; then
     echo "NOBUILD $id $file:$line"
     return 3
   fi
-  echo "KILLED $id $file:$line '$old' -> '$new' ($test)"
+  local caught
+  caught=$(awk '$1 == "FAIL" || $1 == "XPASS" { sub(/^[^\/]*\//, "", $2); print $2; exit }' "$copy/run.log")
+  if [ -n "$first" ] && ! [[ "$caught" =~ ^($first)$ ]]; then
+    echo "KILLED $id $file:$line '$old' -> '$new' ($test, run $caught, the table names $first$moved)"
+  else
+    echo "KILLED $id $file:$line '$old' -> '$new' ($test, run $caught$moved)"
+  fi
   return 0
 }
 export -f run_one
-export out root table
 
-grep '^M' "$table" | cut -f1 | xargs -n 1 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_one "$@"' _ >"$out/results.txt"
+: >"$out/results.txt"
+ready=()
+while read -r id test; do
+  name=$(basename "$test")
+  if [ "$(cat "$out/base/$name/status" 2>/dev/null)" = pass ]; then
+    ready+=("$(cat "$out/base/$name/seconds" 2>/dev/null || echo 0) $id")
+  else
+    echo "UNTESTED $id ($test does not pass its own tests)" >>"$out/results.txt"
+  fi
+done < <(grep '^M' "$table" | cut -f1,9)
+
+printf '%s\n' "${ready[@]}" | sort -k1,1nr -k2,2 | cut -d' ' -f2 \
+  | xargs -r -n 1 -P "$jobs" bash -c 'run_one "$@"' _ >>"$out/results.txt"
 
 sort "$out/results.txt"
-killed=$(grep -c '^KILLED' "$out/results.txt")
+killed=$(grep -c '^KILLED\|^EQUIVALENT' "$out/results.txt")
 failed=0
 while read -r verdict id rest; do
   case "$verdict" in
-    KILLED) ;;
+    KILLED | EQUIVALENT) ;;
     SURVIVED)
       if [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
         echo "waived survivor $id: $(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")"

@@ -3,13 +3,16 @@
 # usage: run_unit.sh DIR BUILD_DIR [long]
 # The runs are those of DIR/runs and the other runs_* lists beside it, or with "long" those of
 # DIR/runs_long and the runs_long_* lists. RUN_ONLY, an extended regular expression, keeps the
-# runs whose whole name it matches.
+# runs whose whole name it matches. RUN_FIRST moves the runs it matches to the front, and
+# RUN_STOP=1 runs one at a time and stops at the first failure. The verdict is also written
+# to BUILD_DIR/status.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 dir=$(cd "$1" && pwd)
 mkdir -p "$2"
 out=$(cd "$2" && pwd)
 runs="$out/runs.all"
+rm -f "$out/status"
 if [ "${3:-}" = long ]; then
   cat "$dir"/runs_long* >"$runs"
 else
@@ -20,8 +23,14 @@ if [ -n "${RUN_ONLY:-}" ]; then
   mv "$runs.only" "$runs"
   if [ ! -s "$runs" ]; then
     echo "$(basename "$dir"): no run matches $RUN_ONLY"
+    echo fail >"$out/status"
     exit 1
   fi
+fi
+if [ -n "${RUN_FIRST:-}" ]; then
+  awk -v re="^(${RUN_FIRST})\$" '$1 ~ re { print; next } { rest[n++] = $0 } END { for (i = 0; i < n; i++) print rest[i] }' \
+    "$runs" >"$runs.first"
+  mv "$runs.first" "$runs"
 fi
 cd "$root" || exit 1
 name=$(basename "$dir")
@@ -29,15 +38,34 @@ top=$(cat "$dir/top")
 known="$root/dv/known_failures.txt"
 jobs=${VERILATOR_JOBS:-4}
 
+# The C++ objects go through ccache where it is installed. Paths below the tree are hashed
+# relative to it, so the mutant copies of the tree hit the objects of the original build.
+if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=$root
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
+# Unit benches are compiled file by file and without the DFG optimizer, whose temporaries are
+# renumbered by a one-line change, so that a mutant rebuilds only the files it touches.
+# Their runs are short, so the slower model does not matter; top-level benches keep both.
+flags=()
+case "$dir" in
+  "$root"/dv/unit/*) flags=(--output-groups 0 -fno-dfg) ;;
+esac
+
+# paths are given relative to the tree, so that the model is the same in every copy of it
 mkdir -p "$out"
 if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique \
+    --x-assign unique --x-initial unique "${flags[@]}" \
     -CFLAGS "-O1" --Mdir "$out/obj" -o "tb_$name" \
-    -I"$root/rtl" -I"$root/dv/common" -I"$dir" \
+    -Irtl -Idv/common -I"${dir#"$root"/}" \
     --top-module "$top" -f "$dir/tb.f" >"$out/build.log" 2>&1; then
   tail -n 40 "$out/build.log"
   echo "$name: build failed"
   echo "$name: 0 passed, 1 failed"
+  echo fail >"$out/status"
   exit 1
 fi
 
@@ -50,9 +78,26 @@ run_one() {
   echo $? >"$out/$run.rc"
 }
 
+# 1 passed, 0 failed, 2 known failure, 3 passed but listed as a known failure
+verdict() {
+  local run=$1 rc ok=0 is_known=0
+  rc=$(cat "$out/$run.rc" 2>/dev/null || echo 255)
+  if [ "$rc" -eq 0 ] && grep -q "TEST PASSED" "$out/$run.log"; then ok=1; fi
+  if [ -f "$known" ] && grep -qx "$name/$run" "$known"; then is_known=1; fi
+  echo $((ok + 2 * is_known))
+}
+
+stop=${RUN_STOP:-0}
 order=()
+stopped=0
 while read -r run args; do
   case "$run" in ''|'#'*) continue ;; esac
+  if [ "$stop" = 1 ] && [ ${#order[@]} -gt 0 ]; then
+    wait
+    case $(verdict "${order[-1]}") in
+      0|3) stopped=1; break ;;
+    esac
+  fi
   order+=("$run")
   rm -f "$out/$run.rc"
   while [ "$(jobs -rp | wc -l)" -ge "${RUN_JOBS:-1}" ]; do wait -n; done
@@ -67,26 +112,29 @@ xfail=0
 for run in "${order[@]}"; do
   log="$out/$run.log"
   rc=$(cat "$out/$run.rc" 2>/dev/null || echo 255)
-  ok=0
-  if [ "$rc" -eq 0 ] && grep -q "TEST PASSED" "$log"; then ok=1; fi
-  is_known=0
-  if [ -f "$known" ] && grep -qx "$name/$run" "$known"; then is_known=1; fi
-  if [ $ok -eq 1 ] && [ $is_known -eq 1 ]; then
-    echo "XPASS $name/$run (listed as a known failure; remove it from the list)"
-    fail=$((fail + 1))
-  elif [ $ok -eq 1 ]; then
-    echo "PASS  $name/$run"
-    pass=$((pass + 1))
-  elif [ $is_known -eq 1 ]; then
-    echo "KNOWN $name/$run (rc $rc, listed in the known-issues list)"
-    xfail=$((xfail + 1))
-  else
-    echo "FAIL  $name/$run (rc $rc, log $log)"
-    tail -n 15 "$log"
-    fail=$((fail + 1))
-  fi
+  case $(verdict "$run") in
+    3)
+      echo "XPASS $name/$run (listed as a known failure; remove it from the list)"
+      fail=$((fail + 1)) ;;
+    1)
+      echo "PASS  $name/$run"
+      pass=$((pass + 1)) ;;
+    2)
+      echo "KNOWN $name/$run (rc $rc, listed in the known-issues list)"
+      xfail=$((xfail + 1)) ;;
+    *)
+      echo "FAIL  $name/$run (rc $rc, log $log)"
+      tail -n 15 "$log"
+      fail=$((fail + 1)) ;;
+  esac
 done
 
 [ $xfail -eq 0 ] || echo "$name: $xfail known failures, listed in the known-issues list"
+[ $stopped -eq 0 ] || echo "$name: stopped at the first failure, $(($(grep -cv '^[[:space:]]*\(#\|$\)' "$runs") - ${#order[@]})) runs not started"
 echo "$name: $pass passed, $fail failed"
+if [ $fail -eq 0 ]; then
+  echo pass >"$out/status"
+else
+  echo fail >"$out/status"
+fi
 [ $fail -eq 0 ]
