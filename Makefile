@@ -10,12 +10,12 @@ TOP_JOBS ?= 3
 
 LONG_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/runs_long dv/top/*/runs_long))))
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-top test-long mutants synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-doc elab test test-model test-units test-top test-long mutants synth synth-whole-gateway clean
 .PHONY: $(addprefix test-,$(UNITS)) $(addprefix test-top-,$(BUILDS))
 
 all: lint elab test
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format lint-doc
 
 lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 
@@ -24,8 +24,17 @@ lint-slang: $(addprefix lint-slang-,$(BUILDS))
 lint-verilator-%:
 	verilator --lint-only -Wall -f rtl/$*.f --top-module $(TOP_$*)
 
+# shared packages leave parameters, types and imports unused in one build or the other, so
+# slang's unused group is off; Verilator -Wall still checks unused signals, each waived by name
 lint-slang-%:
 	slang -q -Weverything -Werror -Wno-unused -f rtl/$*.f --top $(TOP_$*)
+
+lint-format:
+	@for f in $(sort $(wildcard rtl/*.sv)); do verible-verilog-format --verify $$f || exit 1; done
+
+# every document parses, with its includes, without a docutils warning
+lint-doc:
+	@for f in $(wildcard doc/*.rst); do python3 -m docutils --halt=warning --report=warning $$f /dev/null || exit 1; done
 
 elab: $(addprefix elab-,$(BUILDS))
 
@@ -58,11 +67,26 @@ test-long:
 
 synth: $(addprefix synth-,$(BUILDS))
 
+# the gateway goes unit by unit; synth-whole-gateway is the one-run flow, which needs more memory
 synth-%:
 	syn/synth.sh $* $(BUILD)/synth/$*
 
-mutants:
-	@dv/mutants/run.sh $(BUILD)/mutants
+synth-whole-gateway:
+	syn/synth.sh gateway $(BUILD)/synth/gateway_whole rdm_gateway
+
+.PHONY: coverage formal
+
+# line and branch coverage of the CI runs of every bench, merged over both builds
+coverage:
+	@dv/scripts/coverage.sh $(BUILD)/coverage
+
+# SymbiYosys proofs at small sizes, and the same properties in Verilator
+formal:
+	@dv/formal/run.sh $(BUILD)/formal
+
+# a mutant runs only if its bench passed here without it, so the unit benches go first
+mutants: test-units
+	@dv/mutants/run.sh $(BUILD)/mutants $(BUILD)/unit
 
 clean:
 	rm -rf $(BUILD)

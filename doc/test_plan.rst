@@ -63,7 +63,10 @@ testbench          checks
                    including APSK in the telemetry build, commit strobes per group, counters,
                    every interrupt source set, masked and cleared, the capture buffer (fill,
                    PSLVERR, wait state, reset in mid-capture)
-``ram``            the ASAP7 macro tiling of the RAM wrapper
+``ram``            the ASAP7 macro tiling of the RAM wrapper, and that macro-mapped shapes
+                   do not hold read data past the cycle after the read
+``ram_model``      the same bench on the simulation model, whose read data is valid only in
+                   the cycle after a read
 =================  ==========================================================================
 
 The C model checks itself under ``make test`` (``test-model``): the Golay code,
@@ -159,3 +162,68 @@ outside CI) are the BER sweep from 1 to 8 dB with 10^6 symbols per point, the
 long timing and DR9 runs, the ring-ratio ends, further rates, commits and random
 seeds, the DR10 bandwidth at 37.5 Mbaud, and the 10^9-sample strobe count and
 10^8-sample window-sum bound of ``rdm_ictl``.
+
+Coverage
+--------
+
+``make coverage`` (``dv/scripts/coverage.sh``, outside CI because it takes about 40
+CPU minutes) builds every unit testbench and both top-level
+testbenches with Verilator line coverage on the design files, runs the lists that CI runs
+(``runs`` and ``runs_*``, not ``runs_long``), merges the databases with ``verilator_coverage``
+and reports line and branch coverage of ``rtl/*.sv`` per file and in total. Branches are the
+if, else, case and ``?:`` arms, each counted once per source position over every instance and
+both builds. The target is 90% of the lines and 90% of the branches. It is not met when a run
+fails, when a passing run leaves no database, or when a run listed as a known failure passes.
+A listed known failure adds nothing to the figures. Expression coverage is not collected.
+
+The exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its reason: property
+declarations, constant functions evaluated at elaboration, and default arms of cases that
+cover every value of their selector.
+
+==============================  ==========  ===========  ========
+Measured over                   lines       branches     target
+==============================  ==========  ===========  ========
+unit and top-level CI runs      99.2%       96.5%        90% each
+==============================  ==========  ===========  ========
+
+The figure counts 5,320 of 5,364 lines and 1,560 of 1,616 branches. It leaves out the two
+known failures ``gateway/dr9_uw16`` and ``gateway/fade`` and the 33 runs of the ``sync`` unit
+testbench, which fail when the bench is built with coverage (they pass in ``make test``), so
+the target counts as not met until that is resolved.
+
+No cover points are defined yet. The report counts ``cover property`` statements and
+covergroup bins of the design files from the database; the testbench files are built without
+coverage, so cover points placed there need their files taken out of ``dv/coverage/tb.vlt``.
+
+Formal
+------
+
+``make formal`` (``dv/formal/run.sh``, in CI) runs the SymbiYosys tasks of every folder under
+``dv/formal`` at small sizes, then runs the same properties as concurrent assertions in
+Verilator. A task passes only when SymbiYosys reports PASS. A bounded proof holds for the
+stated number of clocks from reset.
+
+=============  ===========================  ==========================================================  =====================  ==========================
+Unit           Size                         Properties                                                  Result                 In Verilator
+=============  ===========================  ==========================================================  =====================  ==========================
+rdm_obuf       ROWS 4, DATA_W 16,           stored beats leave in order and once each, no beat leaves   bounded, 16 clocks     ``tb_obuf_formal``,
+               DROPOUT_WAIT 4, whole        that was not stored, ``tlast``, abort and count as stored,                         200,000 clocks, both
+               frames                       zero fill, ``o_stat.level`` equal to the rows counted by                           environments
+                                            the admission rules, payload held while ``tready`` is low
+rdm_obuf       as above, with cut markers,  the same without the level check, and every pad beat zero   bounded, 14 clocks
+               stale frames and dropouts    with count 8, ``tlast`` and abort on its last beat only
+rdm_obuf       whole frames, a clock        a closed frame with ``tready`` high waits at most 5 clocks  bounded, 22 clocks
+               between frames               for a handshake
+rdm_compact    4 and 16 lanes               at most 7 held symbols, held plus new at most 16, flush     proved (k-induction)   the unit's own assertions
+                                            count below ``FLUSH_WORDS``, flush flags only with                                 (``make test-compact``)
+                                            ``o_valid``, a flush clock without a full word empties
+rdm_commit     4 lanes, HOLD_VECTORS 4      ``done`` never with ``pending`` or ``in_flight``, a         proved (k-induction)   ``tb_commit_formal``,
+                                            pending request starts in the next clock when idle, each                           200,000 clocks
+                                            group at most once per commit, the switch requested only
+                                            while its commit is placed and its step stable
+rdm_commit     as above                     out of lock with no new request, idle within 14 clocks      bounded, 30 clocks
+=============  ===========================  ==========================================================  =====================  ==========================
+
+Not proved: the output buffer beyond the depths above and at its shipped size, the ``o_stat.level``
+rule with pad records, and a commit placed in lock, which depends on the synchronizer delivering
+the target frame (``make test-commit`` and ``ctrl_commit`` cover it).

@@ -1,0 +1,152 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of rtl/*.sv from a merged Verilator coverage database.
+
+usage: report.py MERGED_DAT MERGED_INFO EXCLUSIONS TARGET_PERCENT
+
+Lines are the DA records that verilator_coverage writes into the lcov file. Branches are the
+v_branch points of the database (if, else, case items and the arms of ?:), counted once per
+source position whatever the number of instances or builds that hold them. User points are
+the cover properties and covergroup bins. Exit status 1 when the line or branch total is
+below the target.
+"""
+import collections
+import glob
+import re
+import sys
+
+
+def load_exclusions(path):
+    rules = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) != 3 or not fields[2].strip():
+                sys.exit(f"{path}:{number}: expected file, lines and reason separated by tabs")
+            rules.append(tuple(fields))
+    return rules
+
+
+def excluded_lines(rules):
+    """Map each file to the set of its excluded line numbers.
+
+    A rule names a file or a glob and either a line range (10-20), a pattern (/re/) or a
+    block (/start/,/end/) running from a line that matches start to the next that matches end.
+    """
+    result = collections.defaultdict(set)
+    for names, lines, _reason in rules:
+        found = 0
+        for name in sorted(glob.glob(names)):
+            with open(name, encoding="utf-8") as handle:
+                source = handle.read().split("\n")
+            block = re.fullmatch(r"/(.*)/,/(.*)/", lines)
+            if block:
+                start, end = re.compile(block.group(1)), re.compile(block.group(2))
+                hits, inside = set(), False
+                for number, text in enumerate(source, 1):
+                    inside = inside or bool(start.search(text))
+                    if inside:
+                        hits.add(number)
+                        inside = not end.search(text)
+            elif lines.startswith("/") and lines.endswith("/"):
+                pattern = re.compile(lines[1:-1])
+                hits = {n for n, text in enumerate(source, 1) if pattern.search(text)}
+            else:
+                first, _, last = lines.partition("-")
+                hits = set(range(int(first), int(last or first) + 1))
+            found += len(hits)
+            result[name] |= hits
+        if not found:
+            sys.exit(f"exclusion matches nothing: {names} {lines}")
+    return result
+
+
+def load_points(path):
+    points = collections.defaultdict(int)
+    record = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for text in handle:
+            match = record.match(text.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            kind = fields.get("page", "").split("/")[0]
+            key = (kind, fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""),
+                   fields.get("o", ""))
+            if kind == "v_user":
+                key += (fields.get("h", ""),)
+            points[key] += int(match.group(2))
+    return points
+
+
+def load_lines(path):
+    lines = collections.defaultdict(dict)
+    name = None
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            if text.startswith("SF:"):
+                name = text[3:].strip()
+            elif text.startswith("DA:"):
+                number, count = text[3:].split(",")[:2]
+                lines[name][int(number)] = max(lines[name].get(int(number), 0), int(count))
+    return lines
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    dat, info, exclusions, target = sys.argv[1:5]
+    target = float(target)
+    skip = excluded_lines(load_exclusions(exclusions))
+    lines = load_lines(info)
+    points = load_points(dat)
+
+    table = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for name, counts in lines.items():
+        if not name.startswith("rtl/"):
+            continue
+        for number, count in counts.items():
+            if number in skip[name]:
+                continue
+            table[name][1] += 1
+            table[name][0] += count > 0
+    missed = []
+    user = [0, 0]
+    for (kind, name, number, column, label, *_), count in sorted(points.items()):
+        if kind == "v_user":
+            user[1] += 1
+            user[0] += count > 0
+            if count == 0:
+                missed.append(f"cover  {name}:{number} {label}")
+        if kind != "v_branch" or not name.startswith("rtl/") or number in skip[name]:
+            continue
+        table[name][3] += 1
+        table[name][2] += count > 0
+        if count == 0:
+            missed.append(f"branch {name}:{number}:{column} {label}")
+
+    total = [sum(row[i] for row in table.values()) for i in range(4)]
+    print(f"{'file':36} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}")
+    for name in sorted(table):
+        row = table[name]
+        print(f"{name:36} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):6.1f} "
+              f"{row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):6.1f}")
+    line_pct = percent(total[0], total[1])
+    branch_pct = percent(total[2], total[3])
+    print(f"{'total':36} {total[0]:>6}/{total[1]:<6} {line_pct:6.1f} "
+          f"{total[2]:>6}/{total[3]:<6} {branch_pct:6.1f}")
+    print(f"excluded lines: {sum(len(v) for v in skip.values())} in {sum(1 for v in skip.values() if v)} files")
+    print(f"cover points hit: {user[0]} of {user[1]}")
+    print(f"target: {target:.0f}% of lines and of branches")
+    for text in missed:
+        print(f"missed {text}")
+    ok = line_pct >= target and branch_pct >= target and total[1] > 0
+    print("coverage target met" if ok else "coverage target not met")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

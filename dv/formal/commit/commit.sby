@@ -1,0 +1,22 @@
+[tasks]
+prove
+progress
+
+[options]
+prove: mode prove
+prove: depth 20
+progress: mode bmc
+progress: depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+prove: read_slang -D FORMAL rdm_pkg.sv rdm_commit.sv rdm_commit_formal.sv --top rdm_commit_formal
+progress: read_slang -D FORMAL -D FORMAL_PROGRESS rdm_pkg.sv rdm_commit.sv rdm_commit_formal.sv --top rdm_commit_formal
+prep -top rdm_commit_formal
+
+[files]
+../../../rtl/rdm_pkg.sv
+../../../rtl/rdm_commit.sv
+rdm_commit_formal.sv
