@@ -667,7 +667,10 @@ is a frame start of the stream numbered without flush symbols.
 sequencer makes it, with the chain held when ``o_next_sym`` equals the start
 of frame 9 after the flush, and checks that the new bank starts exactly at
 that frame. Every other run checks that ``cut`` never pulses and that
-``o_out_sym`` counts 8 symbols per word.
+``o_out_sym`` counts 8 symbols per word. Every check of an output word is
+made in one clocked process, which then advances the word count, so the
+result does not depend on the order in which the simulator runs processes
+at a clock edge. The end-of-run counts are read between clock edges.
 ``bank_flip`` holds the chain with ``i_arm_hold`` when ``o_next_sym`` reaches
 the start of frame 6, flips ``i_bank`` and releases the hold, as the commit
 sequencer does, and checks that no frame is armed during the hold and that
@@ -695,6 +698,10 @@ header event, after which frame 3 is found and locks.
      - Result
    * - ``dv/unit/sync``, every line of ``runs`` (34 runs)
      - all pass
+   * - ``dv/unit/sync``, every line of ``runs`` built with line coverage
+       (``dv/scripts/coverage.sh`` on ``dv/unit/sync`` alone)
+     - all pass, 98.9% of lines and 97.3% of branches of the ``rtl/`` files
+       it compiles, after the exclusion list
    * - ``dv/unit/sync`` ``runs_long``: ``dr9_uw32_long``, ``dr9_uw64_long``
      - pass
    * - ``dv/unit/sync`` ``runs_long``: ``dr9_uw16_long`` (480 frames at 1 dB)

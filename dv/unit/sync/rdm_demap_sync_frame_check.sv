@@ -283,6 +283,9 @@ module rdm_demap_sync_frame_check;
       $display("builds disagree on valid");
       errors++;
     end
+    // out_words advances only here, after every check of the word, because another
+    // clocked process would see it before or after the increment at the scheduler's choice
+    check_numbers();
     if (checking && rst_n && gw_valid) begin
       out_words++;
     end
@@ -298,7 +301,8 @@ module rdm_demap_sync_frame_check;
 
   int sym_errors;
 
-  always @(posedge clk) begin
+  // symbol numbers, flush flags and predicted starts of the current word
+  task automatic check_numbers();
     if (checking && rst_n && gw_valid) begin
       if (gw_out_sym !== 32'(WORD_SYMS * nonflush(out_words)) || tm_out_sym !== gw_out_sym) begin
         if (sym_errors < 5) begin
@@ -332,7 +336,7 @@ module rdm_demap_sync_frame_check;
         errors++;
       end
     end
-  end
+  endtask
 
   // the synchronous reset clears the outputs from the second clock of reset on
   logic rst_q = 1'b1;
@@ -786,6 +790,7 @@ module rdm_demap_sync_frame_check;
       expect_cut(WORD_SYMS * (cut_word + 1));
       drive_cut(words, cut_word, flush_words, test.substr(0, 7) == "dropout_", gaps);
       repeat (20) @(posedge clk);
+      @(negedge clk);
       if (seen.lock_loss != 1 || seen.lock_gain != 2 || seen.hdr_fail != 0 || seen.uw_miss != 0
           || seen.slip != 0 || seen.cut != 1) begin
         $display("cut events: loss %0d gain %0d fail %0d miss %0d slip %0d cut %0d",
@@ -814,6 +819,7 @@ module rdm_demap_sync_frame_check;
     end
     drive(words, gaps);
     repeat (20) @(posedge clk);
+    @(negedge clk);
     if (test == "bank_flip" && !flip_seen_hold) begin
       $display("the chain never reached the bank flip target");
       errors++;
