@@ -238,16 +238,18 @@ module rdm_demap_sync_corr
     end
   end
 
-  logic        [     31:0] limit9_r[WORD_SYMS];
-  logic        [SUM_W-1:0] mag9_r  [WORD_SYMS];
-  logic signed [SUM_W-1:0] re9_r   [WORD_SYMS];
-  logic signed [SUM_W-1:0] im9_r   [WORD_SYMS];
-  logic        [POS_W-1:0] pos9_r;
+  logic        [         31:0] limit9_r[WORD_SYMS];
+  logic        [WORD_SYMS-1:0] live9_r;
+  logic        [    SUM_W-1:0] mag9_r  [WORD_SYMS];
+  logic signed [    SUM_W-1:0] re9_r   [WORD_SYMS];
+  logic signed [    SUM_W-1:0] im9_r   [WORD_SYMS];
+  logic        [    POS_W-1:0] pos9_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int o = 0; o < WORD_SYMS; o++) begin
         limit9_r[o] <= i_thresh * energy8_r[o][SUM_W-1:SUM_W-16];
+        live9_r[o]  <= energy8_r[o][SUM_W-1:SUM_W-16] != '0;
         mag9_r[o]   <= mag8_r[o];
         re9_r[o]    <= re8_r[o];
         im9_r[o]    <= im8_r[o];
@@ -259,7 +261,8 @@ module rdm_demap_sync_corr
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int o = 0; o < WORD_SYMS; o++) begin
-        o_pass[o] <= {mag9_r[o][SUM_W-1:SUM_W-16], 16'h0000} >= limit9_r[o];
+        // a silent window has P = E = 0 and would pass any threshold
+        o_pass[o] <= live9_r[o] && {mag9_r[o][SUM_W-1:SUM_W-16], 16'h0000} >= limit9_r[o];
         o_mag[o]  <= mag9_r[o];
         o_dre[o]  <= re9_r[o];
         o_dim[o]  <= im9_r[o];

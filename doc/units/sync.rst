@@ -158,8 +158,10 @@ and the candidate passes when
 
    P(n)[17:2] * 2^16 >= search_thresh * E(n)[17:2]
 
-with an unsigned 16 x 16 product. A noiseless unique word gives P = E, so
-``search_thresh`` is the fraction of the ideal peak (0x8000 is one half).
+with an unsigned 16 x 16 product and E(n)[17:2] is not zero. A noiseless
+unique word gives P = E, so ``search_thresh`` is the fraction of the ideal
+peak (0x8000 is one half). The second condition keeps a silent input (a fade
+with valid still high) from passing every candidate.
 
 A search hit is not taken while ``i_dropout.active`` is high, while any of
 the last 24 input words held a symbol with its ``i_flush`` bit set (a window
