@@ -174,7 +174,7 @@ final tree of this release; the others say when they were measured.
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry), 0.358% of T (gateway) | `make test` (`timing`) |
 | same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.375% (1.2 Gbaud, decimation 2), 0.348% (600 Mbaud), 0.334% (150 Mbaud, decimation 4) | `make test` (`ctrl_rate_*`) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.007 and 0.040 dB (telemetry), 0.023 and 0.033 dB (gateway) | `make test` (`ber_short`) |
-| uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | worst point 1 dB: 0.139 dB (telemetry), 0.158 dB (gateway); measured during integration, before the last equalizer and commit changes | `make test-long` (`ber_sweep`) |
+| uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | worst point 1 dB: 0.139 dB (telemetry), 0.158 dB (gateway); the sweep was measured during integration, and the 1 dB point again on the final tree | `make test-long` (`ber_sweep`, `dr9_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 19,790 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 42.28 dB | `make test` (`gateway/dr12`) |
@@ -245,10 +245,13 @@ Not built yet:
   unmet.
 
 Failing runs and missed targets:
-- `gateway/fade` (design review R2 at the top level): the MER after a fade with
-  valid high is 41.6 dB against 47.0 dB before it, and a damaged frame was
-  delivered as good during recovery. Both remain with the equalizer switched
-  off, so the cause lies upstream of it; not found.
+- `gateway/fade` (design review R2 at the top level): frames after a fade with
+  valid high are clean, but the MER after it is 40.4 dB against 47.0 dB before
+  it, also with the equalizer switched off. When the signal returns, the timing
+  loop's integrator is kicked and settles in about 3,000 clocks, and the AGC,
+  which winds its gain up during the fade as specified, brings the signal back
+  about 11.7 dB hot. Holding the AGC while the power is far below its target
+  does not recover the MER either, so a further cause is not found.
 - `gateway/dr9_uw16`: with a 16-symbol unique word at 1 dB in lock no frame is
   lost, but the BER loss is 0.213 dB against 0.2 dB.
 - `telemetry/dr9_uw16_long`, `gateway/dr9_uw16_long`: with a 16-symbol unique
@@ -258,9 +261,11 @@ Failing runs and missed targets:
   and its pull-in steps wrap the unique-word phase steps, so slips go unseen.
   `sync/dr9_uw16_long` has one unique-word miss in 480 frames, which the
   specification allows but the run does not.
-- `telemetry/dr9_long`, `gateway/dr9_long` (32-symbol unique word, 1 dB, 10^6
-  symbols): the telemetry run printed a delivered frame that matches no
-  transmitted frame; the runs were not finished on the final tree.
+- `telemetry/dr9_long` (32-symbol unique word, 1 dB, 10^6 symbols, in lock):
+  of 490 frames 17 are lost and one is delivered that matches no transmitted
+  frame, while the synchronizer reports no unique-word miss, slip or lock loss
+  (BER loss 0.139 dB). Not analysed. `gateway/dr9_long` passes (489 frames, none
+  lost, 0.158 dB).
 - `gateway/ctrl_random_2`, `gateway/ctrl_random_3`, `telemetry/ctrl_random_2`
   (long lists): 16APSK and 32APSK segments without noise deliver frames with bit
   errors, and segments with a 16-symbol unique word at 150 and 300 Mbaud deliver
@@ -277,6 +282,13 @@ Failing runs and missed targets:
   The search pick (-1,907 ps) is now registered but not re-synthesized.
 
 Weaknesses found by tests or by reading:
+- The front end's AGC winds its gain up during a fade with valid high (3.9
+  times in the R2 run). Holding its accumulator while the output power is below
+  a sixteenth of the target would avoid it; not done.
+- A silent window used to pass the unique-word search (P = E = 0), which during
+  a fade started a false frame about every 92 clocks whose references drove the
+  FLL far off; the search now requires a non-zero energy. The carrier section
+  itself does not reject references of zero magnitude.
 - The output buffer is proved only at 4 rows and bounded depths (16, 14 and 22
   clocks); the level rule with pad records and a commit placed in lock are not
   proved.
