@@ -183,13 +183,12 @@ cover every value of their selector.
 ==============================  ==========  ===========  ========
 Measured over                   lines       branches     target
 ==============================  ==========  ===========  ========
-unit and top-level CI runs      99.2%       96.5%        90% each
+unit and top-level CI runs      99.3%       96.8%        90% each
 ==============================  ==========  ===========  ========
 
-The figure counts 5,320 of 5,364 lines and 1,560 of 1,616 branches. It leaves out the two
-known failures ``gateway/dr9_uw16`` and ``gateway/fade`` and the 33 runs of the ``sync`` unit
-testbench, which fail when the bench is built with coverage (they pass in ``make test``), so
-the target counts as not met until that is resolved.
+The figure counts 5,326 of 5,365 lines and 1,564 of 1,616 branches, measured by
+one ``make coverage`` on the final tree of this release. It leaves out the two
+known failures ``gateway/dr9_uw16`` and ``gateway/fade``.
 
 No cover points are defined yet. The report counts ``cover property`` statements and
 covergroup bins of the design files from the database; the testbench files are built without

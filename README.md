@@ -184,7 +184,7 @@ final tree of this release; the others say when they were measured.
 | decimator alias rejection and passband ripple, 1 to 5 stages, both builds | at least 60 dB | 71.6 to 80.7 dB, ripple 0.0021 to 0.0056 dB | `make test-decim` (`tones`) |
 | output stall of 256 beats at the highest beat rate, gateway 32APSK and telemetry soft stream 8PSK | no drop | no drop; longer stalls drop whole frames, counted equal to the frames missing | `make test` (`ctrl_stall_32apsk`, `ctrl_stall_soft_8psk`) |
 | capture of 4,096 final symbols armed at once and at a frame start | equal to the model's symbols | equal, one wait state per read, PSLVERR while filling | `make test` (`ctrl_capture`) |
-| line and branch coverage of `rtl/*.sv`, CI runs of every bench | 90% each | 99.2% lines, 96.5% branches, measured during integration in two parts, without the synchronizer bench, whose runs then failed under coverage from a process-order dependence in the bench (since fixed; that bench alone now gives 98.9% and 97.3%) | `make coverage` |
+| line and branch coverage of `rtl/*.sv`, CI runs of every bench | 90% each | 99.3% lines (5,326 of 5,365), 96.8% branches (1,564 of 1,616), every CI run passing or listed; no cover points are defined | `make coverage` |
 | formal proofs | none stated | output buffer bounded to 16, 14 and 22 clocks; compactor and commit sequencer proved by induction, commit progress bounded to 30 clocks | `make formal` |
 | mutants | every one killed, at most two waived | 45 of 48 killed, M03 and M18 waived, M51 proved equivalent by eqy | `make mutants` |
 
