@@ -56,6 +56,25 @@ vector back. Lane 0 is the oldest sample of the vector. Gaps in ``i_smp_valid``
 are allowed and only delay the chain. Samples are ignored while ``i_rst_n`` is
 low.
 
+The block is specified for the following converter and channel conditions. The
+tests drive each of them at its limit.
+
+======================================  ==========================================
+condition                               limit
+======================================  ==========================================
+DC offset                               5% of full scale on each rail
+IQ gain imbalance                       1 dB either way
+IQ phase imbalance                      5 degrees either way
+symbol-clock offset                     200 ppm either way
+carrier offset at acquisition           2% of the symbol rate either way
+Doppler rate                            10 kHz/s either way
+======================================  ==========================================
+
+The Doppler rate covers a low Earth orbit pass at Ka-band (about 8 kHz/s at
+20 GHz for an orbit of 500 km at zenith). The derotator's ramp register removes
+a known rate exactly, and without it the FLL's tracking stage follows the rate
+on its own.
+
 AXI4-Stream masters
 -------------------
 
