@@ -10,28 +10,48 @@ out=$(cd "$2" && pwd)
 : "${FLOW_HOME:?FLOW_HOME is not set}"
 
 # the gateway does not fit the machine whole, so each unit under rdm_top is its own top
-# a unit still too large for one run is taken with its parts blackboxed, and each part once alone
-# Parts take their default parameters, which are those of the gateway. The header instance of
-# rdm_demap_sync_coh stands for its smaller check-word instance.
+# A unit still too large for one run is taken with its parts blackboxed, and each part once alone
+# (a part may have parts of its own). Parts take their default parameters, which are those of the
+# gateway. rdm_demap_sync keeps its small parts in place so that the paths between them are timed.
 declare -A parts=(
   [rdm_mfilt]="rdm_mfilt_lane"
   [rdm_carrier]="rdm_carrier_ff rdm_carrier_fll rdm_carrier_track"
-  [rdm_demap_sync]="rdm_demap_sync_corr rdm_demap_sync_coh rdm_demap_sync_hdr rdm_demap_sync_search
-    rdm_demap_sync_tag rdm_demap_sync_fly rdm_demap_sync_out"
+  [rdm_carrier_track]="rdm_carrier_track_rot"
+  [rdm_eq]="rdm_eq_filter rdm_eq_update rdm_eq_error rdm_eq_uw"
+  [rdm_demap_sync]="rdm_demap_sync_corr rdm_demap_sync_coh"
 )
+
+# cells and area of a unit with every instance of its parts, from their summaries
+total() {
+  local unit=$1 sum part count each
+  sum=$(awk '$1 == "total" { print $2, $3 }' "$out/summary_$unit.txt" 2>/dev/null) || sum=""
+  for part in ${parts[$unit]:-}; do
+    [ -n "$sum" ] || break
+    count=$(awk -v part="$part" '$1 ~ /^[0-9]+$/ && $3 == part { print $1; exit }' \
+      "$out/reports/asap7/rdm_$build/$unit/synth_stat.txt")
+    each=$(total "$part")
+    [ -n "$count" ] && [ -n "$each" ] || { sum=""; break; }
+    sum=$(echo "$sum $count $each" | awk '{ print $1 + $3 * $4, $2 + $3 * $5 }')
+  done
+  echo "$sum"
+}
+
 if [ "$build" = gateway ] && [ $# -eq 2 ]; then
   status=0
-  units=$(sed -nE 's/^\s+(rdm_[a-z_0-9]+)\s+(#\(|u_[a-z_0-9]+\s*\().*/\1/p' "$root/rtl/rdm_top.sv" | sort -u)
   tops=""
-  for unit in $units; do
+  synth_unit() {
+    local unit=$1 part
     for part in ${parts[$unit]:-}; do
-      "$0" "$build" "$out" "$part" >/dev/null || { echo "synth: $part failed"; status=1; }
-      tops="$tops $part"
+      synth_unit "$part"
     done
     SYNTH_BLACKBOXES="${parts[$unit]:-}" "$0" "$build" "$out" "$unit" >/dev/null \
       || { echo "synth: $unit failed"; status=1; }
     tops="$tops $unit"
+  }
+  for unit in $(sed -nE 's/^\s+(rdm_[a-z_0-9]+)\s+(#\(|u_[a-z_0-9]+\s*\().*/\1/p' "$root/rtl/rdm_top.sv" | sort -u); do
+    synth_unit "$unit"
   done
+
   rm -f "$out/summary.txt"
   for top in $tops; do
     if [ -f "$out/summary_$top.txt" ]; then
@@ -41,19 +61,9 @@ if [ "$build" = gateway ] && [ $# -eq 2 ]; then
       echo "$top failed, see $out/synth_$top.log" | tee -a "$out/summary.txt"
     fi
   done
-
-  # a unit taken in parts: its own cells plus every instance of each part
   for unit in "${!parts[@]}"; do
-    total=$(awk '$1 == "total" { print $2, $3 }' "$out/summary_$unit.txt" 2>/dev/null) || total=""
-    [ -n "$total" ] || continue
-    for part in ${parts[$unit]}; do
-      count=$(awk -v part="$part" '$1 ~ /^[0-9]+$/ && $3 == part { print $1; exit }' \
-        "$out/reports/asap7/rdm_$build/$unit/synth_stat.txt")
-      each=$(awk '$1 == "total" { print $2, $3 }' "$out/summary_$part.txt" 2>/dev/null) || each=""
-      [ -n "$count" ] && [ -n "$each" ] || { total=""; break; }
-      total=$(echo "$total $count $each" | awk '{ print $1 + $3 * $4, $2 + $3 * $5 }')
-    done
-    [ -n "$total" ] && echo "$unit with" ${parts[$unit]}": cells and area um2 $total" | tee -a "$out/summary.txt"
+    sum=$(total "$unit")
+    [ -n "$sum" ] && echo "$unit with" ${parts[$unit]}": cells and area um2 $sum" | tee -a "$out/summary.txt"
   done
   exit $status
 fi
