@@ -27,7 +27,9 @@ module rdm_derot
   localparam int TAG_FIRST = 3;
   localparam int SUM_W = FREQ_W + 2;
   localparam int SHIFT_MAX = 7;
-  localparam int SCALE_W = FREQ_W + SHIFT_MAX + 1;
+  localparam int RAMP_W = FREQ_W + RAMP_FRAC_W;
+  localparam int RAMP_SUM_W = RAMP_W + 1;
+  localparam int SCALE_W = RAMP_W + SHIFT_MAX + 1;
   localparam int INDEX_W = $clog2(PHASOR_ENTRIES);
   localparam int FINE_W = 8;
   localparam int FINE_LSB = PHASE_W - 2 - INDEX_W - FINE_W;
@@ -43,6 +45,8 @@ module rdm_derot
   localparam int SCALED_W = MIX_SUM_W - MIX_SHIFT;
   localparam logic signed [SUM_W-1:0] FREQ_MAX = SUM_W'(2 ** (FREQ_W - 1) - 1);
   localparam logic signed [SUM_W-1:0] FREQ_MIN = -SUM_W'(2 ** (FREQ_W - 1));
+  localparam logic signed [RAMP_W-1:0] RAMP_MAX = {1'b0, {(RAMP_W - 1) {1'b1}}};
+  localparam logic signed [RAMP_W-1:0] RAMP_MIN = {1'b1, {(RAMP_W - 1) {1'b0}}};
   localparam logic signed [EPS_PROD_W-1:0] EPS_ROUND = EPS_PROD_W'(2 ** (EPS_SHIFT - 1));
   localparam logic signed [CORR_PROD_W-1:0] CORR_ROUND = $signed(
       {{(CORR_PROD_W - CORR_SHIFT) {1'b0}}, 1'b1, (CORR_SHIFT - 1)'(0)}
@@ -61,14 +65,25 @@ module rdm_derot
     return value > FREQ_MAX || value < FREQ_MIN;
   endfunction
 
-  function automatic logic signed [FREQ_W-1:0] clamp_scaled(input logic signed [SCALE_W-1:0] value);
-    if (value > SCALE_W'(FREQ_MAX)) return FREQ_W'(FREQ_MAX);
-    if (value < SCALE_W'(FREQ_MIN)) return FREQ_W'(FREQ_MIN);
-    return FREQ_W'(value);
+  function automatic logic signed [RAMP_W-1:0] clamp_ramp(
+      input logic signed [RAMP_SUM_W-1:0] value);
+    if (value > RAMP_SUM_W'(RAMP_MAX)) return RAMP_MAX;
+    if (value < RAMP_SUM_W'(RAMP_MIN)) return RAMP_MIN;
+    return RAMP_W'(value);
+  endfunction
+
+  function automatic logic clamps_ramp(input logic signed [RAMP_SUM_W-1:0] value);
+    return value > RAMP_SUM_W'(RAMP_MAX) || value < RAMP_SUM_W'(RAMP_MIN);
+  endfunction
+
+  function automatic logic signed [RAMP_W-1:0] clamp_scaled(input logic signed [SCALE_W-1:0] value);
+    if (value > SCALE_W'(RAMP_MAX)) return RAMP_MAX;
+    if (value < SCALE_W'(RAMP_MIN)) return RAMP_MIN;
+    return RAMP_W'(value);
   endfunction
 
   function automatic logic clamps_scaled(input logic signed [SCALE_W-1:0] value);
-    return value > SCALE_W'(FREQ_MAX) || value < SCALE_W'(FREQ_MIN);
+    return value > SCALE_W'(RAMP_MAX) || value < SCALE_W'(RAMP_MIN);
   endfunction
 
   function automatic logic signed [SMP_W-1:0] clamp_smp(input logic signed [SCALED_W-1:0] value);
@@ -98,13 +113,15 @@ module rdm_derot
     end
   end
 
-  // ramp accumulator
-  logic signed [ FREQ_W-1:0] ramp_r;
-  logic signed [  SUM_W-1:0] ramp_sum;
-  logic signed [SCALE_W-1:0] ramp_scaled;
-  logic                      ramp_sat_1_r;
+  // ramp accumulator, RAMP_FRAC_W bits below the frequency LSB
+  logic signed [    RAMP_W-1:0] ramp_r;
+  logic signed [RAMP_SUM_W-1:0] ramp_sum;
+  logic signed [   SCALE_W-1:0] ramp_scaled;
+  logic signed [    FREQ_W-1:0] ramp_whole;
+  logic                         ramp_sat_1_r;
 
-  assign ramp_sum = SUM_W'(ramp_r) + SUM_W'(i_cfg.ramp);
+  assign ramp_sum   = RAMP_SUM_W'(ramp_r) + RAMP_SUM_W'(i_cfg.ramp);
+  assign ramp_whole = FREQ_W'(ramp_r >>> RAMP_FRAC_W);
 
   // rescale by 2^shift, a right shift rounds half up
   always_comb begin
@@ -131,8 +148,8 @@ module rdm_derot
         ramp_r       <= clamp_scaled(ramp_scaled);
         ramp_sat_1_r <= clamps_scaled(ramp_scaled);
       end else if (i_valid && i_cfg.ramp_en) begin
-        ramp_r       <= clamp_freq(ramp_sum);
-        ramp_sat_1_r <= clamps_freq(ramp_sum);
+        ramp_r       <= clamp_ramp(ramp_sum);
+        ramp_sat_1_r <= clamps_ramp(ramp_sum);
       end
     end
   end
@@ -147,7 +164,7 @@ module rdm_derot
   assign freq_total = freq_sum_1_r + SUM_W'(fll_1_r);
 
   always_ff @(posedge i_clk) begin
-    freq_sum_1_r <= SUM_W'(i_cfg.freq) + SUM_W'(ramp_r);
+    freq_sum_1_r <= SUM_W'(i_cfg.freq) + SUM_W'(ramp_whole);
     fll_1_r      <= i_fll_freq;
     freq_2_r     <= clamp_freq(freq_total);
   end

@@ -22,6 +22,7 @@ package rdm_pkg;
   localparam int STEP_W = 34;
   localparam int CORR_W = 34;
   localparam int FREQ_W = 32;
+  localparam int RAMP_FRAC_W = 24;
   localparam int PHASE_W = 32;
   localparam int COEF_W = 16;
   localparam int EST_W = 16;

@@ -43,8 +43,9 @@ Quantity              Format
 ====================  ==========================================================
 phase                 32-bit unsigned, cycles times 2^32, wraps modulo 2^32
 frequency F           32-bit signed, cycles per sample times 2^32
-``freq``, ``ramp``    32-bit signed, same scale as F (``ramp`` per vector)
-ramp accumulator      32-bit signed, same scale as F, saturating
+``freq``              32-bit signed, same scale as F
+``ramp``              32-bit signed, F times 2^24 per vector
+ramp accumulator R    56-bit signed, F times 2^24, saturating
 phasor                16-bit signed per rail, unit magnitude at 2^14
 samples               12-bit signed, full scale 2^11
 ====================  ==========================================================
@@ -57,12 +58,14 @@ Frequency
 Let R be the ramp accumulator, reset to zero. For the vector presented in
 cycle c, R, ``i_cfg.freq`` and ``i_fll_freq`` are read in cycle c, and
 
-``F = sat_32(freq + R + fll)``
+``F = sat_32(freq + floor(R / 2^24) + fll)``
 
 is computed exactly before the clamp. In the same cycle R is updated: while
 ``ramp_clear`` is set R becomes zero (in any cycle, valid or not), and
 otherwise, on a valid vector with ``ramp_en`` set, R becomes
-``sat_32(R + ramp)``. So the first vector after a clear uses R = 0 and the
+``sat_56(R + ramp)``. R carries 24 bits below the frequency LSB because a
+Doppler rate of a satellite pass is far below one frequency LSB per vector
+at every sample rate of the block. So the first vector after a clear uses R = 0 and the
 next one uses ``ramp``. While ``ramp_en`` is clear R holds its value and
 still adds to the frequency.
 
@@ -70,7 +73,7 @@ R is a frequency per sample, so a change of the sample rate by a change of
 decimation must scale it. In a cycle with ``i_rescale`` high and
 ``ramp_clear`` low, R becomes
 
-``sat_32(R 2^s)`` for s >= 0, and ``floor((R + 2^(-s-1)) / 2^(-s))`` for s < 0,
+``sat_56(R 2^s)`` for s >= 0, and ``floor((R + 2^(-s-1)) / 2^(-s))`` for s < 0,
 
 with s = ``i_rescale_shift``, in place of the ramp update of that cycle. A
 vector presented in the same cycle uses the old R, and its ramp update is
@@ -152,13 +155,16 @@ Register fields
 Field             Width  Meaning                                                  Reset
 ================  =====  =======================================================  =====
 ``freq``          32 s   programmed offset, cycles per sample times 2^32          0
-``ramp``          32 s   ramp step added to R once per valid vector               0
+``ramp``          32 s   ramp step added to R once per valid vector, F x 2^24     0
 ``ramp_en``       1      advance the ramp accumulator                             0
 ``ramp_clear``    1      hold the ramp accumulator at zero while set              0
 ================  =====  =======================================================  =====
 
 A ramp of r Hz/s at sample rate fs and L samples per vector is
-``ramp = round(r L 2^32 / fs^2)``.
+``ramp = round(r L 2^56 / fs^2)``. One LSB is about 29 Hz/s in the gateway at
+5.76 GS/s and 7.2 Hz/s in the telemetry build at 1.44 GS/s, and a decimation
+by 2^k makes it 4^k times finer, so the specified Doppler rate of 10 kHz/s is
+set to better than 0.3% at every rate.
 
 Status and events
 -----------------

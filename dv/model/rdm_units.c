@@ -12,6 +12,7 @@ extern "C" {
 
 #define MAX_LANES 16
 #define RING 64
+#define RAMP_FRAC_W 24
 
 typedef __int128 wide_t;
 
@@ -214,7 +215,7 @@ int rdm_dpi_derot(int lanes, int rst_n, const svBitVecVal *cfg, int fll, int res
   if (valid) {
     int x[MAX_LANES][2];
     get_vec(vec, lanes, x);
-    int32_t f = (int32_t)sat(freq + dr.ramp_acc + fll, 32);
+    int32_t f = (int32_t)sat(freq + (dr.ramp_acc >> RAMP_FRAC_W) + fll, 32);
     uint32_t base = dr.phase;
     dr.phase = base + (uint32_t)lanes * (uint32_t)f;
     r->valid = 1;
@@ -231,10 +232,10 @@ int rdm_dpi_derot(int lanes, int rst_n, const svBitVecVal *cfg, int fll, int res
   if (ramp_clear)
     dr.ramp_acc = 0;
   else if (rescale)
-    dr.ramp_acc = shift >= 0 ? sat(dr.ramp_acc * ((int64_t)1 << shift), 32)
+    dr.ramp_acc = shift >= 0 ? sat(dr.ramp_acc * ((int64_t)1 << shift), 32 + RAMP_FRAC_W)
                              : (dr.ramp_acc + ((int64_t)1 << (-shift - 1))) >> -shift;
   else if (valid && ramp_en)
-    dr.ramp_acc = sat(dr.ramp_acc + ramp, 32);
+    dr.ramp_acc = sat(dr.ramp_acc + ramp, 32 + RAMP_FRAC_W);
   dr.cycle = t + 1;
   return out_valid;
 }

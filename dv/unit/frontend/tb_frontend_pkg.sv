@@ -337,16 +337,16 @@ package tb_frontend_pkg;
       freq_clamped = 0;
       ramp_clamped = 0;
       freq = 0;
-      if (valid) freq = clamp_signed(longint'(cfg.freq) + ramp + longint'(fll), 32, freq_clamped);
+      if (valid) freq = clamp_signed(longint'(cfg.freq) + (ramp >>> 24) + longint'(fll), 32, freq_clamped);
       if (cfg.ramp_clear) begin
         ramp = 0;
       end else if (rescale) begin
         longint scaled;
         if (shift >= 0) scaled = ramp <<< shift;
         else scaled = (ramp + (64'sd1 <<< (-shift - 1))) >>> (-shift);
-        ramp = clamp_signed(scaled, 32, ramp_clamped);
+        ramp = clamp_signed(scaled, 56, ramp_clamped);
       end else if (valid && cfg.ramp_en) begin
-        ramp = clamp_signed(ramp + longint'(cfg.ramp), 32, ramp_clamped);
+        ramp = clamp_signed(ramp + longint'(cfg.ramp), 56, ramp_clamped);
       end
       if (valid) begin
         vec_item y;

@@ -725,9 +725,11 @@ module tb_frontend_unit
   task automatic check_rotation(longint freq_first, longint ramp_step);
     longint base;
     longint freq;
+    longint ramp;
     real    worst;
     worst = 0.0;
     base  = 0;
+    ramp  = 0;
     freq  = freq_first;
     if (derot_seen.size() < 100) fail("too few derotator vectors");
     foreach (derot_seen[v]) begin
@@ -749,7 +751,8 @@ module tb_frontend_unit
         if (err > worst) worst = err;
       end
       base = (base + LANES * freq) & 64'hffff_ffff;
-      freq = freq + ramp_step;
+      ramp = ramp + ramp_step;
+      freq = freq_first + (ramp >>> 24);
     end
     expect_near("worst rotation error in LSB", worst, 0.0, 1.5);
   endtask
@@ -773,13 +776,13 @@ module tb_frontend_unit
     const_re = -1800;
     const_im = 900;
     derot_cfg.freq = -32'sd400000000;
-    derot_cfg.ramp = 32'sd913579;
+    derot_cfg.ramp = -32'sd233876224;
     derot_cfg.ramp_en = 1'b1;
     derot_fll = 32'sd777;
     apply_reset();
     clear_observed();
     wait_cycles(2000);
-    check_rotation(-400000000 + 777, 913579);
+    check_rotation(-400000000 + 777, -233876224);
 
     // clear restarts the ramp from zero
     derot_cfg.ramp_clear = 1'b1;
@@ -828,18 +831,22 @@ module tb_frontend_unit
     apply_reset();
     wait_cycles(200);
 
-    // directed: with only the ramp in F, the status shows R
+    // directed: R read from the accumulator, and with only the ramp in F the status shows
+    // its whole part
     for (int shift = -8; shift <= 7; shift++) begin
       derot_cfg.ramp_en = 1'b0;
       wait_cycles(30);
-      ramp_before = longint'(derot_stat.freq);
+      ramp_before = longint'(u_derot.ramp_r);
+      if (longint'(derot_stat.freq) != (ramp_before >>> 24)) begin
+        fail($sformatf("F %0d with R %0d", derot_stat.freq, ramp_before));
+      end
       rescale(shift);
       wait_cycles(30);
-      ramp_after = longint'(derot_stat.freq);
+      ramp_after = longint'(u_derot.ramp_r);
       if (shift >= 0) want = ramp_before <<< shift;
       else want = (ramp_before + (64'sd1 <<< (-shift - 1))) >>> (-shift);
-      if (want > 64'sd2147483647) want = 64'sd2147483647;
-      if (want < -64'sd2147483648) want = -64'sd2147483648;
+      if (want > (64'sd1 <<< 55) - 1) want = (64'sd1 <<< 55) - 1;
+      if (want < -(64'sd1 <<< 55)) want = -(64'sd1 <<< 55);
       if (ramp_after != want) begin
         fail($sformatf(
              "rescale by 2^%0d: R %0d, expected %0d from %0d", shift, ramp_after, want, ramp_before
@@ -864,11 +871,18 @@ module tb_frontend_unit
       rescale($urandom_range(0, 8) - 3);
       derot_cfg.ramp_clear = 1'b0;
     end
+    // R saturates only after repeated rescales upward
     derot_cfg.freq = '0;
-    derot_cfg.ramp = 32'sd100000000;
+    derot_cfg.ramp = 32'sd2147483647;
+    derot_fll = '0;
     wait_cycles(50);
-    rescale(5);
+    derot_cfg.ramp_en = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      wait_cycles(4);
+      rescale(7);
+    end
     wait_cycles(20);
+    if (longint'(u_derot.ramp_r) != (64'sd1 <<< 55) - 1) fail("R not saturated by rescales");
     if (derot_sat_seen[0] == 0) fail("no freq_sat counted for a rescale");
   endtask
 
