@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and
 worked from the requirements and the plan alone. A second reading of the plan
-later added the cases R1 to R5. Each row gives the failing case, its severity,
+later added the cases R1 to R5, and the rows after them were found while
+verifying the design. Each row gives the failing case, its severity,
 the fix in the design or the reason for none, and the test or run that covers
 it. Where a named run fails today, it is in the known-issues list of the
 README.
@@ -167,3 +168,13 @@ Findings
        more instants in that vector, and a switch at a vector's first instant.
        ``ictl/switch_edges`` (a vector's last instant, the first instant after
        the wrap, a lane boundary) and the top-level ``ctrl_commit``.
+   * - R6
+     - A Doppler ramp of 10 kHz/s programmed into ``DEROT_RAMP``. With the ramp
+       step in frequency LSBs per vector, one LSB is 483 MHz/s at 5.76 GS/s
+       (471 kHz/s even at decimation 32), so every real rate rounds to zero.
+     - feature unusable
+     - The ramp step and accumulator carry 24 bits below the frequency LSB, and
+       the NCO takes the accumulator's whole part. One LSB is 29 Hz/s at
+       5.76 GS/s.
+     - ``frontend/derot_ramp`` and ``frontend/derot_rescale`` (bit-exact against
+       the unit model, saturation by rescales), and the top-level Doppler runs.
