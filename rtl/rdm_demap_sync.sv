@@ -361,7 +361,7 @@ module rdm_demap_sync
   ) u_fly (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_cfg          (live_cfg),
+      .i_frame_cfg    (i_frame_cfg),
       .i_bank         (i_bank),
       .i_arm_hold     (i_arm_hold),
       .i_search       (state_r == SYNC_SEARCH),
@@ -401,18 +401,16 @@ module rdm_demap_sync
   assign decision_cfg = i_frame_cfg[decision_r.bank];
 
   rdm_demap_sync_len u_record_len (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (decide),
-      .i_uw_len    (i_frame_cfg[decide_info.bank].uw_len),
-      .i_data_len  (i_frame_cfg[decide_info.bank].data_len),
-      .i_pilot_en  (i_frame_cfg[decide_info.bank].pilot_en),
-      .i_pilot_code(i_frame_cfg[decide_info.bank].pilot_code),
-      .i_lane      (decide_info.start[2:0]),
-      .o_valid     (record_valid),
-      .o_length    (record_len),
-      .o_period    (record_period),
-      .o_beats     (record_beats)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (decide),
+      .i_cfg   (i_frame_cfg),
+      .i_bank  (decide_info.bank),
+      .i_lane  (decide_info.start[2:0]),
+      .o_valid (record_valid),
+      .o_length(record_len),
+      .o_period(record_period),
+      .o_beats (record_beats)
   );
 
   logic               atan_valid;

@@ -8,10 +8,7 @@ module rdm_demap_sync_fly
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the flywheel reads only the length fields
-    input  frame_cfg_t                         i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  frame_cfg_t  [      1:0]            i_frame_cfg,
     input  logic                               i_bank,
     input  logic                               i_arm_hold,
     input  logic                               i_search,
@@ -65,67 +62,108 @@ module rdm_demap_sync_fly
   logic                  arm_now;
 
   rdm_demap_sync_len u_chain_len (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (arm_now),
-      .i_uw_len    (i_cfg.uw_len),
-      .i_data_len  (i_cfg.data_len),
-      .i_pilot_en  (i_cfg.pilot_en),
-      .i_pilot_code(i_cfg.pilot_code),
-      .i_lane      (3'd0),
-      .o_valid     (chain_len_valid),
-      .o_length    (chain_len),
-      .o_period    (chain_len_period),
-      .o_beats     (chain_len_beats)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (arm_now),
+      .i_cfg   (i_frame_cfg),
+      .i_bank  (i_bank),
+      .i_lane  (3'd0),
+      .o_valid (chain_len_valid),
+      .o_length(chain_len),
+      .o_period(chain_len_period),
+      .o_beats (chain_len_beats)
   );
 
   // Check outcome for the oldest armed frame. The check engine reports the
   // start it used, which a slip decided before its window has moved.
-  armed_t                             head;
-  logic        [      1:0]            best;
-  logic                               best_valid;
-  logic signed [      1:0]            best_shift;
-  logic        [POS_W-1:0]            shift_pos;
-  logic        [      3:0][ACC_W-1:0] mag_pad;
-  logic        [      3:0]            pass_pad;
-  logic                               pass;
+  armed_t                  head;
+  logic signed [POS_W-1:0] lead;
+  logic        [      1:0] best;
+  logic                    best_valid;
+  logic signed [      1:0] best_shift;
+  logic                    pass;
+  logic                    greater_01;
+  logic                    greater_10;
+  logic                    greater_12;
+  logic                    greater_20;
+  logic                    greater_21;
 
-  // the candidate index has a fourth, unused value
-  assign mag_pad = {{ACC_W{1'b0}}, i_check_mag[2], i_check_mag[1], i_check_mag[0]};
-  assign pass_pad = {1'b0, i_check_pass};
-  assign shift_pos = $unsigned(POS_W'(best_shift));
   assign head = armed_r[0];
-  assign pass = best_valid && pass_pad[best];
+  assign lead = $signed(i_check_start - head.target);
 
+  assign greater_01 = i_check_mag[0] > i_check_mag[1];
+  assign greater_10 = i_check_mag[1] > i_check_mag[0];
+  assign greater_12 = i_check_mag[1] > i_check_mag[2];
+  assign greater_20 = i_check_mag[2] > i_check_mag[0];
+  assign greater_21 = i_check_mag[2] > i_check_mag[1];
+
+  // Candidate e lies at lead + e - 1 from the target, and only those within one
+  // symbol count. The candidate at the target wins ties, then the earlier one.
   always_comb begin
     best       = 2'd0;
-    best_valid = 1'b0;
-    best_shift = '0;
-    // the on-time candidate wins ties
-    for (int round = 0; round < 2; round++) begin
-      for (int e = 0; e < 3; e++) begin
-        logic signed [POS_W-1:0] rel;
-        rel = $signed(i_check_start + $unsigned(POS_W'(e)) - ONE - head.target);
-        if ((round == 0) == (rel == 0) && rel >= -1 && rel <= 1) begin
-          if (!best_valid || i_check_mag[e] > mag_pad[best]) begin
-            best       = $unsigned(2'(e));
-            best_valid = 1'b1;
-            best_shift = 2'(rel);
-          end
+    best_valid = 1'b1;
+    case (lead)
+      POS_W'(0): begin
+        if (greater_01) begin
+          best = greater_20 ? 2'd2 : 2'd0;
+        end else begin
+          best = greater_21 ? 2'd2 : 2'd1;
         end
       end
-    end
+      POS_W'(1): best = greater_10 ? 2'd1 : 2'd0;
+      POS_W'(2): best = 2'd0;
+      -POS_W'(1): best = greater_12 ? 2'd1 : 2'd2;
+      -POS_W'(2): best = 2'd2;
+      default: best_valid = 1'b0;
+    endcase
   end
+
+  assign best_shift = 2'(lead) + $signed(best) - 2'sd1;
+  assign pass = best_valid && i_check_pass[best];
+
+  // target positions one symbol either side, formed ahead of the outcome
+  logic [POS_W-1:0] armed_early[ARM_DEPTH];
+  logic [POS_W-1:0] armed_late [ARM_DEPTH];
+
+  for (genvar i = 0; i < ARM_DEPTH; i++) begin : g_armed
+    assign armed_early[i] = armed_r[i].target - ONE;
+    assign armed_late[i]  = armed_r[i].target + ONE;
+  end
+
+  function automatic logic [POS_W-1:0] shifted(
+      input logic signed [1:0] shift, input logic [POS_W-1:0] early, input logic [POS_W-1:0] middle,
+      input logic [POS_W-1:0] late);
+    case (shift)
+      2'sd1:   return late;
+      -2'sd1:  return early;
+      default: return middle;
+    endcase
+  endfunction
 
   assign o_take = i_check_valid && check_skip_r == '0 && armed_count_r != '0 && !i_search;
   assign o_pass = pass;
   assign o_slip = pass && best_shift != 0;
   assign o_shift = (o_take && pass) ? best_shift : 2'sd0;
-  assign o_start = pass ? head.target + shift_pos : head.target;
+  assign o_start = shifted(pass ? best_shift : 2'sd0, armed_early[0], head.target, armed_late[0]);
   assign o_bank = head.bank;
 
   assign arm_now = chain_valid_r && !chain_wait_r && !i_check_pending && !i_arm_hold
       && !i_search && !i_stop && armed_count_r < ARM_LIMIT;
+
+  // next start of the chain with the length and either slip direction
+  logic [POS_W-1:0] chain_step;
+  logic [POS_W-1:0] chain_base;
+  logic [POS_W-1:0] chain_base_early;
+  logic [POS_W-1:0] chain_base_late;
+  logic [POS_W-1:0] chain_next_early;
+  logic [POS_W-1:0] chain_next_late;
+
+  assign chain_step       = chain_len_valid ? POS_W'(chain_len) : '0;
+  assign chain_base       = chain_next_r + chain_step;
+  assign chain_base_early = chain_next_r + chain_step - ONE;
+  assign chain_base_late  = chain_next_r + chain_step + ONE;
+  assign chain_next_early = chain_next_r - ONE;
+  assign chain_next_late  = chain_next_r + ONE;
 
   // flywheel chain
   always_ff @(posedge i_clk) begin
@@ -147,24 +185,23 @@ module rdm_demap_sync_fly
         for (int i = 0; i < ARM_DEPTH - 1; i++) begin
           armed_t entry;
           entry = armed_r[i+1];
-          if (pass) begin
-            entry.target = entry.target + shift_pos;
-          end
+          entry.target = shifted(o_shift, armed_early[i+1], armed_r[i+1].target, armed_late[i+1]);
           armed_r[i] <= entry;
         end
         count = count - 3'd1;
       end
 
       if (arm_now) begin
-        armed_r[count[1:0]] <= '{target: chain_next_r + $unsigned(POS_W'(o_shift)), bank: i_bank};
+        armed_r[count[1:0]] <= '{
+            target: shifted(o_shift, chain_next_early, chain_next_r, chain_next_late),
+            bank: i_bank
+        };
         count = count + 3'd1;
         chain_wait_r <= 1'b1;
       end
       armed_count_r <= count;
 
-      chain_next_r <= chain_next_r + $unsigned(
-          POS_W'(o_shift)
-      ) + (chain_len_valid ? POS_W'(chain_len) : '0);
+      chain_next_r  <= shifted(o_shift, chain_base_early, chain_base, chain_base_late);
       if (chain_len_valid) begin
         chain_wait_r <= 1'b0;
       end

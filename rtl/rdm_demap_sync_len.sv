@@ -4,18 +4,19 @@ module rdm_demap_sync_len
     localparam int LEN_W = 14,
     localparam int PERIOD_W = 11
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_valid,
-    input  logic [    UW_LEN_W-1:0] i_uw_len,
-    input  logic [  DATA_LEN_W-1:0] i_data_len,
-    input  logic                    i_pilot_en,
-    input  logic [PILOT_CODE_W-1:0] i_pilot_code,
-    input  logic [             2:0] i_lane,
-    output logic                    o_valid,
-    output logic [       LEN_W-1:0] o_length,
-    output logic [    PERIOD_W-1:0] o_period,
-    output logic [     BEATS_W-1:0] o_beats
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the length reads only the length fields of each bank
+    input  frame_cfg_t [         1:0] i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      i_bank,
+    input  logic       [         2:0] i_lane,
+    output logic                      o_valid,
+    output logic       [   LEN_W-1:0] o_length,
+    output logic       [PERIOD_W-1:0] o_period,
+    output logic       [ BEATS_W-1:0] o_beats
 );
 
   localparam int QUOT_W = DATA_LEN_W - 5;
@@ -48,7 +49,22 @@ module rdm_demap_sync_len
     end
   end
 
-  // pilot blocks, floor((N - 1) / P)
+  // Pilot blocks, floor((N - 1) / P). Both banks are divided and the bank only
+  // picks a quotient, because the bank of a decision settles late in the clock.
+  logic       [QUOT_W-1:0] blocks[2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the selected bank gives only its length fields
+  frame_cfg_t              cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assign blocks[b] = i_cfg[b].pilot_en ? divide(
+        QUOT_W'((i_cfg[b].data_len - DATA_LEN_W'(1'b1)) >> 5), {1'b0, i_cfg[b].pilot_code} + 1'b1
+    ) : '0;
+  end
+
+  assign cfg = i_cfg[i_bank];
+
   logic [    QUOT_W-1:0] blocks1_r;
   logic [DATA_LEN_W-1:0] data1_r;
   logic [  UW_LEN_W-1:0] uw_len1_r;
@@ -56,14 +72,12 @@ module rdm_demap_sync_len
   logic [  PERIOD_W-1:0] period1_r;
 
   always_ff @(posedge i_clk) begin
-    blocks1_r <= i_pilot_en ? divide(
-        QUOT_W'((i_data_len - DATA_LEN_W'(1'b1)) >> 5), {1'b0, i_pilot_code} + 1'b1
-    ) : '0;
-    data1_r <= i_data_len;
-    uw_len1_r <= i_uw_len;
-    lane1_r <= i_lane + i_uw_len[2:0];
+    blocks1_r <= blocks[i_bank];
+    data1_r   <= cfg.data_len;
+    uw_len1_r <= cfg.uw_len;
+    lane1_r   <= i_lane + cfg.uw_len[2:0];
     // pilot_code 31 gives P = 1,024, so the spacing is formed in the full period width
-    period1_r <= (PERIOD_W'(i_pilot_code) + PERIOD_W'(1'b1)) << 5;
+    period1_r <= (PERIOD_W'(cfg.pilot_code) + PERIOD_W'(1'b1)) << 5;
   end
 
   // length and beat count
@@ -87,7 +101,7 @@ module rdm_demap_sync_len
 `ifndef SYNTHESIS
   a_data_len_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_data_len != '0 && i_data_len <= 12'd2048);
+    i_valid |-> cfg.data_len != '0 && cfg.data_len <= 12'd2048);
 `endif
 
 endmodule

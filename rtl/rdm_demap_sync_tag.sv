@@ -94,15 +94,30 @@ module rdm_demap_sync_tag
   assign start_here = next_valid && (next_lead < $unsigned(POS_W'(WORD_SYMS)));
   assign start_lane = next_lead[2:0];
 
-  // symbols of the current frame before the next start
-  logic [POS_W-1:0] cur_pos;
+  // Symbols of the current frame before the next start. The frame index of
+  // lane 0 is counted in a register, so the tags do not wait for i_pos.
+  logic [POS_W-1:0] cur_pos_r;
   logic [POS_W-1:0] cur_end;
   logic [POS_W-1:0] data_base;
+  logic [POS_W-1:0] cycle;
+  logic [POS_W-1:0] block_end;
+  logic             block_whole;
   logic             accepted;
 
-  assign cur_pos   = i_pos - cur_r.start;
-  assign data_base = POS_W'(cur_r.uw_len) + HDR_END;
-  assign accepted  = i_accept[cur_r.id];
+  assign data_base   = POS_W'(cur_r.uw_len) + HDR_END;
+  assign cycle       = POS_W'(cur_r.period) + BLOCK;
+  assign block_end   = data_base + period_base_r + cycle;
+  assign block_whole = block_end < cur_end;
+  assign accepted    = i_accept[cur_r.id];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_pos_r <= '0;
+    end else if (i_en) begin
+      cur_pos_r <= start_here ? $unsigned(POS_W'(WORD_SYMS)) - POS_W'(start_lane) :
+          cur_pos_r + $unsigned(POS_W'(WORD_SYMS));
+    end
+  end
 
   always_comb begin
     cur_end = POS_W'(cur_r.length);
@@ -126,9 +141,8 @@ module rdm_demap_sync_tag
     period_base_nxt = period_base_r;
     for (int s = 0; s < WORD_SYMS; s++) begin
       logic [POS_W-1:0] q;
-      logic [POS_W-1:0] t;
+      logic [POS_W-1:0] offset;
       logic [4:0] code_bit;
-      t = '0;
       code_bit = '0;
       tags[s] = '{
           field: FLD_NONE,
@@ -140,7 +154,9 @@ module rdm_demap_sync_tag
           hdr_known: 1'b0,
           hdr_bit: 1'b0
       };
-      q = cur_pos + $unsigned(POS_W'(s));
+      q = cur_pos_r + $unsigned(POS_W'(s));
+      // offset from the start of the current pilot cycle, at most one cycle ahead
+      offset = q - data_base - period_base_r;
       if (start_here && $unsigned(3'(s)) >= start_lane) begin
         // a frame trimmed by a cut can end in the word it starts in
         if (LEN_W'($unsigned(3'(s)) - start_lane) < next.length) begin
@@ -167,14 +183,9 @@ module rdm_demap_sync_tag
             late = 1'b1;
           end
         end else begin
-          t = q - data_base - period_base_r;
-          if (t >= POS_W'(cur_r.period) + BLOCK) begin
-            t = t - POS_W'(cur_r.period) - BLOCK;
-          end
           // a pilot block that does not end before the last symbol of the frame (cut or slip)
           // is tagged as data, so that no reference is started that never ends
-          if (cur_r.pilot_en && t >= POS_W'(cur_r.period)
-              && q + POS_W'(cur_r.period) + BLOCK - t < cur_end) begin
+          if (cur_r.pilot_en && offset >= POS_W'(cur_r.period) && offset < cycle && block_whole) begin
             tags[s].field = FLD_PILOT;
           end else begin
             tags[s].field = accepted ? FLD_DATA : FLD_DROP;
@@ -185,30 +196,28 @@ module rdm_demap_sync_tag
           if (q == data_base && accepted) begin
             beats = cur_r.beats;
           end
-          if (q == cur_end - POS_W'(1'b1)) begin
+          if (q + POS_W'(1'b1) == cur_end) begin
             tags[s].eof     = 1'b1;
             tags[s].aborted = cur_cut_r || (accepted && next_valid && queue_slip_r[0]);
             abort           = tags[s].aborted && !cur_cut_r;
           end
         end
-        if (cur_cut_r && q == cur_end - POS_W'(1'b1)) begin
+        if (cur_cut_r && q + POS_W'(1'b1) == cur_end) begin
           tags[s].eof     = 1'b1;
           tags[s].aborted = 1'b1;
         end
       end
     end
-    ahead = cur_pos + $unsigned(POS_W'(WORD_SYMS)) - data_base - period_base_r;
-    if (cur_open_r && cur_pos + $unsigned(
-            POS_W'(WORD_SYMS)
-        ) >= data_base && ahead >= POS_W'(cur_r.period) + BLOCK) begin
-      period_base_nxt = period_base_r + POS_W'(cur_r.period) + BLOCK;
+    ahead = cur_pos_r + $unsigned(POS_W'(WORD_SYMS)) - data_base - period_base_r;
+    if (cur_open_r && cur_pos_r + $unsigned(POS_W'(WORD_SYMS)) >= data_base && ahead >= cycle) begin
+      period_base_nxt = period_base_r + cycle;
     end
   end
 
   // frame bookkeeping
   logic closing;
 
-  assign closing = cur_open_r && cur_pos + $unsigned(POS_W'(WORD_SYMS)) >= cur_end;
+  assign closing = cur_open_r && cur_pos_r + $unsigned(POS_W'(WORD_SYMS)) >= cur_end;
 
   logic [POS_W-1:0] cut_now;
 
@@ -366,6 +375,9 @@ module rdm_demap_sync_tag
         tags[0].sof
       }
   ));
+  a_frame_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_en && cur_open_r |-> cur_pos_r == i_pos - cur_r.start);
   a_frames_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_en && next_valid |-> next_lead < 16'h8000);
