@@ -560,10 +560,14 @@ All RW, ``sync_cfg_t``.
 ======  ===================  =======  ==================  ============
 offset  register             bits     field               reset
 ======  ===================  =======  ==================  ============
-0x0380  ``SYNC_THRESH``      15:0     ``search_thresh``   0x4000
+0x0380  ``SYNC_THRESH``      15:0     ``search_thresh``   0xCC00
 0x0380  ``SYNC_THRESH``      31:16    ``check_thresh``    0x2000
 0x0384  ``SYNC_CTRL``        3:0      ``miss_limit``      4
 ======  ===================  =======  ==================  ============
+
+Register reset values: ``SYNC_THRESH`` 0x2000CC00, ``SYNC_CTRL`` 0x00000004. The
+reset ``search_thresh`` keeps false search peaks on data rare for every unique-word
+length from 16 to 64 at Es/N0 1 dB. The frame synchronizer chapter gives the rate.
 
 Frame format
 ~~~~~~~~~~~~

@@ -216,7 +216,7 @@ package rdm_regs_pkg;
       R_TED_LOCK: return 32'h2000_3000;
       R_MFILT_AGC_CTRL: return 32'h0000_0040;
       R_MFILT_AGC: return 32'h0800_1000;
-      R_SYNC_THRESH: return 32'h2000_4000;
+      R_SYNC_THRESH: return 32'h2000_CC00;
       R_SYNC_CTRL: return 32'h0000_0004;
       R_FRAME_UW_LO: return 32'h1ACF_FC1D;
       R_FRAME_LEN: return 32'h0800_0020;

@@ -413,6 +413,7 @@ module rdm_demap_sync_frame_check;
     int unsigned seed;
     seed = 0;
     sc = new();
+    void'($value$plusargs("amp=%f", sc.amp));
     search_thresh = 16'hc000;
     check_thresh = 16'h8000;
     sc.fmt = '{uw_len: 32, data_len: 200, pilot_en: 1'b0, pilot_code: 0, modulation: 0};
@@ -565,6 +566,8 @@ module rdm_demap_sync_frame_check;
         sc.late_frame  = 4;
         sc.steady_lead = 1'b1;
         sc.late_sigma  = sc.amp / $sqrt(2.0 * (10.0 ** (1.0 / 10.0)));
+        // at 1 dB the coherent check may miss a unique word, and the frame is still placed
+        sc.miss_spread = 1 + frames / 100;
         sc.add_frames(4 + frames);
       end
       "bank_flip": begin
@@ -713,9 +716,117 @@ module rdm_demap_sync_frame_check;
     $display("cut at symbol %0d, frame %0d index %0d", cut_sym, k, q + 1);
   endtask
 
+  // False search peaks on QPSK data without frames at Es/N0 1 dB, with the
+  // reset thresholds. The limit is one peak in PEAK_SPACING searched words.
+  localparam int PEAK_WORDS = 30000;
+  localparam int PEAK_SPACING = 500;
+  localparam int PEAK_FILL = 120;
+
+  bit          peak_run;
+  int          peak_words;
+  int          peak_searched;
+  int          peak_found;
+  sync_state_e peak_state;
+
+  always @(posedge clk) begin
+    if (peak_run && rst_n) begin
+      if (peak_state == SYNC_SEARCH && gw_stat.state == SYNC_ACQUIRE) peak_found++;
+      if (in_valid && peak_words >= PEAK_FILL && gw_stat.state == SYNC_SEARCH) peak_searched++;
+      if (gw_stat.state != tm_stat.state) begin
+        $display("builds disagree on the state");
+        errors++;
+      end
+      peak_state <= gw_stat.state;
+    end
+  end
+
+  function automatic int rail(real value);
+    if (value > 32767.0) return 32767;
+    if (value < -32767.0) return -32767;
+    return $rtoi(value);
+  endfunction
+
+  task automatic false_peaks(input int uw_len, output int result);
+    lcg                  rng;
+    real                 sigma;
+    rdm_regs_pkg::word_t thresh;
+    rdm_regs_pkg::word_t control;
+    int                  search;
+    thresh  = rdm_regs_pkg::cfg_reset(rdm_regs_pkg::R_SYNC_THRESH);
+    control = rdm_regs_pkg::cfg_reset(rdm_regs_pkg::R_SYNC_CTRL);
+    if ($value$plusargs("search_thresh=%h", search)) thresh[15:0] = 16'(search);
+    errors = 0;
+    cfg.search_thresh = thresh[15:0];
+    cfg.check_thresh = thresh[31:16];
+    cfg.miss_limit = control[3:0];
+    for (int b = 0; b < 2; b++) begin
+      frame_cfg[b].uw_len     = UW_LEN_W'(uw_len);
+      frame_cfg[b].uw         = 64'h0347_76c7_2728_95b0;
+      frame_cfg[b].data_len   = DATA_LEN_W'(1900);
+      frame_cfg[b].pilot_en   = 1'b0;
+      frame_cfg[b].pilot_code = '0;
+      frame_cfg[b].modulation = mod_e'(0);
+    end
+    bank     = 1'b0;
+    step     = '0;
+    checking = 1'b0;
+    rst_n    = 1'b0;
+    in_valid = 1'b0;
+    in_freq  = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    rng = new(32'h5eed_0000 + 32'(uw_len));
+    sigma = 8192.0 / $sqrt(2.0 * (10.0 ** (1.0 / 10.0)));
+    peak_state    = SYNC_SEARCH;
+    peak_found    = 0;
+    peak_searched = 0;
+    peak_run      = 1'b1;
+    for (peak_words = 0; peak_words < PEAK_WORDS; peak_words++) begin
+      sym_t [GW_WORD_PTS-1:0] gw_word;
+      sym_t [TM_WORD_PTS-1:0] tm_word;
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        int unsigned bits;
+        sym_t        point;
+        bits = rng.next() >> 30;
+        point.re = SYM_W'(rail((bits[0] ? -5792.6 : 5792.6) + sigma * rng.gauss()));
+        point.im = SYM_W'(rail((bits[1] ? -5792.6 : 5792.6) + sigma * rng.gauss()));
+        gw_word[2*s] = point;
+        gw_word[2*s+1] = '0;
+        tm_word[s] = point;
+      end
+      gw_pts   <= gw_word;
+      tm_pts   <= tm_word;
+      in_freq  <= FREQ_W'(peak_words);
+      in_valid <= 1'b1;
+      @(posedge clk);
+    end
+    in_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    peak_run = 1'b0;
+
+    $display("false peaks: unique word %0d, search_thresh 0x%04h, %0d peaks in %0d searched words (%.2e per word)",
+             uw_len, thresh[15:0], peak_found, peak_searched,
+             real'(peak_found) / real'(peak_searched));
+    if (peak_searched < PEAK_WORDS / 2) begin
+      $display("only %0d of %0d words were searched", peak_searched, PEAK_WORDS);
+      errors++;
+    end
+    if (peak_found * PEAK_SPACING > peak_searched) begin
+      $display("more than one false peak in %0d searched words", PEAK_SPACING);
+      errors++;
+    end
+    result = errors;
+  endtask
+
   task automatic run(input string test, output int result);
     lcg gaps;
     int words;
+    if (test.substr(0, 11) == "false_peaks_") begin
+      false_peaks(test.substr(14, test.len() - 1).atoi(), result);
+      return;
+    end
     errors          = 0;
     sym_errors      = 0;
     out_words       = 0;
@@ -834,7 +945,7 @@ module rdm_demap_sync_frame_check;
       errors++;
     end
     compare("frame_ok", seen.frame_ok, sc.counts.frame_ok, sc.counts.frame_ok + sc.ok_spread);
-    compare("uw_miss", seen.uw_miss, sc.counts.uw_miss, sc.counts.uw_miss);
+    compare("uw_miss", seen.uw_miss, sc.counts.uw_miss, sc.counts.uw_miss + sc.miss_spread);
     compare("slip", seen.slip, sc.counts.slip, sc.counts.slip);
     compare("slip_drop", seen.slip_drop, sc.counts.slip_drop, sc.counts.slip_drop);
     compare("hdr_fail", seen.hdr_fail, sc.counts.hdr_fail, sc.counts.hdr_fail);

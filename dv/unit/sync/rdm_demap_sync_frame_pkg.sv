@@ -143,6 +143,8 @@ package rdm_demap_sync_frame_pkg;
     placed_t                  placed         [ $];
     counts_t                  counts;
     int                       ok_spread;
+    // unique-word misses allowed beyond the scenario's own, for noisy frames
+    int                       miss_spread;
     field_e                   exp_field      [];
     bit                       exp_sof        [];
     bit                       exp_eof        [];
@@ -164,6 +166,7 @@ package rdm_demap_sync_frame_pkg;
       late_frame  = -1;
       steady_lead = 1'b0;
       late_sigma  = 0.0;
+      miss_spread = 0;
     endfunction
 
     function void set_snr(real es_n0_db);

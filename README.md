@@ -180,6 +180,7 @@ final tree of this release; the others say when they were measured.
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 43.52 dB and 33.90 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
 | noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.04, 46.04, 48.32 dB (telemetry); 40.40, 44.49, 46.81 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
 | measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7%; gateway at sps 4.8 +13%; worst alignment -19% (gateway, delay 0.2 samples); measured on the previous release, loop unchanged since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
+| false search peaks on QPSK data without frames at Es/N0 1 dB, reset `search_thresh` (0xCC00), unique word of 16, 24 and 64 symbols | rare (the runs allow one in 500 searched words) | one in 1,120 searched words, none in 29,881, none in 29,881 | `make test` (`sync/false_peaks_uw16`, `_uw24`, `_uw64`) |
 | strobe count over 10^9 samples against samples / 2H | within one symbol | 0.32 symbols (not rerun on this release) | `make test-long` (`ictl/strobe_count_1e9`) |
 | decimator alias rejection and passband ripple, 1 to 5 stages, both builds | at least 60 dB | 71.6 to 80.7 dB, ripple 0.0021 to 0.0056 dB | `make test-decim` (`tones`) |
 | output stall of 256 beats at the highest beat rate, gateway 32APSK and telemetry soft stream 8PSK | no drop | no drop; longer stalls drop whole frames, counted equal to the frames missing | `make test` (`ctrl_stall_32apsk`, `ctrl_stall_soft_8psk`) |
@@ -258,8 +259,6 @@ Failing runs and missed targets:
   are delivered that match no transmitted frame. The FLL leaves its tracking
   stage again and again through its four-in-a-row leave rule (`FLL_LEAVE_RUNS`),
   and its pull-in steps wrap the unique-word phase steps, so slips go unseen.
-  `sync/dr9_uw16_long` has one unique-word miss in 480 frames, which the
-  specification allows but the run does not.
 - `telemetry/dr9_long` (32-symbol unique word, 1 dB, 10^6 symbols, in lock):
   of 490 frames 17 are lost and one is delivered that matches no transmitted
   frame, while the synchronizer reports no unique-word miss, slip or lock loss
@@ -292,8 +291,6 @@ Weaknesses found by tests or by reading:
   old step. Dropping a pending switch when the active step changes would fix it;
   not done.
 - The feedforward slip check's restart after two slips in a row has no test.
-- With a 16-symbol unique word and the reset search threshold (0x9000) the
-  search takes many false peaks before lock; 0xC000 makes them rare.
 - In the gateway the feedforward amplitude normalization (`CARRIER_CTRL`
   amp_enable, on at reset) costs the equalizer several dB under a two-path echo;
   the gateway tests clear it, and the equalizer chapter says software must.
