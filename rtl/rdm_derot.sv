@@ -45,8 +45,8 @@ module rdm_derot
   localparam int SCALED_W = MIX_SUM_W - MIX_SHIFT;
   localparam logic signed [SUM_W-1:0] FREQ_MAX = SUM_W'(2 ** (FREQ_W - 1) - 1);
   localparam logic signed [SUM_W-1:0] FREQ_MIN = -SUM_W'(2 ** (FREQ_W - 1));
-  localparam logic signed [RAMP_W-1:0] RAMP_MAX = {1'b0, {(RAMP_W - 1) {1'b1}}};
-  localparam logic signed [RAMP_W-1:0] RAMP_MIN = {1'b1, {(RAMP_W - 1) {1'b0}}};
+  localparam logic signed [RAMP_W-1:0] RAMP_MAX = $signed({1'b0, {(RAMP_W - 1) {1'b1}}});
+  localparam logic signed [RAMP_W-1:0] RAMP_MIN = $signed({1'b1, {(RAMP_W - 1) {1'b0}}});
   localparam logic signed [EPS_PROD_W-1:0] EPS_ROUND = EPS_PROD_W'(2 ** (EPS_SHIFT - 1));
   localparam logic signed [CORR_PROD_W-1:0] CORR_ROUND = $signed(
       {{(CORR_PROD_W - CORR_SHIFT) {1'b0}}, 1'b1, (CORR_SHIFT - 1)'(0)}
