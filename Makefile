@@ -10,7 +10,7 @@ TOP_JOBS ?= 3
 
 LONG_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/runs_long dv/top/*/runs_long))))
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-doc elab test test-model test-units test-top test-long mutants synth synth-whole-gateway clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-doc elab test test-model test-units test-top test-long mutants synth synth-whole-gateway pnr pnr-gls clean
 .PHONY: $(addprefix test-,$(UNITS)) $(addprefix test-top-,$(BUILDS))
 
 all: lint elab test
@@ -73,6 +73,32 @@ synth-%:
 
 synth-whole-gateway:
 	syn/synth.sh gateway $(BUILD)/synth/gateway_whole rdm_gateway
+
+# Layout with the OpenROAD flow, outside CI. The telemetry build is taken whole. The gateway goes
+# unit by unit, and a unit too large to route here is taken as one of its parts or only through
+# placement (PNR_PLACE). The table fails on a missing stage, a DRC or a negative slack.
+PNR_ROUTE := telemetry:rdm_telemetry gateway:rdm_dropout gateway:rdm_commit gateway:rdm_obuf \
+  gateway:rdm_compact gateway:rdm_regs gateway:rdm_ictl gateway:rdm_demap_sync_fly \
+  gateway:rdm_demap_sync_search gateway:rdm_demap_sync_out
+PNR_PLACE := gateway:rdm_mfilt_lane gateway:rdm_ted
+
+pnr:
+	@for row in $(PNR_ROUTE); do syn/pnr.sh $${row%%:*} $(BUILD)/pnr $${row#*:} finish || true; done
+	@for row in $(PNR_PLACE); do syn/pnr.sh $${row%%:*} $(BUILD)/pnr $${row#*:} place || true; done
+	-@$(MAKE) --no-print-directory pnr-gls
+	python3 syn/pnr_summary.py $(BUILD)/pnr $(addsuffix :finish,$(PNR_ROUTE)) $(addsuffix :place,$(PNR_PLACE))
+	@grep -q 'TEST PASSED' $(BUILD)/gls/commit.log
+
+# the routed rdm_commit in Icarus from X: every output known after reset
+ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+pnr-gls:
+	@mkdir -p $(BUILD)/gls
+	iverilog -g2012 -s rdm_gls_commit_tb -o $(BUILD)/gls/commit.vvp $(ASAP7_CELLS) \
+	  $(BUILD)/pnr/results/asap7/rdm_gateway/rdm_commit/6_final.v rtl/rdm_pkg.sv syn/rdm_gls_commit_tb.sv
+	vvp -n $(BUILD)/gls/commit.vvp >$(BUILD)/gls/commit.log
+	@tail -n 2 $(BUILD)/gls/commit.log
 
 .PHONY: coverage formal
 
