@@ -178,3 +178,24 @@ Findings
        5.76 GS/s.
      - ``frontend/derot_ramp`` and ``frontend/derot_rescale`` (bit-exact against
        the unit model, saturation by rescales), and the top-level Doppler runs.
+   * - R7
+     - A commit in lock, frame lock lost before its target frame start, then a
+       second commit. The controller kept the first commit's rate switch and
+       applied its step at the old target, after the second commit had set
+       another step.
+     - data corruption
+     - A switch not yet applied is dropped when the sequencer lowers its
+       request (on a loss of lock or a dropout) and on a dropout, so a
+       replaced commit can never switch later.
+     - ``ictl/withdraw``, ``ictl/dropout`` and the top-level
+       ``ctrl_commit_lost`` of both builds.
+   * - R8
+     - A frame cut by a dropout is completed with zero beats of count 8, so it
+       leaves with up to 7 symbols per zero beat that the frame never had.
+     - data corruption
+     - Each zero beat carries the count of its place in the frame layout,
+       which the output buffers take from the synchronizer's output by frame
+       id.
+     - ``obuf/stale``, ``obuf/dropout``, ``obuf/dropout_marker``,
+       ``obuf/truncate_reset``, and the top-level output buffer model in
+       ``ctrl_r1_sweep`` of both builds.

@@ -91,11 +91,21 @@ positions of a lower-order modulation set to zero. ``tuser[4]`` is the abort fla
 It is set only on the last beat of a frame, when the frame was cut short or marked
 as aborted inside the block (a dropout, a cycle slip, or beats that stopped before
 the frame's end). A frame cut short is completed up to the beat count that the
-output buffer reserved for it with zero beats, each with ``count`` 8, so a cut
-frame never leaves partial and nothing of a later frame is joined to it. ``tlast``
-is set on the beat that holds the last data symbol of the frame, or on the last
-zero beat of a cut frame. The output buffer chapter of the unit specification
-gives the exact rules.
+output buffer reserved for it with zero beats, so a cut frame never leaves
+partial and nothing of a later frame is joined to it. ``tlast`` is set on the
+beat that holds the last data symbol of the frame, or on the last zero beat of a
+cut frame. The output buffer chapter of the unit specification gives the exact
+rules.
+
+A zero beat carries the ``count`` of the beat at the same place in the whole
+frame. Beat k of a frame is the k-th word that holds its data symbols. With the
+first data symbol in lane a of its word, N data symbols and pilot spacing P,
+the data symbols form segments of P symbols (the last one shorter, and one
+segment of N symbols without pilots), and each segment starts in lane a,
+because a pilot block is 32 symbols long. A segment of n symbols fills
+``ceil((a + n) / 8)`` beats: the first holds ``min(8 - a, n)`` symbols, the
+inner ones 8 and the last ``(a + n - 1) mod 8 + 1``. A frame cut at a word
+boundary in its data therefore still carries exactly N symbols.
 
 Interrupt
 ---------
@@ -233,6 +243,13 @@ sequencer samples the shadow step in the clock in which the commit starts, and
 the ted strobe loads that value, so the active step always equals the step at
 which ``rdm_ictl`` switched.
 
+A commit in lock ends early when frame lock is lost or a dropout starts before
+its target frame start. Every group that has not applied yet applies at once,
+the step included, and the rate switch scheduled at the target is dropped, so
+the timing controller never switches at that target. The step keeps the
+committed value until the next commit, which takes effect by the rules above
+whether it comes in lock or out of lock.
+
 ``o_eq_cfg.tap_sel`` follows ``EQ_TAP_SEL`` directly. ``COMMIT_STATUS`` shows the
 sequencer's ``i_commit_stat`` (``PENDING``, ``IN_FLIGHT``, ``DONE``) as it is at
 the edge that ends the setup phase, and ``BANK`` is the current ``o_bank``.
@@ -260,6 +277,7 @@ frame start in the cycle before the bank strobe edge      synchronizer samples t
 two bank strobes without a frame start in between         the second overwrites the bank the first one filled
 ``CTRL.COMMIT`` and ``CTRL.CNT_CLEAR`` in one write       both act
 ``ICTL_STEP_LO``/``HI`` write after the commit starts     not included, it waits for the next commit
+lock loss or dropout before a commit's target             the commit applies at once and its switch at the target is dropped
 ========================================================  ======================================================================
 
 Counters
@@ -596,15 +614,18 @@ Carrier recovery
 
 All RW, ``carrier_cfg_t``.
 
-======  ===================  =======  ==================  ============
+======  ===================  =======  ==================  ==============================
 offset  register             bits     field               reset
-======  ===================  =======  ==================  ============
+======  ===================  =======  ==================  ==============================
 0x03C0  ``CARRIER_CTRL``     0        ``ff_enable``       1
-0x03C0  ``CARRIER_CTRL``     1        ``amp_enable``      1
+0x03C0  ``CARRIER_CTRL``     1        ``amp_enable``      0 (gateway), 1 (telemetry)
 0x03C0  ``CARRIER_CTRL``     31:16    ``amp_target``      0x2000
-======  ===================  =======  ==================  ============
+======  ===================  =======  ==================  ==============================
 
-Register reset value: ``CARRIER_CTRL`` 0x20000003. ``amp_target`` counts in half
+Register reset value: ``CARRIER_CTRL`` 0x20000001 in the gateway build and
+0x20000003 in the telemetry build. The gateway equalizer sets the gain itself,
+so amplitude normalization starts off there (see the equalizer chapter).
+``amp_target`` counts in half
 output LSBs, so the reset value 0x2000 gives the output magnitude 4,096 that the
 demapper takes as unit amplitude.
 
@@ -652,6 +673,10 @@ offset  register             bits     field               reset
 
 Register reset values: ``EQ_CTRL`` 0x00069A00, ``EQ_RADIUS`` 0x00001000,
 ``EQ_TAP_SEL`` 0.
+
+``dd_shift`` must be 5 to 15. Smaller values are accepted and stored, but the
+decision-directed loop with its delay of 22 words is then not stable for every
+channel, and 0 to 3 diverge. The equalizer chapter gives the bound.
 
 Carrier tracking
 ~~~~~~~~~~~~~~~~

@@ -125,8 +125,14 @@ run                   checks
 ``ctrl_corner``       strobes on a lane boundary and instants at the window wrap
 ``ctrl_commit``       rate commits in lock with and without a change of decimation, R4, R5,
                       back-to-back requests
+``ctrl_commit_lost``  a step commit in lock, frame lock lost by a fade before its target,
+                      a second step commit out of lock, and no return of the first step
+                      (R7)
 ``ctrl_dropout``      dropouts in the unique word, header, data and pilots, during a stall,
                       and R1
+``ctrl_r1_sweep``     R1 once for every ``dd_shift`` of its range (gateway) or once
+                      (telemetry), with the equalizer in DD before each dropout and the
+                      output buffer model checking the zero beats of the cut frame (R8)
 ``ctrl_stall_*``      ``tready`` low on exactly 256 edges at the highest beat rate (gateway
                       32APSK at 2.4 Gbaud, telemetry LLR and soft streams at 600 Mbaud
                       8PSK) without a drop, then longer stalls that drop whole frames,
@@ -149,8 +155,8 @@ run                   checks
                       way and the output is stalled, each followed by an access and a sample
 ====================  =======================================================================
 
-The gateway runs write ``CARRIER_CTRL`` with ``amp_enable`` 0, because the
-equalizer sets the gain there (equalizer chapter, register settings).
+The runs keep ``CARRIER_CTRL`` at its reset value, so ``amp_enable`` is 0 in
+the gateway, where the equalizer sets the gain, and 1 in the telemetry build.
 
 The synchronizer's own decisions (search peaks, frequency estimates, header
 combining and the state machine) have no bit-exact model at the top level. They

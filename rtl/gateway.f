@@ -66,6 +66,7 @@ rtl/rdm_carrier_track.sv
 rtl/rdm_demap_mer.sv
 rtl/rdm_demap_llr.sv
 rtl/rdm_demap.sv
+rtl/rdm_obuf_layout.sv
 rtl/rdm_obuf.sv
 rtl/rdm_dropout.sv
 rtl/rdm_commit.sv

@@ -69,6 +69,7 @@ module rdm_ictl
   switch_state_e switch_state_nxt;
   logic switch_in_r;
   logic switch_req;
+  logic withdraw;
   logic [STEP_W-1:0] switch_step_r;
   logic [DIST_W-1:0] switch_target_r;
   logic override_r;
@@ -78,7 +79,11 @@ module rdm_ictl
   logic [STEP_W-1:0] step_a;
   logic [1:0] post_r;
 
-  assign switch_req = i_switch && !switch_in_r && (switch_state_r == SW_IDLE);
+  // A switch not yet applied is dropped when i_switch falls (the sequencer ended the
+  // commit on a lock loss) or on a dropout, so that it cannot outlive its commit and
+  // later bring back an old step.
+  assign withdraw = (switch_state_r != SW_IDLE) && (!i_switch || i_dropout.active);
+  assign switch_req = i_switch && !switch_in_r && !i_dropout.active && (switch_state_r == SW_IDLE);
   assign step_a = override_r ? active_step_r : i_cfg.step;
 
   // step pipeline
@@ -138,7 +143,7 @@ module rdm_ictl
   // The a multiples trail an applied switch by two clocks, so the placements in
   // those clocks take the b multiples, which already hold the new step.
   assign use_b = post_r[0] || post_r[1];
-  assign live = switch_state_r == SW_LIVE;
+  assign live = (switch_state_r == SW_LIVE) && i_switch;
 
   always_comb begin
     for (int j = 0; j <= LANES; j++) begin
@@ -231,6 +236,7 @@ module rdm_ictl
       end
       default:  switch_state_nxt = SW_IDLE;
     endcase
+    if (withdraw) switch_state_nxt = SW_IDLE;
   end
 
   always_comb begin
@@ -385,6 +391,13 @@ module rdm_ictl
 
   a_discard_in_dropout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dropout.active |=> !held_r && empty);
+
+  a_withdrawn_not_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) withdraw |-> !(placing && apply));
+
+  a_request_after_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_switch && !switch_in_r |-> (switch_state_r == SW_IDLE));
 
   a_place_follows_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_place_valid |-> $past(i_valid));

@@ -5,19 +5,20 @@ module rdm_obuf
     parameter int DROPOUT_WAIT = 1024,
     parameter int ROWS = 256
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  dropout_t                 i_dropout,
-    input  logic                     i_valid,
-    input  logic       [ DATA_W-1:0] i_data,
-    input  beat_info_t               i_info,
-    output logic                     o_tvalid,
-    input  logic                     i_tready,
-    output logic       [TDATA_W-1:0] o_tdata,
-    output logic       [TUSER_W-1:0] o_tuser,
-    output logic                     o_tlast,
-    output obuf_stat_t               o_stat,
-    output obuf_evt_t                o_evt
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  dropout_t                    i_dropout,
+    input  logic                        i_valid,
+    input  logic          [ DATA_W-1:0] i_data,
+    input  beat_info_t                  i_info,
+    input  frame_layout_t               i_layout,
+    output logic                        o_tvalid,
+    input  logic                        i_tready,
+    output logic          [TDATA_W-1:0] o_tdata,
+    output logic          [TUSER_W-1:0] o_tuser,
+    output logic                        o_tlast,
+    output obuf_stat_t                  o_stat,
+    output obuf_evt_t                   o_evt
 );
 
   localparam int ROW_AW = $clog2(ROWS);
@@ -32,12 +33,27 @@ module rdm_obuf
   localparam logic [QPTR_W-1:0] QROWS_LIMIT = QPTR_W'(QROWS);
   localparam logic [QPTR_W-1:0] QPTR_LAST = QPTR_W'(QROWS - 1);
   localparam logic [WAIT_W-1:0] WAIT_DONE = WAIT_W'(DROPOUT_WAIT);
-  localparam logic [SYM_CNT_W-1:0] PAD_COUNT = SYM_CNT_W'(WORD_SYMS);
+  localparam logic [DATA_LEN_W-1:0] FULL_WORD = DATA_LEN_W'(WORD_SYMS);
   localparam logic [LEFT_W-1:0] ONE_BEAT = LEFT_W'(1);
 
-  // a pad record stands for its count of zero beats, the last with tlast and the abort flag
+  // place of a beat in the frame layout, kept so that zero beats carry the counts of the
+  // beats they stand for
   typedef struct packed {
-    logic [DATA_W-1:0]    data;
+    logic [2:0]            first_lane;
+    logic [2:0]            lane;
+    logic [SEGMENT_W-1:0]  segment;
+    logic [SEGMENT_W-1:0]  segment_left;
+    logic [DATA_LEN_W-1:0] data_left;
+  } walk_t;
+
+  localparam int WALK_W = $bits(walk_t);
+
+  // A pad record stands for its count of zero beats, the last with tlast and the abort flag.
+  // Its payload holds the count and the layout position, so the payload is never narrower.
+  localparam int PAYLOAD_W = DATA_W > LEFT_W + WALK_W ? DATA_W : LEFT_W + WALK_W;
+
+  typedef struct packed {
+    logic [PAYLOAD_W-1:0] data;
     logic [SYM_CNT_W-1:0] count;
     logic                 last;
     logic                 aborted;
@@ -47,16 +63,63 @@ module rdm_obuf
   localparam int BEAT_W = $bits(beat_t);
   localparam int RAM_W = 2 * BEAT_W;
 
+
+  function automatic walk_t walk_start(input frame_layout_t layout);
+    walk_t walk;
+    walk.first_lane = layout.lane;
+    walk.lane = layout.lane;
+    walk.segment = layout.segment;
+    walk.segment_left = layout.segment;
+    walk.data_left = layout.data_len;
+    return walk;
+  endfunction
+
+  // A layout used up before the reserved beats can only come from a beat count that does
+  // not match the layout, and its remaining zero beats then carry 8.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the first lane only matters for the next segment
+  function automatic logic [SYM_CNT_W-1:0] walk_count(input walk_t walk);
+    logic [DATA_LEN_W-1:0] count;
+    count = FULL_WORD - DATA_LEN_W'(walk.lane);
+    if (walk.segment != '0 && DATA_LEN_W'(walk.segment_left) < count) begin
+      count = DATA_LEN_W'(walk.segment_left);
+    end
+    if (walk.data_left < count) count = walk.data_left;
+    if (count == '0) count = FULL_WORD;
+    return SYM_CNT_W'(count);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic walk_t walk_next(input walk_t walk);
+    walk_t next;
+    logic [SYM_CNT_W-1:0] count;
+    count = walk_count(walk);
+    next = walk;
+    next.lane = '0;
+    next.data_left = (walk.data_left > DATA_LEN_W'(count)) ? walk.data_left - DATA_LEN_W'(count)
+        : '0;
+    if (walk.segment != '0) begin
+      if (walk.segment_left > SEGMENT_W'(count)) begin
+        next.segment_left = walk.segment_left - SEGMENT_W'(count);
+      end else begin
+        next.segment_left = walk.segment;
+        next.lane = walk.first_lane;
+      end
+    end
+    return next;
+  endfunction
+
   typedef struct packed {
     beat_t odd;
     beat_t even;
   } row_t;
 
-  function automatic beat_t pad_beat(input logic [LEFT_W-1:0] beats);
+  function automatic beat_t pad_beat(input logic [LEFT_W-1:0] beats, input walk_t walk);
     beat_t b;
     b = '0;
     b.data[LEFT_W-1:0] = beats;
-    b.count = PAD_COUNT;
+    b.data[LEFT_W+:WALK_W] = walk;
+    b.count = walk_count(walk);
     b.last = 1'b1;
     b.aborted = 1'b1;
     b.pad = 1'b1;
@@ -71,6 +134,7 @@ module rdm_obuf
   logic  [    USED_W-1:0] used_r;
   logic                   half_r;
   beat_t                  stage_r;
+  walk_t                  walk_r;
 
   // dropout wait
   logic  [    WAIT_W-1:0] wait_r;
@@ -107,6 +171,7 @@ module rdm_obuf
   logic  [LEFT_W-1:0] left_now;
   logic               cut;
   logic               ends;
+  walk_t              walk_now;
   beat_t              in_beat;
 
   assign declared = (i_info.beats == '0) ? LEFT_W'(1) : LEFT_W'(i_info.beats);
@@ -117,6 +182,7 @@ module rdm_obuf
   assign cont = i_valid & ~i_info.first & open_r & (i_info.frame_id == open_id_r);
   assign store = admit | cont;
   assign left_now = admit ? declared : beats_left_r;
+  assign walk_now = admit ? walk_start(i_layout) : walk_r;
 
   // an aborted last beat short of the reservation, or one with no symbols, becomes a pad
   assign cut = i_info.last & i_info.aborted & ((left_now != ONE_BEAT) | (i_info.count == '0));
@@ -124,9 +190,10 @@ module rdm_obuf
 
   always_comb begin
     if (cut) begin
-      in_beat = pad_beat(left_now);
+      in_beat = pad_beat(left_now, walk_now);
     end else begin
-      in_beat.data = i_data;
+      in_beat.data = '0;
+      in_beat.data[DATA_W-1:0] = i_data;
       in_beat.count = i_info.count;
       in_beat.last = ends;
       in_beat.aborted = ends & ((i_info.last & i_info.aborted) | ~i_info.last);
@@ -148,8 +215,8 @@ module rdm_obuf
 
   assign close_row = close_any;
   assign close_row_data = half_r ?
-      '{odd: pad_beat(beats_left_r), even: stage_r}
-      : '{odd: pad_beat(beats_left_r), even: pad_beat(beats_left_r)};
+      '{odd: pad_beat(beats_left_r, walk_r), even: stage_r}
+      : '{odd: pad_beat(beats_left_r, walk_r), even: pad_beat(beats_left_r, walk_r)};
   assign release_close = half_r ? rows_left_r : rows_left_r - 1'b1;
   assign half_mid = half_r & ~close_any;
 
@@ -192,6 +259,9 @@ module rdm_obuf
     logic base;
     if (store && !half_mid) begin
       stage_r <= in_beat;
+    end
+    if (store && !cut) begin
+      walk_r <= walk_next(walk_now);
     end
     // the queue is popped whenever it holds a row, so two rows leave one after the pop
     base = wq_count_r[1];
@@ -238,16 +308,20 @@ module rdm_obuf
   );
 
   // output queue of rows
-  row_t  [ QROWS-1:0] q_row_r;
-  row_t               head_row;
-  logic  [QPTR_W-1:0] q_head_r;
-  logic  [QPTR_W-1:0] q_tail_r;
-  logic               slot_r;
-  beat_t              head_beat;
-  logic  [LEFT_W-1:0] pad_sent_r;
-  logic               pad_final;
-  logic               beat_done;
-  logic               handshake;
+  row_t  [    QROWS-1:0] q_row_r;
+  row_t                  head_row;
+  logic  [   QPTR_W-1:0] q_head_r;
+  logic  [   QPTR_W-1:0] q_tail_r;
+  logic                  slot_r;
+  beat_t                 head_beat;
+  logic  [   LEFT_W-1:0] pad_sent_r;
+  walk_t                 pad_walk_r;
+  logic  [SYM_CNT_W-1:0] pad_count_r;
+  walk_t                 pad_walk;
+  logic  [SYM_CNT_W-1:0] pad_count;
+  logic                  pad_final;
+  logic                  beat_done;
+  logic                  handshake;
 
   function automatic logic [QPTR_W-1:0] next_qptr(input logic [QPTR_W-1:0] ptr);
     return (ptr == QPTR_LAST) ? '0 : ptr + 1'b1;
@@ -262,6 +336,17 @@ module rdm_obuf
 
   assign head_beat = slot_r ? head_row.odd : head_row.even;
   assign pad_final = (pad_sent_r + 1'b1) >= head_beat.data[LEFT_W-1:0];
+
+  // zero beats after the first of a pad record
+  assign pad_walk  = (pad_sent_r == '0) ? head_beat.data[LEFT_W+:WALK_W] : pad_walk_r;
+  assign pad_count = (pad_sent_r == '0) ? head_beat.count : pad_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (handshake && head_beat.pad && !pad_final) begin
+      pad_walk_r  <= walk_next(pad_walk);
+      pad_count_r <= walk_count(walk_next(pad_walk));
+    end
+  end
   assign o_tvalid = i_rst_n & (q_count_r != '0);
   assign handshake = o_tvalid & i_tready;
   assign beat_done = handshake & (~head_beat.pad | pad_final);
@@ -277,10 +362,10 @@ module rdm_obuf
   always_comb begin
     o_tdata = '0;
     if (head_beat.pad) begin
-      o_tuser = {pad_final, PAD_COUNT};
+      o_tuser = {pad_final, pad_count};
       o_tlast = pad_final;
     end else begin
-      o_tdata[DATA_W-1:0] = head_beat.data;
+      o_tdata[DATA_W-1:0] = head_beat.data[DATA_W-1:0];
       o_tuser = {head_beat.aborted, head_beat.count};
       o_tlast = head_beat.last;
     end

@@ -110,6 +110,15 @@ package rdm_pkg;
     logic [BEATS_W-1:0]    beats;
   } beat_info_t;
 
+  // data symbols of a frame by lane, for the zero beats that complete a cut frame
+  localparam int SEGMENT_W = PILOT_CODE_W + 6;
+
+  typedef struct packed {
+    logic [2:0]            lane;
+    logic [DATA_LEN_W-1:0] data_len;
+    logic [SEGMENT_W-1:0]  segment;
+  } frame_layout_t;
+
   // front end
   typedef struct packed {
     logic                    dc_freeze;

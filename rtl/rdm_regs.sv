@@ -94,6 +94,8 @@ module rdm_regs
   assign o_pready = ready_r & i_rst_n & ~cap_wait_r;
 
   // shadow set and counters
+  localparam cfg_words_t CFG_RESET = cfg_reset_words(HAS_EQ);
+
   cfg_words_t                             cfg_r;
   logic       [  COUNTERS-1:0][CNT_W-1:0] cnt;
   logic       [  IRQ_BITS-1:0]            irq_status;

@@ -203,7 +203,9 @@ package rdm_regs_pkg;
     endcase
   endfunction
 
-  function automatic word_t cfg_reset(input int index);
+  // The gateway resets amplitude normalization off because the equalizer sets the level
+  // itself and loses MER under an echo when both act.
+  function automatic word_t cfg_reset(input int index, input bit has_eq);
     case (index)
       R_FRONT_CTRL: return 32'h0040_8080;
       R_FRONT_AGC: return 32'h0800_1000;
@@ -221,7 +223,7 @@ package rdm_regs_pkg;
       R_FRAME_UW_LO: return 32'h1ACF_FC1D;
       R_FRAME_LEN: return 32'h0800_0020;
       R_FRAME_MODE: return 32'h001F_0000;
-      R_CARRIER_CTRL: return 32'h2000_0003;
+      R_CARRIER_CTRL: return has_eq ? 32'h2000_0001 : 32'h2000_0003;
       R_DEMAP_CTRL: return 32'h0100_000A;
       R_DEMAP_RING: return 32'h4500_2900;
       R_EQ_CTRL: return 32'h0006_9A00;
@@ -235,15 +237,13 @@ package rdm_regs_pkg;
     endcase
   endfunction
 
-  function automatic cfg_words_t cfg_reset_words();
+  function automatic cfg_words_t cfg_reset_words(input bit has_eq);
     cfg_words_t words;
     for (int i = 0; i < CFG_WORDS; i++) begin
-      words[i] = cfg_reset(i);
+      words[i] = cfg_reset(i, has_eq);
     end
     return words;
   endfunction
-
-  localparam cfg_words_t CFG_RESET = cfg_reset_words();
 
   // configuration fields from words
   function automatic front_cfg_t front_fields(input cfg_words_t w);

@@ -579,6 +579,20 @@ module rdm_top
       .o_evt      (demap_evt)
   );
 
+  // frame layout of each beat's frame, for the zero beats of a cut frame
+  frame_layout_t llr_layout;
+
+  rdm_obuf_layout u_layout (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_frame_cfg(frame_cfg),
+      .i_valid    (sync_valid),
+      .i_tags     (sync_tags),
+      .i_beats    (sync_beats),
+      .i_frame_id (llr_info.frame_id),
+      .o_layout   (llr_layout)
+  );
+
   rdm_obuf #(
       .DATA_W(BEAT_LLRS * LLR_W)
   ) u_obuf (
@@ -588,6 +602,7 @@ module rdm_top
       .i_valid (llr_valid),
       .i_data  (llr_data),
       .i_info  (llr_info),
+      .i_layout(llr_layout),
       .o_tvalid(o_llr_tvalid),
       .i_tready(i_llr_tready),
       .o_tdata (o_llr_tdata),
@@ -607,6 +622,7 @@ module rdm_top
         .i_valid (llr_valid),
         .i_data  (soft_data),
         .i_info  (llr_info),
+        .i_layout(llr_layout),
         .o_tvalid(o_soft_tvalid),
         .i_tready(i_soft_tready),
         .o_tdata (o_soft_tdata),

@@ -204,9 +204,11 @@ are never counted, so a partial or zero word of a flush never completes a
 commit for a later start. ``done`` is set with it.
 
 Loss of lock or a dropout (``i_dropout.active``) while a commit is being
-placed applies every group that is left at once and ends the commit. The
-switch already requested from ``rdm_ictl`` still takes place, with the same
-step.
+placed applies every group that is left at once and ends the commit.
+``o_ictl_switch`` falls at the edge that raises those strobes, and
+``rdm_ictl`` drops the switch if it has not applied it yet, so the step
+changes with the ``ted`` strobe instead of at the target. The next commit
+then starts from an idle controller and takes effect by the rules above.
 
 Reset
 -----

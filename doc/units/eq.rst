@@ -348,13 +348,58 @@ for 16APSK and 32APSK, because the reset value 4,096 suits QPSK and 8PSK.
   0.16 dB from theory in ``dr9_uw64``, against 0.20 dB with a step of 2^-12.
   A step of 2^-13 gives one bit error during the first frames of
   ``qpsk_uw16``, and a step of 2^-8 does not converge on 32APSK.
-- ``dd_shift`` 9 is a DD step of 2^-13. With a step of 2^-12 the top-level
-  run ``ctrl_dropout`` shows bit errors in the frames around its last dropout
-  (frame E in the carrier delay line) in ``EQ_AUTO`` only. The cause was not
-  analysed. A step of 2^-8 is unstable with the delay of 22 words.
+- ``dd_shift`` 9 is a DD step of 2^-13. The range of ``dd_shift`` is 5 to 15,
+  as bounded below.
+
+The DD loop closes through the delay of 22 words: the taps that filter word
+n + 22 are the first to hold the gradient of word n. Near convergence each
+eigenmode of the tap error therefore follows
+
+``v(n + 1) = v(n) - g v(n - 21)``, with ``g = 8 * 2^-(4 + dd_shift) * lambda``,
+
+where 8 is the symbols per word and lambda an eigenvalue of the 16 x 16
+correlation matrix of the T/2 points at unit constellation amplitude. This
+recursion is stable only for ``g < 2 sin(pi / 86) = 0.0730``. The largest
+eigenvalue is bounded by the peak of the power spectrum of the T/2 points.
+The signal fills about half of the T/2 band, so the peak is about 2 on a flat
+channel and about 2.9 with the 0.2 echo of ``eq_echo_32apsk``
+((1 + 0.2)^2 times 2). The largest stable lambda is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``dd_shift``
+     - step
+     - g / lambda
+     - largest stable lambda
+   * - 2
+     - 2^-6
+     - 0.125
+     - 0.58
+   * - 3
+     - 2^-7
+     - 0.0625
+     - 1.17
+   * - 4
+     - 2^-8
+     - 0.0313
+     - 2.34
+   * - 5
+     - 2^-9
+     - 0.0156
+     - 4.67
+
+``dd_shift`` 4 is therefore stable on a flat channel but not with the echo,
+and 5 is the smallest value with margin for both. Values from 5 up only slow
+the DD loop, and at 15 (a step of 2^-19) the taps stay close to where CMA left
+them. The run ``ctrl_dropout`` of the gateway, with ``EQ_CTRL`` set by the
+``+eq_ctrl`` option to each ``dd_shift`` from 0 to 9, delivers damaged frames around R1 for 0 to 3 and clean
+frames from 4 on. The run ``ctrl_r1_sweep`` checks R1 for every value from 5 to
+15 with the unit in DD when the input stops.
 
 The unit relies on the carrier recovery's feedforward section leaving the gain
-alone in the gateway build (``CARRIER_CTRL.amp_enable`` 0). With amplitude
+alone in the gateway build (``CARRIER_CTRL.amp_enable`` 0, its reset value in
+that build). With amplitude
 normalization on, every reference block applies its own gain, and under ISI
 the unique word and the pilot blocks measure different amplitudes, so the
 equalizer sees a gain step at each reference and ends at 27.6 dB on
@@ -606,8 +651,8 @@ the last 600 words (800 for ``mixed_banks_pilots``, 1,000 for
      - 17 (17)
 
 Every run matched the model exactly. In the chain (``dv/top/gateway``, runs
-``eq_.*`` and ``fade`` with the reset value of ``EQ_CTRL`` and
-``CARRIER_CTRL.amp_enable`` 0), the equalizer boundary matched its model in
+``eq_.*`` and ``fade`` with the reset values of ``EQ_CTRL`` and
+``CARRIER_CTRL``), the equalizer boundary matched its model in
 every run, ``eq_mer`` measured 40.60 dB, ``eq_gd_qpsk`` 43.52 dB and
 ``eq_echo_32apsk`` 33.90 dB (DD after 5 frames), and ``eq_modes`` and
 ``eq_reset`` passed. With ``amp_enable`` 1, ``eq_echo_32apsk`` ends at

@@ -72,9 +72,10 @@ A dropout does the same. In every cycle with ``i_dropout.active`` high no
 vector is placed, a vector that arrives is discarded, and the held vector is
 dropped. The first vector after the dropout is held, and the second places it
 with ``o_count`` = 0, because its window would reach into the samples before
-the gap. tau, the parity, the step state, a pending rate switch and the
-counters carry on unchanged, so the instants after the gap continue the
-numbering and the on-time/mid-symbol alternation.
+the gap. tau, the parity, the step state and the counters carry on
+unchanged, so the instants after the gap continue the numbering and the
+on-time/mid-symbol alternation. A rate switch not yet applied is dropped (see
+below).
 
 ``o_strobe_cnt`` of a placement is the previous placement's ``o_strobe_cnt``
 plus its ``o_count``, and is 0 for vector 0. It wraps modulo 2^32, which is
@@ -158,7 +159,16 @@ one-instant-at-a-time NCO produces that changes its step after instant
 ``i_switch_strobe``. ``o_switch_done`` is 1 with that placement and the request
 ends. A switch instant that was already placed when the request went live
 (``dist`` < 0) is applied after the first instant of the next live placement.
-A request arriving while another is in progress is ignored.
+
+A request lasts while ``i_switch`` stays high. If an edge samples
+``i_switch`` = 0 or ``i_dropout.active`` = 1 before the switch is applied, the
+request is dropped at that edge, the placement registered at that edge does
+not apply it, and ``H_a`` stays as it was. The sequencer lowers ``i_switch``
+when it ends a commit on a loss of lock or a dropout, so a dropped switch can
+never be applied later with the step of a commit that has since been replaced.
+Because a new request needs a cycle with ``i_switch`` = 0 first, it always
+finds the previous one dropped or applied. A request is not taken at an edge
+that samples ``i_dropout.active`` = 1.
 
 Example (L = 16, tau = 0.5, c = 0, H = 1.2, switch to 1.6 with ``js`` = 4):
 the instants are 0.5, 1.7, 2.9, 4.1, 5.3, then 6.9, 8.5, 10.1, 11.7, 13.3,
@@ -252,6 +262,10 @@ Run                     Content
                         and on a lane boundary (each counted and required)
 ``dropout``             random traffic with dropouts of 1 to 30 clocks and
                         rate switches, at least 10 dropouts required
+``withdraw``            requests lowered before their instant, dropouts
+                        under a raised request, and new requests one clock
+                        after a fall, at least 20 withdrawals, 5
+                        replacements and 20 applied switches required
 ``strobe_count_1e7``    10^7 samples at H = 1.2, strobe count against the
                         sample count divided by 2H
 ``wsum_bound_1e7``      10^7 samples with a correction of 200 ppm plus noise,

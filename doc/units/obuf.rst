@@ -23,6 +23,9 @@ Port              Direction  Use
 ``i_valid``       in         beat valid, at most one beat per clock, no backpressure
 ``i_data``        in         beat payload
 ``i_info``        in         ``beat_info_t`` sideband of the beat
+``i_layout``      in         ``frame_layout_t`` of the beat's frame (first data
+                             lane, data length, pilot spacing or 0), sampled
+                             with a first beat
 ``o_tvalid``      out        AXI4-Stream valid
 ``i_tready``      in         AXI4-Stream ready
 ``o_tdata``       out        ``{zero, payload}``, payload in the low ``DATA_W`` bits
@@ -113,7 +116,9 @@ has left:
 The runs ``stale``, ``dropout``, ``dropout_marker`` and ``dropout_after_whole``
 of ``make test-obuf`` check these rules against a transaction model, the last
 one with the dropout starting while the final beats of a whole frame are still
-arriving, which must leave that frame whole.
+arriving, which must leave that frame whole. The testbench draws every frame
+from a random layout (lane, length and pilot spacing) of the drawn beat count,
+so the model checks the count of every zero beat against the layout.
 
 The dropout rule waits because the frames received before the input stopped are
 still in the chain when the dropout starts. The compactor's flush words carry
@@ -123,16 +128,27 @@ whole, the cut frame is closed by its marker, and the wait closes a frame only
 when the marker never came. ``DROPOUT_WAIT`` must exceed ``FLUSH_WORDS`` plus the
 latency of the chain from the compactor to the output buffer in clocks.
 
-A pad record of ``L`` beats leaves as ``L`` beats with ``tdata`` zero and
-``count`` 8. The last of them has ``tlast`` and the abort flag. A cut frame
-can therefore carry up to 7 more zero symbols than it would have had in full,
-because the buffer does not know the symbol count of the beats that never came.
+A pad record of ``L`` beats leaves as ``L`` beats with ``tdata`` zero. The
+last of them has ``tlast`` and the abort flag. Each carries the ``count`` of
+the beat at its place in the whole frame, by the layout rule of the interface
+specification. The unit follows the frame's place in the layout from the
+admitted first beat, one layout beat per stored beat, and keeps that place in
+the pad record, so the output side continues from it one zero beat at a time.
+When the layout is used up before the reserved beats, which only a beat count
+that does not match ``i_layout`` can cause, the remaining zero beats carry 8.
+
+``i_layout`` comes from ``rdm_obuf_layout``. It takes the lane of the first
+data symbol, and the data length and pilot spacing of the frame's bank, from
+the synchronizer's output word that carries the frame's beat count, while the
+bank is still in use, and keeps them in a table of 16 entries indexed by frame
+id until the frame's first beat reaches the output buffers. The table has the
+same wrap rule as the frame ids (last section).
 
 Output port
 -----------
 
 ``o_tdata`` is ``{(256 - DATA_W) zero bits, payload}``, ``o_tuser[3:0]`` is
-``count`` (1 to 8), ``o_tuser[4]`` is the abort bit, and ``o_tlast`` is the
+``count`` (1 to 8, from the layout for a zero beat), ``o_tuser[4]`` is the abort bit, and ``o_tlast`` is the
 beat's ``last``. Beats leave in the order they were stored. Once ``o_tvalid``
 is high it stays high, and ``o_tdata``, ``o_tuser`` and ``o_tlast`` stay
 unchanged, until the handshake. ``o_tvalid`` depends on ``i_tready`` only

@@ -965,7 +965,8 @@ always @(posedge clk) begin
     m_obuf.clock_start();
     if (llr_if.tvalid && llr_if.tready) m_obuf.port(llr_if.tdata, llr_if.tuser, llr_if.tlast, cycle);
     m_obuf.input_clock(u_dut.u_top.u_obuf.i_valid, 256'(u_dut.u_top.u_obuf.i_data),
-                       u_dut.u_top.u_obuf.i_info, u_dut.u_top.u_obuf.i_dropout.start,
+                       u_dut.u_top.u_obuf.i_info, u_dut.u_top.u_obuf.i_layout,
+                       u_dut.u_top.u_obuf.i_dropout.start,
                        u_dut.u_top.u_obuf.i_dropout.active);
   end
 end
@@ -986,7 +987,7 @@ function automatic void soft_clock();
   if (u_dut.u_top.o_soft_tvalid && u_dut.u_top.i_soft_tready)
     m_soft.port(u_dut.u_top.o_soft_tdata, u_dut.u_top.o_soft_tuser, u_dut.u_top.o_soft_tlast, cycle);
   m_soft.input_clock(u_dut.u_top.u_obuf.i_valid, payload, u_dut.u_top.u_obuf.i_info,
-                     u_dut.u_top.u_obuf.i_dropout.start, u_dut.u_top.u_obuf.i_dropout.active);
+                     u_dut.u_top.u_obuf.i_layout, u_dut.u_top.u_obuf.i_dropout.start, u_dut.u_top.u_obuf.i_dropout.active);
 endfunction
 
 task automatic reset_block(int cycles);
@@ -1114,8 +1115,6 @@ task automatic program_block();
   apb.write(REG_DEMAP_RING, {ring2, ring1});
   apb.write(REG_EQ_CTRL, eq_ctrl);
   apb.write(REG_EQ_RADIUS, 32'(rdm_dpi_cma_radius(modulation, int'(ring1), int'(ring2))));
-  // the equalizer sets the gain in the gateway, so the feedforward section leaves it alone
-  if (LANES == GW_LANES) apb.write(REG_CARRIER_CTRL, 32'h2000_0001);
   program_carrier();
   apb.write(REG_CTRL, CTRL_COMMIT);
   wait_commit();

@@ -45,6 +45,7 @@ localparam int COMMIT_IN_FLIGHT_BIT = 3;
 // that frame's first instant
 localparam int CTL_MIN_LEAD = LANES == GW_LANES ? 504 : 126;
 localparam int CTL_SWITCH_OFFSET = 0;
+localparam int EQ_DD_SHIFT_MIN = 5;
 
 localparam int IRQ_TIMING_LOCK = 0;
 localparam int IRQ_FRAME_LOCK = 2;
@@ -318,6 +319,7 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_corner": ctl_test_corner();
     "ctrl_commit": ctl_test_commit();
     "ctrl_dropout": ctl_test_dropout();
+    "ctrl_r1_sweep": ctl_test_r1_sweep();
     "ctrl_stall": ctl_test_stall();
     "ctrl_capture": ctl_test_capture();
     "ctrl_irq": ctl_test_irq();

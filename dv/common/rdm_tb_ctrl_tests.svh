@@ -108,7 +108,8 @@ task automatic ctl_defaults();
   ctl_delay = 40.0;
   ctl_measure = 1'b0;
   ctl_soft_on = LANES == TM_LANES;
-  if (test_name inside {"ctrl_dropout", "ctrl_irq", "ctrl_irq_rare", "ctrl_random", "ctrl_reset"})
+  if (test_name inside {"ctrl_dropout", "ctrl_irq", "ctrl_irq_rare", "ctrl_random", "ctrl_reset",
+                        "ctrl_r1_sweep"})
     ctl_dropout_limit = 1000;
   void'($value$plusargs("dropout_limit=%d", ctl_dropout_limit));
   if ($test$plusargs("no_probes")) probes_on = 1'b0;
@@ -335,6 +336,30 @@ task automatic ctl_r1();
     fail("R1: a frame around the dropout is spliced, damaged or partial");
   if (rdm_dpi_sb_get("aborted") + longint'(drop_after - drop_before) > 1)
     fail("R1: more than frame F was cut");
+endtask
+
+// R1 once for every DD step of the documented range, each with the equalizer in DD when the
+// input stops, and with the output buffer model on, so the zero beats of frame F are checked
+task automatic ctl_test_r1_sweep();
+  int first, last;
+  logic [31:0] state;
+  first = EQ_DD_SHIFT_MIN;
+  last = 15;
+  void'($value$plusargs("dd_first=%d", first));
+  void'($value$plusargs("dd_last=%d", last));
+  ctl_start(LANES == TM_LANES ? 600.0e6 : 2400.0e6, 0, esn0_db, ctl_bnt);
+  ctl_frames(4, 20000.0);
+  for (int d = first; d <= last; d++) begin
+    bit ok;
+    apb.write(REG_EQ_CTRL, {eq_ctrl[31:16], 4'(d), eq_ctrl[11:0]});
+    ctl_commit_wait(8 * ctl_frame_clocks + 5000, ok);
+    if (!ok) fail($sformatf("dd_shift %0d: commit not done", d));
+    ctl_frames(3, 20000.0);
+    apb.read(REG_EQ_STATE, state);
+    $display("R1 with dd_shift %0d, EQ_STATE 0x%08h", d, state);
+    if (LANES == GW_LANES && !state[0]) fail($sformatf("dd_shift %0d: equalizer not in DD", d));
+    ctl_r1();
+  end
 endtask
 
 // the soft stream's ready is forced between edges, so that no flop and no assertion sees it
@@ -955,6 +980,82 @@ task automatic ctl_commit_step(real h_new, int lead, string what, output bit in_
   ctl_h_old = h_new;
 endtask
 
+// A step commit in lock, a fade over the next unique word that takes frame lock away
+// before the commit's target, then a second step commit out of lock. The step of the
+// first commit must never come back at its old target.
+task automatic ctl_commit_lost();
+  logic [33:0] step;
+  logic [31:0] lock, status;
+  longint target, limit, switch_rise, lock_fall;
+  real h, h_first, h_second, t;
+  bit ok;
+  ctl_start(LANES == TM_LANES ? 600.0e6 : 2400.0e6, 0, esn0_db, ctl_bnt);
+  apb.write(REG_SYNC_CTRL, 32'h1);
+  ctl_commit_now();
+  ctl_frames(4, 20000.0);
+  h = ctl_sps / 2.0;
+  h_first = h + 2.0 ** -13;
+  h_second = h;
+  step = ctl_step_value(2.0 * h_first);
+  apb.write(REG_ICTL_STEP_LO, step[31:0]);
+  apb.write(REG_ICTL_STEP_HI, {30'h0, step[33:32]});
+
+  // the fade starts 8 symbols before the next frame at the converter
+  t = ctl_frame_sample(real'(rdm_dpi_samples()), 0);
+  while (real'(rdm_dpi_samples()) < t - 8.0 * ctl_sps_in) @(posedge clk);
+  rdm_dpi_fade(0.0);
+
+  // the request comes 24 symbols before that frame at the controller, inside the lead, so
+  // the target is the frame start after it
+  target = ctl_frame_starts[$];
+  while (target <= ctl_ontime) target += rdm_dpi_frame_length();
+  while (ctl_ontime < target - 24) @(posedge clk);
+  apb.write(REG_CTRL, CTRL_COMMIT);
+  switch_rise = -1;
+  lock_fall = -1;
+  limit = 3 * ctl_frame_clocks;
+  while (lock_fall < 0 && limit > 0) begin
+    @(posedge clk);
+    limit--;
+    if (switch_rise < 0 && u_dut.u_top.u_ictl.i_switch) switch_rise = cycle;
+    if ((limit % 8) == 0) begin
+      apb.read(REG_LOCK, lock);
+      if (!lock[1]) lock_fall = cycle;
+    end
+  end
+  $display("lost: switch requested at cycle %0d, frame lock lost by cycle %0d, target symbol %0d",
+           switch_rise, lock_fall, target + rdm_dpi_frame_length());
+  if (lock_fall < 0) fail("lost: frame lock stayed through the fade");
+  if (switch_rise < 0) fail("lost: the commit never requested its switch before the lock loss");
+
+  // second commit, out of lock, while the fade still holds the synchronizer in search
+  step = ctl_step_value(2.0 * h_second);
+  apb.write(REG_ICTL_STEP_LO, step[31:0]);
+  apb.write(REG_ICTL_STEP_HI, {30'h0, step[33:32]});
+  ctl_commit_wait(4000, ok);
+  if (!ok) fail("lost: the commit after the lock loss did not complete");
+  apb.read(REG_LOCK, lock);
+  if (lock[1]) fail("lost: frame lock came back before the second commit");
+  ctl_h_old = h_second;
+  ctl_h_new = h_first;
+  ctl_switch_seen = 1'b0;
+  ctl_switch_flicker = 0;
+  ctl_switch_armed = 1'b1;
+  rdm_dpi_fade(1.0);
+
+  // well past the old target, then frames after the relock
+  repeat (3 * ctl_frame_clocks) @(posedge clk);
+  ctl_switch_armed = 1'b0;
+  if (ctl_switch_seen)
+    fail($sformatf("lost: the step of the first commit came back after instant %0d",
+                   ctl_switch_at));
+  ctl_frames(3, 20000.0);
+  rdm_dpi_sb_restart();
+  ctl_frames(4, 0.0);
+  check_clean("after the lock loss and the second commit", 3);
+  ctl_h_old = h_second;
+endtask
+
 // rate changes committed in lock, with and without a change of decimation
 task automatic ctl_test_commit();
   real h;
@@ -1002,6 +1103,8 @@ task automatic ctl_test_commit();
       end
       ctl_frames(3, 0.0);
       check_clean("rate commits in lock", 10);
+    end else if (cases[c] == "lost") begin
+      ctl_commit_lost();
     end else begin
       // 600 Mbaud in the gateway, 150 Mbaud in the telemetry build, decimation one step up and back
       real baud;

@@ -388,6 +388,10 @@ package rdm_tb_pkg;
     int open_left;
     int open_rows;
     int open_records;
+    int open_counts[$];
+    int open_beat;
+    bit open_layout_ok;
+    int pad_counts[$];
     int dropout_count;
     longint admitted;
     longint dropped;
@@ -409,6 +413,29 @@ package rdm_tb_pkg;
       frames_aborted = 0;
       open = 1'b0;
       dropout_count = 0;
+      pad_counts.delete();
+    endfunction
+
+    // symbol count of every beat of a frame in full: each data segment between pilot blocks
+    // starts at the lane of the frame's first data symbol
+    function void layout_counts(rdm_pkg::frame_layout_t layout);
+      int data_left;
+      open_counts.delete();
+      data_left = int'(layout.data_len);
+      while (data_left > 0) begin
+        int left, lane;
+        left = (layout.segment == 0 || int'(layout.segment) > data_left) ? data_left
+            : int'(layout.segment);
+        data_left -= left;
+        lane = int'(layout.lane);
+        while (left > 0) begin
+          int c;
+          c = 8 - lane < left ? 8 - lane : left;
+          open_counts.push_back(c);
+          left -= c;
+          lane = 0;
+        end
+      end
     endfunction
 
     function void store(record_t b);
@@ -425,8 +452,11 @@ package rdm_tb_pkg;
       used -= open_rows - (open_records + 1) / 2;
     endfunction
 
+    // each zero beat has the count of its place in the frame's layout
     function void pad();
       record_t b;
+      for (int k = 0; k < open_left; k++)
+        pad_counts.push_back(open_beat + k < open_counts.size() ? open_counts[open_beat+k] : 8);
       b.data = '0;
       b.user = {1'b1, 4'd8};
       b.last = 1'b1;
@@ -452,7 +482,11 @@ package rdm_tb_pkg;
       b = queue[0];
       last_of_record = b.pad <= 1;
       checked++;
-      check.compare(data === b.data && user === (last_of_record ? b.user : 5'd8)
+      if (b.pad > 0) begin
+        b.user = {last_of_record, 4'(pad_counts.size() > 0 ? pad_counts[0] : 0)};
+        if (pad_counts.size() > 0) void'(pad_counts.pop_front());
+      end
+      check.compare(data === b.data && user === b.user
                     && last === (last_of_record ? b.last : 1'b0), $sformatf(
                     "cycle %0d port beat user %h last %b data %h, model user %h last %b data %h",
                     cycle, user, last, data[63:0], b.user, b.last, b.data[63:0]));
@@ -468,7 +502,8 @@ package rdm_tb_pkg;
 
     // input side of one clock, with the dropout state of the clock
     function void input_clock(bit valid, logic [255:0] data, rdm_pkg::beat_info_t info,
-                              bit dropout_start, bit dropout_active);
+                              rdm_pkg::frame_layout_t layout, bit dropout_start,
+                              bit dropout_active);
       if (dropout_start) dropout_count = 0;
       if (valid) begin
         record_t b;
@@ -487,6 +522,9 @@ package rdm_tb_pkg;
             open_left = info.beats == 0 ? 1 : int'(info.beats);
             open_rows = need;
             open_records = 0;
+            layout_counts(layout);
+            open_beat = 0;
+            open_layout_ok = 1'b1;
             admitted++;
           end else begin
             dropped++;
@@ -497,9 +535,18 @@ package rdm_tb_pkg;
             pad();
           end else begin
             open_left--;
+            if (open_beat >= open_counts.size() || int'(info.count) != open_counts[open_beat])
+              open_layout_ok = 1'b0;
+            open_beat++;
             if (!info.last && open_left == 0) b.user[4] = 1'b1;
             if (open_left == 0) b.last = 1'b1;
             store(b);
+            // a whole frame checks the layout that cut frames are completed with
+            if (b.last && !b.user[4])
+              check.compare(open_layout_ok && open_beat == open_counts.size(), $sformatf(
+                            "frame %0d: %0d beats against a layout of %0d, counts %s", open_id,
+                            open_beat, open_counts.size(),
+                            open_layout_ok ? "as laid out" : "off the layout"));
             if (b.last) close();
           end
         end

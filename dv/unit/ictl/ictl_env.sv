@@ -126,6 +126,9 @@ module ictl_env
   int n_dropout;
   int n_switch_last;
   int n_switch_lane;
+  int n_withdrawn;
+  int n_replaced;
+  longint withdraw_edge;
   longint max_abs_w;
 
   // directed switch bookkeeping
@@ -179,8 +182,16 @@ module ictl_env
     exp_clamp = 0;
     exp_count = 0;
 
+    // a fall of the request or a dropout drops a switch not yet applied
+    if (sw_state != 0 && (!h_switch[slot(e-1)] || h_drop[slot(e-1)])) begin
+      sw_state = 0;
+      withdraw_edge = e;
+      n_withdrawn++;
+    end
+
     // switch request
-    if (sw_state == 0 && h_switch[slot(e-1)] && !h_switch[slot(e-2)]) begin
+    if (sw_state == 0 && h_switch[slot(e-1)] && !h_switch[slot(e-2)] && !h_drop[slot(e-1)]) begin
+      if (e - withdraw_edge <= 3) n_replaced++;
       sw_state  = 1;
       sw_edge   = e;
       sw_step   = h_switch_step[slot(e-1)];
@@ -350,6 +361,8 @@ module ictl_env
       "switch": begin
         corr_v = 0;
         v = 1'b0;
+        // each request stays up until its switch is applied
+        if (switch_req && switch_done) switch_req = 1'b0;
         if (directed_wait > 0) begin
           directed_wait--;
         end else begin
@@ -370,7 +383,6 @@ module ictl_env
               directed_phase = 2;
             end
             2: begin
-              switch_req = 1'b0;
               v = 1'b1;
               if (LANES == 16) expect_count_next = 11;
               directed_wait  = 6;
@@ -384,7 +396,6 @@ module ictl_env
               directed_phase = 4;
             end
             4: begin
-              switch_req = 1'b0;
               v = 1'b1;
               directed_wait = 6;
               directed_phase = 5;
@@ -392,8 +403,7 @@ module ictl_env
             default: begin
               v = (next_rand() % 4) != 0;
               corr_v = rand_range(-ONE / 64, ONE / 64);
-              if (switch_req && switch_done) switch_req = 1'b0;
-              else if (!switch_req && sw_state == 0 && (next_rand() % 50) == 0) begin
+              if (!switch_req && sw_state == 0 && (next_rand() % 50) == 0) begin
                 switch_req = 1'b1;
                 switch_step = STEP_W'(rand_range(STEP_LO, STEP_HI));
                 switch_strobe = 32'(placed + rand_range(0, 3 * LANES));
@@ -413,11 +423,34 @@ module ictl_env
           drop_left = int'(rand_range(1, 30));
           v = 1'b0;
         end
-        if (switch_req && switch_done) switch_req = 1'b0;
+        // the sequencer lowers the request on a dropout
+        if (drop_left > 0 || (switch_req && switch_done)) switch_req = 1'b0;
         else if (!switch_req && sw_state == 0 && (next_rand() % 150) == 0) begin
           switch_req = 1'b1;
           switch_step = STEP_W'(rand_range(STEP_LO, STEP_HI));
           switch_strobe = 32'(placed + rand_range(0, 4 * LANES));
+        end
+      end
+      "withdraw": begin
+        // switches dropped before their instant by a fall of the request or by a
+        // dropout, often followed by a new request one clock later
+        v = (next_rand() % 10) < 8;
+        corr_v = rand_range(-ONE / 64, ONE / 64);
+        if (drop_left > 0) begin
+          v = 1'b0;
+          drop_left--;
+        end else if ((next_rand() % 400) == 0) begin
+          drop_left = int'(rand_range(1, 20));
+          v = 1'b0;
+        end
+        if (switch_req && switch_done) begin
+          switch_req = 1'b0;
+        end else if (switch_req && (next_rand() % 8) == 0) begin
+          switch_req = 1'b0;
+        end else if (!switch_req && (next_rand() % 3) == 0) begin
+          switch_req = 1'b1;
+          switch_step = STEP_W'(rand_range(STEP_LO, STEP_HI));
+          switch_strobe = 32'(placed + rand_range(LANES, 6 * LANES));
         end
       end
       "switch_edges": begin
@@ -500,6 +533,7 @@ module ictl_env
       active = 0;
       sw_state = 0;
       sw_edge = -100;
+      withdraw_edge = -100;
       apply_edge = -100;
       sw_step = 0;
       wsum_model = 0;
@@ -568,6 +602,11 @@ module ictl_env
         fail("switch edge cases not reached");
       if (mode == "dropout" && (n_dropout < 10 || n_switch_done == 0))
         fail("dropout run missed dropouts or switches");
+      $display("ictl L=%0d switches withdrawn %0d, replaced at once %0d", LANES, n_withdrawn,
+               n_replaced);
+      if (mode == "withdraw" && (n_withdrawn < 20 || n_replaced < 5 || n_switch_done < 20
+                                 || n_dropout < 5))
+        fail("withdraw run missed withdrawals, replacements, switches or dropouts");
     end else begin
       // vector 0 holds no instants, so the strobes cover vectors 1 to vecs - 1
       vecs = vectors_in - 2;

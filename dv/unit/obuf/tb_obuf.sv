@@ -35,6 +35,8 @@ module tb_obuf;
   logic                     in_valid;
   logic       [TDATA_W-1:0] in_data;
   beat_info_t               in_info;
+  frame_layout_t            in_layout;
+  int                       frame_counts[$];
   dropout_t                 dropout;
 
   // two instances, one per payload width
@@ -60,6 +62,7 @@ module tb_obuf;
         .i_valid (in_valid),
         .i_data  (in_data[WIDTHS[d]-1:0]),
         .i_info  (in_info),
+        .i_layout(in_layout),
         .o_tvalid(tvalid[d]),
         .i_tready(tready[d]),
         .o_tdata (tdata[d]),
@@ -124,9 +127,42 @@ module tb_obuf;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
+  // a layout of exactly the given number of beats, with pilots where one fits
+  task automatic pick_layout(int beats);
+    int fits[$];
+    frame_layout_t layout;
+    layout.lane = 3'(pick(0, 7));
+    layout.segment = ($urandom % 2) ? SEGMENT_W'(32 * pick(1, 32)) : '0;
+    for (int n = 1; n <= 2048; n++) begin
+      int blocks;
+      int words;
+      blocks = layout.segment == 0 ? 0 : (n - 1) / int'(layout.segment);
+      words = (int'(layout.lane) + n + 32 * blocks - 1) / 8 + 1;
+      words -= (layout.lane == 0 ? 4 : 3) * blocks;
+      if (words == beats) fits.push_back(n);
+      if (words > beats) break;
+    end
+    if (fits.size() == 0) begin
+      int lo;
+      int hi;
+      layout.segment = '0;
+      if (beats == 257 && layout.lane == 0) layout.lane = 3'(pick(1, 7));
+      lo = 8 * (beats - 1) - int'(layout.lane) + 1;
+      hi = 8 * beats - int'(layout.lane);
+      if (lo < 1) lo = 1;
+      if (hi > 2048) hi = 2048;
+      fits.push_back(pick(lo, hi));
+    end
+    layout.data_len = DATA_LEN_W'(fits[pick(0, fits.size() - 1)]);
+    layout_counts(layout, frame_counts);
+    if (frame_counts.size() != beats) $fatal(1, "no layout of %0d beats", beats);
+    in_layout = layout;
+  endtask
+
   task automatic next_frame();
     frame_id = (frame_id + 1) % (1 << FRAME_ID_W);
     beat_n   = pick(beats_min, beats_max);
+    pick_layout(beat_n);
     beat_k   = 0;
     cut_at   = -1;
     declared = beat_n;
@@ -196,7 +232,7 @@ module tb_obuf;
     in_info.first = (beat_k == 0);
     in_info.beats = (beat_k == 0) ? BEATS_W'(declared) : '0;
     in_info.last = (beat_k == beat_n - 1);
-    in_info.count = SYM_CNT_W'(pick(1, 8));
+    in_info.count = SYM_CNT_W'(frame_counts[beat_k]);
     in_info.frame_id = FRAME_ID_W'(frame_id);
     in_info.aborted = abort_rate > 0 && int'($urandom % 1000) < abort_rate;
     if (beat_k == early_at) begin
@@ -247,7 +283,7 @@ module tb_obuf;
       if (!rst_n) begin
         model[d].reset();
       end else begin
-        model[d].step(in_valid, in_data, in_info, dropout, tvalid[d] && tready[d], tdata[d],
+        model[d].step(in_valid, in_data, in_info, in_layout, dropout, tvalid[d] && tready[d], tdata[d],
                       tuser[d],
                       tlast[d], int'(stat[d].level), evt[d].frame_out, evt[d].frame_drop,
                       evt[d].frame_abort);

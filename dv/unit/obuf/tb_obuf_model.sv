@@ -11,6 +11,29 @@ package tb_obuf_model_pkg;
     logic                 leaves_row;
   } exp_beat_t;
 
+  // symbol count of every beat of a frame, from its first data lane, data length and pilot
+  // spacing: each segment between pilot blocks starts at the first lane
+  function automatic void layout_counts(frame_layout_t layout, ref int counts[$]);
+    int data_left;
+    counts.delete();
+    data_left = int'(layout.data_len);
+    while (data_left > 0) begin
+      int left;
+      int lane;
+      left = (layout.segment == 0 || int'(layout.segment) > data_left) ? data_left
+          : int'(layout.segment);
+      data_left -= left;
+      lane = int'(layout.lane);
+      while (left > 0) begin
+        int c;
+        c = (8 - lane < left) ? 8 - lane : left;
+        counts.push_back(c);
+        left -= c;
+        lane = 0;
+      end
+    end
+  endfunction
+
   // transaction model of the output buffer, written from its specification
   class obuf_model;
     string name;
@@ -24,6 +47,8 @@ package tb_obuf_model_pkg;
     bit half;
     int wait_count;
     exp_beat_t queue[$];
+    int open_counts[$];
+    int open_beat;
 
     int admitted;
     int dropped;
@@ -69,13 +94,15 @@ package tb_obuf_model_pkg;
       return data & m;
     endfunction
 
-    // zero beats for the beats a cut frame has left; the last closes the frame and its row
+    // zero beats for the beats a cut frame has left, each with the count of its place in the
+    // layout (8 past its end); the last closes the frame and its row
     function void push_pad(int beats);
       exp_beat_t e;
       frames_padded++;
       for (int k = 0; k < beats; k++) begin
         e.data = '0;
-        e.count = SYM_CNT_W'(WORD_SYMS);
+        e.count = open_beat + k < open_counts.size() ? SYM_CNT_W'(open_counts[open_beat+k])
+            : SYM_CNT_W'(WORD_SYMS);
         e.last = k == beats - 1;
         e.aborted = k == beats - 1;
         e.leaves_row = k == beats - 1;
@@ -97,7 +124,7 @@ package tb_obuf_model_pkg;
 
     // one clock: the inputs and the output handshake sampled before the edge
     function void step(bit in_valid, logic [TDATA_W-1:0] in_data, beat_info_t info,
-                       dropout_t dropout, bit handshake, logic [TDATA_W-1:0] tdata,
+                       frame_layout_t layout, dropout_t dropout, bit handshake, logic [TDATA_W-1:0] tdata,
                        logic [TUSER_W-1:0] tuser, bit tlast, int level, bit evt_out,
                        bit evt_drop, bit evt_abort);
       int need;
@@ -149,6 +176,8 @@ package tb_obuf_model_pkg;
           beats_left = declared;
           rows_left = need;
           half = 0;
+          layout_counts(layout, open_counts);
+          open_beat = 0;
         end else begin
           dropped++;
           drop_pulse = 1;
@@ -166,6 +195,7 @@ package tb_obuf_model_pkg;
         if (cut) begin
           push_pad(left_now);
         end else begin
+          open_beat++;
           e.data = mask(in_data);
           e.count = info.count;
           e.last = ends;

@@ -94,9 +94,9 @@ static const reg_entry_t regs[] = {
     CFG(FRAME_LEN, KIND_CONFIG, FM(FRAME_LEN, UW_LEN) | FM(FRAME_LEN, DATA_LEN)),
     CFG(FRAME_MODE, KIND_CONFIG,
         FM(FRAME_MODE, MODULATION) | FM(FRAME_MODE, PILOT_EN) | FM(FRAME_MODE, PILOT_CODE)),
-    CFG(CARRIER_CTRL, KIND_CONFIG,
-        FM(CARRIER_CTRL, FF_ENABLE) | FM(CARRIER_CTRL, AMP_ENABLE) |
-            FM(CARRIER_CTRL, AMP_TARGET)),
+    {"CARRIER_CTRL", RDM_CARRIER_CTRL_OFFSET, RDM_ACCESS_RW, RDM_CARRIER_CTRL_RESET_TELEMETRY,
+     FM(CARRIER_CTRL, FF_ENABLE) | FM(CARRIER_CTRL, AMP_ENABLE) | FM(CARRIER_CTRL, AMP_TARGET),
+     KIND_CONFIG},
     CFG(DEMAP_CTRL, KIND_CONFIG,
         FM(DEMAP_CTRL, MER_WIN) | FM(DEMAP_CTRL, NVAR_OVERRIDE) | FM(DEMAP_CTRL, NVAR)),
     CFG(DEMAP_RING, KIND_CONFIG, FM(DEMAP_RING, RING1) | FM(DEMAP_RING, RING2)),
@@ -255,6 +255,9 @@ int rdm_reg_writable(int i) { return (int)regs[i].writable; }
 int rdm_reg_reset(int i, int gateway) {
   if (strcmp(regs[i].name, "BUILD") == 0) {
     return (int)(gateway ? RDM_BUILD_RESET_GATEWAY : RDM_BUILD_RESET_TELEMETRY);
+  }
+  if (strcmp(regs[i].name, "CARRIER_CTRL") == 0) {
+    return (int)(gateway ? RDM_CARRIER_CTRL_RESET_GATEWAY : RDM_CARRIER_CTRL_RESET_TELEMETRY);
   }
   return (int)regs[i].reset;
 }

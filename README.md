@@ -286,14 +286,10 @@ Weaknesses found by tests or by reading:
 - The output buffer is proved only at 4 rows and bounded depths (16, 14 and 22
   clocks); the level rule with pad records and a commit placed in lock are not
   proved.
-- If frame lock is lost while `rdm_ictl` still holds a pending rate switch and a
-  new commit follows before the target, the controller later switches to the
-  old step. Dropping a pending switch when the active step changes would fix it;
-  not done.
 - The feedforward slip check's restart after two slips in a row has no test.
-- In the gateway the feedforward amplitude normalization (`CARRIER_CTRL`
-  amp_enable, on at reset) costs the equalizer several dB under a two-path echo;
-  the gateway tests clear it, and the equalizer chapter says software must.
+- With pilot spacing 32 and the first data symbol off lane 0, a frame of 2,048
+  data symbols has 320 beats, not the 257 on which the output buffer chapter
+  bases its 256-beat stall budget. That case has no stall test.
 - EQ_CTRL `dd_shift` 7 or 8 gives bit errors around the last dropout of the R1
   case in automatic mode; the reset value 9 avoids it. Cause not found.
 - The detector sums the errors of a vector and the loop gains are scaled by the
@@ -301,8 +297,6 @@ Weaknesses found by tests or by reading:
   reciprocal table; `doc/units/ted.rst` gives the figures of both forms.
 - At a 0.05 roll-off the chain's noiseless MER (40.4 to 41.0 dB) is below the
   45 dB fixed-point budget, though above the 38 dB target. Not analysed.
-- The output buffer gives the zero beats of a cut frame a symbol count of 8,
-  so a cut frame can carry up to 7 zero symbols beyond its real end.
 - The FLL with the unique word alone (headers not decoded) cannot reach its
   tracking stage at pilot spacing 1,024 at 6 dB; the estimate is too noisy.
 - The mutant draw classifies lines by pattern, so control and data shares are not
