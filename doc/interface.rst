@@ -539,6 +539,7 @@ offset  register             bits     field               reset
 0x0268  ``TED_COMP``         31:16    ``comp_sd``         0
 0x026C  ``TED_CTRL``         0        ``hold``            0
 0x026C  ``TED_CTRL``         1        ``clear``           0
+0x026C  ``TED_CTRL``         2        ``average``         0
 0x026C  ``TED_CTRL``         7:4      ``lock_win``        10
 0x0270  ``TED_LOCK``         15:0     ``lock_on``         0x3000
 0x0270  ``TED_LOCK``         31:16    ``lock_off``        0x2000
@@ -552,8 +553,9 @@ Matched filter
 
 All RW, ``mfilt_cfg_t``. ``MFILT_COEF_k`` at 0x0300 + 4k, k = 0 to 24, holds
 ``coef[k]`` in bits 15:0, where ``coef[24]`` is the centre tap. Every coefficient
-resets to zero, so software must load a root-raised-cosine set before it releases
-``agc_freeze`` of the matched filter.
+resets to zero, so the filter outputs zero until software loads a
+root-raised-cosine set. The in-band gain holds through that time, because its
+loop takes a zero output as a fade.
 
 ======  ====================  =======  ==================  ============
 offset  register              bits     field               reset

@@ -330,6 +330,10 @@ module rdm_front
 
   // wideband agc
   logic agc_sat;
+  // the in-band loop reports the fade that holds the timing loop, so this one stays inside
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic agc_fade;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rdm_front_agc #(
       .LANES(LANES)
@@ -344,6 +348,7 @@ module rdm_front
       .i_valid   (valid_6_r),
       .i_vec     (out_6_r),
       .o_gain    (agc_gain),
+      .o_fade    (agc_fade),
       .o_sat     (agc_sat)
   );
 

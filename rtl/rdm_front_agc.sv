@@ -13,6 +13,7 @@ module rdm_front_agc
     input  logic              i_valid,
     input  cplx_t [LANES-1:0] i_vec,
     output logic  [EST_W-1:0] o_gain,
+    output logic              o_fade,
     output logic              o_sat
 );
 
@@ -22,6 +23,8 @@ module rdm_front_agc
   localparam int POWER_W = SQ_W + LOG_LANES + 1;
   localparam int TARGET_SHIFT = 7 + LOG_LANES;
   localparam int ERR_W = POWER_W + 1;
+  localparam int FADE_SHIFT = 8;
+  localparam int FADE_W = ERR_W + FADE_SHIFT;
   localparam int ACC_W = 32;
   localparam logic [ACC_W-1:0] ACC_RESET = {4'b0001, (ACC_W - 4)'(0)};
 
@@ -64,11 +67,22 @@ module rdm_front_agc
   logic signed [ERR_W-1:0] error_r;
   logic                    error_valid_r;
   logic signed [ERR_W-1:0] target_power;
+  logic                    fade_r;
 
   assign target_power = $signed(ERR_W'({i_target, TARGET_SHIFT'(0)}));
 
   always_ff @(posedge i_clk) begin
     error_r <= target_power - ERR_W'(power);
+  end
+
+  // A vector 24 dB below the target is a fade, beyond the gain range at unity. The gain holds
+  // through it, because winding up would bring the signal back that much too hot.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fade_r <= 1'b0;
+    end else if (power_valid) begin
+      fade_r <= (FADE_W'(power) <<< FADE_SHIFT) < FADE_W'(target_power);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -95,7 +109,7 @@ module rdm_front_agc
     sat_nxt = 1'b0;
     if (i_override) begin
       acc_nxt = {i_load, (ACC_W - EST_W)'(0)};
-    end else if (!i_freeze && error_valid_r) begin
+    end else if (!i_freeze && error_valid_r && !fade_r) begin
       if (sum[ACC_W+1]) begin
         acc_nxt = '0;
         sat_nxt = 1'b1;
@@ -119,6 +133,7 @@ module rdm_front_agc
   end
 
   assign o_gain = acc_r[ACC_W-1-:EST_W];
+  assign o_fade = fade_r;
   assign o_sat  = sat_r;
 
 `ifndef SYNTHESIS

@@ -13,6 +13,7 @@ module rdm_mfilt
     output cplx_t       [ LANES-1:0] o_vec,
     output logic        [FREQ_W-1:0] o_freq,
     output mfilt_stat_t              o_stat,
+    output logic                     o_fade,
     output mfilt_evt_t               o_evt
 );
 
@@ -205,6 +206,7 @@ module rdm_mfilt
       .i_valid   (valid_r[STAGES-1]),
       .i_vec     (out_10_r),
       .o_gain    (gain),
+      .o_fade    (o_fade),
       .o_sat     (loop_sat)
   );
 

@@ -217,6 +217,7 @@ package rdm_pkg;
     logic [15:0] comp_sd;
     logic        hold;
     logic        clear;
+    logic        average;
     logic [3:0]  lock_win;
     logic [15:0] lock_on;
     logic [15:0] lock_off;

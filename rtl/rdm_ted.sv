@@ -28,6 +28,10 @@ module rdm_ted
   localparam int GSUM_W = PROD_W + 3;
   localparam int ESUM_W = GSUM_W + 2;
   localparam int AVG_SHIFT = 10;
+  localparam int RECIP_FRAC = 12;
+  localparam int RECIP_W = RECIP_FRAC + 1;
+  localparam int SCALED_W = ESUM_W + RECIP_W;
+  localparam int ERR_SHIFT = AVG_SHIFT + RECIP_FRAC;
   localparam int ERR_W = ESUM_W - AVG_SHIFT;
   localparam int SMOOTH = 32 / LANES;
   localparam int SMOOTH_SHIFT = $clog2(SMOOTH);
@@ -53,6 +57,22 @@ module rdm_ted
   localparam logic [COUNT_W-1:0] COUNT_TWO = 2;
 
   localparam logic signed [ERR_W-1:0] ERR_MAX = ERR_W'(SYMS) <<< (2 * SYM_W - AVG_SHIFT);
+  localparam logic signed [SCALED_W-1:0] ERR_ROUND = SCALED_W'(1) <<< (ERR_SHIFT - 1);
+  localparam logic [RECIP_W-1:0] RECIP_ONE = RECIP_W'(1) <<< RECIP_FRAC;
+
+  // round(2^12 / n), so the average of n errors is their sum times recip(n) / 2^12
+  function automatic logic [RECIP_W-1:0] recip(input logic [NUM_W-1:0] count);
+    case (int'(count))
+      2: return RECIP_W'(2048);
+      3: return RECIP_W'(1365);
+      4: return RECIP_W'(1024);
+      5: return RECIP_W'(819);
+      6: return RECIP_W'(683);
+      7: return RECIP_W'(585);
+      8: return RECIP_W'(512);
+      default: return RECIP_ONE;
+    endcase
+  endfunction
   localparam logic signed [WIDE_W-1:0] ACC_MAX = (WIDE_W'(1) <<< (ACC_W - 1)) - 1;
   localparam logic signed [WIDE_W-1:0] ACC_MIN = -(WIDE_W'(1) <<< (ACC_W - 1));
   localparam logic signed [CSUM_W-1:0] CORR_MAX = (CSUM_W'(1) <<< (CORR_W - 1)) - 1;
@@ -214,10 +234,11 @@ module rdm_ted
     end
   end
 
-  // stage 4: vector sum
+  // stage 4: vector sum and the scale of its average
   logic valid4_r;
   logic signed [ESUM_W-1:0] esum;
   logic signed [ESUM_W-1:0] esum4_r;
+  logic [RECIP_W-1:0] scale4_r;
 
   always_comb begin
     esum = '0;
@@ -233,18 +254,20 @@ module rdm_ted
   end
 
   always_ff @(posedge i_clk) begin
-    esum4_r <= esum;
+    esum4_r  <= esum;
+    scale4_r <= i_cfg.average ? recip(num3_r) : RECIP_ONE;
   end
 
   // stage 5: rounded vector error
-  // the errors are summed, not averaged, so that every symbol carries the same weight whatever
-  // the number of symbols in its vector; a per-vector average folds the detector's self-noise
-  // at the period of the count pattern down into the loop band
+  // The sum form scales by exactly one, so both forms share this product. The product and the
+  // moving-sum add below make the longest stage of the unit.
   logic valid5_r;
   logic signed [ERR_W-1:0] err5_r;
   logic signed [ERR_W-1:0] esum_rounded;
+  logic signed [SCALED_W-1:0] esum_scaled;
 
-  assign esum_rounded = ERR_W'((esum4_r + (ESUM_W'(1) <<< (AVG_SHIFT - 1))) >>> AVG_SHIFT);
+  assign esum_scaled  = SCALED_W'(esum4_r) * $signed({1'b0, scale4_r}) + ERR_ROUND;
+  assign esum_rounded = ERR_W'(esum_scaled >>> ERR_SHIFT);
 
   // proportional moving sum over 32 samples
   // With few symbols per vector c jumps with the detector self-noise, and an instant on a lane
@@ -641,6 +664,11 @@ module rdm_ted
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (SYMS <= 8)
+    else $fatal(1, "rdm_ted reciprocal table covers up to eight symbols per vector");
+  end
+
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> i_count <= COUNT_W'(unsigned'(LANES)));

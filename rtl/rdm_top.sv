@@ -240,6 +240,7 @@ module rdm_top
   logic               mfilt_valid;
   cplx_t [ LANES-1:0] mfilt_vec;
   logic  [FREQ_W-1:0] mfilt_freq;
+  logic               mfilt_fade;
 
   rdm_mfilt #(
       .LANES(LANES)
@@ -254,6 +255,7 @@ module rdm_top
       .o_vec  (mfilt_vec),
       .o_freq (mfilt_freq),
       .o_stat (mfilt_stat),
+      .o_fade (mfilt_fade),
       .o_evt  (mfilt_evt)
   );
 
@@ -270,6 +272,10 @@ module rdm_top
   logic                                        commit_switch;
   logic        [             31:0]             commit_switch_strobe;
   logic                                        commit_ted_hold;
+  logic                                        ted_hold;
+
+  // no integration on a faded input
+  assign ted_hold = commit_ted_hold || mfilt_fade;
 
   rdm_ictl #(
       .LANES(LANES)
@@ -326,7 +332,7 @@ module rdm_top
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_cfg    (ted_cfg),
-      .i_hold   (commit_ted_hold),
+      .i_hold   (ted_hold),
       .i_dropout(dropout),
       .i_valid  (interp_valid),
       .i_count  (interp_count),

@@ -98,6 +98,15 @@ c has zero mean for every constellation with that symmetry (QPSK, 8PSK,
 property. Its mean is zero only at particular carrier phases, and elsewhere it
 drives p away from zero with no imbalance present.
 
+The AGC skips rule 3 for a vector whose output power is more than 24 dB below
+the target, that is when ``256 sum(y_i^2 + y_q^2) < L 2^7 T``, and holds
+instead. Such a vector is taken as a fade with valid high. Winding the gain up
+through a fade would bring the signal back too hot by the depth of the fade
+(3.9 times the gain after 3,000 silent clocks at the reset settings), and 24 dB
+is the whole gain range from unity, so a signal that the loop could bring to
+the target from unity gain is never held. The compare uses the same T as the
+statistic.
+
 The DC loop runs one accumulator per rail (``dc_re`` on u_i, ``dc_im`` on
 u_q) with shared controls. The IQ statistics are taken on v, and the AGC
 statistic on the 12-bit output y with T = ``agc_target``, which is read one

@@ -25,6 +25,7 @@ Port           Direction  Use
 ``o_vec``      out        L filtered samples
 ``o_freq``     out        ``i_freq`` of the same vector
 ``o_stat``     out        ``mfilt_stat_t``, the gain in use
+``o_fade``     out        the last output vector was a fade (level)
 ``o_evt``      out        ``mfilt_evt_t``
 =============  =========  =====================================================
 
@@ -85,6 +86,13 @@ output. Override and freeze act in the cycle in which they are seen. The
 accumulator resets to 2^28 (unity gain). The loop gains and the stability
 limit are those of the front end's AGC with the same delay.
 
+As in the front end, a vector with
+``256 sum(y_i^2 + y_q^2) < L 2^7 agc_target`` is a fade and leaves the
+accumulator unchanged. ``o_fade`` is 1 from cycle c_o + 3 + log2 L of such a
+vector until the decision on the next vector, and 0 after reset. It holds the
+timing loop's integrator (see the detector chapter), because a faded vector
+gives the detector nothing but noise to integrate.
+
 Timing
 ------
 
@@ -114,10 +122,9 @@ Field              Width   Meaning                                              
 ``agc_target``     16 u    wanted output power, units of 2^7 LSB^2                2,048
 =================  ======  =====================================================  ======
 
-With all coefficients zero after reset the filter outputs zero, and the gain
-loop then climbs toward its clamp until coefficients are written. Software
-should therefore write the coefficients before it releases ``agc_freeze`` or
-should set it until then.
+With all coefficients zero after reset the filter outputs zero. Every vector
+is then a fade, so the gain holds at unity and ``o_fade`` holds the timing
+loop until coefficients are written.
 
 Status and events
 -----------------

@@ -2,8 +2,8 @@ Timing detector and loop filter (rdm_ted)
 =========================================
 
 ``rdm_ted`` closes the timing loop. It forms the Gardner error of every symbol
-completed in a vector, sums the errors of the vector, and runs a PI loop
-filter whose proportional path is delay-compensated (a Smith predictor) with
+completed in a vector, sums the errors of the vector or averages them (the
+detector form), and runs a PI loop filter whose proportional path is delay-compensated (a Smith predictor) with
 the window sum W from ``rdm_ictl``. Its output ``o_corr`` is the loop
 correction c that the controller adds to the programmed step. A timing lock
 detector runs beside the loop.
@@ -16,7 +16,8 @@ Port               Direction  Use
 =================  =========  ==================================================
 ``i_cfg``          in         ``ted_cfg_t``, gains, compensator, hold, clear,
                               lock detector settings
-``i_hold``         in         integrator hold from ``rdm_commit`` (level)
+``i_hold``         in         integrator hold from ``rdm_commit`` or a fade
+                              from ``rdm_mfilt`` (level)
 ``i_dropout``      in         ``dropout_t`` from ``rdm_dropout``
 ``i_valid``        in         interpolants of one vector are on the inputs
 ``i_count``        in         number of interpolants, 0 to ``LANES``
@@ -66,22 +67,33 @@ Vector error
 With ``n`` the number of errors taken in the vector (0 to ``LANES`` / 2) and
 ``S`` their exact sum, the vector error is
 
-``e = floor((S + 2^9) / 2^10)``,
+``e = floor((S r + 2^21) / 2^22)``,
 
-which rounds half up, so it carries no rounding bias into the integrator.
+where ``r`` depends on the ``average`` bit, read in cycle t + 3 for a vector
+presented in cycle t:
+
+- sum form (``average`` = 0): ``r = 2^12``, so ``e = floor((S + 2^9) / 2^10)``,
+- per-clock average (``average`` = 1): ``r = floor(2^12 / n + 1/2)``, taken
+  from a table (4096, 2048, 1365, 1024, 819, 683, 585 and 512 for ``n`` = 1
+  to 8), so ``e`` is the mean of the vector's errors with a relative error
+  of at most 5e-4 in the reciprocal.
+
+Both round half up, so neither carries a rounding bias into the integrator.
 ``e`` is signed, with ``|e|`` at most ``(LANES / 2) * 2^22``, and never
 saturates. A vector with ``n`` = 0 produces no update, and the loop filter
 keeps its state.
 
-The errors are summed rather than averaged so that every symbol has the same
-weight. The number of symbols in a vector follows a pattern set by the step
-(1, 2, 2 at sps 2.4 in the telemetry build), and weighting each vector's
-average equally would modulate the detector output at the period of that
-pattern and fold the Gardner self-noise near that frequency into the loop
-band. The gain of ``e`` is therefore ``n K`` per vector, and ``v K`` on
-average, where ``v`` is the number of symbols per vector.
 The Gardner error falls as the instants move late, so with timing error
-``x`` in samples (positive late) the mean of ``e`` is ``-n K x`` near lock.
+``x`` in samples (positive late) the mean of ``e`` is ``-n K x`` near lock in
+the sum form and ``-K x`` in the average form. The sum form's gain is ``v K``
+on average, where ``v`` is the number of symbols per vector, so the two forms
+need gain registers that differ by the factor ``v`` (see Programming). The
+sum gives every symbol the same weight. The average is the reference's
+per-clock detector output, and it weights the symbols of a vector with few
+of them more heavily. The number of symbols in a vector follows a pattern
+set by the step (1, 2, 2 at sps 2.4 in the telemetry build), so the average
+modulates the detector output at the period of that pattern and folds the
+Gardner self-noise near that frequency into the loop band.
 
 Loop filter
 -----------
@@ -167,8 +179,8 @@ Stage (edge after ``i_valid``)         Clock         Work
 operands, carried state                1             differences ``p - y``
 products                               2             two 16x17 multiplies each
 partial sums                           3             groups of four lanes
-vector sum and ``n``                   4             up to four partial sums
-vector error                           5             ``e``, rounded ``S``, ``E``
+vector sum and ``n``                   4             up to four partial sums, ``r``
+vector error                           5             ``e`` from ``S r``, ``E``
 gain mantissas                         6             ``e * kp_mant``, ``e * ki_mant``
 exponent shifts                        7             ``a``, ``b``
 integrator                             8             ``P``, ``I``
@@ -209,11 +221,15 @@ times T, 1e-4 to 1e-2), the step H, the lanes L and the detector gain K:
    ``g_p = 4 zeta theta / (1 + 2 zeta theta + theta^2)`` and
    ``g_i = 4 theta^2 / (1 + 2 zeta theta + theta^2)``. The factor
    ``1 + 5.5 BLT v`` corrects for the residual delay of the compensated loop.
-4. ``kp = g_p * 2^16 / (K n v)``. ``kp_exp`` is the least exponent >= 0 with
-   ``kp * 2^kp_exp >= 2^15`` and ``kp_mant = round(kp * 2^kp_exp)``, clipped to
-   65535. ``ki_mant`` and ``ki_exp`` follow from ``g_i`` the same way.
-5. ``G = kp_mant * 2^(-16 - kp_exp) * K * v`` and ``comp_sd`` holds the three
-   signed powers of two nearest to G, taken greedily from the remainder.
+4. ``kp = g_p * 2^16 / (K n v)`` in the sum form and
+   ``kp = g_p * 2^16 / (K n)`` in the average form. ``kp_exp`` is the least
+   exponent >= 0 with ``kp * 2^kp_exp >= 2^15`` and
+   ``kp_mant = round(kp * 2^kp_exp)``, clipped to 65535. ``ki_mant`` and
+   ``ki_exp`` follow from ``g_i`` the same way.
+5. ``G = kp_mant * 2^(-16 - kp_exp) * K * v`` in the sum form and
+   ``G = kp_mant * 2^(-16 - kp_exp) * K`` in the average form, the same
+   product in both, and ``comp_sd`` holds the three signed powers of two
+   nearest to G, taken greedily from the remainder.
 
 Loop analysis
 -------------

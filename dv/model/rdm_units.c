@@ -137,10 +137,12 @@ int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
   if (CF(F_AGC_OVERRIDE, 0)) {
     agc_next = CF(F_AGC_GAIN, 0) * 65536;
   } else if (!CF(F_AGC_FREEZE, 0) && t >= 9 + b && ra->valid) {
-    int64_t e = (int64_t)lanes * 128 * CF(F_AGC_TARGET, 0);
+    // a vector more than 24 dB below the target is a fade and leaves the gain alone
+    int64_t target = (int64_t)lanes * 128 * CF(F_AGC_TARGET, 0), power = 0;
     for (int l = 0; l < lanes; l++)
-      e -= (int64_t)ra->y[l][0] * ra->y[l][0] + (int64_t)ra->y[l][1] * ra->y[l][1];
-    agc_next = clamp64(fe.agc + floor_shift(e, (int)CF(F_AGC_SHIFT, 0)), 0, 0xFFFFFFFFll);
+      power += (int64_t)ra->y[l][0] * ra->y[l][0] + (int64_t)ra->y[l][1] * ra->y[l][1];
+    if (power * 256 >= target)
+      agc_next = clamp64(fe.agc + floor_shift(target - power, (int)CF(F_AGC_SHIFT, 0)), 0, 0xFFFFFFFFll);
   }
 #undef CF
   fe.dc[0] = dc_next[0];
@@ -325,11 +327,11 @@ int rdm_dpi_mfilt(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
   if (agc_override) {
     next = (int64_t)agc_gain * 65536;
   } else if (!agc_freeze && t >= 13 + b && ra->valid) {
-    // the target is read one cycle before the shift
-    int64_t e = (int64_t)lanes * 128 * mf.last_target;
+    // the target is read one cycle before the shift, and a fade leaves the gain alone
+    int64_t target = (int64_t)lanes * 128 * mf.last_target, power = 0;
     for (int l = 0; l < lanes; l++)
-      e -= (int64_t)ra->y[l][0] * ra->y[l][0] + (int64_t)ra->y[l][1] * ra->y[l][1];
-    next = clamp64(mf.acc + floor_shift(e, agc_shift), 0, 0xFFFFFFFFll);
+      power += (int64_t)ra->y[l][0] * ra->y[l][0] + (int64_t)ra->y[l][1] * ra->y[l][1];
+    if (power * 256 >= target) next = clamp64(mf.acc + floor_shift(target - power, agc_shift), 0, 0xFFFFFFFFll);
   }
   mf.acc = next;
   mf.last_target = agc_target;
@@ -627,10 +629,13 @@ int rdm_dpi_interp(int lanes, int rst_n, int valid, const svBitVecVal *vec, int 
   return out_valid;
 }
 
-// timing detector, the configuration in this layout whatever the package holds (the kdet
-// slot is unused)
+// timing detector, the configuration in this layout whatever the package holds (bit 0 of
+// the form slot selects the per-clock average, its other bits are unused)
 static const int ted_widths[11] = {16, 6, 16, 6, 16, 16, 1, 1, 4, 16, 16};
-enum { T_KP_MANT, T_KP_EXP, T_KI_MANT, T_KI_EXP, T_KDET, T_COMP_SD, T_HOLD, T_CLEAR, T_LOCK_WIN, T_LOCK_ON, T_LOCK_OFF };
+enum { T_KP_MANT, T_KP_EXP, T_KI_MANT, T_KI_EXP, T_FORM, T_COMP_SD, T_HOLD, T_CLEAR, T_LOCK_WIN, T_LOCK_ON, T_LOCK_OFF };
+
+// round(2^12 / n) for n = 1 to 8
+static const int64_t ted_recip[9] = {4096, 4096, 2048, 1365, 1024, 819, 683, 585, 512};
 
 static struct {
   int64_t cycle;
@@ -638,6 +643,8 @@ static struct {
   int mid[2];
   int have_on;
   int upd_valid[RING];
+  int64_t upd_s[RING];
+  int upd_n[RING];
   int64_t upd_e[RING];
   int64_t upd_sum[RING];
   int64_t hist[16];
@@ -668,6 +675,7 @@ int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int hold_in, i
 #define TC(i) field(cfg, ted_widths, 11, i, 0)
   // errors of the vector, summed, due at the integrator 8 clocks on
   td.upd_valid[t % RING] = 0;
+  td.upd_e[t % RING] = 0;
   if (valid && count > 0) {
     int y[MAX_LANES][2];
     get_pts(pts, count, y);
@@ -694,8 +702,17 @@ int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int hold_in, i
     }
     if (n > 0) {
       td.upd_valid[t % RING] = 1;
-      td.upd_e[t % RING] = (s + (1 << 9)) >> 10;
+      td.upd_s[t % RING] = s;
+      td.upd_n[t % RING] = n;
     }
+  }
+
+  // vector error, scaled by the form read three clocks after the vector
+  int64_t due_s = t - 3;
+  if (due_s >= 0 && td.upd_valid[due_s % RING]) {
+    int n = td.upd_n[due_s % RING];
+    int64_t r = (TC(T_FORM) & 1) && n <= 8 ? ted_recip[n] : 4096;
+    td.upd_e[due_s % RING] = (td.upd_s[due_s % RING] * r + ((int64_t)1 << 21)) >> 22;
   }
 
   // moving sum of the last M vector errors at stage 5, M = 32 / lanes

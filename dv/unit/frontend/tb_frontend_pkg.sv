@@ -47,6 +47,8 @@ package tb_frontend_pkg;
     bit     sat_now;
     longint power_at[longint];
     longint error_at[longint];
+    bit     fade_at[longint];
+    bit     fade;
 
     function new(int lanes);
       this.lanes = lanes;
@@ -57,8 +59,10 @@ package tb_frontend_pkg;
     function void reset();
       acc = 64'd1 << 28;
       sat_now = 1'b0;
+      fade = 1'b0;
       power_at.delete();
       error_at.delete();
+      fade_at.delete();
     endfunction
 
     function int gain();
@@ -79,12 +83,16 @@ package tb_frontend_pkg;
       sat_next = 1'b0;
       if (override_en) begin
         acc = longint'(load) << 16;
-      end else if (!freeze && error_at.exists(t)) begin
+      end else if (!freeze && error_at.exists(t) && !fade_at[t]) begin
         acc = clamp(acc + (error_at[t] >>> shift), 0, (64'd1 << 32) - 1, sat_next);
       end
       error_at.delete(t);
+      fade_at.delete(t);
+      // a vector 24 dB below the target holds the gain
       if (power_at.exists(t)) begin
         error_at[t+1] = (longint'(target) << (7 + log_lanes)) - power_at[t];
+        fade = (power_at[t] << 8) < (longint'(target) << (7 + log_lanes));
+        fade_at[t+1] = fade;
         power_at.delete(t);
       end
       sat_now = sat_next;

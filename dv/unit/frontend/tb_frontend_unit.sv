@@ -77,6 +77,7 @@ module tb_frontend_unit
   cplx_t       [ LANES-1:0] mfilt_out_vec;
   logic        [FREQ_W-1:0] mfilt_out_freq;
   mfilt_stat_t              mfilt_stat;
+  logic                     mfilt_fade;
   mfilt_evt_t               mfilt_evt;
 
   rdm_mfilt #(
@@ -92,6 +93,7 @@ module tb_frontend_unit
       .o_vec  (mfilt_out_vec),
       .o_freq (mfilt_out_freq),
       .o_stat (mfilt_stat),
+      .o_fade (mfilt_fade),
       .o_evt  (mfilt_evt)
   );
 
@@ -124,6 +126,7 @@ module tb_frontend_unit
   int         impulse_lane;
   int         impulse_value;
   int         mfilt_sent;
+  int         mfilt_fades;
 
   // observed results
   longint     front_sum_re;
@@ -411,6 +414,8 @@ module tb_frontend_unit
     mfilt_sat_seen[1] += int'(mfilt_evt.gain_sat);
     mfilt_sat_seen[2] += int'(mfilt_evt.loop_sat);
     if (int'(mfilt_stat.gain) != mm.agc.gain()) fail("mfilt gain status");
+    if (mfilt_fade !== mm.agc.fade) fail("mfilt fade");
+    if (mfilt_fade) mfilt_fades++;
   endtask
 
   // shared test tasks
@@ -666,6 +671,15 @@ module tb_frontend_unit
     wait_cycles(2000);
     expect_near("agc output power / new target",
                 real'(front_sum_power) / real'(front_samples) / (8192.0 * 128.0), 1.0, 0.03);
+
+    // a fade with valid high leaves the gain where it was, once the pipeline has drained
+    front_gen = GEN_ZERO;
+    wait_cycles(50);
+    held = longint'(front_stat.agc_gain);
+    wait_cycles(1000);
+    if (longint'(front_stat.agc_gain) != held) fail("agc gain moved during a fade");
+    front_gen = GEN_DC_NOISE;
+    wait_cycles(100);
     front_cfg.agc_freeze = 1'b1;
     held = longint'(front_stat.agc_gain);
     noise_amp = 300;
@@ -955,6 +969,24 @@ module tb_frontend_unit
     wait_cycles(2000);
     expect_near("in-band output power / target",
                 real'(mfilt_sum_power) / real'(mfilt_samples) / (2048.0 * 128.0), 1.0, 0.03);
+
+    // a fade holds the gain and is reported, a level 10 dB down is not a fade
+    mfilt_gen = GEN_ZERO;
+    wait_cycles(100);
+    held = longint'(mfilt_stat.gain);
+    mfilt_fades = 0;
+    wait_cycles(1000);
+    if (longint'(mfilt_stat.gain) != held) fail("in-band gain moved during a fade");
+    if (mfilt_fades < 900) fail("fade not reported");
+    mfilt_gen = GEN_DC_NOISE;
+    noise_amp = 190;
+    wait_cycles(50);
+    mfilt_fades = 0;
+    wait_cycles(1000);
+    if (mfilt_fades != 0) fail("a level 10 dB down reported as a fade");
+    if (longint'(mfilt_stat.gain) <= held) fail("in-band gain did not rise 10 dB down");
+    noise_amp = 600;
+    wait_cycles(100);
     mfilt_cfg.agc_freeze = 1'b1;
     held = longint'(mfilt_stat.gain);
     noise_amp = 100;
@@ -978,10 +1010,12 @@ module tb_frontend_unit
     for (int k = 0; k < 25; k++) mfilt_cfg.coef[k] = COEF_W'(k == 24 ? 8000 : 0);
     mfilt_cfg.agc_gain = 16'd40000;
     wait_cycles(300);
+    // a weak input, not a fade, drives the gain to its clamp
     mfilt_cfg.agc_override = 1'b0;
     mfilt_cfg.agc_shift = 4'd0;
     mfilt_cfg.agc_target = 16'hffff;
-    mfilt_gen = GEN_ZERO;
+    mfilt_gen = GEN_DC_NOISE;
+    noise_amp = 300;
     wait_cycles(600);
     if (mfilt_sat_seen[0] == 0) fail("no out_sat counted");
     if (mfilt_sat_seen[1] == 0) fail("no gain_sat counted");

@@ -33,6 +33,8 @@ module loop_pair
       .i_rst_n(rst_n)
   );
 
+  bit average;
+
   // register values from the loop bandwidth, as the detector chapter gives them
   function automatic ted_cfg_t program_loop(real blt, real k_prog, real sps_prog, int lanes);
     ted_cfg_t cfg;
@@ -47,8 +49,10 @@ module loop_pair
     den = 1.0 + 2.0 * zeta * theta + theta * theta;
     gp = 4.0 * zeta * theta / den;
     gi = 4.0 * theta * theta / den;
-    kp = gp * 65536.0 / (k_prog * n * v);
-    ki = gi * 65536.0 / (k_prog * n * v);
+    // the average form's detector gain is K per vector, the sum form's v K
+    kp = gp * 65536.0 / (k_prog * n * (average ? 1.0 : v));
+    ki = gi * 65536.0 / (k_prog * n * (average ? 1.0 : v));
+    cfg.average = average;
     e = 0;
     while (kp * (2.0 ** e) < 32768.0 && e < 63) e++;
     cfg.kp_exp = 6'(e);
@@ -59,7 +63,7 @@ module loop_pair
     cfg.ki_exp = 6'(e);
     cfg.ki_mant = 16'(longint'($floor(ki * (2.0 ** e) + 0.5)) > 65535 ? 65535 :
                       longint'($floor(ki * (2.0 ** e) + 0.5)));
-    g = real'(cfg.kp_mant) * (2.0 ** (-16.0 - real'(cfg.kp_exp))) * k_prog * v;
+    g = real'(cfg.kp_mant) * (2.0 ** (-16.0 - real'(cfg.kp_exp))) * k_prog * (average ? 1.0 : v);
     r = g;
     for (int d = 0; d < 3; d++) begin
       mag = r < 0.0 ? -r : r;
@@ -76,8 +80,9 @@ module loop_pair
     cfg.lock_win = 4'd6;
     cfg.lock_on  = 16'(longint'(0.2 / 16.0 * 65536.0));
     cfg.lock_off = 16'(longint'(0.2 / 32.0 * 65536.0));
-    $display("B_L*T %g, K %.2f: gp %.4g gi %.4g kp %0d/2^%0d ki %0d/2^%0d G %.5g comp_sd %04h", blt,
-             k_prog, gp, gi, cfg.kp_mant, cfg.kp_exp, cfg.ki_mant, cfg.ki_exp, g, cfg.comp_sd);
+    $display("B_L*T %g, K %.2f, %s form: gp %.4g gi %.4g kp %0d/2^%0d ki %0d/2^%0d G %.5g comp_sd %04h",
+             blt, k_prog, average ? "average" : "sum", gp, gi, cfg.kp_mant, cfg.kp_exp, cfg.ki_mant,
+             cfg.ki_exp, g, cfg.comp_sd);
     return cfg;
   endfunction
 
@@ -291,6 +296,7 @@ module loop_pair
     if (!$value$plusargs("esn0=%f", esn0)) esn0 = 20.0;
     if (!$value$plusargs("sps=%f", sps)) sps = 2.4;
     if (!$value$plusargs("ramp=%f", ramp_syms)) ramp_syms = 0.0;
+    average = $test$plusargs("average");
     drop_from = -1;
     drop_len = 0;
     syms_per_vec = LANES / sps;

@@ -589,6 +589,7 @@ module rdm_regs_bench
     check("ted.comp_sd", 32'(ted_cfg.comp_sd), field("TED_COMP.COMP_SD", w["TED_COMP"]));
     check("ted.hold", 32'(ted_cfg.hold), field("TED_CTRL.HOLD", w["TED_CTRL"]));
     check("ted.clear", 32'(ted_cfg.clear), field("TED_CTRL.CLEAR", w["TED_CTRL"]));
+    check("ted.average", 32'(ted_cfg.average), field("TED_CTRL.AVERAGE", w["TED_CTRL"]));
     check("ted.lock_win", 32'(ted_cfg.lock_win), field("TED_CTRL.LOCK_WIN", w["TED_CTRL"]));
     check("ted.lock_on", 32'(ted_cfg.lock_on), field("TED_LOCK.LOCK_ON", w["TED_LOCK"]));
     check("ted.lock_off", 32'(ted_cfg.lock_off), field("TED_LOCK.LOCK_OFF", w["TED_LOCK"]));

@@ -85,6 +85,7 @@ module ted_env
   // per-cycle history
   bit h_vec[HIST];
   int h_n[HIST];
+  longint h_s[HIST];
   longint h_e[HIST];
   longint h_eon[HIST];
   longint h_emid[HIST];
@@ -119,6 +120,14 @@ module ted_env
   int n_loss;
   int n_hold;
   int n_clear;
+  int n_average;
+  int n_summed;
+
+  // 2^12 / n rounded half up in the average form, 2^12 in the sum form
+  function automatic longint recip(bit average, int n);
+    if (!average) return 4096;
+    return (8192 + n) / (2 * n);
+  endfunction
 
   function automatic int slot(longint c);
     return int'(((c % HIST) + HIST) % HIST);
@@ -200,7 +209,8 @@ module ted_env
     if (n_inst % 2 == 1) nco_par = !nco_par;
     err_total += n;
     h_n[slot(c)] = n;
-    h_e[slot(c)] = n > 0 ? ((s + 512) >>> 10) : 0;
+    h_s[slot(c)] = s;
+    h_e[slot(c)] = 0;
     h_eon[slot(c)] = on_e;
     h_emid[slot(c)] = mid_e;
   endtask
@@ -214,6 +224,8 @@ module ted_env
         1: nco_step = 64'd7086696038;  // sps 3.3
         default: nco_step = 64'd10307921510;  // sps 4.8
       endcase
+      // each rate in both detector forms
+      cfg.average = ((vectors / 6000) % 2) == 1;
     end
     valid = v;
     h_vec[slot(c)] = v;
@@ -234,6 +246,7 @@ module ted_env
         cfg.ki_exp  = 6'(rand_range(0, 50));
         cfg.comp_sd = 16'(next_rand()) & 16'h7FFF;
       end
+      if ((next_rand() % 300) == 0) cfg.average = !cfg.average;
       cfg.hold = (next_rand() % 50) == 0 ? !cfg.hold : cfg.hold;
       cfg.clear = (next_rand() % 200) == 0;
       wsum = WSUM_W'(rand_range(-(64'sd1 <<< 42), 64'sd1 <<< 42));
@@ -300,6 +313,14 @@ module ted_env
       integ = 0;
       sat_u = 0;
       n_clear++;
+    end
+
+    // vector error of cycle u - 4, in the form read in cycle u - 1
+    if (h_vec[slot(u-4)] && h_n[slot(u-4)] > 0) begin
+      h_e[slot(u-4)] = ((h_s[slot(u-4)] * recip(h_cfg[slot(u-1)].average, h_n[slot(u-4)]))
+                        + (64'sd1 <<< 21)) >>> 22;
+      if (h_cfg[slot(u-1)].average) n_average++;
+      else n_summed++;
     end
 
     // moving sum for the vector of cycle u - 5, then its history update or clear
@@ -394,6 +415,8 @@ module ted_env
       on_total = 0;
       err_total = 0;
       dut_err_total = 0;
+      n_average = 0;
+      n_summed = 0;
       prop = 0;
       integ = 0;
       p_hist.delete();
@@ -420,6 +443,7 @@ module ted_env
       for (int k = 0; k < HIST; k++) begin
         h_vec[k] = 0;
         h_n[k] = 0;
+        h_s[k] = 0;
         h_e[k] = 0;
         h_cfg[k] = cfg;
         h_wsum[k] = 0;
@@ -446,13 +470,14 @@ module ted_env
         "ted L=%0d mode %s: %0d vectors, %0d on-time interpolants, %0d errors expected, %0d counted by the detector",
         LANES, mode, vectors, on_total, err_total, dut_err_total);
     $display(
-        "ted L=%0d loop updates %0d, held %0d, clears %0d, saturation events %0d, lock gains %0d, losses %0d",
-        LANES, n_updates, n_hold, n_clear, n_sat, n_gain, n_loss);
+        "ted L=%0d loop updates %0d, held %0d, clears %0d, saturation events %0d, lock gains %0d, losses %0d, averaged vectors %0d",
+        LANES, n_updates, n_hold, n_clear, n_sat, n_gain, n_loss, n_average);
     if (err_total != on_total - 1) fail("model error count is not one per symbol");
     if (dut_err_total != err_total) fail("detector error count differs from one per symbol");
     if (mode == "filter" && (n_hold == 0 || n_clear == 0 || n_sat == 0))
       fail("filter run missed hold, clear or saturation");
     if (n_gain == 0 || n_loss == 0) fail("lock detector never changed state");
+    if (n_average == 0 || n_summed == 0) fail("one detector form never ran");
   endtask
 
 endmodule
