@@ -199,3 +199,16 @@ Findings
      - ``obuf/stale``, ``obuf/dropout``, ``obuf/dropout_marker``,
        ``obuf/truncate_reset``, and the top-level output buffer model in
        ``ctrl_r1_sweep`` of both builds.
+   * - R9
+     - A fade of 3,000 clocks with valid high. Both AGCs wind their gain up
+       3.9 times on the silent input, the signal returns about 23 dB hot
+       in-band and clipped, and the timing integrator is kicked and settles
+       over thousands of clocks.
+     - target missed (MER after the fade)
+     - Both AGCs hold on a vector more than 24 dB below their target, and the
+       timing integrator holds while the in-band loop reports a fade. The MER
+       loss that remains comes from the front end's DC and IQ loops at their
+       reset shifts and is listed in the README.
+     - ``frontend/front_agc`` and ``frontend/mfilt_agc`` (gain held through a
+       fade, fade reported, no fade 10 dB down) and the top-level ``fade``.
+       No test checks the integrator hold on its own.

@@ -21,16 +21,19 @@ testbench          checks
                    window-sum bound
 ``interp``         bit-exact interpolants, mu 0 and near 1, window edges, accuracy against a
                    band-limited signal at sps 2.4, 3.3 and 4.8, fixed latency, valid gaps
-``ted``            one error per symbol at sps 2.4, 3.3 and 4.8, loop filter with the
-                   proportional moving sum, hold, clear, saturation and lock detector
+``ted``            one error per symbol at sps 2.4, 3.3 and 4.8 in both detector forms,
+                   loop filter with the proportional moving sum, hold, clear, saturation
+                   and lock detector
 ``loop``           closed loop of ``rdm_ictl`` and ``rdm_ted`` with an ideal interpolator:
                    lock with K off by 25%, mean and RMS timing error, measured B_L*T at
-                   1e-4, 1e-3 and 1e-2 in both builds and at several alignments, dropout
+                   1e-4, 1e-3 and 1e-2 in both builds and at several alignments, dropout,
+                   the same rms and bandwidth runs in the average detector form (``_avg``)
 ``compact``        pairing, order and packing over random counts and parities, buffer bound,
                    flush words and their flags on a dropout, reset in mid-flush
 ``decim``          bit-exact output for 0 to 5 stages in both builds, valid patterns, flush,
                    reset, saturation, passband ripple and alias rejection with tones
-``frontend``       DC, IQ and AGC loops, freeze and override, derotation, ramp and its
+``frontend``       DC, IQ and AGC loops, freeze and override, both gains held through a
+                   fade and the fade reported, derotation, ramp and its
                    rescale, matched filter impulse response, saturation counts
 ``sync``           Golay decoding, search, lock, misses, loss of lock, slips, header failure
                    and mismatch, unique words of 16 to 64 symbols, pilots, noise, header

@@ -330,7 +330,7 @@ module rdm_front
 
   // wideband agc
   logic agc_sat;
-  // the in-band loop reports the fade that holds the timing loop, so this one stays inside
+  // unused here, the in-band loop's fade is the one that holds the timing loop
   /* verilator lint_off UNUSEDSIGNAL */
   logic agc_fade;
   /* verilator lint_on UNUSEDSIGNAL */

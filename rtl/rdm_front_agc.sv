@@ -75,8 +75,8 @@ module rdm_front_agc
     error_r <= target_power - ERR_W'(power);
   end
 
-  // A vector 24 dB below the target is a fade, beyond the gain range at unity. The gain holds
-  // through it, because winding up would bring the signal back that much too hot.
+  // A vector more than 24 dB below the target is taken as a fade with valid high and the gain
+  // holds through it. Winding up instead would bring the signal back too hot by the fade depth.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fade_r <= 1'b0;
@@ -147,6 +147,14 @@ module rdm_front_agc
   endproperty
   a_power_in_range :
   assert property (p_power_in_range);
+
+  property p_fade_holds;
+    @(posedge i_clk) disable iff (!i_rst_n) error_valid_r && fade_r && !i_override |=> $stable(
+        acc_r
+    );
+  endproperty
+  a_fade_holds :
+  assert property (p_fade_holds);
 `endif
 
 endmodule

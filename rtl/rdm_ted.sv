@@ -30,13 +30,13 @@ module rdm_ted
   localparam int AVG_SHIFT = 10;
   localparam int RECIP_FRAC = 12;
   localparam int RECIP_W = RECIP_FRAC + 1;
-  localparam int SCALED_W = ESUM_W + RECIP_W;
   localparam int ERR_SHIFT = AVG_SHIFT + RECIP_FRAC;
   localparam int ERR_W = ESUM_W - AVG_SHIFT;
   localparam int SMOOTH = 32 / LANES;
   localparam int SMOOTH_SHIFT = $clog2(SMOOTH);
   localparam logic [6:0] KP_SHIFT_ADD = 7'(SMOOTH_SHIFT);
   localparam int PSUM_W = ERR_W + SMOOTH_SHIFT;
+  localparam int MACC_W = ESUM_W + RECIP_W + SMOOTH_SHIFT + 2;
   localparam int MANT_W = 16;
   localparam int GPROD_W = PSUM_W + MANT_W + 1;
   localparam int GAIN_UP = 32;
@@ -57,7 +57,7 @@ module rdm_ted
   localparam logic [COUNT_W-1:0] COUNT_TWO = 2;
 
   localparam logic signed [ERR_W-1:0] ERR_MAX = ERR_W'(SYMS) <<< (2 * SYM_W - AVG_SHIFT);
-  localparam logic signed [SCALED_W-1:0] ERR_ROUND = SCALED_W'(1) <<< (ERR_SHIFT - 1);
+  localparam logic signed [MACC_W-1:0] ERR_ROUND = MACC_W'(1) <<< (ERR_SHIFT - 1);
   localparam logic [RECIP_W-1:0] RECIP_ONE = RECIP_W'(1) <<< RECIP_FRAC;
 
   // round(2^12 / n), so the average of n errors is their sum times recip(n) / 2^12
@@ -259,15 +259,23 @@ module rdm_ted
   end
 
   // stage 5: rounded vector error
-  // The sum form scales by exactly one, so both forms share this product. The product and the
-  // moving-sum add below make the longest stage of the unit.
+  // The sum form scales by exactly one, so both forms share the product. The moving-sum terms
+  // enter each product tree as multiples of 2^ERR_SHIFT, which leaves the rounding unchanged and
+  // keeps a separate carry-propagate add out of this stage.
   logic valid5_r;
   logic signed [ERR_W-1:0] err5_r;
   logic signed [ERR_W-1:0] esum_rounded;
-  logic signed [SCALED_W-1:0] esum_scaled;
+  logic signed [PSUM_W-1:0] psum_next;
+  logic signed [PSUM_W-1:0] hist_sum_next;
 
-  assign esum_scaled  = SCALED_W'(esum4_r) * $signed({1'b0, scale4_r}) + ERR_ROUND;
-  assign esum_rounded = ERR_W'(esum_scaled >>> ERR_SHIFT);
+  function automatic logic signed [PSUM_W-1:0] scaled_error(
+      input logic signed [ESUM_W-1:0] sum, input logic [RECIP_W-1:0] scale,
+      input logic signed [PSUM_W-1:0] plus, input logic signed [PSUM_W-1:0] minus);
+    logic signed [MACC_W-1:0] total;
+    total = MACC_W'(sum) * MACC_W'($signed({1'b0, scale})) + ERR_ROUND +
+        (MACC_W'(plus) <<< ERR_SHIFT) - (MACC_W'(minus) <<< ERR_SHIFT);
+    return PSUM_W'(total >>> ERR_SHIFT);
+  endfunction
 
   // proportional moving sum over 32 samples
   // With few symbols per vector c jumps with the detector self-noise, and an instant on a lane
@@ -277,19 +285,23 @@ module rdm_ted
   logic signed [PSUM_W-1:0] hist_sum_r;
   logic signed [ERR_W-1:0] hist_r[SMOOTH-1];
 
+  assign esum_rounded = ERR_W'(scaled_error(esum4_r, scale4_r, '0, '0));
+  assign psum_next = scaled_error(esum4_r, scale4_r, hist_sum_r, '0);
+  assign hist_sum_next = scaled_error(esum4_r, scale4_r, hist_sum_r, PSUM_W'(hist_r[SMOOTH-2]));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_cfg.clear || i_dropout.active) begin
       hist_sum_r <= '0;
       for (int k = 0; k < SMOOTH - 1; k++) hist_r[k] <= '0;
     end else if (valid4_r) begin
-      hist_sum_r <= hist_sum_r + PSUM_W'(esum_rounded) - PSUM_W'(hist_r[SMOOTH-2]);
+      hist_sum_r <= hist_sum_next;
       hist_r[0]  <= esum_rounded;
       for (int k = 1; k < SMOOTH - 1; k++) hist_r[k] <= hist_r[k-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    psum5_r <= PSUM_W'(esum_rounded) + hist_sum_r;
+    psum5_r <= psum_next;
   end
 
   always_ff @(posedge i_clk) begin

@@ -333,24 +333,44 @@ gateway        200 ppm  0.28% of T           0.14% of T
 Detector form
 -------------
 
-The reference equations average the errors of a vector (per-clock average,
-detector gain K). This unit sums them and software programs the gains with
-the nominal symbols per vector v (gain n K per vector, v K on average). The
-deviation stands. The figures for each form are:
+The reference equations average the errors of a vector (the per-clock
+average). Both forms are built, and ``average`` selects one. The reset value
+selects the sum, the only form that meets the targets in both builds. In the
+telemetry build at sps 2.4 the vectors hold 1, 2, 2 symbols in turn, and the
+average weights the symbol of a one-symbol vector twice as heavily as the
+others, so the self-noise of the detector reaches the loop at the period of
+that pattern (noiseless rms 0.81% to 0.90% of T against 0.11%). The gateway
+vectors hold 6 or 7 symbols, and there the two forms measure alike.
 
-======================================  ==========================  ===========================
-Measurement                             Sum (this unit)             Per-clock average
-======================================  ==========================  ===========================
-telemetry rms timing error, 1e-3,       0.29%, 0.28%, 0.29% of T    0.84%, 1.05%, 1.14% of T
-20 dB, 0, 100, 200 ppm                  (``jit_tm_*`` runs)         (same runs on an earlier
-                                                                    averaging variant of the
-                                                                    unit without the moving
-                                                                    sum, not in the tree)
-telemetry B_L*T at 1e-2, 20 dB          0.0106 (+6%)                not measured
-                                        (``bl_tm_20db``)
-gateway B_L*T at 1e-2, 20 dB            0.0087 (-13%)               not measured
-                                        (``bl_20db``)
-======================================  ==========================  ===========================
+All figures below come from the runs of ``dv/unit/loop`` named in the table,
+the sum form without and the average with the ``+average`` option, on the same
+symbols, noise and registers derived from the same bandwidth (Programming,
+step 4). The rms timing error is at B_L*T 1e-3 and 20 dB. The targets are an
+rms timing error of at most 1% of T and a measured B_L*T within 20% of the
+programmed value.
+
+=========================  =========  ==============  ===============  =================
+Measurement                Build      Sum             Average          Runs
+=========================  =========  ==============  ===============  =================
+rms timing error, 0 ppm    telemetry  0.29% of T      1.02% of T       ``jit_tm_0ppm``
+rms timing error, 100 ppm  telemetry  0.28% of T      0.90% of T       ``jit_tm_100ppm``
+rms timing error, 200 ppm  telemetry  0.29% of T      1.00% of T       ``jit_tm_200ppm``
+rms timing error, 0 ppm    gateway    0.33% of T      0.35% of T       ``jit_gw_0ppm``
+rms timing error, 100 ppm  gateway    0.25% of T      0.30% of T       ``jit_gw_100ppm``
+rms timing error, 200 ppm  gateway    0.28% of T      0.32% of T       ``jit_gw_200ppm``
+B_L*T at 1e-2              telemetry  0.0106 (+6%)    0.0125 (+25%)    ``bl_tm_20db``
+B_L*T at 1e-2              gateway    0.0087 (-13%)   0.0088 (-12%)    ``bl_20db``
+B_L*T at 1e-3              telemetry  0.00102 (+2%)   0.00109 (+9%)    ``bl_tm_1e3``
+B_L*T at 1e-3              gateway    0.00104 (+4%)   0.00105 (+5%)    ``bl_gw_1e3``
+B_L*T at 1e-4              telemetry  0.000101 (+1%)  0.000126 (+26%)  ``bl_tm_1e4``
+B_L*T at 1e-4              gateway    0.000107 (+7%)  0.000108 (+8%)   ``bl_gw_1e4``
+=========================  =========  ==============  ===============  =================
+
+The average-form runs carry the suffix ``_avg``. Those at 1e-2 and the rms
+runs are in ``runs``, those at 1e-3 and 1e-4 in ``runs_long``. The average
+misses the rms target at 0 and 200 ppm and the bandwidth target at 1e-2 and
+1e-4 in the telemetry build, and those runs are known failures. The 1e-4 run of
+the average form carries a noise floor of 7.7e-5, about 60% of its figure.
 
 Proportional moving sum
 -----------------------

@@ -169,18 +169,19 @@ final tree of this release; the others say when they were measured.
 
 | figure | target | measured | make target (run) |
 |---|---|---|---|
-| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 40.60 dB | `make test` (`gateway/eq_mer`) |
-| RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry), 0.358% of T (gateway) | `make test` (`timing`) |
-| same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.375% (1.2 Gbaud, decimation 2), 0.348% (600 Mbaud), 0.334% (150 Mbaud, decimation 4) | `make test` (`ctrl_rate_*`) |
-| uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.007 and 0.040 dB (telemetry), 0.023 and 0.033 dB (gateway) | `make test` (`ber_short`) |
+| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 40.67 dB | `make test` (`gateway/eq_mer`) |
+| RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry), 0.359% of T (gateway) | `make test` (`timing`) |
+| same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.375% (1.2 Gbaud, decimation 2), 0.347% (600 Mbaud), 0.334% (150 Mbaud, decimation 4) | `make test` (`ctrl_rate_*`) |
+| uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.005 and 0.035 dB (telemetry), 0.022 and 0.034 dB (gateway) | `make test` (`ber_short`) |
 | uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | worst point 1 dB: 0.139 dB (telemetry), 0.158 dB (gateway); the sweep was measured during integration, and the 1 dB point again on the final tree | `make test-long` (`ber_sweep`, `dr9_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 19,790 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
-| DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 42.28 dB | `make test` (`gateway/dr12`) |
-| equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 43.52 dB and 33.90 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
-| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.04, 46.04, 48.32 dB (telemetry); 40.40, 44.49, 46.81 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
-| measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7%; gateway at sps 4.8 +13%; worst alignment -19% (gateway, delay 0.2 samples); measured on the previous release, loop unchanged since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
+| DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 42.07 dB | `make test` (`gateway/dr12`) |
+| equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 43.54 dB and 33.91 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
+| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.05, 45.98, 48.71 dB (telemetry); 40.40, 44.51, 46.97 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
+| measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7% (this release); gateway at sps 4.8 +13% and worst alignment -19% (gateway, delay 0.2 samples) measured on the previous release, the sum form bit-exact since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
 | false search peaks on QPSK data without frames at Es/N0 1 dB, reset `search_thresh` (0xCC00), unique word of 16, 24 and 64 symbols | rare (the runs allow one in 500 searched words) | one in 1,120 searched words, none in 29,881, none in 29,881 | `make test` (`sync/false_peaks_uw16`, `_uw24`, `_uw64`) |
+| rms timing error and measured B_L*T with the per-clock average detector form (`TED_CTRL.average`, not the reset form), 20 dB | at most 1% of T, within 20% | telemetry rms 1.02%, 0.90%, 1.00% of T at 0, 100, 200 ppm, B_L*T +25%, +9%, +26% at 1e-2, 1e-3, 1e-4; gateway rms 0.35%, 0.30%, 0.32% of T, B_L*T -12%, +5%, +8% | `make test-loop` and `make test-long` (`*_avg`, table in `doc/units/ted.rst`) |
 | strobe count over 10^9 samples against samples / 2H | within one symbol | 0.32 symbols (not rerun on this release) | `make test-long` (`ictl/strobe_count_1e9`) |
 | decimator alias rejection and passband ripple, 1 to 5 stages, both builds | at least 60 dB | 71.6 to 80.7 dB, ripple 0.0021 to 0.0056 dB | `make test-decim` (`tones`) |
 | output stall of 256 beats at the highest beat rate, gateway 32APSK and telemetry soft stream 8PSK | no drop | no drop; longer stalls drop whole frames, counted equal to the frames missing | `make test` (`ctrl_stall_32apsk`, `ctrl_stall_soft_8psk`) |
@@ -246,14 +247,24 @@ Not built yet:
 
 Failing runs and missed targets:
 - `gateway/fade` (design review R2 at the top level): frames after a fade with
-  valid high are clean, but the MER after it is 40.4 dB against 47.0 dB before
-  it, also with the equalizer switched off. When the signal returns, the timing
-  loop's integrator is kicked and settles in about 3,000 clocks, and the AGC,
-  which winds its gain up during the fade as specified, brings the signal back
-  about 11.7 dB hot. Holding the AGC while the power is far below its target
-  does not recover the MER either, so a further cause is not found.
+  valid high are clean, but the MER after it is 41.58 dB against 46.78 dB
+  before it. Both AGCs now hold through a fade and the timing integrator holds
+  while the in-band loop reports one, so the signal no longer returns hot and
+  the integrator's kick fell from about 2.8e6 to 5.5e4 (units of 2^-32 samples
+  per step). The remaining loss is in the front end's DC and IQ loops at their
+  reset shift of 8, whose estimates wander with the signal's own content (DC by
+  about 2 LSB). With the DC and IQ estimates forced to zero, in a probe of the
+  same run that is not in the tree, it gives 49.7 dB before and 49.2 dB after
+  the fade. A tracking gear for those loops is not built.
+- The per-clock average detector form (`TED_CTRL.average`) misses the targets
+  in the telemetry build: rms timing error 1.02% and 1.00% of T at 0 and
+  200 ppm (`loop/jit_tm_0ppm_avg`, `loop/jit_tm_200ppm_avg`) and measured
+  B_L*T +25% at 1e-2 and +26% at 1e-4 (`loop/bl_tm_20db_avg`,
+  `loop/bl_tm_1e4_avg`). The reset value therefore selects
+  the sum form, which meets both; `doc/units/ted.rst` gives both forms'
+  figures.
 - `gateway/dr9_uw16`: with a 16-symbol unique word at 1 dB in lock no frame is
-  lost, but the BER loss is 0.213 dB against 0.2 dB.
+  lost, but the BER loss is 0.217 dB against 0.2 dB.
 - `telemetry/dr9_uw16_long`, `gateway/dr9_uw16_long`: with a 16-symbol unique
   word at 1 dB over 10^6 symbols, 36 and 47 frames are lost and 9 and 20 frames
   are delivered that match no transmitted frame. The FLL leaves its tracking
@@ -276,9 +287,22 @@ Failing runs and missed targets:
   The search pick (-1,907 ps) is now registered but not re-synthesized.
 
 Weaknesses found by tests or by reading:
-- The front end's AGC winds its gain up during a fade with valid high (3.9
-  times in the R2 run). Holding its accumulator while the output power is below
-  a sixteenth of the target would avoid it; not done.
+- The DC loop at its reset shift (8) is a notch about 14 kHz wide at
+  5.76 GS/s. By arithmetic, not by a run, it takes about 1e-3 of the energy of
+  a 37.5 Mbaud signal, which would hold the noiseless MER there near 29 dB,
+  below the 45 dB budget (the 38 dB target is stated at 2.4 Gbaud only).
+  Software must raise `dc_shift` and `iq_shift` after acquisition, as the front
+  end chapter says for the IQ loops; the top-level benches do not.
+- Both AGCs take a vector more than 24 dB below the target as a fade and hold,
+  so a signal arriving that far below the target at the present gain is not
+  acquired until software overrides the gain. A vector is judged alone, so a
+  level well below the target but above the rule can have single vectors taken
+  as fades, which only slows the loop.
+- The matched filter's multipliers take 16-bit coefficients, while the sets the
+  filter design script gives for roll-off 0.05 to 0.35 and sps 2.4 to 4.8 need
+  10 to 15 bits by tap index. Narrowing them by index would save about 29% of
+  the coefficient bits of the largest unit; it needs a register rule for values
+  outside the range and is not done.
 - A silent window used to pass the unique-word search (P = E = 0), which during
   a fade started a false frame about every 92 clocks whose references drove the
   FLL far off; the search now requires a non-zero energy. The carrier section
@@ -292,9 +316,6 @@ Weaknesses found by tests or by reading:
   bases its 256-beat stall budget. That case has no stall test.
 - EQ_CTRL `dd_shift` 7 or 8 gives bit errors around the last dropout of the R1
   case in automatic mode; the reset value 9 avoids it. Cause not found.
-- The detector sums the errors of a vector and the loop gains are scaled by the
-  nominal symbols per vector, instead of dividing by the count through a
-  reciprocal table; `doc/units/ted.rst` gives the figures of both forms.
 - At a 0.05 roll-off the chain's noiseless MER (40.4 to 41.0 dB) is below the
   45 dB fixed-point budget, though above the 38 dB target. Not analysed.
 - The FLL with the unique word alone (headers not decoded) cannot reach its
