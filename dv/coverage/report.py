@@ -5,11 +5,13 @@ usage: report.py MERGED_DAT MERGED_INFO EXCLUSIONS TARGET_PERCENT
 
 Lines are the DA records that verilator_coverage writes into the lcov file. Branches are the
 v_branch points of the database (if, else, case items and the arms of ?:), counted once per
-source position whatever the number of instances or builds that hold them. User points are
-the cover properties and covergroup bins. Exit status 1 when the line or branch total is
-below the target.
+source position whatever the number of instances or builds that hold them. Bins are the
+covergroup bins of the files under dv/coverage, merged by file and bin name over every
+instance and build. Exit status 1 when the line or branch total is below the target or
+when a bin that no exclusion lists was not hit.
 """
 import collections
+import fnmatch
 import glob
 import re
 import sys
@@ -28,6 +30,19 @@ def load_exclusions(path):
     return rules
 
 
+def bin_rules(rules):
+    """The bin rules: 'bin /re/' takes an unreachable bin out of the total, and
+    'missed /re/' keeps a bin in the total but lists its miss with a reason."""
+    result = []
+    for names, lines, reason in rules:
+        kind, _, pattern = lines.partition(" ")
+        if kind in ("bin", "missed"):
+            if not (pattern.startswith("/") and pattern.endswith("/")):
+                sys.exit(f"bin rule without /pattern/: {names} {lines}")
+            result.append([names, kind, re.compile(pattern[1:-1]), reason, 0])
+    return result
+
+
 def excluded_lines(rules):
     """Map each file to the set of its excluded line numbers.
 
@@ -36,6 +51,8 @@ def excluded_lines(rules):
     """
     result = collections.defaultdict(set)
     for names, lines, _reason in rules:
+        if lines.split(" ")[0] in ("bin", "missed"):
+            continue
         found = 0
         for name in sorted(glob.glob(names)):
             with open(name, encoding="utf-8") as handle:
@@ -72,8 +89,11 @@ def load_points(path):
                 continue
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
             kind = fields.get("page", "").split("/")[0]
-            key = (kind, fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""),
-                   fields.get("o", ""))
+            if kind == "v_covergroup":
+                key = (kind, fields.get("f", ""), 0, "", fields.get("h", ""))
+            else:
+                key = (kind, fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""),
+                       fields.get("o", ""))
             if kind == "v_user":
                 key += (fields.get("h", ""),)
             points[key] += int(match.group(2))
@@ -100,7 +120,9 @@ def percent(hit, total):
 def main():
     dat, info, exclusions, target = sys.argv[1:5]
     target = float(target)
-    skip = excluded_lines(load_exclusions(exclusions))
+    rules = load_exclusions(exclusions)
+    skip = excluded_lines(rules)
+    bin_skip = bin_rules(rules)
     lines = load_lines(info)
     points = load_points(dat)
 
@@ -115,7 +137,28 @@ def main():
             table[name][0] += count > 0
     missed = []
     user = [0, 0]
+    groups = collections.defaultdict(lambda: [0, 0, 0, 0])
+    open_bins = []
     for (kind, name, number, column, label, *_), count in sorted(points.items()):
+        if kind == "v_covergroup":
+            group = (name, label.split(".")[0])
+            rule = next((r for r in bin_skip if fnmatch.fnmatch(name, r[0])
+                         and r[2].search(label)), None)
+            if rule:
+                rule[4] += 1
+            if rule and rule[1] == "bin":
+                groups[group][2] += 1
+                if count:
+                    missed.append(f"excluded bin hit  {name} {label} ({count})")
+                continue
+            groups[group][1] += 1
+            groups[group][0] += count > 0
+            if count == 0 and rule:
+                groups[group][3] += 1
+                missed.append(f"listed bin  {name} {label}: {rule[3]}")
+            elif count == 0:
+                open_bins.append(f"bin    {name} {label}")
+            continue
         if kind == "v_user":
             user[1] += 1
             user[0] += count > 0
@@ -139,11 +182,24 @@ def main():
     print(f"{'total':36} {total[0]:>6}/{total[1]:<6} {line_pct:6.1f} "
           f"{total[2]:>6}/{total[3]:<6} {branch_pct:6.1f}")
     print(f"excluded lines: {sum(len(v) for v in skip.values())} in {sum(1 for v in skip.values() if v)} files")
-    print(f"cover points hit: {user[0]} of {user[1]}")
-    print(f"target: {target:.0f}% of lines and of branches")
+    print(f"cover properties hit: {user[0]} of {user[1]}")
+    print()
+    print(f"{'covergroup':56} {'bins hit':>13} {'listed':>7} {'excluded':>9}")
+    for (name, group), row in sorted(groups.items()):
+        print(f"{name + ' ' + group:56} {row[0]:>6}/{row[1]:<6} {row[3]:>7} {row[2]:>9}")
+    bins = [sum(row[i] for row in groups.values()) for i in range(4)]
+    print(f"{'total':56} {bins[0]:>6}/{bins[1]:<6} {bins[3]:>7} {bins[2]:>9}")
+    print(f"target: {target:.0f}% of lines and of branches, every bin hit or listed")
+    for rule in bin_skip:
+        if rule[4] == 0:
+            print(f"exclusion matches no bin: {rule[0]} {rule[1]} /{rule[2].pattern}/")
     for text in missed:
         print(f"missed {text}")
-    ok = line_pct >= target and branch_pct >= target and total[1] > 0
+    for text in open_bins:
+        print(f"missed {text}")
+    unused = [rule for rule in bin_skip if rule[4] == 0]
+    ok = (line_pct >= target and branch_pct >= target and total[1] > 0 and not open_bins
+          and bins[1] > 0 and not unused)
     print("coverage target met" if ok else "coverage target not met")
     return 0 if ok else 1
 

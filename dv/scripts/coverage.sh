@@ -27,6 +27,17 @@ if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
   export CCACHE_BASEDIR=$root
 fi
 
+# the files of a list, its nested lists expanded
+expand_list() {
+  local line
+  while read -r line; do
+    case $line in
+      -f\ *) expand_list "${line#-f }" ;;
+      *.sv) echo "$line" ;;
+    esac
+  done <"$1"
+}
+
 failed=0
 rm -f "$out/dat.list"
 for dir in "${dirs[@]}"; do
@@ -38,6 +49,14 @@ for dir in "${dirs[@]}"; do
   mkdir -p "$bench/dat"
   rm -f "$bench"/dat/*.dat "$bench"/*.rc
 
+  # cover points bound into the RTL modules that the bench compiles
+  flat=$(expand_list "$dir/tb.f")
+  points=()
+  for file in dv/coverage/rdm_cov_*.sv; do
+    host=$(awk '/^bind /{print $2; exit}' "$file")
+    grep -qx "rtl/$host.sv" <<<"$flat" && points+=("$file")
+  done
+
   # Same options as the test runs, with coverage on the design only. Expression coverage is left
   # out because it multiplies the compile time of the top-level benches, and under it the
   # carrier bench's wrapper runs fail while they pass with line coverage.
@@ -46,7 +65,8 @@ for dir in "${dirs[@]}"; do
       --coverage-line --coverage-user \
       -CFLAGS "-O1" --Mdir "$bench/obj" -o "tb_$name" \
       -Irtl -Idv/common -I"$dir" \
-      --top-module "$(cat "$dir/top")" dv/coverage/tb.vlt -f "$dir/tb.f" >"$bench/build.log" 2>&1; then
+      --top-module "$(cat "$dir/top")" dv/coverage/tb.vlt -f "$dir/tb.f" "${points[@]}" \
+      >"$bench/build.log" 2>&1; then
     tail -n 20 "$bench/build.log"
     echo "FAIL  $name: build failed"
     failed=1

@@ -1,0 +1,106 @@
+module rdm_cov_obuf
+  import rdm_pkg::*;
+#(
+    parameter int ROWS = 256
+) (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_tready,
+    input obuf_stat_t i_stat,
+    input obuf_evt_t  i_evt
+);
+
+  localparam int CAPACITY = 2 * ROWS;
+  localparam int STALL_W = 12;
+
+  typedef enum int {
+    LEVEL_EMPTY   = 0,
+    LEVEL_QUARTER = 1,
+    LEVEL_HALF    = 2,
+    LEVEL_THREE   = 3,
+    LEVEL_HIGH    = 4,
+    LEVEL_FULL    = 5
+  } level_e;
+
+  typedef enum int {
+    STALL_ONE    = 0,
+    STALL_SHORT  = 1,
+    STALL_LONG   = 2,
+    STALL_LIMIT  = 3,
+    STALL_BEYOND = 4,
+    STALL_HUGE   = 5
+  } stall_e;
+
+  level_e               band;
+  int                   level;
+  logic   [STALL_W-1:0] stall_r;
+  stall_e               stall_class;
+  logic                 stall_end;
+
+  assign level = int'(i_stat.level);
+  assign band = (level == 0) ? LEVEL_EMPTY
+      : (level <= CAPACITY / 4) ? LEVEL_QUARTER
+      : (level <= CAPACITY / 2) ? LEVEL_HALF
+      : (level <= 3 * CAPACITY / 4) ? LEVEL_THREE
+      : (level < CAPACITY) ? LEVEL_HIGH : LEVEL_FULL;
+
+  // tready low for stall_r clocks, classed when it rises
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_tready) begin
+      stall_r <= '0;
+    end else if (stall_r != '1) begin
+      stall_r <= stall_r + 1'b1;
+    end
+  end
+
+  assign stall_end = i_rst_n && i_tready && stall_r != '0;
+  assign stall_class = (stall_r == 1) ? STALL_ONE
+      : (stall_r < 16) ? STALL_SHORT
+      : (stall_r < 256) ? STALL_LONG
+      : (stall_r == 256) ? STALL_LIMIT
+      : (stall_r < 1024) ? STALL_BEYOND : STALL_HUGE;
+
+  covergroup cg_obuf @(posedge i_clk);
+    option.per_instance = 0;
+    cp_level: coverpoint band iff (i_rst_n) {
+      bins empty = {LEVEL_EMPTY};
+      bins to_quarter = {LEVEL_QUARTER};
+      bins to_half = {LEVEL_HALF};
+      bins to_three_quarters = {LEVEL_THREE};
+      bins below_full = {LEVEL_HIGH};
+      bins full = {LEVEL_FULL};
+    }
+    cp_stall: coverpoint stall_class iff (stall_end) {
+      bins one = {STALL_ONE};
+      bins to_15 = {STALL_SHORT};
+      bins to_255 = {STALL_LONG};
+      bins exactly_256 = {STALL_LIMIT};
+      bins to_1023 = {STALL_BEYOND};
+      bins from_1024 = {STALL_HUGE};
+    }
+    cp_drop: coverpoint i_evt.frame_drop iff (i_rst_n) {
+      bins drop = {1'b1};
+    }
+    cp_abort: coverpoint i_evt.frame_abort iff (i_rst_n) {
+      bins abort = {1'b1};
+    }
+    cp_drop_level: coverpoint band iff (i_rst_n && i_evt.frame_drop) {
+      bins to_half = {LEVEL_QUARTER, LEVEL_HALF};
+      bins to_three_quarters = {LEVEL_THREE};
+      bins above = {LEVEL_HIGH, LEVEL_FULL};
+    }
+  endgroup
+
+  cg_obuf obuf_cov = new;
+
+endmodule
+
+bind rdm_obuf rdm_cov_obuf #(
+    .ROWS(ROWS)
+) u_cov_obuf (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_tready(i_tready),
+    .i_stat  (o_stat),
+    .i_evt   (o_evt)
+);

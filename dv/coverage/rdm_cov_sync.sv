@@ -1,0 +1,213 @@
+module rdm_cov_sync
+  import rdm_pkg::*;
+(
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input frame_cfg_t [          1:0] i_frame_cfg,
+    input logic                       i_valid,
+    input sym_tag_t   [WORD_SYMS-1:0] i_tags,
+    input logic       [WORD_SYMS-1:0] i_flush,
+    input sync_stat_t                 i_stat,
+    input sync_evt_t                  i_evt
+);
+
+  typedef enum int {
+    EVT_UW_MISS   = 0,
+    EVT_SLIP      = 1,
+    EVT_SLIP_DROP = 2,
+    EVT_HDR_FAIL  = 3,
+    EVT_MISMATCH  = 4,
+    EVT_LOCK_GAIN = 5,
+    EVT_LOCK_LOSS = 6,
+    EVT_CUT       = 7
+  } event_e;
+
+  typedef enum int {
+    UW_16     = 0,
+    UW_SHORT  = 1,
+    UW_32     = 2,
+    UW_LONG   = 3,
+    UW_64     = 4
+  } uw_e;
+
+  // State transitions. Events come one clock after their decision, together with the
+  // new state, so they are crossed with the state of the clock before.
+  sync_state_e state_r;
+  logic        moved;
+
+  assign moved = i_rst_n && i_stat.state != state_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= SYNC_SEARCH;
+    end else begin
+      state_r <= i_stat.state;
+    end
+  end
+
+  covergroup cg_transition @(posedge i_clk);
+    option.per_instance = 0;
+    cp_from: coverpoint state_r iff (moved) {
+      bins search = {SYNC_SEARCH};
+      bins acquire = {SYNC_ACQUIRE};
+      bins lock = {SYNC_LOCK};
+    }
+    cp_to: coverpoint i_stat.state iff (moved) {
+      bins search = {SYNC_SEARCH};
+      bins acquire = {SYNC_ACQUIRE};
+      bins lock = {SYNC_LOCK};
+    }
+    x_transition: cross cp_from, cp_to;
+  endgroup
+
+  covergroup cg_event with function sample (event_e kind, sync_state_e state);
+    option.per_instance = 0;
+    cp_kind: coverpoint kind {
+      bins uw_miss = {EVT_UW_MISS};
+      bins slip = {EVT_SLIP};
+      bins slip_drop = {EVT_SLIP_DROP};
+      bins hdr_fail = {EVT_HDR_FAIL};
+      bins hdr_mismatch = {EVT_MISMATCH};
+      bins lock_gain = {EVT_LOCK_GAIN};
+      bins lock_loss = {EVT_LOCK_LOSS};
+      bins cut = {EVT_CUT};
+    }
+    cp_state: coverpoint state {
+      bins search = {SYNC_SEARCH};
+      bins acquire = {SYNC_ACQUIRE};
+      bins lock = {SYNC_LOCK};
+    }
+    x_kind_state: cross cp_kind, cp_state;
+  endgroup
+
+  // frame formats at each frame start leaving the synchronizer
+  logic sof_any;
+  logic sof_bank;
+  uw_e  uw_class;
+  mod_e modulation;
+  logic pilots;
+
+  always_comb begin
+    sof_any  = 1'b0;
+    sof_bank = 1'b0;
+    for (int s = WORD_SYMS - 1; s >= 0; s--) begin
+      if (i_tags[s].sof && !i_flush[s]) begin
+        sof_any  = 1'b1;
+        sof_bank = i_tags[s].bank;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [UW_LEN_W-1:0] length;
+    length = i_frame_cfg[sof_bank].uw_len;
+    if (length <= 7'd16) uw_class = UW_16;
+    else if (length < 7'd32) uw_class = UW_SHORT;
+    else if (length == 7'd32) uw_class = UW_32;
+    else if (length < 7'd64) uw_class = UW_LONG;
+    else uw_class = UW_64;
+  end
+
+  assign modulation = i_frame_cfg[sof_bank].modulation;
+  assign pilots = i_frame_cfg[sof_bank].pilot_en;
+
+  covergroup cg_format @(posedge i_clk);
+    option.per_instance = 0;
+    cp_modulation: coverpoint modulation iff (i_rst_n && i_valid && sof_any) {
+      bins qpsk = {MOD_QPSK};
+      bins psk8 = {MOD_8PSK};
+      bins apsk16 = {MOD_16APSK};
+      bins apsk32 = {MOD_32APSK};
+    }
+    cp_pilots: coverpoint pilots iff (i_rst_n && i_valid && sof_any) {
+      bins off = {1'b0};
+      bins on = {1'b1};
+    }
+    cp_uw: coverpoint uw_class iff (i_rst_n && i_valid && sof_any) {
+      bins uw16 = {UW_16};
+      bins uw17_31 = {UW_SHORT};
+      bins uw32 = {UW_32};
+      bins uw33_63 = {UW_LONG};
+      bins uw64 = {UW_64};
+    }
+    x_format: cross cp_modulation, cp_pilots, cp_uw;
+  endgroup
+
+  // Flush symbols follow a dropout through the delay line, so the field of the last
+  // symbol before the first flush symbol is the field that the dropout hit.
+  logic   flushing_r;
+  field_e last_field_r;
+  logic   gap_start;
+  field_e gap_field;
+
+  always_comb begin
+    logic   seen;
+    field_e field;
+    seen = flushing_r;
+    field = last_field_r;
+    gap_start = 1'b0;
+    gap_field = last_field_r;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (i_flush[s] && !seen) begin
+        gap_start = 1'b1;
+        gap_field = field;
+        seen = 1'b1;
+      end
+      if (!i_flush[s]) field = i_tags[s].field;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flushing_r   <= 1'b0;
+      last_field_r <= FLD_NONE;
+    end else if (i_valid) begin
+      flushing_r <= i_flush[WORD_SYMS-1];
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        if (!i_flush[s]) last_field_r <= i_tags[s].field;
+      end
+    end
+  end
+
+  covergroup cg_dropout @(posedge i_clk);
+    option.per_instance = 0;
+    cp_field: coverpoint gap_field iff (i_rst_n && i_valid && gap_start) {
+      bins none = {FLD_NONE};
+      bins uw = {FLD_UW};
+      bins header = {FLD_HDR};
+      bins data = {FLD_DATA};
+      bins pilot = {FLD_PILOT};
+      bins dropped = {FLD_DROP};
+    }
+  endgroup
+
+  cg_transition transition_cov = new;
+  cg_event      event_cov = new;
+  cg_format     format_cov = new;
+  cg_dropout    dropout_cov = new;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (i_evt.uw_miss) event_cov.sample(EVT_UW_MISS, state_r);
+      if (i_evt.slip) event_cov.sample(EVT_SLIP, state_r);
+      if (i_evt.slip_drop) event_cov.sample(EVT_SLIP_DROP, state_r);
+      if (i_evt.hdr_fail) event_cov.sample(EVT_HDR_FAIL, state_r);
+      if (i_evt.hdr_mismatch) event_cov.sample(EVT_MISMATCH, state_r);
+      if (i_evt.lock_gain) event_cov.sample(EVT_LOCK_GAIN, state_r);
+      if (i_evt.lock_loss) event_cov.sample(EVT_LOCK_LOSS, state_r);
+      if (i_evt.cut) event_cov.sample(EVT_CUT, state_r);
+    end
+  end
+
+endmodule
+
+bind rdm_demap_sync rdm_cov_sync u_cov_sync (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_frame_cfg(i_frame_cfg),
+    .i_valid    (o_valid),
+    .i_tags     (o_tags),
+    .i_flush    (o_flush),
+    .i_stat     (o_stat),
+    .i_evt      (o_evt)
+);

@@ -1,0 +1,80 @@
+module rdm_cov_top
+  import rdm_pkg::*;
+(
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input decim_cfg_t                 i_decim,
+    input decim_cfg_t                 i_shadow_decim,
+    input logic                       i_commit_req,
+    input sync_stat_t                 i_sync_stat,
+    input sync_evt_t                  i_sync_evt,
+    input logic                       i_sync_valid,
+    input sym_tag_t   [WORD_SYMS-1:0] i_sync_tags,
+    input logic       [WORD_SYMS-1:0] i_sync_flush
+);
+
+  typedef enum int {
+    KIND_UNLOCKED = 0,
+    KIND_DECIM    = 1,
+    KIND_LOCKED   = 2
+  } kind_e;
+
+  // decimation in use when frame lock is gained
+  covergroup cg_decim @(posedge i_clk);
+    option.per_instance = 0;
+    cp_stages: coverpoint i_decim.stages iff (i_rst_n && i_sync_evt.lock_gain) {
+      bins stages[] = {[0 : DECIM_STAGES]};
+    }
+  endgroup
+
+  // commit kind against the field leaving the synchronizer at the request
+  field_e field_r;
+  kind_e  kind;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      field_r <= FLD_NONE;
+    end else if (i_sync_valid) begin
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        if (!i_sync_flush[s]) field_r <= i_sync_tags[s].field;
+      end
+    end
+  end
+
+  assign kind = !i_sync_stat.lock ? KIND_UNLOCKED
+      : (i_shadow_decim.stages != i_decim.stages) ? KIND_DECIM : KIND_LOCKED;
+
+  covergroup cg_commit @(posedge i_clk);
+    option.per_instance = 0;
+    cp_kind: coverpoint kind iff (i_rst_n && i_commit_req) {
+      bins unlocked = {KIND_UNLOCKED};
+      bins decim = {KIND_DECIM};
+      bins locked = {KIND_LOCKED};
+    }
+    cp_field: coverpoint field_r iff (i_rst_n && i_commit_req) {
+      bins none = {FLD_NONE};
+      bins uw = {FLD_UW};
+      bins header = {FLD_HDR};
+      bins data = {FLD_DATA};
+      bins pilot = {FLD_PILOT};
+    }
+    x_kind_field: cross cp_kind, cp_field;
+  endgroup
+
+  cg_decim  decim_cov = new;
+  cg_commit commit_cov = new;
+
+endmodule
+
+bind rdm_top rdm_cov_top u_cov_top (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_decim       (decim_cfg),
+    .i_shadow_decim(shadow_decim),
+    .i_commit_req  (commit_req),
+    .i_sync_stat   (sync_stat),
+    .i_sync_evt    (sync_evt),
+    .i_sync_valid  (sync_valid),
+    .i_sync_tags   (sync_tags),
+    .i_sync_flush  (sync_flush)
+);
