@@ -100,7 +100,7 @@ pnr-gls:
 	vvp -n $(BUILD)/gls/commit.vvp >$(BUILD)/gls/commit.log
 	@tail -n 2 $(BUILD)/gls/commit.log
 
-.PHONY: coverage formal
+.PHONY: coverage formal formal-long
 
 # line and branch coverage of the CI runs of every bench, merged over both builds
 coverage:
@@ -109,6 +109,10 @@ coverage:
 # SymbiYosys proofs at small sizes, and the same properties in Verilator
 formal:
 	@dv/formal/run.sh $(BUILD)/formal
+
+# the proofs at the gateway size that take too long for CI
+formal-long:
+	@FORMAL_LONG=1 FORMAL_TIMEOUT=7200 dv/formal/run.sh $(BUILD)/formal-long
 
 # a mutant runs only if its bench passed here without it, so the unit benches go first
 mutants: test-units

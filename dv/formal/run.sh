@@ -3,6 +3,7 @@
 # concurrent SVA in Verilator through the folder's testbench.
 # usage: run.sh BUILD_DIR [UNIT...]
 # A task passes only when SymbiYosys reports PASS; FAIL, UNKNOWN, ERROR and a time-out fail.
+# Tasks named long_* run only with FORMAL_LONG=1 (make formal-long, outside CI).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "$1"
@@ -16,7 +17,14 @@ for unit in "${units[@]}"; do
   dir=dv/formal/$unit
   for sby_file in "$dir"/*.sby; do
     job=$(basename "$sby_file" .sby)
-    for task in $(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$sby_file"); do
+    for task in $(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$sby_file" | cut -d' ' -f1); do
+      if [ "${task#long_}" != "$task" ] && [ "${FORMAL_LONG:-0}" != 1 ]; then
+        echo "SKIP  formal $job/$task (outside CI, make formal-long)"
+        continue
+      fi
+      if [ "${task#long_}" = "$task" ] && [ "${FORMAL_LONG:-0}" = 1 ]; then
+        continue
+      fi
       start=$(date +%s)
       (cd "$dir" && timeout "${FORMAL_TIMEOUT:-1800}" sby -f -d "$out/${job}_$task" "$job.sby" "$task") \
         >"$out/${job}_$task.log" 2>&1
@@ -31,6 +39,7 @@ for unit in "${units[@]}"; do
   done
 
   # the same properties in simulation, by the folder's testbench or else by the unit's own
+  [ "${FORMAL_LONG:-0}" = 1 ] && continue
   if [ ! -f "$dir/tb.f" ]; then
     echo "NOTE  verilator $unit: the properties are the unit's concurrent assertions, run by make test-$unit"
     continue

@@ -1,12 +1,18 @@
 [tasks]
 prove
 progress
+locked in_lock
+long_locked in_lock
 
 [options]
 prove: mode prove
 prove: depth 20
 progress: mode bmc
 progress: depth 30
+locked: mode bmc
+locked: depth 20
+long_locked: mode prove
+long_locked: depth 8
 
 [engines]
 smtbmc yices
@@ -14,6 +20,7 @@ smtbmc yices
 [script]
 prove: read_slang -D FORMAL rdm_pkg.sv rdm_commit.sv rdm_commit_formal.sv --top rdm_commit_formal
 progress: read_slang -D FORMAL -D FORMAL_PROGRESS rdm_pkg.sv rdm_commit.sv rdm_commit_formal.sv --top rdm_commit_formal
+in_lock: read_slang -D FORMAL -D FORMAL_LOCKED rdm_pkg.sv rdm_commit.sv rdm_commit_formal.sv --top rdm_commit_formal
 prep -top rdm_commit_formal
 
 [files]

@@ -110,12 +110,226 @@ module rdm_commit_formal
     end
   end
 
+  // Commit in lock: a flywheel that arms its next start and moves it on by one frame length,
+  // strobes that advance by the placements of rdm_ictl, and a bank that flips within 8
+  // clocks of its strobe.
+  localparam int FRAME_MIN = 16 + HDR_SYMS + 1;
+  localparam int FLIP_WAIT = 8;
+  localparam logic [31:0] LEAD = 32'((6 + 1 + 6 * DECIM_STAGES + 11 + 10 + 5) * LANES);
+  localparam commit_apply_t ALL_GROUPS = '1;
+
+  logic [          31:0] placed;
+  logic [          31:0] start_placed_r;
+  logic [          31:0] next_sym_r;
+  logic [          31:0] strobe_cnt_r;
+  logic [   COUNT_W-1:0] count_r;
+  logic [     LEN_W-1:0] frame_len_r;
+  logic                  arm_r;
+  logic                  bank_r;
+  logic                  flip_wait_r;
+  logic [           3:0] flip_count_r;
+  logic                  in_flight_r;
+  logic                  switch_r;
+  logic                  run_r;
+  commit_apply_t         applied_r;
+  logic [          31:0] target_r;
+  logic [          31:0] next_before_r;
+  logic                  find_r;
+  logic                  start_r;
+  logic                  bank_fire_ok_r;
+  logic                  ted_fire_ok_r;
+  logic                  other_fire_ok_r;
+  logic [           3:0] out_syms;
+  logic                  done_r;
+  commit_apply_t         upstream;
+  logic signed   [ 15:0] gap_r;
+  logic signed   [ 15:0] gap_nxt;
+  logic                  placing_target;
+
+  // frames between the next unarmed start and the target, while the target is not armed
+  assign placing_target = 3'(u_dut.state_r) == 3'd1
+      || (3'(u_dut.state_r) == FLIGHT && (u_dut.left_r.bank || u_dut.bank_wait_r));
+
+  always_comb begin
+    gap_nxt = gap_r;
+    if (u_dut.start) begin
+      gap_nxt = '0;
+    end else if (3'(u_dut.state_r) == 3'd1 && u_dut.find_done) begin
+      gap_nxt = gap_r;
+    end else if (3'(u_dut.state_r) == 3'd1 && i_next_sym_valid && u_dut.armed_past) begin
+      gap_nxt = '0;
+    end else if (3'(u_dut.state_r) == 3'd1 && i_next_sym_valid && u_dut.too_close) begin
+      gap_nxt = gap_r + 1'b1;
+    end else if (3'(u_dut.state_r) == 3'd1 && i_arm && i_arm_sym == u_dut.target_r) begin
+      gap_nxt = gap_r + 1'b1;
+    end
+    if (i_arm) gap_nxt = gap_nxt - 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    gap_r <= gap_nxt;
+  end
+
+  assign upstream = applied_r | apply;
+
+  logic signed [23:0] grid_offset;
+
+  assign grid_offset = 24'($signed(gap_r[8:0]) * $signed({1'b0, i_frame_len}));
+
+  assign placed = i_strobe_cnt + 32'(i_count);
+
+  always_comb begin
+    out_syms = '0;
+    for (int k = 0; k < WORD_SYMS; k++) out_syms = out_syms + 4'(!i_out_flush[k]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    run_r           <= i_rst_n;
+    done_r          <= i_rst_n && stat.done;
+    next_sym_r      <= i_next_sym;
+    strobe_cnt_r    <= i_strobe_cnt;
+    count_r         <= i_count;
+    frame_len_r     <= i_frame_len;
+    arm_r           <= i_arm;
+    bank_r          <= i_bank;
+    in_flight_r     <= i_rst_n && stat.in_flight;
+    switch_r        <= i_rst_n && ictl_switch;
+    target_r        <= u_dut.target_r;
+    next_before_r   <= i_next_sym;
+    find_r          <= i_rst_n && 3'(u_dut.state_r) == 3'd1;
+    start_r         <= i_rst_n && u_dut.start;
+    bank_fire_ok_r  <= i_next_sym == u_dut.target_r && !i_arm;
+    ted_fire_ok_r   <= i_switch_done;
+    other_fire_ok_r <= i_out_valid && $signed(i_out_sym + 32'(out_syms) - u_dut.target_r) > 0;
+    if (i_rst_n && u_dut.start) start_placed_r <= placed;
+    if (!i_rst_n || u_dut.start) begin
+      applied_r <= '0;
+    end else begin
+      applied_r <= applied_r | apply;
+    end
+    if (!i_rst_n) begin
+      flip_wait_r  <= 1'b0;
+      flip_count_r <= '0;
+    end else if (apply.bank) begin
+      flip_wait_r  <= 1'b1;
+      flip_count_r <= '0;
+    end else if (i_bank != bank_r) begin
+      flip_wait_r <= 1'b0;
+    end else if (flip_wait_r) begin
+      flip_count_r <= flip_count_r + 1'b1;
+    end
+  end
+
 `ifdef FORMAL
   always_comb begin
     if (init_r) assume (!i_rst_n);
   end
 
-`ifdef FORMAL_PROGRESS
+`ifdef FORMAL_LOCKED
+  always_comb begin
+    assume (i_sync_lock);
+    assume (!i_dropout.active);
+    assume (i_decim.stages == i_decim_active.stages);
+    assume (i_next_sym_valid);
+    assume (i_frame_len >= LEN_W'(FRAME_MIN));
+    if (i_arm) assume (i_arm_sym == i_next_sym && !arm_hold);
+    // the next unarmed start stays within 2,048 symbols behind the placed strobes
+    assume ($signed({i_next_sym[30:0], 1'b0} - placed) >= -32'sd4096);
+    if (i_out_valid) begin
+      assume ($signed(i_out_sym + 32'(out_syms) - i_next_sym) <= 0);
+      assume ($signed(i_out_sym + 32'(out_syms) - i_next_sym) >= -32'sd16777216);
+    end
+    assume (i_count <= COUNT_W'(LANES));
+    if (i_switch_done) begin
+      assume (ictl_switch && i_place_valid);
+      assume (switch_strobe - i_strobe_cnt < 32'(i_count));
+    end
+    if (!init_r) begin
+      assume (i_frame_len == frame_len_r);
+      assume (i_next_sym == next_sym_r + (arm_r ? 32'(frame_len_r) : 32'd0));
+      if (i_place_valid) assume (i_strobe_cnt == strobe_cnt_r + 32'(count_r));
+      if (!i_place_valid) assume (i_strobe_cnt == strobe_cnt_r && i_count == count_r);
+      if (!flip_wait_r) assume (i_bank == bank_r);
+      if (flip_wait_r && flip_count_r == 4'(FLIP_WAIT - 1)) assume (i_bank != bank_r);
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && !init_r && run_r) begin
+      // no cut, flush or immediate apply in lock without a change of decimation
+      assert (!sync_cut && !decim_flush);
+      if (start_r) assert (apply == '0);
+
+      // the target starts at the next unarmed frame start and moves one frame at a time
+      if (start_r) assert (u_dut.target_r == next_before_r);
+      if (find_r) begin
+        assert (u_dut.target_r == target_r || u_dut.target_r == target_r + 32'(frame_len_r)
+                || u_dut.target_r == next_before_r);
+      end
+
+      // the target lies on the frame grid of the flywheel
+      if (placing_target) begin
+        assert (u_dut.target_r == i_next_sym + 32'(grid_offset));
+        assert (gap_r >= -16'sd1 && gap_r <= 16'sd64);
+      end
+      if (3'(u_dut.state_r) == FLIGHT && placing_target) assert (gap_r >= 0);
+      if (3'(u_dut.state_r) == 3'd1) begin
+        assert ($signed(placed - start_placed_r) >= 0);
+        assert ($signed({u_dut.target_r[30:0], 1'b0} - u_dut.threshold_r)
+                < $signed(32'(i_frame_len) << 2) || gap_r <= 0);
+      end
+
+      // the switch is the on-time strobe of the target, at least the lead after the start
+      if (3'(u_dut.state_r) == 3'd1 || 3'(u_dut.state_r) == FLIGHT) begin
+        assert (u_dut.threshold_r == start_placed_r + LEAD);
+      end
+      if (3'(u_dut.state_r) == FLIGHT) begin
+        assert ($signed({u_dut.target_r[30:0], 1'b0} - u_dut.threshold_r) >= 0);
+        assert (switch_strobe == {u_dut.target_r[30:0], 1'b0});
+      end
+      if (ictl_switch && !switch_r) begin
+        assert (switch_strobe == {u_dut.target_r[30:0], 1'b0});
+        assert ($signed(switch_strobe - start_placed_r - LEAD) >= 0);
+        assert ($signed(u_dut.target_r - i_next_sym) >= 0);
+      end
+
+      // bank before the target is armed, and the target armed with the new bank only
+      assert (flip_count_r < 4'(FLIP_WAIT));
+      if (flip_wait_r) begin
+        assert (3'(u_dut.state_r) == FLIGHT && u_dut.bank_wait_r && !u_dut.left_r.bank);
+        assert (bank_r == u_dut.bank_from_r);
+      end
+      if (3'(u_dut.state_r) == FLIGHT && u_dut.left_r.bank) begin
+        assert (!flip_wait_r && !u_dut.bank_wait_r && i_bank == u_dut.bank_from_r);
+      end
+      if (3'(u_dut.state_r) == FLIGHT && u_dut.bank_wait_r && i_bank == u_dut.bank_from_r) begin
+        assert (flip_wait_r || apply.bank);
+      end
+      if (3'(u_dut.state_r) == FLIGHT && !u_dut.left_r.bank && !u_dut.bank_wait_r) begin
+        assert (i_bank != u_dut.bank_from_r);
+      end
+      if (in_flight_r && apply.bank) assert (bank_fire_ok_r);
+      if (3'(u_dut.state_r) == FLIGHT && i_arm && i_arm_sym == u_dut.target_r) begin
+        assert (!u_dut.left_r.bank && i_bank != u_dut.bank_from_r);
+      end
+
+      // ted with the switch, and the rest when the target start leaves the synchronizer
+      if (in_flight_r && apply.ted) assert (ted_fire_ok_r);
+      if (in_flight_r && apply.ted) begin
+        assert (upstream.front && upstream.decim && upstream.derot && upstream.mfilt);
+      end
+      if (in_flight_r && apply.other) assert (other_fire_ok_r);
+
+      // done only when every group has applied once
+      assert (!u_dut.finish_r && 3'(u_dut.state_r) <= FLIGHT);
+      if (3'(u_dut.state_r) == FLIGHT) assert (u_dut.left_r.other);
+      if (3'(u_dut.state_r) != FLIGHT) assert (!u_dut.bank_wait_r);
+      if (3'(u_dut.state_r) == FLIGHT) assert (upstream == commit_apply_t'(~u_dut.left_r));
+      if (3'(u_dut.state_r) == 3'd1) assert (upstream == '0);
+      if (stat.done && !done_r) assert (upstream == ALL_GROUPS);
+    end
+  end
+`elsif FORMAL_PROGRESS
   always_comb begin
     if (i_rst_n && !init_r) assert (wait_r < IDLE_BOUND);
   end

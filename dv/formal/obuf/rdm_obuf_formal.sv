@@ -71,7 +71,6 @@ module rdm_obuf_formal
 
   logic [    WAIT_W-1:0] dropout_wait_r;
   logic                  close_any;
-  logic [    USED_W-1:0] used_now;
   logic [    LEFT_W-1:0] declared;
   logic [    LEFT_W-1:0] need;
   logic                  admit;
@@ -84,14 +83,13 @@ module rdm_obuf_formal
   logic                  handshake;
   logic                  row_leave;
   logic [    USED_W-1:0] release_rows;
+  logic [    USED_W-1:0] release_close;
 
   assign declared = (i_info.beats == '0) ? LEFT_W'(1) : LEFT_W'(i_info.beats);
   assign need = (declared + 1'b1) >> 1;
   assign close_any = open_r && (i_valid ? i_info.first : dropout_wait_r == WAIT_DONE);
 
-  // with pad records the rows in use are taken from the port, which the run without them checks
-  assign used_now = PADS ? stat.level[USED_W:1] : used_r;
-  assign admit = i_valid && i_info.first && LEFT_W'(used_now) + need <= LEFT_W'(unsigned'(ROWS));
+  assign admit = i_valid && i_info.first && LEFT_W'(used_r) + need <= LEFT_W'(unsigned'(ROWS));
   assign cont = i_valid && !i_info.first && open_r && i_info.frame_id == open_id_r;
   assign store = admit || cont;
   assign left_now = admit ? declared : left_r;
@@ -99,8 +97,14 @@ module rdm_obuf_formal
   assign ends = i_info.last || left_now == ONE_BEAT;
   assign cut = i_info.last && i_info.aborted && (left_now != ONE_BEAT || i_info.count == '0);
   assign release_rows = (store && ends) ? rows_now : '0;
+
+  // a close without a last beat stores a pad record in the next slot and returns the rest
+  assign release_close = !close_any ? '0 : in_slot_r ? rows_left_r : rows_left_r - 1'b1;
+
+  // A row leaves with the last beat of its slot 1 or with tlast. The zero beats of a pad record
+  // carry no mark, and only the last of them ends its slot.
   assign handshake = tvalid && i_tready;
-  assign row_leave = handshake && (out_slot_r || tlast);
+  assign row_leave = handshake && (tlast || (out_slot_r && tdata[MARK_BIT]));
 
   assign data = {
     i_info.count, ends && (i_info.aborted || !i_info.last), ends, 1'b1, in_count_r[SEQ_W-1:0]
@@ -128,7 +132,11 @@ module rdm_obuf_formal
       end else if (dropout_wait_r != WAIT_DONE) begin
         dropout_wait_r <= dropout_wait_r + 1'b1;
       end
-      if (close_any) open_r <= 1'b0;
+      if (close_any) begin
+        open_r      <= 1'b0;
+        rows_left_r <= '0;
+        in_slot_r   <= 1'b0;
+      end
       if (store) begin
         open_r      <= !ends;
         open_id_r   <= i_info.frame_id;
@@ -138,9 +146,10 @@ module rdm_obuf_formal
         in_count_r  <= in_count_r + COUNT_W'(!cut);
       end
       if (store && ends) frames_closed_r <= frames_closed_r + 1'b1;
-      used_r <= used_r + (admit ? USED_W'(need) : '0) - release_rows - USED_W'(row_leave);
+      used_r <= used_r + (admit ? USED_W'(need) : '0) - release_close - release_rows
+          - USED_W'(row_leave);
       if (handshake) begin
-        out_slot_r  <= !tlast && !out_slot_r;
+        out_slot_r  <= !tlast && (out_slot_r != tdata[MARK_BIT]);
         out_count_r <= out_count_r + COUNT_W'(tdata[MARK_BIT]);
       end
       if (handshake && tlast) frames_out_r <= frames_out_r + 1'b1;
@@ -204,7 +213,7 @@ module rdm_obuf_formal
       if (handshake && !tdata[MARK_BIT]) assert (tuser == {tlast, PAD_COUNT});
 
       // rows are reserved and returned as the specification counts them
-      if (!PADS) assert (stat.level == BEATS_W'({used_r, 1'b0}));
+      assert (stat.level == BEATS_W'({used_r, 1'b0}));
 
       // valid and payload held under backpressure
       if (stall_r) assert (tvalid && {tdata, tuser, tlast} == word_r);
@@ -249,8 +258,7 @@ module rdm_obuf_formal
     handshake && !tdata[MARK_BIT] |-> PADS && tdata == '0 && tuser == {tlast, PAD_COUNT});
 
   a_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !PADS |-> stat.level == BEATS_W'({used_r, 1'b0}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stat.level == BEATS_W'({used_r, 1'b0}));
 
   a_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
