@@ -207,31 +207,113 @@ Formal
 ------
 
 ``make formal`` (``dv/formal/run.sh``, in CI) runs the SymbiYosys tasks of every folder under
-``dv/formal`` at small sizes, then runs the same properties as concurrent assertions in
-Verilator. A task passes only when SymbiYosys reports PASS. A bounded proof holds for the
-stated number of clocks from reset.
+``dv/formal``, then the same properties as concurrent assertions in Verilator. Each folder holds
+a harness around one unit that writes every property twice: as immediate assertions of one
+expression for SymbiYosys and as concurrent assertions for the folder's Verilator testbench,
+which drives the harness with random stimulus for 200,000 clocks with resets in between. A task
+passes only when SymbiYosys reports PASS, so a failure, an undecided induction, an error or the
+time-out fails the target. A bounded proof holds for the stated number of clocks from reset.
+Tasks whose names begin with ``long_`` are too slow for CI and run only under ``make
+formal-long``.
 
-=============  ===========================  ==========================================================  =====================  ==========================
-Unit           Size                         Properties                                                  Result                 In Verilator
-=============  ===========================  ==========================================================  =====================  ==========================
-rdm_obuf       ROWS 4, DATA_W 16,           stored beats leave in order and once each, no beat leaves   bounded, 16 clocks     ``tb_obuf_formal``,
-               DROPOUT_WAIT 4, whole        that was not stored, ``tlast``, abort and count as stored,                         200,000 clocks, both
-               frames                       zero fill, ``o_stat.level`` equal to the rows counted by                           environments
-                                            the admission rules, payload held while ``tready`` is low
-rdm_obuf       as above, with cut markers,  the same without the level check, and every pad beat zero   bounded, 14 clocks
-               stale frames and dropouts    with count 8, ``tlast`` and abort on its last beat only
-rdm_obuf       whole frames, a clock        a closed frame with ``tready`` high waits at most 5 clocks  bounded, 22 clocks
-               between frames               for a handshake
-rdm_compact    4 and 16 lanes               at most 7 held symbols, held plus new at most 16, flush     proved (k-induction)   the unit's own assertions
-                                            count below ``FLUSH_WORDS``, flush flags only with                                 (``make test-compact``)
-                                            ``o_valid``, a flush clock without a full word empties
-rdm_commit     4 lanes, HOLD_VECTORS 4      ``done`` never with ``pending`` or ``in_flight``, a         proved (k-induction)   ``tb_commit_formal``,
-                                            pending request starts in the next clock when idle, each                           200,000 clocks
-                                            group at most once per commit, the switch requested only
-                                            while its commit is placed and its step stable
-rdm_commit     as above                     out of lock with no new request, idle within 14 clocks      bounded, 30 clocks
-=============  ===========================  ==========================================================  =====================  ==========================
+The harnesses read internal registers of the unit where a property or an induction invariant
+needs them. The reference models inside them (an NCO, an admission model, full-precision
+arithmetic) are written from the unit chapters.
 
-Not proved: the output buffer beyond the depths above and at its shipped size, the ``o_stat.level``
-rule with pad records, and a commit placed in lock, which depends on the synchronizer delivering
-the target frame (``make test-commit`` and ``ctrl_commit`` cover it).
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 46 14 14
+
+   * - Unit
+     - Size
+     - Properties
+     - Result
+     - In Verilator
+   * - rdm_ictl
+     - 4 lanes
+     - Every placement equals a one-sample-at-a-time NCO (count, base point and mu of every instant, next tau) for any programmed step and correction, so for every clamped step from 1.0 to 2.5, with rate switches. Every base point lies inside the window. Tau, the step pipeline and the switch distance equal the reference.
+     - proved, k-induction depth 4
+     - ``tb_ictl_formal``, 4 and 16 lanes
+   * - rdm_ictl
+     - 16 lanes
+     - as above
+     - ``make formal-long``
+     -
+   * - rdm_ictl
+     - 4 and 16 lanes
+     - The window sum equals the stored increments, every increment lies within L 2^33 and W within ``WIN`` L 2^33, so W cannot wrap.
+     - proved, k-induction depth 4
+     - as above
+   * - rdm_ted
+     - 4 and 16 lanes
+     - The proportional and integral steps, the integrator and the correction equal the full-precision values clamped to their ranges. The integrator holds under hold and dropout, and every clamp of the integrator or the correction is counted in ``int_sat``.
+     - proved, k-induction depth 2
+     - ``tb_ted_formal``, 4 and 16 lanes
+   * - rdm_obuf
+     - ROWS 4, DATA_W 16, DROPOUT_WAIT 4, whole frames
+     - Stored beats leave in order and once each, no beat leaves that was not stored, and ``tlast``, abort and count leave as stored. The padding is zero, ``o_stat.level`` is twice the rows counted by the admission model, and the payload is held while ``tready`` is low.
+     - bounded, 16 clocks
+     - ``tb_obuf_formal``, both environments
+   * - rdm_obuf
+     - as above, with cut markers, stale frames and dropouts
+     - The same, with the level rule counting pad records, and every pad beat zero with count 8, with ``tlast`` and abort on its last beat only.
+     - bounded, 14 clocks
+     - as above
+   * - rdm_obuf
+     - whole frames, a clock between frames
+     - A closed frame with ``tready`` high waits at most 5 clocks for a handshake.
+     - bounded, 22 clocks
+     - as above
+   * - rdm_compact
+     - 4 and 16 lanes
+     - At most 7 symbols are held, held plus new symbols are at most 16, the flush count stays below ``FLUSH_WORDS``, flush flags come only with ``o_valid``, and a flush clock without a full word empties the buffer.
+     - proved, k-induction
+     - the unit's own assertions
+   * - rdm_commit
+     - 4 lanes, HOLD_VECTORS 4
+     - ``done`` is never set with ``pending`` or ``in_flight``, a pending request starts in the next clock when idle, each group applies at most once per commit, and the switch is requested only while its commit is placed, with a stable step.
+     - proved, k-induction
+     - ``tb_commit_formal``
+   * - rdm_commit
+     - as above
+     - Out of lock with no new request, the unit is idle within 14 clocks.
+     - bounded, 30 clocks
+     - as above
+   * - rdm_commit
+     - as above, in lock
+     - No cut, flush or immediate apply. The target starts at the next unarmed start and stays on the frame grid. The switch strobe is twice the target and at least the lead after the strobes placed at the start. The bank applies while the target is unarmed, and the target is armed only after the bank has flipped. ``ted`` applies with ``i_switch_done`` and after every upstream group, ``other`` only when the target start has left the synchronizer, and ``done`` only after every group.
+     - bounded, 20 clocks, and by k-induction in ``make formal-long``
+     - not run
+
+Environments and bounds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``rdm_ictl`` harness holds reset for the first three clocks, which the unit chapter
+requires to fill the step pipeline, and leaves every other input free. Its placement proof
+uses the ``bitwuzla`` solver, which proves the 4-lane case in about a minute; the 16-lane case
+is left to ``make formal-long``. The window-sum tasks take ``o_count`` and ``o_place_valid`` as
+free inputs whose count is at most L, which the placement tasks prove.
+
+The ``rdm_ted`` harness cuts the two gain products of stage 6 into free values, so the loop
+filter is proved for any detector output. The gain products themselves cannot overflow
+because each is declared as wide as the sum of its operand widths.
+
+The output buffer proofs are bounded because the admission model and the output queue give
+no small inductive invariant at 4 rows. The depths reach the first drop, a pad record and a
+full buffer from reset.
+
+The in-lock commit environment keeps frame lock, no dropout and the active decimation, and
+models the synchronizer and the register file as the commit chapter states them: a fixed
+frame length of at least 113 symbols (a 16-symbol unique word, the header and one data
+symbol), a next start that moves on by one frame each time it is armed and stays within 2,048
+symbols of the placed strobes, no arm while ``o_arm_hold`` is high, an output that never
+passes the next unarmed start, strobes that grow by the placements of ``rdm_ictl``, at most
+``LANES`` per placement, ``i_switch_done`` only with the placement that holds the switch
+strobe, and a bank that flips 1 to 8 clocks after its strobe. The CI task is bounded to 20
+clocks, which holds a request, the target search, the bank flip, the switch and the end of the
+commit. The ``long_locked`` task proves the same properties by induction.
+
+Not proved: the output buffer beyond the depths above and at its shipped size, the zero-beat
+counts of cut frames beyond the empty layout, the upstream thresholds of a commit in lock,
+and that the switch is requested more than ``LANES`` strobes before its target, which the
+unit's own assertion checks in simulation.

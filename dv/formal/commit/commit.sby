@@ -22,6 +22,10 @@ prove: read_slang -D FORMAL rdm_pkg.sv rdm_commit.sv rdm_commit_formal.sv --top 
 progress: read_slang -D FORMAL -D FORMAL_PROGRESS rdm_pkg.sv rdm_commit.sv rdm_commit_formal.sv --top rdm_commit_formal
 in_lock: read_slang -D FORMAL -D FORMAL_LOCKED rdm_pkg.sv rdm_commit.sv rdm_commit_formal.sv --top rdm_commit_formal
 prep -top rdm_commit_formal
+# the samples-left product only times the upstream groups, so it becomes a free value
+in_lock: flatten
+in_lock: cutpoint rdm_commit_formal/u_dut.samples_r
+in_lock: opt_clean
 
 [files]
 ../../../rtl/rdm_pkg.sv

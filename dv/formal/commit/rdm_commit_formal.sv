@@ -170,6 +170,19 @@ module rdm_commit_formal
     gap_r <= gap_nxt;
   end
 
+  // a commit started in lock that has kept lock and seen no dropout, for the simulation checks
+  logic clean_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clean_r <= 1'b0;
+    end else if (u_dut.start) begin
+      clean_r <= i_sync_lock && !u_dut.decim_change && !i_dropout.active;
+    end else if (!i_sync_lock || i_dropout.active) begin
+      clean_r <= 1'b0;
+    end
+  end
+
   assign upstream = applied_r | apply;
 
   logic signed [23:0] grid_offset;
@@ -233,6 +246,9 @@ module rdm_commit_formal
     assume (i_next_sym_valid);
     assume (i_frame_len >= LEN_W'(FRAME_MIN));
     if (i_arm) assume (i_arm_sym == i_next_sym && !arm_hold);
+    // Symbol and strobe numbers stay below 2^23 and 2^24, so the proof leaves out their wrap.
+    assume (i_next_sym < 32'd8388608 && i_strobe_cnt < 32'd16777216);
+
     // the next unarmed start stays within 2,048 symbols behind the placed strobes
     assume ($signed({i_next_sym[30:0], 1'b0} - placed) >= -32'sd4096);
     if (i_out_valid) begin
@@ -274,7 +290,6 @@ module rdm_commit_formal
       end
       if (3'(u_dut.state_r) == FLIGHT && placing_target) assert (gap_r >= 0);
       if (3'(u_dut.state_r) == 3'd1) begin
-        assert ($signed(placed - start_placed_r) >= 0);
         assert ($signed({u_dut.target_r[30:0], 1'b0} - u_dut.threshold_r)
                 < $signed(32'(i_frame_len) << 2) || gap_r <= 0);
       end
@@ -282,6 +297,7 @@ module rdm_commit_formal
       // the switch is the on-time strobe of the target, at least the lead after the start
       if (3'(u_dut.state_r) == 3'd1 || 3'(u_dut.state_r) == FLIGHT) begin
         assert (u_dut.threshold_r == start_placed_r + LEAD);
+        assert (start_placed_r <= placed);
       end
       if (3'(u_dut.state_r) == FLIGHT) begin
         assert ($signed({u_dut.target_r[30:0], 1'b0} - u_dut.threshold_r) >= 0);
@@ -360,6 +376,32 @@ module rdm_commit_formal
   a_switch_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ictl_switch |-> 3'(u_dut.state_r) == FLIGHT && u_dut.left_r.ted);
+
+  a_lock_no_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_r && clean_r |-> apply == '0 && !sync_cut && !decim_flush);
+
+  a_lock_target_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_r && clean_r |-> u_dut.target_r == next_before_r);
+
+  a_lock_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ictl_switch && !switch_r && clean_r |-> switch_strobe == {u_dut.target_r[30:0], 1'b0}
+        && $signed(switch_strobe - start_placed_r - LEAD) >= 0);
+
+  a_lock_ted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_flight_r && apply.ted && clean_r |-> ted_fire_ok_r && upstream.front && upstream.decim
+        && upstream.derot && upstream.mfilt);
+
+  a_lock_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_flight_r && apply.other && clean_r |-> other_fire_ok_r);
+
+  a_lock_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stat.done && !done_r && clean_r |-> upstream == ALL_GROUPS);
 
   a_unlocked_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

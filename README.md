@@ -131,8 +131,9 @@ one `make -j` so that the mutants and proofs overlap the top-level runs.
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net | CI |
 | `make test` | the C model's self-check and the SciPy filter check (`test-model`), every unit testbench, and the `runs` and `runs_ctrl` lists of the top-level testbenches of both builds | CI |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies) whose unit bench passes its own tests, the run named in the row first; a survivor has passed every run of its bench, and one listed in `dv/mutants/equivalent.tsv` passes only when eqy proves it equivalent | CI |
-| `make formal` | SymbiYosys on `rdm_obuf`, `rdm_compact` and `rdm_commit` at small sizes, then the same properties as concurrent assertions in Verilator | CI |
-| `make coverage` | line and branch coverage of `rtl/*.sv` over the CI runs of every testbench, with the exclusions of `dv/coverage/exclusions.tsv` (about 40 CPU minutes) | outside CI |
+| `make formal` | SymbiYosys on `rdm_ictl`, `rdm_ted`, `rdm_obuf`, `rdm_compact` and `rdm_commit` at small sizes, then the same properties as concurrent assertions in Verilator | CI |
+| `make formal-long` | the proofs too slow for CI: `rdm_ictl` placement at 16 lanes and the commit in lock by induction | outside CI |
+| `make coverage` | line and branch coverage of `rtl/*.sv` and the bins of the covergroups in `dv/coverage` over the CI runs of every testbench, with the exclusions of `dv/coverage/exclusions.tsv` (about 40 CPU minutes) | outside CI |
 | `make test-long` | the `runs_long` and `runs_long_*` lists: the 10^9-sample strobe count, the 10^8-sample window-sum bound, the 1e-4 loop-bandwidth runs, the BER sweep, the long timing, acquisition and DR9 runs, ring-ratio ends, DR7 at 32APSK, equalizer convergence at the other modulation, further rates, commits and random seeds, DR10 at 37.5 Mbaud | outside CI |
 | `make synth` | OpenROAD-flow synthesis (slang front end, `-noabc`, ASAP7 with the fakeram macros) and OpenSTA at the slow corner on data pins, one SDC at 360 MHz: `synth-gateway` unit by unit (the largest units as parts), `synth-telemetry` whole; `synth-whole-gateway` is the one-run flow | outside CI |
 | `make test-<unit>` | one unit testbench, for example `make test-ictl` | by hand |
@@ -155,7 +156,7 @@ expression over run names, keeps part of a list (for example
 | `dv/top/` | top-level testbenches of both builds |
 | `dv/model/` | C reference model over DPI: channel, frame builder, bit-exact units, floating-point receiver |
 | `dv/formal/` | SymbiYosys tasks and their Verilator benches |
-| `dv/coverage/` | coverage exclusions with their reasons, and the report script |
+| `dv/coverage/` | covergroups bound into the RTL, coverage exclusions with their reasons, and the report script |
 | `dv/mutants/` | mutant table, waivers, equivalence list and the scripts that draw and run it |
 | `scripts/` | generators of the constant tables (Farrow branches, halfbands, phasors, reciprocals) and the timing-loop analysis |
 | `sw/` | register header |
@@ -242,8 +243,6 @@ Not built yet:
 - The synchronizer's own decisions (search peaks, frequency estimates, header
   combining, state machine) have no bit-exact model at the top level. They are
   checked by the tag structure, by the LLR scoreboard and by the unit testbench.
-- No cover points are defined, so that part of the coverage requirement is
-  unmet.
 
 Failing runs and missed targets:
 - `gateway/fade` (design review R2 at the top level): frames after a fade with
@@ -307,9 +306,8 @@ Weaknesses found by tests or by reading:
   a fade started a false frame about every 92 clocks whose references drove the
   FLL far off; the search now requires a non-zero energy. The carrier section
   itself does not reject references of zero magnitude.
-- The output buffer is proved only at 4 rows and bounded depths (16, 14 and 22
-  clocks); the level rule with pad records and a commit placed in lock are not
-  proved.
+- The output buffer is proved only at 4 rows and to bounded depths (16, 14 and
+  22 clocks), and the commit in lock to 20 clocks in CI.
 - The feedforward slip check's restart after two slips in a row has no test.
 - With pilot spacing 32 and the first data symbol off lane 0, a frame of 2,048
   data symbols has 320 beats, not the 257 on which the output buffer chapter
