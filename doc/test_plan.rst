@@ -176,32 +176,99 @@ Coverage
 --------
 
 ``make coverage`` (``dv/scripts/coverage.sh``, outside CI because it takes about 40
-CPU minutes) builds every unit testbench and both top-level
-testbenches with Verilator line coverage on the design files, runs the lists that CI runs
-(``runs`` and ``runs_*``, not ``runs_long``), merges the databases with ``verilator_coverage``
-and reports line and branch coverage of ``rtl/*.sv`` per file and in total. Branches are the
-if, else, case and ``?:`` arms, each counted once per source position over every instance and
-both builds. The target is 90% of the lines and 90% of the branches. It is not met when a run
-fails, when a passing run leaves no database, or when a run listed as a known failure passes.
-A listed known failure adds nothing to the figures. Expression coverage is not collected.
+CPU minutes) builds every unit testbench and both top-level testbenches with Verilator line
+and user coverage, runs the lists that CI runs (``runs`` and ``runs_*``, not ``runs_long``),
+merges the databases with ``verilator_coverage`` and reports line and branch coverage of
+``rtl/*.sv`` and the covergroup bins, per file and in total. Branches are the if, else, case
+and ``?:`` arms, each counted once per source position over every instance and both builds.
+Line coverage is taken on the design files only. Expression coverage is not collected.
 
-The exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its reason: property
-declarations, constant functions evaluated at elaboration, and default arms of cases that
-cover every value of their selector.
+The target is 90% of the lines and 90% of the branches, and every bin hit or listed with its
+reason. It is not met when a run fails, when a passing run leaves no database, when a run
+listed as a known failure passes, or when a bin exclusion matches no bin. A listed known
+failure adds nothing to the figures.
 
-==============================  ==========  ===========  ========
-Measured over                   lines       branches     target
-==============================  ==========  ===========  ========
-unit and top-level CI runs      99.3%       96.8%        90% each
-==============================  ==========  ===========  ========
+Cover points
+~~~~~~~~~~~~
 
-The figure counts 5,326 of 5,365 lines and 1,564 of 1,616 branches, measured by
-one ``make coverage`` on the final tree of this release. It leaves out the two
-known failures ``gateway/dr9_uw16`` and ``gateway/fade``.
+The covergroups sit in bind modules under ``dv/coverage``, one per RTL module that they
+observe, so no RTL file changes. ``coverage.sh`` compiles a bind module into a bench only
+when the bench compiles its RTL module. Every covergroup is sampled on the clock, or by an
+explicit sample call where one clock can hold several events, and uses plain crosses only.
+Verilator merges the bins of every instance and both builds by file and bin name, so a bin
+such as ``symbols[8]`` is reachable only in the gateway build, and the report reads the bins
+from the merged database.
 
-No cover points are defined yet. The report counts ``cover property`` statements and
-covergroup bins of the design files from the database; the testbench files are built without
-coverage, so cover points placed there need their files taken out of ``dv/coverage/tb.vlt``.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - File
+     - Covergroup
+     - Bins
+   * - ``rdm_cov_ictl.sv``
+     - ``cg_place``
+     - On-time instants (symbols) per non-empty placement, 0 to L/2, crossed with the
+       base-point case and with the window wrap. The base-point case is eta, the movement of
+       the first instant from one vector to the next (next tau minus tau), in the cases eta
+       >= 1, eta < 0 and 0 <= eta < 1. The window wrap is ``on_edge`` when the next instant
+       falls exactly on the window edge (next tau 0), ``last_lane`` when the last instant of
+       the vector has base point L - 1, and ``interior`` otherwise.
+   * - ``rdm_cov_ictl.sv``
+     - ``cg_switch``
+     - Lane (base point) of the instant at which a rate switch is applied, 0 to L - 1.
+   * - ``rdm_cov_top.sv``
+     - ``cg_decim``
+     - Active decimation (0 to 5 stages) when frame lock is gained.
+   * - ``rdm_cov_top.sv``
+     - ``cg_commit``
+     - Commit kind at the request (out of lock, decimation change in lock, in lock) crossed
+       with the field of the last symbol that left the synchronizer (none, unique word,
+       header, data, pilot).
+   * - ``rdm_cov_sync.sv``
+     - ``cg_transition``
+     - Synchronizer state before and after each change (search, acquire, lock).
+   * - ``rdm_cov_sync.sv``
+     - ``cg_event``
+     - Unique-word miss, slip, slip drop, header failure, header mismatch, lock gain, lock
+       loss and cut, crossed with the state in the clock before the event.
+   * - ``rdm_cov_sync.sv``
+     - ``cg_format``
+     - Modulation crossed with pilots on and off and with the unique-word length (16, 17 to
+       31, 32, 33 to 63, 64) of every frame start that leaves the synchronizer.
+   * - ``rdm_cov_sync.sv``
+     - ``cg_dropout``
+     - Field of the last symbol before the first flush symbol of a dropout, at the
+       synchronizer output.
+   * - ``rdm_cov_obuf.sv``
+     - ``cg_obuf``
+     - Level band (empty, up to a quarter, a half and three quarters of the 512 beats, below
+       full, full), length of each run of ``tready`` low (1, 2 to 15, 16 to 255, exactly 256,
+       257 to 1,023, 1,024 or more), frame drop and abort, and the level band at a drop.
+   * - ``rdm_cov_regs.sv``
+     - ``cg_error``
+     - Every cause of PSLVERR: misaligned, unmapped, write to a read-only register, frame
+       length, APSK in a build without it, decimation, step out of range at a commit,
+       capture read with no capture available.
+   * - ``rdm_cov_regs.sv``
+     - ``cg_irq``
+     - Every bit of ``IRQ_STATUS`` set.
+   * - ``rdm_cov_capture.sv``
+     - ``cg_capture``
+     - Capture armed at once and at a frame start, and a capture of each mode filled.
+
+Bins that cannot be hit are taken out of the total by a ``bin`` row of
+``dv/coverage/exclusions.tsv``, with the reason. Bins that can be hit but that the CI runs miss
+are listed by a ``missed`` row, which keeps them in the total and counts them as missed.
+
+Results
+~~~~~~~
+
+RESULTS_PLACEHOLDER
+
+The line and branch exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its
+reason: property declarations, constant functions evaluated at elaboration, and default arms
+of cases that cover every value of their selector.
 
 Formal
 ------

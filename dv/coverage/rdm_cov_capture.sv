@@ -21,14 +21,28 @@ module rdm_cov_capture (
     end
   end
 
+  // The values of each clock are registered and sampled at the falling edge, because
+  // a covergroup sampled at the rising edge races the registers it reads.
+  logic  arm_r;
+  logic  at_frame_r;
+  logic  done_r;
+  mode_e filled_r;
+
+  always_ff @(posedge i_clk) begin
+    arm_r      <= i_rst_n && i_arm;
+    at_frame_r <= i_at_frame;
+    done_r     <= i_rst_n && i_done;
+    filled_r   <= mode_r;
+  end
+
   // a mode counts as covered when a capture armed in it has filled
-  covergroup cg_capture @(posedge i_clk);
+  covergroup cg_capture @(negedge i_clk);
     option.per_instance = 0;
-    cp_armed: coverpoint i_at_frame iff (i_rst_n && i_arm) {
+    cp_armed: coverpoint at_frame_r iff (arm_r) {
       bins now = {1'b0};
       bins at_frame = {1'b1};
     }
-    cp_filled: coverpoint mode_r iff (i_rst_n && i_done) {
+    cp_filled: coverpoint filled_r iff (done_r) {
       bins now = {MODE_NOW};
       bins at_frame = {MODE_FRAME};
     }

@@ -62,17 +62,35 @@ module rdm_cov_ictl
   assign wrap = (i_tau_next == '0) ? WRAP_EDGE
       : (last_base == BASE_W'(LANES - 1)) ? WRAP_LAST : WRAP_INSIDE;
 
-  covergroup cg_place @(posedge i_clk);
+  // The values of each clock are registered and sampled at the falling edge, because
+  // a covergroup sampled at the rising edge races the registers it reads.
+  logic        placed_r;
+  logic        apply_r;
+  int unsigned symbols_r;
+  eta_e        eta_r;
+  wrap_e       wrap_r;
+  logic [BASE_W-1:0] switch_lane_r;
+
+  always_ff @(posedge i_clk) begin
+    placed_r      <= placed;
+    apply_r       <= placed && i_apply;
+    symbols_r     <= symbols;
+    eta_r         <= eta_case;
+    wrap_r        <= wrap;
+    switch_lane_r <= switch_lane;
+  end
+
+  covergroup cg_place @(negedge i_clk);
     option.per_instance = 0;
-    cp_symbols: coverpoint symbols iff (placed) {
+    cp_symbols: coverpoint symbols_r iff (placed_r) {
       bins symbols[] = {[0 : LANES / 2]};
     }
-    cp_eta: coverpoint eta_case iff (placed) {
+    cp_eta: coverpoint eta_r iff (placed_r) {
       bins negative = {ETA_NEGATIVE};
       bins unit = {ETA_UNIT};
       bins above = {ETA_ABOVE};
     }
-    cp_wrap: coverpoint wrap iff (placed) {
+    cp_wrap: coverpoint wrap_r iff (placed_r) {
       bins interior = {WRAP_INSIDE};
       bins last_lane = {WRAP_LAST};
       bins on_edge = {WRAP_EDGE};
@@ -81,9 +99,9 @@ module rdm_cov_ictl
     x_symbols_wrap: cross cp_symbols, cp_wrap;
   endgroup
 
-  covergroup cg_switch @(posedge i_clk);
+  covergroup cg_switch @(negedge i_clk);
     option.per_instance = 0;
-    cp_lane: coverpoint switch_lane iff (placed && i_apply) {
+    cp_lane: coverpoint switch_lane_r iff (apply_r) {
       bins lane[] = {[0 : LANES - 1]};
     }
   endgroup

@@ -60,9 +60,27 @@ module rdm_cov_obuf
       : (stall_r == 256) ? STALL_LIMIT
       : (stall_r < 1024) ? STALL_BEYOND : STALL_HUGE;
 
-  covergroup cg_obuf @(posedge i_clk);
+  // The values of each clock are registered and sampled at the falling edge, because
+  // a covergroup sampled at the rising edge races the registers it reads.
+  logic   run_r;
+  level_e band_r;
+  logic   stall_end_r;
+  stall_e stall_class_r;
+  logic   drop_r;
+  logic   abort_r;
+
+  always_ff @(posedge i_clk) begin
+    run_r         <= i_rst_n;
+    band_r        <= band;
+    stall_end_r   <= stall_end;
+    stall_class_r <= stall_class;
+    drop_r        <= i_rst_n && i_evt.frame_drop;
+    abort_r       <= i_rst_n && i_evt.frame_abort;
+  end
+
+  covergroup cg_obuf @(negedge i_clk);
     option.per_instance = 0;
-    cp_level: coverpoint band iff (i_rst_n) {
+    cp_level: coverpoint band_r iff (run_r) {
       bins empty = {LEVEL_EMPTY};
       bins to_quarter = {LEVEL_QUARTER};
       bins to_half = {LEVEL_HALF};
@@ -70,7 +88,7 @@ module rdm_cov_obuf
       bins below_full = {LEVEL_HIGH};
       bins full = {LEVEL_FULL};
     }
-    cp_stall: coverpoint stall_class iff (stall_end) {
+    cp_stall: coverpoint stall_class_r iff (stall_end_r) {
       bins one = {STALL_ONE};
       bins to_15 = {STALL_SHORT};
       bins to_255 = {STALL_LONG};
@@ -78,13 +96,13 @@ module rdm_cov_obuf
       bins to_1023 = {STALL_BEYOND};
       bins from_1024 = {STALL_HUGE};
     }
-    cp_drop: coverpoint i_evt.frame_drop iff (i_rst_n) {
+    cp_drop: coverpoint drop_r iff (run_r) {
       bins drop = {1'b1};
     }
-    cp_abort: coverpoint i_evt.frame_abort iff (i_rst_n) {
+    cp_abort: coverpoint abort_r iff (run_r) {
       bins abort = {1'b1};
     }
-    cp_drop_level: coverpoint band iff (i_rst_n && i_evt.frame_drop) {
+    cp_drop_level: coverpoint band_r iff (drop_r) {
       bins to_half = {LEVEL_QUARTER, LEVEL_HALF};
       bins to_three_quarters = {LEVEL_THREE};
       bins above = {LEVEL_HIGH, LEVEL_FULL};

@@ -77,35 +77,41 @@ module rdm_cov_regs
   cg_error error_cov = new;
   cg_irq   irq_cov = new;
 
+  // The values of each clock are registered and sampled at the falling edge, because
+  // a covergroup sampled at the rising edge races the registers it reads.
   logic [IRQ_BITS-1:0] irq_r;
+  logic [IRQ_BITS-1:0] rise_r;
+  logic [         7:0] cause_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      irq_r <= '0;
+      irq_r   <= '0;
+      rise_r  <= '0;
+      cause_r <= '0;
     end else begin
-      irq_r <= i_irq_status;
-    end
-  end
-
-  always @(posedge i_clk) begin
-    if (i_rst_n) begin
-      for (int b = 0; b < IRQ_BITS; b++) begin
-        if (i_irq_status[b] && !irq_r[b]) irq_cov.sample(b);
+      irq_r  <= i_irq_status;
+      rise_r <= i_irq_status & ~irq_r;
+      cause_r <= '0;
+      if (i_sample) begin
+        cause_r[ERR_MISALIGNED] <= i_misaligned;
+        cause_r[ERR_UNMAPPED]   <= !i_hit_any;
+        cause_r[ERR_READ_ONLY]  <= i_pwrite && i_hit_read_only;
+        cause_r[ERR_FRAME_LEN]  <= i_pwrite && i_hit_len && i_len_bad;
+        cause_r[ERR_APSK]       <= i_pwrite && i_hit_mode && i_mode_bad;
+        cause_r[ERR_DECIM]      <= i_pwrite && i_hit_decim && i_decim_bad;
+        cause_r[ERR_STEP]       <= i_pwrite && i_hit_ctrl && i_commit_bad;
+        cause_r[ERR_CAPTURE]    <= !i_pwrite && i_hit_cap_data && !i_cap_available;
       end
     end
   end
 
   // every cause of an error response, several may meet in one access
-  always @(posedge i_clk) begin
-    if (i_rst_n && i_sample) begin
-      if (i_misaligned) error_cov.sample(ERR_MISALIGNED);
-      if (!i_hit_any) error_cov.sample(ERR_UNMAPPED);
-      if (i_pwrite && i_hit_read_only) error_cov.sample(ERR_READ_ONLY);
-      if (i_pwrite && i_hit_len && i_len_bad) error_cov.sample(ERR_FRAME_LEN);
-      if (i_pwrite && i_hit_mode && i_mode_bad) error_cov.sample(ERR_APSK);
-      if (i_pwrite && i_hit_decim && i_decim_bad) error_cov.sample(ERR_DECIM);
-      if (i_pwrite && i_hit_ctrl && i_commit_bad) error_cov.sample(ERR_STEP);
-      if (!i_pwrite && i_hit_cap_data && !i_cap_available) error_cov.sample(ERR_CAPTURE);
+  always @(negedge i_clk) begin
+    for (int b = 0; b < IRQ_BITS; b++) begin
+      if (rise_r[b]) irq_cov.sample(b);
+    end
+    for (int c = 0; c < 8; c++) begin
+      if (cause_r[c]) error_cov.sample(error_e'(c));
     end
   end
 

@@ -45,14 +45,30 @@ module rdm_cov_sync
     end
   end
 
-  covergroup cg_transition @(posedge i_clk);
+  // The values of each clock are registered and sampled at the falling edge, because
+  // a covergroup sampled at the rising edge races the registers it reads.
+  logic        moved_r;
+  sync_state_e from_r;
+  sync_state_e to_r;
+  sync_evt_t   evt_r;
+  sync_state_e evt_state_r;
+
+  always_ff @(posedge i_clk) begin
+    moved_r     <= moved;
+    from_r      <= state_r;
+    to_r        <= i_stat.state;
+    evt_r       <= i_rst_n ? i_evt : '0;
+    evt_state_r <= state_r;
+  end
+
+  covergroup cg_transition @(negedge i_clk);
     option.per_instance = 0;
-    cp_from: coverpoint state_r iff (moved) {
+    cp_from: coverpoint from_r iff (moved_r) {
       bins search = {SYNC_SEARCH};
       bins acquire = {SYNC_ACQUIRE};
       bins lock = {SYNC_LOCK};
     }
-    cp_to: coverpoint i_stat.state iff (moved) {
+    cp_to: coverpoint to_r iff (moved_r) {
       bins search = {SYNC_SEARCH};
       bins acquire = {SYNC_ACQUIRE};
       bins lock = {SYNC_LOCK};
@@ -111,19 +127,31 @@ module rdm_cov_sync
   assign modulation = i_frame_cfg[sof_bank].modulation;
   assign pilots = i_frame_cfg[sof_bank].pilot_en;
 
-  covergroup cg_format @(posedge i_clk);
+  logic format_r;
+  mod_e modulation_r;
+  logic pilots_r;
+  uw_e  uw_class_r;
+
+  always_ff @(posedge i_clk) begin
+    format_r     <= i_rst_n && i_valid && sof_any;
+    modulation_r <= modulation;
+    pilots_r     <= pilots;
+    uw_class_r   <= uw_class;
+  end
+
+  covergroup cg_format @(negedge i_clk);
     option.per_instance = 0;
-    cp_modulation: coverpoint modulation iff (i_rst_n && i_valid && sof_any) {
+    cp_modulation: coverpoint modulation_r iff (format_r) {
       bins qpsk = {MOD_QPSK};
       bins psk8 = {MOD_8PSK};
       bins apsk16 = {MOD_16APSK};
       bins apsk32 = {MOD_32APSK};
     }
-    cp_pilots: coverpoint pilots iff (i_rst_n && i_valid && sof_any) {
+    cp_pilots: coverpoint pilots_r iff (format_r) {
       bins off = {1'b0};
       bins on = {1'b1};
     }
-    cp_uw: coverpoint uw_class iff (i_rst_n && i_valid && sof_any) {
+    cp_uw: coverpoint uw_class_r iff (format_r) {
       bins uw16 = {UW_16};
       bins uw17_31 = {UW_SHORT};
       bins uw32 = {UW_32};
@@ -169,9 +197,17 @@ module rdm_cov_sync
     end
   end
 
-  covergroup cg_dropout @(posedge i_clk);
+  logic   gap_r;
+  field_e gap_field_r;
+
+  always_ff @(posedge i_clk) begin
+    gap_r       <= i_rst_n && i_valid && gap_start;
+    gap_field_r <= gap_field;
+  end
+
+  covergroup cg_dropout @(negedge i_clk);
     option.per_instance = 0;
-    cp_field: coverpoint gap_field iff (i_rst_n && i_valid && gap_start) {
+    cp_field: coverpoint gap_field_r iff (gap_r) {
       bins none = {FLD_NONE};
       bins uw = {FLD_UW};
       bins header = {FLD_HDR};
@@ -186,17 +222,15 @@ module rdm_cov_sync
   cg_format     format_cov = new;
   cg_dropout    dropout_cov = new;
 
-  always @(posedge i_clk) begin
-    if (i_rst_n) begin
-      if (i_evt.uw_miss) event_cov.sample(EVT_UW_MISS, state_r);
-      if (i_evt.slip) event_cov.sample(EVT_SLIP, state_r);
-      if (i_evt.slip_drop) event_cov.sample(EVT_SLIP_DROP, state_r);
-      if (i_evt.hdr_fail) event_cov.sample(EVT_HDR_FAIL, state_r);
-      if (i_evt.hdr_mismatch) event_cov.sample(EVT_MISMATCH, state_r);
-      if (i_evt.lock_gain) event_cov.sample(EVT_LOCK_GAIN, state_r);
-      if (i_evt.lock_loss) event_cov.sample(EVT_LOCK_LOSS, state_r);
-      if (i_evt.cut) event_cov.sample(EVT_CUT, state_r);
-    end
+  always @(negedge i_clk) begin
+    if (evt_r.uw_miss) event_cov.sample(EVT_UW_MISS, evt_state_r);
+    if (evt_r.slip) event_cov.sample(EVT_SLIP, evt_state_r);
+    if (evt_r.slip_drop) event_cov.sample(EVT_SLIP_DROP, evt_state_r);
+    if (evt_r.hdr_fail) event_cov.sample(EVT_HDR_FAIL, evt_state_r);
+    if (evt_r.hdr_mismatch) event_cov.sample(EVT_MISMATCH, evt_state_r);
+    if (evt_r.lock_gain) event_cov.sample(EVT_LOCK_GAIN, evt_state_r);
+    if (evt_r.lock_loss) event_cov.sample(EVT_LOCK_LOSS, evt_state_r);
+    if (evt_r.cut) event_cov.sample(EVT_CUT, evt_state_r);
   end
 
 endmodule

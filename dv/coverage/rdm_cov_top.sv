@@ -19,10 +19,18 @@ module rdm_cov_top
     KIND_LOCKED   = 2
   } kind_e;
 
+  // The values of each clock are registered and sampled at the falling edge, because
+  // a covergroup sampled at the rising edge races the registers it reads.
+  logic                   gain_r;
+  logic [DECIM_SEL_W-1:0] stages_r;
+  logic                   request_r;
+  kind_e                  kind_r;
+  field_e                 request_field_r;
+
   // decimation in use when frame lock is gained
-  covergroup cg_decim @(posedge i_clk);
+  covergroup cg_decim @(negedge i_clk);
     option.per_instance = 0;
-    cp_stages: coverpoint i_decim.stages iff (i_rst_n && i_sync_evt.lock_gain) {
+    cp_stages: coverpoint stages_r iff (gain_r) {
       bins stages[] = {[0 : DECIM_STAGES]};
     }
   endgroup
@@ -44,14 +52,22 @@ module rdm_cov_top
   assign kind = !i_sync_stat.lock ? KIND_UNLOCKED
       : (i_shadow_decim.stages != i_decim.stages) ? KIND_DECIM : KIND_LOCKED;
 
-  covergroup cg_commit @(posedge i_clk);
+  always_ff @(posedge i_clk) begin
+    gain_r          <= i_rst_n && i_sync_evt.lock_gain;
+    stages_r        <= i_decim.stages;
+    request_r       <= i_rst_n && i_commit_req;
+    kind_r          <= kind;
+    request_field_r <= field_r;
+  end
+
+  covergroup cg_commit @(negedge i_clk);
     option.per_instance = 0;
-    cp_kind: coverpoint kind iff (i_rst_n && i_commit_req) {
+    cp_kind: coverpoint kind_r iff (request_r) {
       bins unlocked = {KIND_UNLOCKED};
       bins decim = {KIND_DECIM};
       bins locked = {KIND_LOCKED};
     }
-    cp_field: coverpoint field_r iff (i_rst_n && i_commit_req) {
+    cp_field: coverpoint request_field_r iff (request_r) {
       bins none = {FLD_NONE};
       bins uw = {FLD_UW};
       bins header = {FLD_HDR};

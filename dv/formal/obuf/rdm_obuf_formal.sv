@@ -47,6 +47,7 @@ module rdm_obuf_formal
       .i_valid  (i_valid),
       .i_data   (data),
       .i_info   (i_info),
+      .i_layout ('0),
       .o_tvalid (tvalid),
       .i_tready (i_tready),
       .o_tdata  (tdata),
