@@ -185,8 +185,8 @@ Line coverage is taken on the design files only. Expression coverage is not coll
 
 The target is 90% of the lines and 90% of the branches, and every bin hit or listed with its
 reason. It is not met when a run fails, when a passing run leaves no database, when a run
-listed as a known failure passes, or when a bin exclusion matches no bin. A listed known
-failure adds nothing to the figures.
+listed as a known failure passes, when a bin exclusion matches no bin, or when an excluded
+bin is hit. A listed known failure adds nothing to the figures.
 
 Cover points
 ~~~~~~~~~~~~
@@ -264,7 +264,10 @@ are listed by a ``missed`` row, which keeps them in the total and counts them as
 Results
 ~~~~~~~
 
-RESULTS_PLACEHOLDER
+The figures below come from one ``make coverage`` of this release, run as its two halves
+(``coverage.sh`` on the unit testbenches and on the top-level testbenches) and merged.
+
+UNIT_TABLE_PLACEHOLDER
 
 The line and branch exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its
 reason: property declarations, constant functions evaluated at elaboration, and default arms
@@ -304,10 +307,10 @@ arithmetic) are written from the unit chapters.
    * - rdm_ictl
      - 16 lanes
      - as above
-     - ``make formal-long``
+     - ``make formal-long``, stopped undecided after 16 minutes
      -
    * - rdm_ictl
-     - 4 and 16 lanes
+     - 4 lanes, and 16 lanes in ``make formal-long``
      - The window sum equals the stored increments, every increment lies within L 2^33 and W within ``WIN`` L 2^33, so W cannot wrap.
      - proved, k-induction depth 4
      - as above
@@ -349,8 +352,8 @@ arithmetic) are written from the unit chapters.
    * - rdm_commit
      - as above, in lock
      - No cut, flush or immediate apply. The target starts at the next unarmed start and stays on the frame grid. The switch strobe is twice the target and at least the lead after the strobes placed at the start. The bank applies while the target is unarmed, and the target is armed only after the bank has flipped. ``ted`` applies with ``i_switch_done`` and after every upstream group, ``other`` only when the target start has left the synchronizer, and ``done`` only after every group.
-     - bounded, 20 clocks, and by k-induction in ``make formal-long``
-     - not run
+     - bounded, 14 clocks, in ``make formal-long`` (see below)
+     - ``tb_commit_formal``, for commits that keep lock
 
 Environments and bounds
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -376,9 +379,16 @@ symbol), a next start that moves on by one frame each time it is armed and stays
 symbols of the placed strobes, no arm while ``o_arm_hold`` is high, an output that never
 passes the next unarmed start, strobes that grow by the placements of ``rdm_ictl``, at most
 ``LANES`` per placement, ``i_switch_done`` only with the placement that holds the switch
-strobe, and a bank that flips 1 to 8 clocks after its strobe. The CI task is bounded to 20
-clocks, which holds a request, the target search, the bank flip, the switch and the end of the
-commit. The ``long_locked`` task proves the same properties by induction.
+strobe, and a bank that flips 1 to 8 clocks after its strobe. Symbol numbers stay below 2^23
+and strobe numbers below 2^24, so the wrap of both is left out. The proof is bounded to 14
+clocks, the depth that a run to 20 clocks had passed when it was stopped after 25 minutes.
+Fourteen clocks hold a request, the target search, the bank strobe, the flip and the arming
+of the target. The switch is reached only when the strobes have covered the lead, at least
+LEAD / LANES = 63 clocks after the start, so the properties of ``i_switch_done``, ``ted``,
+``other`` and ``done`` are checked only by the concurrent assertions of ``tb_commit_formal``.
+An induction over the same properties did not close, because in states that cannot be
+reached the target search lets the frame count between the next start and the target grow
+without a bound that the solver could find.
 
 Not proved: the output buffer beyond the depths above and at its shipped size, the zero-beat
 counts of cut frames beyond the empty layout, the upstream thresholds of a commit in lock,

@@ -139,6 +139,7 @@ def main():
     user = [0, 0]
     groups = collections.defaultdict(lambda: [0, 0, 0, 0])
     open_bins = []
+    wrong = []
     for (kind, name, number, column, label, *_), count in sorted(points.items()):
         if kind == "v_covergroup":
             group = (name, label.split(".")[0])
@@ -149,7 +150,7 @@ def main():
             if rule and rule[1] == "bin":
                 groups[group][2] += 1
                 if count:
-                    missed.append(f"excluded bin hit  {name} {label} ({count})")
+                    wrong.append(f"excluded bin hit: {name} {label} ({count})")
                 continue
             groups[group][1] += 1
             groups[group][0] += count > 0
@@ -193,13 +194,15 @@ def main():
     for rule in bin_skip:
         if rule[4] == 0:
             print(f"exclusion matches no bin: {rule[0]} {rule[1]} /{rule[2].pattern}/")
+    for text in wrong:
+        print(text)
     for text in missed:
         print(f"missed {text}")
     for text in open_bins:
         print(f"missed {text}")
     unused = [rule for rule in bin_skip if rule[4] == 0]
     ok = (line_pct >= target and branch_pct >= target and total[1] > 0 and not open_bins
-          and bins[1] > 0 and not unused)
+          and bins[1] > 0 and not unused and not wrong)
     print("coverage target met" if ok else "coverage target not met")
     return 0 if ok else 1
 

@@ -1,7 +1,6 @@
 [tasks]
 prove
 progress
-locked in_lock
 long_locked in_lock
 
 [options]
@@ -9,10 +8,8 @@ prove: mode prove
 prove: depth 20
 progress: mode bmc
 progress: depth 30
-locked: mode bmc
-locked: depth 20
-long_locked: mode prove
-long_locked: depth 8
+long_locked: mode bmc
+long_locked: depth 14
 
 [engines]
 smtbmc yices

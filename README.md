@@ -132,7 +132,7 @@ one `make -j` so that the mutants and proofs overlap the top-level runs.
 | `make test` | the C model's self-check and the SciPy filter check (`test-model`), every unit testbench, and the `runs` and `runs_ctrl` lists of the top-level testbenches of both builds | CI |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies) whose unit bench passes its own tests, the run named in the row first; a survivor has passed every run of its bench, and one listed in `dv/mutants/equivalent.tsv` passes only when eqy proves it equivalent | CI |
 | `make formal` | SymbiYosys on `rdm_ictl`, `rdm_ted`, `rdm_obuf`, `rdm_compact` and `rdm_commit` at small sizes, then the same properties as concurrent assertions in Verilator | CI |
-| `make formal-long` | the proofs too slow for CI: `rdm_ictl` placement at 16 lanes and the commit in lock by induction | outside CI |
+| `make formal-long` | the proofs too slow for CI: `rdm_ictl` placement and window sum at 16 lanes, and the commit in lock | outside CI |
 | `make coverage` | line and branch coverage of `rtl/*.sv` and the bins of the covergroups in `dv/coverage` over the CI runs of every testbench, with the exclusions of `dv/coverage/exclusions.tsv` (about 40 CPU minutes) | outside CI |
 | `make test-long` | the `runs_long` and `runs_long_*` lists: the 10^9-sample strobe count, the 10^8-sample window-sum bound, the 1e-4 loop-bandwidth runs, the BER sweep, the long timing, acquisition and DR9 runs, ring-ratio ends, DR7 at 32APSK, equalizer convergence at the other modulation, further rates, commits and random seeds, DR10 at 37.5 Mbaud | outside CI |
 | `make synth` | OpenROAD-flow synthesis (slang front end, `-noabc`, ASAP7 with the fakeram macros) and OpenSTA at the slow corner on data pins, one SDC at 360 MHz: `synth-gateway` unit by unit (the largest units as parts), `synth-telemetry` whole; `synth-whole-gateway` is the one-run flow | outside CI |
@@ -188,7 +188,8 @@ final tree of this release; the others say when they were measured.
 | output stall of 256 beats at the highest beat rate, gateway 32APSK and telemetry soft stream 8PSK | no drop | no drop; longer stalls drop whole frames, counted equal to the frames missing | `make test` (`ctrl_stall_32apsk`, `ctrl_stall_soft_8psk`) |
 | capture of 4,096 final symbols armed at once and at a frame start | equal to the model's symbols | equal, one wait state per read, PSLVERR while filling | `make test` (`ctrl_capture`) |
 | line and branch coverage of `rtl/*.sv`, CI runs of every bench | 90% each | 99.3% lines (5,326 of 5,365), 96.8% branches (1,564 of 1,616), every CI run passing or listed; no cover points are defined | `make coverage` |
-| formal proofs | none stated | output buffer bounded to 16, 14 and 22 clocks; compactor and commit sequencer proved by induction, commit progress bounded to 30 clocks | `make formal` |
+| formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records; commit progress bounded to 30 clocks | `make formal` |
+| formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; commit in lock bounded to 14 clocks (a run to 20 clocks stopped after 25 minutes), which reaches the target search, the bank flip and the arming of the target but not the switch; `rdm_ictl` placement at 16 lanes stopped undecided after 16 minutes | `make formal-long` |
 | mutants | every one killed, at most two waived | 45 of 48 killed, M03 and M18 waived, M51 proved equivalent by eqy | `make mutants` |
 
 Synthesis (`make synth`, slow corner, data pins before placement, 2,778 ps, with
@@ -307,7 +308,10 @@ Weaknesses found by tests or by reading:
   FLL far off; the search now requires a non-zero energy. The carrier section
   itself does not reject references of zero magnitude.
 - The output buffer is proved only at 4 rows and to bounded depths (16, 14 and
-  22 clocks), and the commit in lock to 20 clocks in CI.
+  22 clocks). The commit in lock is proved outside CI to 14 clocks only, which
+  does not reach the switch, so its `ted`, `other` and `done` rules are checked
+  only in simulation; an induction did not close. The `rdm_ictl` placement
+  proof at 16 lanes did not finish in 16 minutes.
 - The feedforward slip check's restart after two slips in a row has no test.
 - With pilot spacing 32 and the first data symbol off lane 0, a frame of 2,048
   data symbols has 320 beats, not the 257 on which the output buffer chapter
