@@ -264,10 +264,30 @@ are listed by a ``missed`` row, which keeps them in the total and counts them as
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage`` of this release, run as its two halves
-(``coverage.sh`` on the unit testbenches and on the top-level testbenches) and merged.
+The figures below come from ``coverage.sh`` on the unit testbenches of this release, with
+the covergroups in. The synchronizer bench did not build on that tree (a call of
+``cfg_reset`` with a missing argument), so its runs, and the bins of ``rdm_cov_sync.sv``, are
+not in them. The top-level benches were started beside it but had not finished their build
+when the figures were taken, so ``rdm_cov_top.sv`` and every top-level run are not in them
+either, and the ``bin`` exclusions of ``rdm_cov_sync.sv`` matched no bin. The target is
+therefore not met on this run.
 
-UNIT_TABLE_PLACEHOLDER
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measured over
+     - Lines
+     - Branches
+     - Bins hit
+   * - unit CI runs, without the synchronizer bench
+     - 99.3% (4,125 of 4,152)
+     - 96.2% (1,191 of 1,238)
+     - 129 of 132, 2 excluded, 3 listed as missed
+
+The three bins listed as missed are ``symbols[0]`` crossed with ``last_lane`` in
+``cg_place`` and the ``tready`` runs of 16 to 255 and of 257 to 1,023 clocks in ``cg_obuf``.
+Each needs a new stimulus, and its reason is in the exclusion file.
 
 The line and branch exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its
 reason: property declarations, constant functions evaluated at elaboration, and default arms
