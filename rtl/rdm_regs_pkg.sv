@@ -205,7 +205,7 @@ package rdm_regs_pkg;
 
   // The gateway resets amplitude normalization off because the equalizer sets the level
   // itself and loses MER under an echo when both act.
-  function automatic word_t cfg_reset(input int index, input bit has_eq);
+  function automatic word_t cfg_reset(input int index, input bit has_eq = GW_HAS_EQ);
     case (index)
       R_FRONT_CTRL: return 32'h0040_8080;
       R_FRONT_AGC: return 32'h0800_1000;
