@@ -212,3 +212,47 @@ Findings
      - ``frontend/front_agc`` and ``frontend/mfilt_agc`` (gain held through a
        fade, fade reported, no fade 10 dB down) and the top-level ``fade``.
        No test checks the integrator hold on its own.
+   * - R10
+     - QPSK at 1 dB in lock with a 16-symbol unique word. Almost half of the
+       pull-in estimates exceed twice the limit, so four in a row send the FLL
+       back to pull-in every few tens of frames. Its pull-in steps then move
+       the derotator by about half a cycle per frame, and frames extrapolated
+       in pull-in are delivered with wrong data.
+     - data corruption, frames lost
+     - The FLL leaves tracking only on loss of frame lock, or when the mean of
+       64 clipped pull-in estimates exceeds twice the limit. The false-leave
+       probability of a set at 1 dB is given in the carrier chapter (about
+       1e-11 with a 16-symbol unique word).
+     - ``carrier/fll_noise_1db`` (120 frames at 1 dB, no leave),
+       ``carrier/fll_leave``, ``carrier/fll_lock_loss``. At the top level the
+       ``dr9_uw*`` runs and their long versions.
+   * - R11
+     - Frames without pilots while the derotator frequency steps by more than
+       half a cycle per frame between two unique words. The unique-word slope
+       formed against the loop frequency aliases, the slope filter takes the
+       alias, and the next unique words show false slips or none where the
+       data is wrong.
+     - data corruption
+     - The slope filter follows the deviation of the unique-word anchors
+       (which include the applied phase) from its own prediction, so no loop
+       step enters it. The base-frequency slope only loads an empty or
+       restarting filter.
+     - ``carrier/slip_steps`` (exactly one slip with derotator steps of up to
+       3e-3 of the symbol rate), ``carrier/remainder``.
+   * - R12
+     - The signal is absent with valid words arriving, so a reference block
+       sums to zero. Its angle is meaningless, yet it anchored a line, linked
+       to its neighbours and fed the FLL.
+     - data corruption
+     - A reference of zero magnitude is rejected: it and the next reference
+       are unlinked, its gain is the unity gain, and it is counted in
+       ``CNT_CARRIER_ZERO_REF``.
+     - ``carrier/zero_ref``.
+   * - R13
+     - Two slips in a row at unique words because the slope filter, not the
+       channel, is wrong (a step of the carrier frequency). Without a restart
+       every later unique word is a slip and every frame is aborted.
+     - frames lost
+     - The filter restarts from the measured slope at the second slip in a
+       row.
+     - ``carrier/slip_restart`` (exactly two slips, later frames measured).

@@ -815,6 +815,7 @@ n    register                    event                            saturation
 42   ``CNT_DEMAP_NVAR_SAT``      ``i_demap_evt.nvar_sat``         yes
 43   ``CNT_DROPOUT``             ``i_dropout.start``
 44   ``CNT_SYNC_CUT``            ``i_sync_evt.cut``
+45   ``CNT_CARRIER_ZERO_REF``    ``i_carrier_evt.zero_ref``
 ===  ==========================  ===============================  ==========
 
 ``CNT_SYNC_CUT`` counts the frames that the synchronizer cuts on a dropout or

@@ -109,6 +109,7 @@ module rdm_carrier_ff
   logic       [    SLOT_W-1:0] o1_slot  [2];
   ref_entry_t                  o1_entry [2];
   logic                        gain_sat;
+  logic                        zero_ref;
   logic       [FRAME_ID_W-1:0] slip_id;
 
   rdm_carrier_ref u_ref (
@@ -125,6 +126,7 @@ module rdm_carrier_ff
       .o_entry     (o1_entry),
       .o_stat      (o_stat),
       .o_gain_sat  (gain_sat),
+      .o_zero_ref  (zero_ref),
       .o_adv_valid (o_adv_valid),
       .o_adv_slope (o_adv_slope),
       .o_slip      (o_slip),
@@ -474,6 +476,7 @@ module rdm_carrier_ff
       .i_theta_mid(use_theta_mid),
       .i_gain     (use_gain),
       .i_gain_sat (gain_sat),
+      .i_zero_ref (zero_ref),
       .o_valid    (o_valid),
       .o_pts      (o_pts),
       .o_tags     (o_tags),

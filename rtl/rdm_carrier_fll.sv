@@ -8,6 +8,7 @@ module rdm_carrier_fll
     input  dropout_t                              i_dropout,
     input  logic                                  i_rescale,
     input  logic signed [           3:0]          i_rescale_shift,
+    input  logic                                  i_lock_loss,
     input  logic                                  i_known_valid,
     input  logic        [ WORD_SYMS-1:0][Z_W-1:0] i_known_re,
     input  logic        [ WORD_SYMS-1:0][Z_W-1:0] i_known_im,
@@ -28,13 +29,15 @@ module rdm_carrier_fll
   localparam int TRACK_W = SLOPE_W + FLL_TRACK_SCALE + 1;
   localparam int LIMIT_W = FLL_EST_W + 1;
   localparam int SCALE_W = FREQ_W + 8;
-  localparam int COUNT_W = 3;
+  localparam int COUNT_W = 2;
+  localparam int LEAVE_COUNT_W = $clog2(FLL_LEAVE_RUNS);
+  localparam int LEAVE_SUM_W = LIMIT_W + LEAVE_COUNT_W;
   localparam logic signed [FREQ_W-1:0] FREQ_MAX = signed'({1'b0, {(FREQ_W - 1) {1'b1}}});
   localparam logic signed [FREQ_W-1:0] FREQ_MIN = signed'({1'b1, {(FREQ_W - 1) {1'b0}}});
   localparam logic signed [RES_W-1:0] RES_MAX = signed'({1'b0, {(RES_W - 1) {1'b1}}});
   localparam logic signed [RES_W-1:0] RES_MIN = signed'({1'b1, {(RES_W - 1) {1'b0}}});
   localparam logic [COUNT_W-1:0] PULL_RUNS = COUNT_W'(FLL_PULL_RUNS);
-  localparam logic [COUNT_W-1:0] LEAVE_RUNS = COUNT_W'(FLL_LEAVE_RUNS);
+  localparam logic [LEAVE_COUNT_W-1:0] LEAVE_LAST = LEAVE_COUNT_W'(FLL_LEAVE_RUNS - 1);
 
   typedef enum logic {
     STAGE_PULL  = 1'b0,
@@ -68,12 +71,26 @@ module rdm_carrier_fll
   logic signed [TRACK_W-1:0] track_res_wide;
   logic signed [LIMIT_W-1:0] limit;
   logic signed [LIMIT_W-1:0] limit2;
+  logic signed [LIMIT_W-1:0] limit4;
+  logic signed [LIMIT_W-1:0] clip;
 
   assign pull_wide      = (PULL_W'(est) <<< FLL_PULL_SCALE) >>> i_cfg.pull_shift;
   assign track_wide     = (TRACK_W'(i_adv_slope) <<< FLL_TRACK_SCALE) >>> i_cfg.track_shift;
   assign track_res_wide = TRACK_W'(i_adv_slope >>> FLL_TRACK_RES_SHIFT);
   assign limit          = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit}));
   assign limit2         = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit, 1'b0}));
+  assign limit4         = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit, 2'b0}));
+
+  // each estimate enters the leave rule clipped to four times the limit
+  always_comb begin
+    if (LIMIT_W'(est) > limit4) begin
+      clip = limit4;
+    end else if (LIMIT_W'(est) < -limit4) begin
+      clip = -limit4;
+    end else begin
+      clip = LIMIT_W'(est);
+    end
+  end
 
   function automatic logic signed [FREQ_W-1:0] clamp_freq(logic signed [TRACK_W-1:0] value);
     if (value > TRACK_W'(FREQ_MAX)) begin
@@ -95,16 +112,17 @@ module rdm_carrier_fll
     end
   endfunction
 
-  logic                     pv_r;
-  logic signed [FREQ_W-1:0] p_step_r;
-  logic signed [ RES_W-1:0] p_res_r;
-  logic                     p_below_r;
-  logic                     p_above_r;
-  logic                     tv_r;
-  logic signed [FREQ_W-1:0] t_step_r;
-  logic                     t_below_r;
-  logic signed [ RES_W-1:0] t_res_r;
-  logic                     step_sat_r;
+  logic                      pv_r;
+  logic signed [ FREQ_W-1:0] p_step_r;
+  logic signed [  RES_W-1:0] p_res_r;
+  logic                      p_below_r;
+  logic                      p_above_r;
+  logic signed [LIMIT_W-1:0] p_clip_r;
+  logic                      tv_r;
+  logic signed [ FREQ_W-1:0] t_step_r;
+  logic                      t_below_r;
+  logic signed [  RES_W-1:0] t_res_r;
+  logic                      step_sat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,32 +143,40 @@ module rdm_carrier_fll
     p_res_r   <= clamp_res(TRACK_W'(est));
     p_below_r <= LIMIT_W'(est) < limit && LIMIT_W'(est) > -limit;
     p_above_r <= LIMIT_W'(est) >= limit2 || LIMIT_W'(est) <= -limit2;
+    p_clip_r  <= clip;
     t_step_r  <= clamp_freq(track_wide);
     t_res_r   <= clamp_res(track_res_wide);
     t_below_r <= track_res_wide < TRACK_W'(limit) && track_res_wide > -TRACK_W'(limit);
   end
 
   // frequency, stage and counts
-  logic signed [ FREQ_W-1:0] freq_r;
-  stage_e                    stage_r;
-  logic        [COUNT_W-1:0] below_r;
-  logic        [COUNT_W-1:0] above_r;
-  logic                      armed_r;
-  logic signed [  RES_W-1:0] residual_r;
-  logic                      active;
-  logic                      cleared;
-  logic signed [   FREQ_W:0] sum;
-  logic signed [ FREQ_W-1:0] step;
-  logic                      step_valid;
-  logic signed [SCALE_W-1:0] scaled;
-  logic                      scale_sat;
-  stage_e                    stage_nxt;
-  logic        [COUNT_W-1:0] below_nxt;
-  logic        [COUNT_W-1:0] above_nxt;
-  logic                      armed_nxt;
+  logic signed [       FREQ_W-1:0] freq_r;
+  stage_e                          stage_r;
+  logic        [      COUNT_W-1:0] below_r;
+  logic                            armed_r;
+  logic signed [  LEAVE_SUM_W-1:0] leave_sum_r;
+  logic        [LEAVE_COUNT_W-1:0] leave_count_r;
+  logic                            leave_due_r;
+  logic signed [        RES_W-1:0] residual_r;
+  logic                            active;
+  logic                            cleared;
+  logic                            lost;
+  logic                            leave_over;
+  logic signed [         FREQ_W:0] sum;
+  logic signed [       FREQ_W-1:0] step;
+  logic                            step_valid;
+  logic signed [      SCALE_W-1:0] scaled;
+  logic                            scale_sat;
+  stage_e                          stage_nxt;
+  logic        [      COUNT_W-1:0] below_nxt;
+  logic                            armed_nxt;
+  logic signed [  LEAVE_SUM_W-1:0] leave_sum_nxt;
+  logic        [LEAVE_COUNT_W-1:0] leave_count_nxt;
+  logic                            leave_due_nxt;
 
   assign cleared    = !i_cfg.enable || i_cfg.clear;
   assign active     = !i_cfg.hold && !i_dropout.active;
+  assign lost       = i_lock_loss && stage_r == STAGE_TRACK && !i_cfg.track_only;
   assign step_valid = stage_r == STAGE_PULL ? pv_r : tv_r;
   assign step       = stage_r == STAGE_PULL ? p_step_r : t_step_r;
   assign sum        = (FREQ_W + 1)'(freq_r) + (FREQ_W + 1)'(step);
@@ -164,22 +190,33 @@ module rdm_carrier_fll
     scale_sat = scaled > SCALE_W'(FREQ_MAX) || scaled < SCALE_W'(FREQ_MIN);
   end
 
+  // the sum of a full set of clipped estimates against the set size times twice the limit
+  assign leave_over = leave_sum_r >= LEAVE_SUM_W'(limit2) <<< LEAVE_COUNT_W
+                   || leave_sum_r <= -(LEAVE_SUM_W'(limit2) <<< LEAVE_COUNT_W);
+
   always_comb begin
-    stage_nxt = stage_r;
-    below_nxt = below_r;
-    above_nxt = above_r;
-    armed_nxt = armed_r;
+    stage_nxt       = stage_r;
+    below_nxt       = below_r;
+    armed_nxt       = armed_r;
+    leave_sum_nxt   = leave_sum_r;
+    leave_count_nxt = leave_count_r;
+    leave_due_nxt   = 1'b0;
     if (pv_r && stage_r == STAGE_PULL) begin
       below_nxt = p_below_r ? below_r + COUNT_W'(1'b1) : '0;
-      above_nxt = '0;
       armed_nxt = !p_above_r;
       if (below_nxt == PULL_RUNS) begin
         stage_nxt = STAGE_TRACK;
       end
     end else if (pv_r) begin
-      below_nxt = '0;
-      above_nxt = p_above_r && !i_cfg.track_only ? above_r + COUNT_W'(1'b1) : '0;
-      if (above_nxt == LEAVE_RUNS) begin
+      leave_sum_nxt   = leave_sum_r + LEAVE_SUM_W'(p_clip_r);
+      leave_count_nxt = leave_count_r + LEAVE_COUNT_W'(1'b1);
+      leave_due_nxt   = leave_count_r == LEAVE_LAST;
+    end
+
+    // a full set is judged in the clock after its last estimate, then a new set starts
+    if (leave_due_r) begin
+      leave_sum_nxt = '0;
+      if (leave_over && !i_cfg.track_only) begin
         stage_nxt = STAGE_PULL;
       end
     end
@@ -192,48 +229,68 @@ module rdm_carrier_fll
       stage_nxt = STAGE_TRACK;
     end
     if (stage_nxt != stage_r) begin
-      below_nxt = '0;
-      above_nxt = '0;
-      armed_nxt = 1'b0;
+      below_nxt       = '0;
+      armed_nxt       = 1'b0;
+      leave_sum_nxt   = '0;
+      leave_count_nxt = '0;
+      leave_due_nxt   = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      freq_r     <= '0;
-      stage_r    <= STAGE_PULL;
-      below_r    <= '0;
-      above_r    <= '0;
-      armed_r    <= 1'b0;
-      residual_r <= '0;
-      o_evt      <= '0;
+      freq_r        <= '0;
+      stage_r       <= STAGE_PULL;
+      below_r       <= '0;
+      armed_r       <= 1'b0;
+      leave_sum_r   <= '0;
+      leave_count_r <= '0;
+      leave_due_r   <= 1'b0;
+      residual_r    <= '0;
+      o_evt         <= '0;
     end else begin
       o_evt.est_sat      <= est_sat || step_sat_r;
       o_evt.freq_sat     <= 1'b0;
       o_evt.stage_change <= 1'b0;
       if (cleared) begin
-        freq_r     <= '0;
-        stage_r    <= i_cfg.track_only ? STAGE_TRACK : STAGE_PULL;
-        below_r    <= '0;
-        above_r    <= '0;
-        armed_r    <= 1'b0;
-        residual_r <= '0;
-      end else if (i_rescale) begin
-        freq_r         <= scaled > SCALE_W'(FREQ_MAX) ? FREQ_MAX
-                        : scaled < SCALE_W'(FREQ_MIN) ? FREQ_MIN : FREQ_W'(scaled);
-        o_evt.freq_sat <= scale_sat;
-      end else if (active) begin
-        if (step_valid) begin
+        freq_r        <= '0;
+        stage_r       <= i_cfg.track_only ? STAGE_TRACK : STAGE_PULL;
+        below_r       <= '0;
+        armed_r       <= 1'b0;
+        leave_sum_r   <= '0;
+        leave_count_r <= '0;
+        leave_due_r   <= 1'b0;
+        residual_r    <= '0;
+      end else begin
+        if (i_rescale) begin
+          freq_r         <= scaled > SCALE_W'(FREQ_MAX) ? FREQ_MAX
+                          : scaled < SCALE_W'(FREQ_MIN) ? FREQ_MIN : FREQ_W'(scaled);
+          o_evt.freq_sat <= scale_sat;
+        end else if (active && step_valid) begin
           freq_r <= sum > (FREQ_W + 1)'(FREQ_MAX) ? FREQ_MAX
                   : sum < (FREQ_W + 1)'(FREQ_MIN) ? FREQ_MIN : FREQ_W'(sum);
           o_evt.freq_sat <= sum > (FREQ_W + 1)'(FREQ_MAX) || sum < (FREQ_W + 1)'(FREQ_MIN);
           residual_r <= stage_r == STAGE_PULL ? p_res_r : t_res_r;
         end
-        stage_r            <= stage_nxt;
-        below_r            <= below_nxt;
-        above_r            <= above_nxt;
-        armed_r            <= armed_nxt;
-        o_evt.stage_change <= stage_nxt != stage_r;
+
+        // loss of frame lock acts in any clock, also while the loop holds
+        if (lost) begin
+          stage_r            <= STAGE_PULL;
+          below_r            <= '0;
+          armed_r            <= 1'b0;
+          leave_sum_r        <= '0;
+          leave_count_r      <= '0;
+          leave_due_r        <= 1'b0;
+          o_evt.stage_change <= 1'b1;
+        end else if (active && !i_rescale) begin
+          stage_r            <= stage_nxt;
+          below_r            <= below_nxt;
+          armed_r            <= armed_nxt;
+          leave_sum_r        <= leave_sum_nxt;
+          leave_count_r      <= leave_count_nxt;
+          leave_due_r        <= leave_due_nxt;
+          o_evt.stage_change <= stage_nxt != stage_r;
+        end
       end
     end
   end
@@ -254,17 +311,25 @@ module rdm_carrier_fll
       cleared || i_rescale || (active && step_valid)
   ));
 
-  // a stage change needs its run of estimates or the track-only bit
+  // a stage change needs its run of estimates, a loss of lock or the track-only bit
   a_stage_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       stage_r
   ) |-> $past(
-      pv_r || tv_r || cleared || i_cfg.track_only
+      pv_r || tv_r || leave_due_r || cleared || lost || i_cfg.track_only
   ));
 
+  // estimates are at least a frame apart, so a set is judged before the next estimate
+  a_leave_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leave_due_r && active |-> !pv_r);
+
   a_counts_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) below_r < PULL_RUNS);
+
+  // the leave sum is kept only in the tracking stage
+  a_leave_sum_tracking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    below_r < PULL_RUNS && above_r < LEAVE_RUNS);
+    stage_r == STAGE_PULL |-> leave_sum_r == '0 && leave_count_r == '0);
 `endif
 
 endmodule

@@ -39,7 +39,7 @@ package rdm_carrier_pkg;
   localparam int FLL_TRACK_SCALE = 5;
   localparam int FLL_TRACK_RES_SHIFT = 9;
   localparam int FLL_PULL_RUNS = 2;
-  localparam int FLL_LEAVE_RUNS = 4;
+  localparam int FLL_LEAVE_RUNS = 64;
 
   // slope used by a symbol
   typedef enum logic [1:0] {

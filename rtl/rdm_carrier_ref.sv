@@ -15,6 +15,7 @@ module rdm_carrier_ref
     output ref_entry_t                     o_entry     [2],
     output carrier_stat_t                  o_stat,
     output logic                           o_gain_sat,
+    output logic                           o_zero_ref,
     output logic                           o_adv_valid,
     output logic signed   [   SLOPE_W-1:0] o_adv_slope,
     output logic                           o_slip,
@@ -60,9 +61,31 @@ module rdm_carrier_ref
       .o_valid(vec_valid)
   );
 
+  // A reference of zero magnitude has no phase. It is unlinked, and so is the next one, so it
+  // enters no slope, loop estimate or slip check.
+  logic      ref_zero;
+  logic      prev_zero_r;
+  ref_meta_t meta_in;
+
+  assign ref_zero = i_ref_re == '0 && i_ref_im == '0;
+
+  always_comb begin
+    meta_in        = i_ref_meta;
+    meta_in.linked = i_ref_meta.linked && !ref_zero && !prev_zero_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_zero_r <= 1'b0;
+    end else if (i_ref_valid) begin
+      prev_zero_r <= ref_zero;
+    end
+  end
+
   // metadata alongside the cordic
   ref_meta_t                  meta_r       [CORDIC_LAT];
   logic      [CORDIC_LAT-1:0] meta_valid_r;
+  logic      [CORDIC_LAT-1:0] zero_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -73,7 +96,8 @@ module rdm_carrier_ref
   end
 
   always_ff @(posedge i_clk) begin
-    meta_r[0] <= i_ref_meta;
+    meta_r[0] <= meta_in;
+    zero_r    <= {zero_r[CORDIC_LAT-2:0], ref_zero};
     for (int m = 1; m < CORDIC_LAT; m++) begin
       meta_r[m] <= meta_r[m-1];
     end
@@ -109,9 +133,11 @@ module rdm_carrier_ref
 
   // phase and magnitude
   logic      [PHASE16_W-1:0] last_phase_r;
+  logic      [PHASE16_W-1:0] uw_phase_r;
   logic                      r1_valid_r;
   logic      [PHASE16_W-1:0] r1_phase_r;
   logic      [    MAG_W-1:0] r1_mag_r;
+  logic                      r1_zero_r;
   ref_meta_t                 r1_meta_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -129,10 +155,22 @@ module rdm_carrier_ref
     anchor_bias_r <= meta_r[CORDIC_LAT-2].applied[APPLIED_W-1-:ANGLE_W] + ANGLE_HALF_LSB;
   end
 
+  // advance that the filtered slope predicts between two unique words, modulo one cycle
+  logic signed [SLOPE_W-1:0] uw_filt_r;
+  logic [PHASE16_W-1:0] r1_uw_pred_high_r;
+  logic [PHASE16_W-1:0] r1_uw_pred_low_r;
+
   always_ff @(posedge i_clk) begin
-    r1_phase_r <= PHASE16_W'((vec_angle + anchor_bias_r) >> 2);
+    r1_uw_pred_high_r <= uw_filt_r[APPLIED_W-1-:PHASE16_W] * meta_r[CORDIC_LAT-1].uw_distance;
+    r1_uw_pred_low_r  <= PHASE16_W'((APPLIED_W'(uw_filt_r[PHASE16_W-1:0])
+                                     * APPLIED_W'(meta_r[CORDIC_LAT-1].uw_distance)) >> PHASE16_W);
+  end
+
+  always_ff @(posedge i_clk) begin
+    r1_phase_r <= PHASE16_W'(((zero_r[CORDIC_LAT-1] ? '0 : vec_angle) + anchor_bias_r) >> 2);
     r1_base_r  <= last_phase_r + meta_r[CORDIC_LAT-1].base_advance[APPLIED_W-1-:PHASE16_W];
     r1_mag_r   <= unsigned'(vec_x);
+    r1_zero_r  <= zero_r[CORDIC_LAT-1];
     r1_meta_r  <= meta_r[CORDIC_LAT-1];
   end
 
@@ -143,10 +181,12 @@ module rdm_carrier_ref
   logic                         r2_valid_r;
   logic signed [STEP_SUM_W-1:0] r2_step_r;
   logic signed [STEP_SUM_W-1:0] r2_uw_step_r;
+  logic signed [ PHASE16_W-1:0] r2_uw_dev_r;
   logic                         r2_step_ok_r;
   logic                         r2_uw_ok_r;
   logic        [ PHASE16_W-1:0] r2_phase_r;
   ref_meta_t                    r2_meta_r;
+  logic                         r2_zero_r;
   logic        [          15:0] r2_dist_recip_r;
   logic        [DIST_LEN_W-1:0] r2_dist_len_r;
   logic        [          15:0] r2_uw_dist_recip_r;
@@ -159,6 +199,7 @@ module rdm_carrier_ref
       step_sum_r   <= '0;
       uw_chain_r   <= 1'b0;
       last_phase_r <= '0;
+      uw_phase_r   <= '0;
       r2_valid_r   <= 1'b0;
     end else begin
       r2_valid_r <= r1_valid_r;
@@ -167,6 +208,7 @@ module rdm_carrier_ref
         if (r1_meta_r.uw) begin
           step_sum_r <= '0;
           uw_chain_r <= 1'b1;
+          uw_phase_r <= r1_phase_r;
         end else if (r1_meta_r.linked) begin
           step_sum_r <= step_sum_r + STEP_SUM_W'(step);
         end else begin
@@ -180,10 +222,12 @@ module rdm_carrier_ref
   always_ff @(posedge i_clk) begin
     r2_step_r          <= STEP_SUM_W'(step);
     r2_uw_step_r       <= step_sum_r + STEP_SUM_W'(step);
+    r2_uw_dev_r        <= signed'(r1_phase_r - uw_phase_r - r1_uw_pred_high_r - r1_uw_pred_low_r);
     r2_step_ok_r       <= r1_meta_r.linked;
     r2_uw_ok_r         <= r1_meta_r.linked && uw_chain_r && r1_meta_r.in_step;
     r2_phase_r         <= r1_phase_r;
     r2_meta_r          <= r1_meta_r;
+    r2_zero_r          <= r1_zero_r;
     r2_dist_recip_r    <= dist_recip;
     r2_dist_len_r      <= dist_len;
     r2_uw_dist_recip_r <= uw_dist_recip;
@@ -193,6 +237,7 @@ module rdm_carrier_ref
   // slopes
   logic signed [SLOPE_W-1:0] step_slope;
   logic signed [SLOPE_W-1:0] uw_slope;
+  logic signed [SLOPE_W-1:0] uw_dev_slope;
 
   rdm_carrier_slope #(
       .DELTA_W(STEP_SUM_W),
@@ -222,11 +267,26 @@ module rdm_carrier_ref
       .o_slope(uw_slope)
   );
 
+  rdm_carrier_slope #(
+      .DELTA_W(STEP_SUM_W),
+      .LEN_W  (DIST_LEN_W),
+      .SLOPE_W(SLOPE_W)
+  ) u_uw_dev_slope (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(r2_valid_r && r2_uw_ok_r && r2_meta_r.uw),
+      .i_delta(STEP_SUM_W'(r2_uw_dev_r)),
+      .i_recip(r2_uw_dist_recip_r),
+      .i_len  (r2_uw_dist_len_r),
+      .o_slope(uw_dev_slope)
+  );
+
   logic      [SLOPE_LAT-1:0] sl_valid_r;
   logic      [SLOPE_LAT-1:0] sl_step_ok_r;
   logic      [SLOPE_LAT-1:0] sl_uw_ok_r;
   logic      [PHASE16_W-1:0] sl_phase_r   [SLOPE_LAT];
   ref_meta_t                 sl_meta_r    [SLOPE_LAT];
+  logic      [SLOPE_LAT-1:0] sl_zero_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -239,6 +299,7 @@ module rdm_carrier_ref
   always_ff @(posedge i_clk) begin
     sl_step_ok_r  <= {sl_step_ok_r[SLOPE_LAT-2:0], r2_step_ok_r};
     sl_uw_ok_r    <= {sl_uw_ok_r[SLOPE_LAT-2:0], r2_uw_ok_r};
+    sl_zero_r     <= {sl_zero_r[SLOPE_LAT-2:0], r2_zero_r};
     sl_phase_r[0] <= r2_phase_r;
     sl_meta_r[0]  <= r2_meta_r;
     for (int m = 1; m < SLOPE_LAT; m++) begin
@@ -248,7 +309,6 @@ module rdm_carrier_ref
   end
 
   // cycle slip, the step against the one that the filtered unique-word slope predicts
-  logic signed [  SLOPE_W-1:0] uw_filt_r;
   logic                        uw_filt_ok_r;
   logic                        last_uw_interp_r;
   logic        [APPLIED_W-1:0] pred_rate_r;
@@ -291,12 +351,12 @@ module rdm_carrier_ref
   logic        [     SEQ_W-1:0] f1_seq_r;
   logic signed [   SLOPE_W-1:0] f1_step_slope_r;
   logic signed [   SLOPE_W-1:0] f1_uw_slope_r;
-  logic signed [   SLOPE_W-1:0] f1_diff_r;
+  logic signed [   SLOPE_W-1:0] f1_dev_slope_r;
   logic signed [   SLOPE_W-1:0] f1_step_rem_r;
-  logic        [ APPLIED_W-1:0] base_less_filt_r;
   logic signed [   SLOPE_W-1:0] uw_filt;
   logic                         f1_slip_r;
   logic        [FRAME_ID_W-1:0] f1_frame_id_r;
+  logic                         f1_zero_r;
   logic                         chain_slip_r;
   logic                         uw_skip;
   logic                         f1_interp_r;
@@ -321,20 +381,18 @@ module rdm_carrier_ref
     f1_seq_r        <= sl_meta_r[SLOPE_LAT-1].seq;
     f1_frame_id_r   <= sl_meta_r[SLOPE_LAT-1].frame_id;
     f1_interp_r     <= sl_meta_r[SLOPE_LAT-1].interp;
+    f1_zero_r       <= sl_zero_r[SLOPE_LAT-1];
     f1_slip_r       <= over_r;
     f1_step_rem_r   <= step_slope;
     f1_step_slope_r <= step_slope + signed'(sl_meta_r[SLOPE_LAT-1].base_freq);
     f1_uw_slope_r   <= uw_slope + signed'(sl_meta_r[SLOPE_LAT-1].base_freq);
-    f1_diff_r       <= uw_slope + signed'(base_less_filt_r);
+    f1_dev_slope_r  <= uw_dev_slope;
   end
 
-  // the filter runs on slopes with the base frequency added back
-  always_ff @(posedge i_clk) begin
-    base_less_filt_r <= sl_meta_r[SLOPE_LAT-2].base_freq - unsigned'(uw_filt_r);
-  end
-
-  // the first slope of a chain loads the filter
-  assign uw_filt = uw_filt_ok_r && !uw_reload ? uw_filt_r + (f1_diff_r >>> UW_FILT_SHIFT)
+  // The filter follows the unique-word anchors against its own prediction, which no step of the
+  // loop frequency enters. The first slope of a chain, and a restart, load the slope measured
+  // against the base frequency instead.
+  assign uw_filt = uw_filt_ok_r && !uw_reload ? uw_filt_r + (f1_dev_slope_r >>> UW_FILT_SHIFT)
                                                : f1_uw_slope_r;
 
   // a slip anywhere since the last unique word keeps its slope out of the filter
@@ -383,6 +441,7 @@ module rdm_carrier_ref
   assign o_adv_slope = f1_step_rem_r;
   assign o_slip      = f1_valid_r && f1_slip_r;
   assign o_slip_id   = f1_frame_id_r;
+  assign o_zero_ref  = f1_valid_r && f1_zero_r;
 
   // reference table
   logic        [PHASE16_W-1:0] tab_phase_r   [REF_SLOTS];
@@ -400,7 +459,9 @@ module rdm_carrier_ref
   logic        [   SLOT_W-1:0] gain_slot;
   logic        [   GAIN_W-1:0] gain_value;
 
-  assign tab_write     = f1_valid_r;
+  // Pilot references of a frame without interpolation are not written, because its symbols all
+  // read its unique word, which up to 64 pilot blocks would otherwise overwrite.
+  assign tab_write     = f1_valid_r && (f1_uw_r || f1_interp_r);
   assign tab_slot      = f1_seq_r[SLOT_W-1:0];
   assign tab_prev_slot = tab_slot - SLOT_W'(1'b1);
 
@@ -484,6 +545,7 @@ module rdm_carrier_ref
     logic [15:0]       len_scaled;
     logic [15:0]       mant;
     logic              zero;
+    logic              write;
     logic [15:0]       target;
   } gain_meta_t;
 
@@ -494,7 +556,8 @@ module rdm_carrier_ref
   assign gm_in.slot       = r1_meta_r.seq[SLOT_W-1:0];
   assign gm_in.len_scaled = 16'((22'(r1_meta_r.len) * 22'(SQRT2_Q14)) >> 6);
   assign gm_in.mant       = 16'({r1_mag_r, 16'd0} >> mag_len);
-  assign gm_in.zero       = r1_mag_r == '0;
+  assign gm_in.zero       = r1_zero_r;
+  assign gm_in.write      = r1_meta_r.uw || r1_meta_r.interp;
   assign gm_in.target     = i_amp_target;
 
   always_ff @(posedge i_clk) begin
@@ -516,6 +579,7 @@ module rdm_carrier_ref
   logic                     g1_valid_r;
   logic [       SLOT_W-1:0] g1_slot_r;
   logic                     g1_zero_r;
+  logic                     g1_write_r;
   logic [             15:0] g1_target_r;
   logic [    MAG_LEN_W-1:0] g1_mag_len_r;
   logic [BLK_LEN_LEN_W-1:0] g1_len_len_r;
@@ -533,6 +597,7 @@ module rdm_carrier_ref
   always_ff @(posedge i_clk) begin
     g1_slot_r    <= gm_r[RECIP_LAT-1].slot;
     g1_zero_r    <= gm_r[RECIP_LAT-1].zero;
+    g1_write_r   <= gm_r[RECIP_LAT-1].write;
     g1_target_r  <= gm_r[RECIP_LAT-1].target;
     g1_mag_len_r <= mag_recip_len;
     g1_len_len_r <= len_recip_len;
@@ -543,6 +608,7 @@ module rdm_carrier_ref
   logic                     g2_valid_r;
   logic [       SLOT_W-1:0] g2_slot_r;
   logic                     g2_zero_r;
+  logic                     g2_write_r;
   logic [    MAG_LEN_W-1:0] g2_mag_len_r;
   logic [BLK_LEN_LEN_W-1:0] g2_len_len_r;
   logic [             31:0] g2_prod_r;
@@ -559,6 +625,7 @@ module rdm_carrier_ref
   always_ff @(posedge i_clk) begin
     g2_slot_r    <= g1_slot_r;
     g2_zero_r    <= g1_zero_r;
+    g2_write_r   <= g1_write_r;
     g2_mag_len_r <= g1_mag_len_r;
     g2_len_len_r <= g1_len_len_r;
     g2_prod_r    <= 32'(g1_target_r) * 32'(g1_w_r);
@@ -579,8 +646,8 @@ module rdm_carrier_ref
     end else begin
       gain_wide = 64'(g2_prod_r) << (GAIN_SHIFT - g2_mag_len_r);
     end
-    o_gain_sat = g2_valid_r && (g2_zero_r || gain_wide > 64'(16'hffff));
-    gain_value = (g2_zero_r || gain_wide > 64'(16'hffff)) ? 16'hffff : gain_wide[15:0];
+    o_gain_sat = g2_valid_r && g2_write_r && !g2_zero_r && gain_wide > 64'(16'hffff);
+    gain_value = g2_zero_r ? UNITY_GAIN : gain_wide > 64'(16'hffff) ? 16'hffff : gain_wide[15:0];
     if (amp_shift >= 8'sd0) begin
       amp_wide = 64'(g2_a2_r) << amp_shift;
     end else begin
@@ -589,7 +656,7 @@ module rdm_carrier_ref
     amp_value = amp_wide > 64'(16'hffff) ? 16'hffff : amp_wide[15:0];
   end
 
-  assign gain_write = g2_valid_r;
+  assign gain_write = g2_valid_r && g2_write_r;
   assign gain_slot  = g2_slot_r;
 
   // status
@@ -597,10 +664,10 @@ module rdm_carrier_ref
     if (!i_rst_n) begin
       o_stat <= '0;
     end else begin
-      if (tab_write) begin
+      if (f1_valid_r && !f1_zero_r) begin
         o_stat.phase <= signed'(f1_phase_r);
       end
-      if (gain_write) begin
+      if (g2_valid_r && !g2_zero_r) begin
         o_stat.amp <= amp_value;
       end
     end
@@ -627,6 +694,12 @@ module rdm_carrier_ref
 
   a_filter_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r1_valid_r |-> !uw_in_flight());
+
+  // the unique-word prediction is formed a clock earlier, after the previous unique word
+  a_uw_pred_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (meta_valid_r[CORDIC_LAT-1] && meta_r[CORDIC_LAT-1].uw) |->
+      !uw_in_flight() && !(r1_valid_r && r1_meta_r.uw));
 
   // the step sum cannot overflow between two unique words
   a_step_sum :

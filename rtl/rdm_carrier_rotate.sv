@@ -15,6 +15,7 @@ module rdm_carrier_rotate
     input  logic         [WORD_SYMS-1:0][      15:0] i_theta_mid,
     input  logic         [WORD_SYMS-1:0][GAIN_W-1:0] i_gain,
     input  logic                                     i_gain_sat,
+    input  logic                                     i_zero_ref,
     output logic                                     o_valid,
     output sym_t         [ WORD_PTS-1:0]             o_pts,
     output sym_tag_t     [WORD_SYMS-1:0]             o_tags,
@@ -191,6 +192,7 @@ module rdm_carrier_rotate
       o_valid        <= cr_valid[0];
       o_evt.rot_sat  <= (cr_valid[0] ? sat_count : '0) + EVT_W'(i_gain_sat);
       o_evt.ref_miss <= cr_valid[0] && cr_miss_r[CORDIC_LAT-1];
+      o_evt.zero_ref <= i_zero_ref;
     end
   end
 

@@ -292,6 +292,7 @@ package rdm_pkg;
   typedef struct packed {
     evt_cnt_t rot_sat;
     logic     ref_miss;
+    logic     zero_ref;
   } carrier_evt_t;
 
   // carrier recovery, frequency-locked loop

@@ -84,6 +84,7 @@ module rdm_regs_events
   assign evt[C_DEMAP_NVAR_SAT] = EVT_W'(i_demap_evt.nvar_sat);
   assign evt[C_DROPOUT] = EVT_W'(i_dropout.start);
   assign evt[C_SYNC_CUT] = EVT_W'(i_sync_evt.cut);
+  assign evt[C_CARRIER_ZERO_REF] = EVT_W'(i_carrier_evt.zero_ref);
 
   rdm_regs_counters #(
       .COUNTERS(COUNTERS)

@@ -95,10 +95,11 @@ package rdm_regs_pkg;
   localparam int C_DEMAP_NVAR_SAT = 42;
   localparam int C_DROPOUT = 43;
   localparam int C_SYNC_CUT = 44;
-  localparam int COUNTERS = 45;
+  localparam int C_CARRIER_ZERO_REF = 45;
+  localparam int COUNTERS = 46;
 
   // saturation and clamp events, counters 0 to 10 and the marked sites above
-  localparam logic [COUNTERS-1:0] SAT_COUNTERS = 45'h0723_80A0_07FF;
+  localparam logic [COUNTERS-1:0] SAT_COUNTERS = 46'h0723_80A0_07FF;
 
   // interrupt bits
   localparam int I_SATURATION = 12;

@@ -480,6 +480,7 @@ module rdm_top
       .i_dropout      (dropout),
       .i_rescale      (commit_rescale),
       .i_rescale_shift(commit_rescale_shift),
+      .i_lock_loss    (sync_evt.lock_loss),
       .i_valid        (sync_valid),
       .i_pts          (sync_pts),
       .i_freq         (sync_freq),

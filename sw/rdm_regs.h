@@ -513,7 +513,7 @@
 #define RDM_CAP_DATA_I_MASK 0xFFFF0000u
 
 /* event counters, write any value to clear one */
-#define RDM_CNT_COUNT 45u
+#define RDM_CNT_COUNT 46u
 #define RDM_CNT_OFFSET(n) (0x1000u + 4u * (unsigned)(n))
 #define RDM_CNT_ACCESS RDM_ACCESS_WC
 #define RDM_CNT_RESET 0x00000000u
@@ -563,5 +563,6 @@
 #define RDM_CNT_DEMAP_NVAR_SAT 42u
 #define RDM_CNT_DROPOUT 43u
 #define RDM_CNT_SYNC_CUT 44u
+#define RDM_CNT_CARRIER_ZERO_REF 45u
 
 #endif

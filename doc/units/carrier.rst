@@ -85,6 +85,10 @@ section.
      - in
      - 1 bit, 4-bit signed
      - scale the loop frequency by ``2^i_rescale_shift``
+   * - ``i_lock_loss``
+     - in
+     - 1 bit
+     - the frame synchronizer left frame lock (its ``lock_loss`` event)
    * - ``i_valid``, ``i_pts``, ``i_freq``, ``i_tags``, ``i_beats``
      - in
      - as ``rdm_carrier_ff``
@@ -270,26 +274,73 @@ Stage switch
 ~~~~~~~~~~~~
 
 Reset puts the loop in pull-in with ``F`` = 0, and so do ``clear`` and
-``enable`` low (in tracking when ``track_only`` is set). Every pull-in estimate, in either
-stage, is compared with the limit:
+``enable`` low (in tracking when ``track_only`` is set). In pull-in every
+pull-in estimate is compared with the limit:
 
-- In pull-in, two estimates in a row with ``|r_p| < interp_limit`` switch to
-  tracking.
-- In pull-in, a pull-in estimate with ``|r_p| < 2 interp_limit`` arms the
-  switch and one with ``|r_p| >= 2 interp_limit`` disarms it. While it is
-  armed, a tracking estimate with ``|r_t| < interp_limit`` switches to
-  tracking. Tracking estimates never update ``F`` in pull-in.
-- In tracking, four estimates in a row with ``|r_p| >= 2 interp_limit``
-  switch back to pull-in, unless ``track_only`` is set.
+- Two estimates in a row with ``|r_p| < interp_limit`` switch to tracking.
+- An estimate with ``|r_p| < 2 interp_limit`` arms the switch and one with
+  ``|r_p| >= 2 interp_limit`` disarms it. While it is armed, a tracking
+  estimate with ``|r_t| < interp_limit`` switches to tracking. Tracking
+  estimates never update ``F`` in pull-in.
 
-While the loop is active, ``track_only`` holds it in tracking, so after reset
-it moves there in the first clock with ``stage_change``. Each switch
-pulses ``stage_change`` in the first clock of the new stage, clears both
-counts and disarms. A return to the first stage by ``clear`` or ``enable``
-gives no pulse. ``interp_en`` and ``tracking`` are both 1 in the tracking
-stage. ``fll_stat.residual`` is the last estimate of the active kind that
-updated ``F`` (``r_p`` in pull-in, ``r_t`` in tracking), saturated to 16 bits,
-and ``fll_stat.freq`` is ``F``.
+The loop leaves tracking for pull-in in two cases, and never when
+``track_only`` is set:
+
+- ``i_lock_loss`` is high. This acts in any clock in which ``clear`` and
+  ``enable`` low do not, also while the loop holds or rescales.
+- The pull-in estimates of the tracking stage, each clipped to
+  ``[-4 interp_limit, 4 interp_limit]``, are summed in sets of
+  ``FLL_LEAVE_RUNS`` (64). A set whose sum ``Q`` has
+  ``|Q| >= 2 FLL_LEAVE_RUNS interp_limit`` switches to pull-in in the clock
+  after its last estimate, when the sum restarts at zero. So the loop leaves
+  when the mean residual over 64 frames exceeds twice the limit.
+
+A single estimate never moves the loop out of tracking. At 1 dB the pull-in
+estimate is far too noisy for that: with a unique word of 16 symbols and a
+decoded header its standard deviation is about 1,360 (3.2e-4 of the symbol
+rate), so 45% of the estimates exceed ``2 interp_limit`` for the
+``interp_limit`` of 512 used without pilots. The set rule averages that noise.
+The standard deviation ``sigma_c`` of one clipped estimate and the
+probability that one set leaves tracking on noise alone, ``2 Q(2 interp_limit
+sqrt(64) / sigma_c)``, are as follows for QPSK at Es/N0 = 1 dB, zero residual,
+a decoded header and ``interp_limit`` = 512. They come from a double-precision
+simulation of the estimator (400,000 estimates for ``sigma_c``) and a Gaussian
+tail for the set mean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unique word
+     - ``sigma_c``
+     - false leave per set of 64 frames
+     - the same with sets of 32
+   * - 16 symbols
+     - 1,202
+     - 9e-12
+     - 1.4e-6
+   * - 32 symbols
+     - 1,076
+     - 3e-14
+     - 7e-8
+   * - 64 symbols
+     - 879
+     - 1e-20
+     - 4e-11
+
+A frame whose header did not decode gives an estimate over the unique word
+alone (``sigma_c`` 2,006 for 16 symbols after clipping). At 1 dB this happens
+for fewer than one frame in 10^6, so it does not change these figures, and
+the clipping bounds the weight of any one estimate. A real residual of
+``4 interp_limit`` leaves tracking within two sets.
+
+Each switch pulses ``stage_change`` in the first clock of the new stage,
+clears the counts and the set and disarms. A return to the first stage by
+``clear`` or ``enable`` gives no pulse. While the loop is active,
+``track_only`` holds it in tracking, so after reset it moves there in the
+first clock with ``stage_change``. ``interp_en`` and ``tracking`` are both 1
+in the tracking stage. ``fll_stat.residual`` is the last estimate of the
+active kind that updated ``F`` (``r_p`` in pull-in, ``r_t`` in tracking),
+saturated to 16 bits, and ``fll_stat.freq`` is ``F``.
 
 ``interp_limit`` must lie below a third of the wrap limit of the pilot
 interpolation, ``2^22 / (6 (P + 32))`` for pilot spacing ``P``, which is 661
@@ -432,7 +483,7 @@ Ports
    * - ``o_evt``
      - out
      - ``carrier_evt_t``
-     - saturation count and missing reference, per clock
+     - saturation count, missing reference and rejected reference, per clock
    * - ``o_known_*``, ``o_sof_*``
      - out
      - per symbol ``z`` and flags
@@ -548,6 +599,17 @@ one reference with:
 References are numbered ``g`` = 0, 1, 2 and so on in order and kept in a table
 of 32 entries indexed by ``g mod 32``.
 
+A reference with ``S = 0`` on both rails has no phase, for example when the
+signal is absent with valid words still arriving. It is rejected. It is
+treated as not linked, and so is the next reference, so it enters no step,
+slope, unique-word chain, loop estimate or slip check (a rejected unique-word
+reference empties the slope filter). Its entry is still written, with the
+vectoring angle taken as ``z`` = 0 (so the anchor is the applied phase of its
+centre) and the unity gain ``G_1``, so the symbols that chose it keep a
+defined line. It changes neither status value
+and counts no saturation. ``o_evt.zero_ref`` pulses once for it, in the clock
+after its table write, and the count reaches ``CNT_CARRIER_ZERO_REF``.
+
 Vectoring CORDIC
 ~~~~~~~~~~~~~~~~
 
@@ -661,17 +723,34 @@ read as signed, and the loop takes ``s_g`` itself.
 
 A single unique-word slope carries the phase noise of two short blocks and is
 extrapolated over a whole frame, so the unit filters it across frames. With
-``f`` the filtered slope of the previous unique word, a unique-word reference
-whose ``w_g`` is valid forms
+``f`` the filtered slope of the previous unique word, read as unsigned for the
+product, and ``phi_u`` the anchor of the previous unique-word reference, a
+unique-word reference whose ``w_g`` is valid forms the deviation of its anchor
+from the one that the filter predicts,
 
-``f_g = (f + (((w'_g - f) mod 2^32) >>> 3)) mod 2^32`` read as signed
+``E_g = (phi_g - phi_u - floor(((f L_uw) mod 2^32) / 2^16)) mod 2^16`` read as
+signed,
 
-where the difference is read as signed before the arithmetic shift ``>>>``.
+with ``L_uw`` the distance between the two unique words, then its slope
+``v_g`` (16-bit ``E_g`` over ``L_uw``, as above) and
+
+``f_g = (f + (v_g >>> 3)) mod 2^32`` read as signed.
+
 When the filter is empty, ``f_g = w'_g``. Either way ``f_g`` then replaces
 ``f``. A unique-word reference whose ``w_g`` is not valid empties the filter,
 and so does reset. Pilot references leave it unchanged. A step of the carrier
 frequency settles in the unique-word slope with a time constant of about 8
 frames.
+
+The anchors already hold the derotator phase, so ``E_g`` compares the carrier
+phase at the two unique words and no step of the loop frequency between them
+enters it. ``E_g`` is unambiguous while the filter is within half a cycle per
+``L_uw`` of the carrier. ``w_g`` is formed against the base frequency ``b_g``
+instead, and it aliases when the loop frequency was more than half a cycle per
+frame away from the carrier at the previous unique word. That is why it only
+loads an empty or restarting filter. For a frame without pilots the slip
+check of the unique word (Cycle slips) reduces to the same comparison,
+``e_g = E_g`` to within one LSB of rounding.
 
 The filter restarts, that is ``f_g = w'_g`` as for an empty filter, at the
 unique-word reference of a frame with interpolation when the previous
@@ -785,8 +864,10 @@ was accepted (symbols of that word before the ``sof`` belong to the frame
 before). So data between two references is interpolated between them while
 the loop is in its tracking stage, and data of a frame without pilots, or of
 any frame during pull-in, is extrapolated from its unique word with the
-filtered unique-word slope. Pilot references are still formed, chained and
-written to the table in a frame without interpolation. Header and reference symbols follow the line
+filtered unique-word slope. Pilot references are still formed and chained in a
+frame without interpolation, so they give loop estimates, but they are not
+written to the table (their gains neither), because every symbol of that frame
+reads its unique word and a frame holds up to 64 pilot blocks. Header and reference symbols follow the line
 that ends at their own reference. When the chosen slope is not valid the slope
 0 is used, so the phase holds at the anchor. The ``ref_miss`` event is set on an
 output word that holds a ``FLD_DATA`` symbol for which this happened. It
@@ -830,8 +911,8 @@ For every reference the unit forms, with the reciprocal ``r2``, ``n`` of ``M``:
 #. ``p = amp_target w``
 #. ``G = p >> (n - 3)``, or ``p << (3 - n)`` when ``n < 3``
 
-``G`` above 65535, or ``M = 0``, gives 65535 and counts one saturation in
-``rot_sat`` in the clock of the table write. The vectoring gain ``K`` in ``M``
+``G`` above 65535 gives 65535 and counts one saturation in ``rot_sat`` in the
+clock of the table write, for a reference that is written. ``M`` is 0 only for a rejected reference. The vectoring gain ``K`` in ``M``
 cancels the gain of the rotation CORDIC, so a point leaves with
 ``|y| amp_target / (2 A)``, where ``A = |S| / (sqrt(2) len)`` is the mean
 amplitude of the known symbols. ``amp_target`` is therefore the wanted symbol
@@ -878,8 +959,9 @@ Each point ``y`` (both rails, signed 16-bit) of a symbol is processed as follows
 A rail counts once in ``rot_sat`` when it saturated in step 1 or in step 5.
 ``o_evt.rot_sat`` is the number of such rails in the word that is on the
 outputs in that clock, plus one when a gain saturated in the clock before.
-``o_evt.ref_miss`` is set with the output word it concerns. ``o_evt`` is 0 in
-clocks without either.
+``o_evt.ref_miss`` is set with the output word it concerns, and
+``o_evt.zero_ref`` as given under Reference blocks. ``o_evt`` is 0 in clocks
+without any of them.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -888,7 +970,9 @@ A word can hold the end of one block, a data symbol and the start of the next
 unique word. The lines above still take at most two table entries per word. A
 word never holds two block ends, because a block has at least 16 symbols. The
 table holds 32 references and at most 20 are in use at once (one per 64 symbols
-at the densest pilot spacing over 160 words, plus the pipeline). Tags are not
+at the densest pilot spacing over 160 words, plus the pipeline). A frame
+without interpolation uses only its unique word's entry, which stays in place
+because its pilot references are not written. Tags are not
 checked for consistency. A block that is cut short by a ``FLD_NONE`` gap and
 later completed is not detected. Reset clears the word counter, so no word of
 the delay line leaves after a reset until ``DELAY_WORDS`` new words have
@@ -940,6 +1024,9 @@ run says otherwise.
        symbol rate, a word every clock, last segments measured
    * - ``no_pilots``
      - unique word 32, N 1,500, no pilots, extrapolation from the unique words
+   * - ``uw_line_p32``
+     - unique word 32, N 2,048, P 32, ``i_interp_en`` low, 63 pilot blocks per
+       frame, more than the table holds
    * - ``remainder``
      - unique word 32, N 700, P 128, carrier 1.23e-2 of the symbol rate
        removed by a derotator frequency on ``i_freq`` with ``i_step`` for
@@ -973,6 +1060,17 @@ run says otherwise.
    * - ``slip_no_pilots``
      - unique word 32, N 1,500, no pilots, an eighth of a turn back in the
        data of frame 2, found at the unique word of frame 3
+   * - ``slip_restart``
+     - unique word 32, N 1,500, no pilots, a carrier frequency step of 1e-4
+       of the symbol rate in frame 2, so the unique words of frames 3 and 4
+       are slips and the filter restarts at the second, exactly 2 slips
+   * - ``slip_steps``
+     - ``slip_no_pilots`` with the carrier at 1.23e-2 of the symbol rate
+       removed by a derotator that steps by up to 3e-3 of the symbol rate
+       between unique words, exactly 1 slip
+   * - ``zero_ref``
+     - as ``pilots`` with the second pilot block of frame 1 received as exact
+       zeros, one rejected reference
    * - ``wrapper``
      - both builds of ``rdm_carrier``, 70% valid words, the loop's enable per
        frame 0, 0, 1, 1, 0, 1, 1, 1 (pull-in with the first frame not in step,
@@ -988,7 +1086,8 @@ The loop bench closes the frequency loop around the telemetry build of
 ``rdm_carrier_ff`` and ``rdm_carrier_fll``, wired as in ``rdm_carrier``. It
 applies ``o_fll_freq`` to its channel 40 clocks late, at ``sps`` 3.3 (the
 frequency per symbol is ``3.3 F 2^-32``), and puts the applied frequency on
-``i_freq``. A model of the stage rule follows the loop, and every clock the enable on the
+``i_freq``. ``i_lock_loss`` is low except for one clock in ``fll_lock_loss``.
+A model of the stage rule follows the loop, and every clock the enable on the
 loop's output, ``fll_stat.interp_en``, ``fll_stat.tracking`` and
 ``stage_change`` must equal it. A bit-exact model of the pull-in estimator from this chapter
 checks every estimate and the clock in which it appears (26 clocks after the
@@ -1051,9 +1150,22 @@ unique word 64, N 1,200 and P 256 unless stated.
      - 2e-5, 4e-5
    * - ``fll_leave``
      - +1.2%, a carrier jump of +0.5% in frame 10 of the tracking stage, back
-       to pull-in and to tracking again (three switches)
-     - 5,144 (first)
-     - -3.5e-6, 7.1e-6
+       to pull-in at the end of the first set of 64 estimates and to tracking
+       again (three switches), 84 frames
+     - 6,632 (first)
+     - 1.7e-7, 4.9e-6
+     - 2e-5, 4e-5
+   * - ``fll_lock_loss``
+     - -0.8%, ``i_lock_loss`` in frame 9 of the tracking stage, back to
+       pull-in and to tracking again (three switches)
+     - 6,008 (first)
+     - -3.8e-7, 5.5e-6
+     - 2e-5, 4e-5
+   * - ``fll_noise_1db``
+     - +2e-5, 1 dB, unique word 16, N 2,048, no pilots, 120 frames, the loop
+       must never leave tracking (one switch)
+     - FLL_NOISE_LOCK
+     - FLL_NOISE_RES
      - 2e-5, 4e-5
    * - ``fll_track_only``
      - +6e-5, ``track_only`` set from reset
@@ -1088,7 +1200,7 @@ and feedforward status of the two builds must agree, and the gateway's
 tracking output and ``o_track_phase`` must equal the telemetry build's exactly
 five clocks later. The wrapper runs keep the frequency loop open.
 
-Not covered by these runs: the gain clamp, a zero reference magnitude, a block
+Not covered by these runs: the gain clamp, a block
 cut short by a gap, word rates with long idle stretches beyond 50% valid
 words, the step clamps of the loop and the saturation of its run
 sum (neither can act on legal inputs), and dropout and rescale through the

@@ -101,7 +101,7 @@ static struct {
   int prev_phi, prev_centre;
   uint32_t prev_f;
   int32_t u_sum;
-  int chain_ok, have_uw, uw_centre;
+  int chain_ok, have_uw, uw_centre, uw_phi;
   int filter_valid;
   int32_t filter;
   int slip_since_uw;
@@ -110,6 +110,7 @@ static struct {
   int refs_written;
   int close_pending[16];
   int gain_sat;
+  int prev_zero, zero_refs;
 
   // held line of the last symbol that was not FLD_NONE
   int held_theta, held_theta_mid, held_gain;
@@ -331,13 +332,21 @@ static void analyse(int64_t c, const int pts[][2], int word_pts, uint32_t freq, 
 }
 
 // a reference reaches the table, with the inputs sampled 22, 23 and 26 clocks after its block
-static void form_ref(int64_t c, const ff_ref_in_t *r) {
+static void form_ref(int64_t c, const ff_ref_in_t *r_in) {
+  // a reference of zero magnitude is unlinked, and so is the one after it
+  ff_ref_in_t r_local = *r_in;
+  const ff_ref_in_t *r = &r_local;
+  int zero = r_in->s_re == 0 && r_in->s_im == 0;
+  r_local.linked = r_in->linked && !zero && !ff.prev_zero;
+  ff.prev_zero = zero;
+  if (zero) ff.zero_refs++;
   const ff_hist_t *h23 = hist_at(c - FF_REF_LAT + 23);
   int amp_target = hist_at(c - FF_REF_LAT + 22)->amp_target;
   int slip_limit = hist_at(c - FF_REF_LAT + 26)->slip_limit;
   int angle;
   int64_t mag;
   vectoring(r->s_re, r->s_im, &angle, &mag);
+  if (zero) angle = 0;
   int phi = ((angle + (int)(r->a_c >> 14) + 2) & 0x3FFFF) >> 2;
   uint32_t b = ff.have_ref ? ff.prev_f : 0;
   int distance = (r->centre - ff.prev_centre) & 0xFFFF;
@@ -367,10 +376,14 @@ static void form_ref(int64_t c, const ff_ref_in_t *r) {
   if (r->is_uw) {
     int chained = r->linked && ff.chain_ok && ff.have_uw && r->in_step;
     int32_t w_full = 0;
+    int32_t w_dev = 0;
     if (chained) {
       int32_t d_uw = ff.u_sum + d;
       int uw_distance = (r->centre - ff.uw_centre) & 0xFFFF;
       w_full = (int32_t)((uint32_t)slope(d_uw, uw_distance) + b);
+      // the two anchors against the filter's prediction, without the loop's frequency
+      int predict = (int)(((uint32_t)ff.filter * (uint32_t)uw_distance) >> 16);
+      w_dev = slope(signed16(phi - ff.uw_phi - predict), uw_distance);
     }
     // the filter restarts at the first unique word with interpolation, and at a second
     // slip in a row
@@ -381,7 +394,7 @@ static void form_ref(int64_t c, const ff_ref_in_t *r) {
       back_valid = ff.filter_valid;
     } else if (chained) {
       if (ff.filter_valid && !restart)
-        ff.filter = (int32_t)((uint32_t)ff.filter + (uint32_t)((int32_t)((uint32_t)w_full - (uint32_t)ff.filter) >> 3));
+        ff.filter = (int32_t)((uint32_t)ff.filter + (uint32_t)(w_dev >> 3));
       else
         ff.filter = w_full;
       ff.filter_valid = 1;
@@ -398,6 +411,7 @@ static void form_ref(int64_t c, const ff_ref_in_t *r) {
     ff.chain_ok = 1;
     ff.have_uw = 1;
     ff.uw_centre = r->centre;
+    ff.uw_phi = phi;
     ff.slip_since_uw = 0;
   } else {
     back = s_full;
@@ -412,11 +426,13 @@ static void form_ref(int64_t c, const ff_ref_in_t *r) {
     }
   }
 
+  // pilot references of a frame without interpolation are not written to the table
+  int write = r->is_uw || r->interp;
+
   // gain from the magnitude
   int gain;
-  if (mag == 0) {
-    gain = 65535;
-    ff.gain_sat++;
+  if (zero) {
+    gain = 2487;
   } else {
     uint32_t r2;
     int n;
@@ -426,21 +442,23 @@ static void form_ref(int64_t c, const ff_ref_in_t *r) {
     uint64_t p = (uint64_t)amp_target * wq;
     uint64_t gg = n >= 3 ? p >> (n - 3) : p << (3 - n);
     gain = gg > 65535 ? 65535 : (int)gg;
-    if (gg > 65535) ff.gain_sat++;
+    if (gg > 65535 && write) ff.gain_sat++;
   }
 
   // table write, the entry before takes this step slope forward
-  if (ff.have_ref) {
-    before->fwd = s_full;
-    before->fwd_valid = r->linked;
+  if (write) {
+    if (ff.have_ref) {
+      before->fwd = s_full;
+      before->fwd_valid = r->linked;
+    }
+    e->phi = phi;
+    e->centre = r->centre;
+    e->back = back;
+    e->back_valid = back_valid;
+    e->fwd = 0;
+    e->fwd_valid = 0;
+    e->gain = gain;
   }
-  e->phi = phi;
-  e->centre = r->centre;
-  e->back = back;
-  e->back_valid = back_valid;
-  e->fwd = 0;
-  e->fwd_valid = 0;
-  e->gain = gain;
   ff.refs_written++;
   ff.have_ref = 1;
   ff.prev_phi = phi;
@@ -603,6 +621,7 @@ int rdm_ff_pop(int pts[16][2], rdm_eq_tag_t tags[8], int *beats, int *ref_miss, 
 long long rdm_ff_get(const char *key) {
   if (!strcmp(key, "slips")) return ff.slips;
   if (!strcmp(key, "gain_sat")) return ff.gain_sat;
+  if (!strcmp(key, "zero_refs")) return ff.zero_refs;
   if (!strcmp(key, "pending")) return ff.out_count;
   return -1;
 }

@@ -310,6 +310,11 @@ module tb_carrier;
   real freq;
   int slip_at;
   real slip_turn;
+  int step_at;
+  real freq_step;
+  int expect_slips;
+  int zero_from;
+  int zero_to;
   bit slip_en;
   int slip_limit;
   real amplitude;
@@ -337,6 +342,14 @@ module tb_carrier;
       real thm;
       th = 2.0 * PI * (phase0 + freq * k - real'(applied_at(2 * k)) / 4294967296.0);
       if (slip_at >= 0 && k >= slip_at) th += 2.0 * PI * slip_turn;
+      if (step_at >= 0 && k >= step_at) th += 2.0 * PI * freq_step * (k - step_at);
+      if (k >= zero_from && k < zero_to) begin
+        rx_re.push_back(0);
+        rx_im.push_back(0);
+        rxm_re.push_back(0);
+        rxm_im.push_back(0);
+        continue;
+      end
       rx_re.push_back(
           quantize(
           amplitude * (tx_re[k] * $cos(th) - tx_im[k] * $sin(th)) + noise_sigma * rng_gauss()));
@@ -347,6 +360,7 @@ module tb_carrier;
       mi  = 0.5 * (tx_im[k] + tx_im[(k+1)%n]);
       thm = 2.0 * PI * (phase0 + freq * (k + 0.5) - real'(applied_at(2 * k + 1)) / 4294967296.0);
       if (slip_at >= 0 && k >= slip_at) thm += 2.0 * PI * slip_turn;
+      if (step_at >= 0 && k >= step_at) thm += 2.0 * PI * freq_step * (k + 0.5 - step_at);
       rxm_re.push_back(quantize(
                        amplitude * (mr * $cos(thm) - mi * $sin(thm)) + noise_sigma * rng_gauss()));
       rxm_im.push_back(quantize(
@@ -429,6 +443,7 @@ module tb_carrier;
   // slips found by the models, and the frame ends expected with the aborted tag
   int model_slips;
   int exact_slips;
+  int exact_zero_refs;
   bit exp_aborted[$];
 
   function automatic bit frame_interp_at(int start);
@@ -476,6 +491,8 @@ module tb_carrier;
     real step_sum;
     bit uw_chain;
     real last_uw_center;
+    real last_uw_phase;
+    bit prev_zero;
     real last_theta;
     real last_theta_mid;
     real last_gain;
@@ -511,6 +528,8 @@ module tb_carrier;
     step_sum       = 0.0;
     uw_chain       = 1'b0;
     last_uw_center = 0.0;
+    last_uw_phase  = 0.0;
+    prev_zero      = 1'b0;
 
     // references
     for (int k = 0; k < n; k++) begin
@@ -589,12 +608,13 @@ module tb_carrier;
             real'(applied_center(k, len)) / 4294967296.0;
         center = 2.0 * k - len + 1;
         mag = $sqrt(real'(acc_re) * real'(acc_re) + real'(acc_im) * real'(acc_im));
-        linked = !gap;
+        linked = !gap && mag != 0.0 && !prev_zero;
+        prev_zero = mag == 0.0;
         ref_phase.push_back(phi);
         ref_center.push_back(center);
         ref_uw.push_back(sym_field[k] == FLD_UW);
         ref_linked.push_back(linked);
-        ref_gain.push_back(amp_enable ? amp_target / 2.0 * $sqrt(2.0) * len / mag : 1.0);
+        ref_gain.push_back(amp_enable && mag != 0.0 ? amp_target / 2.0 * $sqrt(2.0) * len / mag : 1.0);
         ref_fwd.push_back(0.0);
         ref_fwd_ok.push_back(1'b0);
         if (count > 0 && linked) begin
@@ -623,8 +643,11 @@ module tb_carrier;
             end else begin
               if (uw_chain && in_step) begin
                 real w;
+                real dev;
+                // against the filter, the two anchors alone; otherwise the chain of steps
+                dev = wrap_cycle(phi - last_uw_phase - filt * (center - last_uw_center));
                 w = (step_sum + d) / (center - last_uw_center) + base_freq;
-                filt = filt_ok && !reload ? filt + (w - filt) / 8.0 : w;
+                filt = filt_ok && !reload ? filt + dev / (center - last_uw_center) / 8.0 : w;
               end
               filt_ok = uw_chain && in_step;
               ref_back.push_back(filt_ok ? filt : 0.0);
@@ -660,6 +683,7 @@ module tb_carrier;
           uw_chain = sym_field[k] == FLD_UW;
         end
         if (sym_field[k] == FLD_UW) last_uw_center = center;
+        if (sym_field[k] == FLD_UW) last_uw_phase = phi;
         if (sym_field[k] == FLD_UW) last_uw_ref = count;
         base_freq = real'(wrap_signed(word_fhalf[k/8], 32)) / 4294967296.0;
         count++;
@@ -902,6 +926,8 @@ module tb_carrier;
     longint last_phase;
     longint last_center;
     longint last_uw_center;
+    longint last_uw_phase;
+    bit     prev_zero;
     longint hold_theta;
     longint hold_theta_mid;
     longint hold_gain;
@@ -937,6 +963,9 @@ module tb_carrier;
     step_sum      = 0;
     uw_chain      = 1'b0;
     last_phase    = 0;
+    last_uw_phase = 0;
+    last_uw_center = 0;
+    prev_zero     = 1'b0;
     base_freq     = 0;
     for (int k = 0; k < n; k++) begin
       frame_cfg_t c;
@@ -1008,18 +1037,23 @@ module tb_carrier;
         longint r2;
         int     nm;
         bit     linked;
+        bit     zero;
         longint distance;
         longint z;
         longint advance;
         bit     slip;
         vectoring(acc_re, acc_im, z, mag);
+        // a reference of zero magnitude is unlinked, and so is the one after it
+        zero = acc_re == 0 && acc_im == 0;
         // z back to 18 bits, then the applied phase at the centre added before the rounding
-        z        = exact_raw_angle;
+        z        = zero ? 0 : exact_raw_angle;
         phase    = ((z + (applied_center(k, len) >> 14) + 2) & 18'h3ffff) >> 2;
         center   = (2 * k - len + 1) & 16'hffff;
         distance = (center - last_center) & 16'hffff;
         advance  = (base_freq * distance) & 32'hffffffff;
-        linked   = !gap;
+        linked   = !gap && !zero && !prev_zero;
+        prev_zero = zero;
+        if (zero) exact_zero_refs++;
         step     = wrap_signed(phase - ((last_phase + (advance >> 16)) & 16'hffff), 16);
         ref_phase.push_back(phase);
         ref_center.push_back(center);
@@ -1042,7 +1076,12 @@ module tb_carrier;
         end
         if (sym_field[k] == FLD_UW) begin
           longint w;
+          longint dev;
           w = slope(step_sum + step, (center - last_uw_center) & 16'hffff);
+          dev = wrap_signed(phase - last_uw_phase
+                            - (((exact_filt & 32'hffffffff) * ((center - last_uw_center) & 16'hffff)
+                                & 32'hffffffff) >> 16), 16);
+          dev = slope(dev, (center - last_uw_center) & 16'hffff);
           reload = (frame_interp_at(last_start) && !last_uw_interp)
                    || ((slip || chain_slip) && last_uw_skip);
           last_uw_interp = frame_interp_at(last_start);
@@ -1050,8 +1089,7 @@ module tb_carrier;
           if (!(slip || chain_slip) || reload) begin
             if (linked && uw_chain && in_step) begin
               exact_filt = exact_filt_ok && !reload ?
-                  wrap_signed(exact_filt + (wrap_signed(w + base_freq - exact_filt, 32) >>> 3), 32) :
-                  wrap_signed(w + base_freq, 32);
+                  wrap_signed(exact_filt + (dev >>> 3), 32) : wrap_signed(w + base_freq, 32);
             end
             exact_filt_ok = linked && uw_chain && in_step;
           end
@@ -1061,6 +1099,7 @@ module tb_carrier;
           step_sum = 0;
           uw_chain = 1'b1;
           last_uw_center = center;
+          last_uw_phase = phase;
         end else begin
           ref_back.push_back(ref_fwd[count-1]);
           ref_back_ok.push_back(linked);
@@ -1081,7 +1120,8 @@ module tb_carrier;
           w    = ((q * r2) >> 14) & 16'hffff;
           prod = (amp_target * w) & 32'hffffffff;
           gain = nm >= 3 ? prod >> (nm - 3) : prod << (3 - nm);
-          if (mag == 0 || gain > 65535) gain = 65535;
+          if (gain > 65535) gain = 65535;
+          if (zero) gain = 2487;
         end
         ref_gain.push_back(gain);
         begin
@@ -1096,10 +1136,12 @@ module tb_carrier;
           a1    = (mant * rl) >> 14;
           a2    = (a1 * 28141) >> 16;
           shift = nm - 16 - nl;
-          exact_stat_amp = shift >= 0 ? a2 << shift : a2 >> (-shift);
-          if (exact_stat_amp > 65535) exact_stat_amp = 65535;
+          if (!zero) begin
+            exact_stat_amp = shift >= 0 ? a2 << shift : a2 >> (-shift);
+            if (exact_stat_amp > 65535) exact_stat_amp = 65535;
+          end
         end
-        exact_stat_phase = phase;
+        if (!zero) exact_stat_phase = phase;
         last_phase = phase;
         last_center = center;
         base_freq = word_fhalf[k/8];
@@ -1240,6 +1282,7 @@ module tb_carrier;
 
   // phase error of the data symbols against the channel
   int slip_count[2];
+  int zero_count[2];
   real seg_err_sum[$];
   real seg_err_sq[$];
   int seg_err_count[$];
@@ -1254,6 +1297,8 @@ module tb_carrier;
       sat_count[1] += int'(tm_evt.rot_sat);
       slip_count[0] += int'(ff_slip[0]);
       slip_count[1] += int'(ff_slip[1]);
+      zero_count[0] += int'(gw_evt.zero_ref);
+      zero_count[1] += int'(tm_evt.zero_ref);
     end
     if (i_rst_n && checking && gw_valid) begin
       int w;
@@ -1379,6 +1424,7 @@ module tb_carrier;
       .i_dropout      ('0),
       .i_rescale      (1'b0),
       .i_rescale_shift(4'sd0),
+      .i_lock_loss    (1'b0),
       .i_valid        (in_valid),
       .i_pts          (in_pts_gw),
       .i_freq         (in_freq),
@@ -1427,6 +1473,7 @@ module tb_carrier;
       .i_dropout      ('0),
       .i_rescale      (1'b0),
       .i_rescale_shift(4'sd0),
+      .i_lock_loss    (1'b0),
       .i_valid        (in_valid),
       .i_pts          (in_pts_tm),
       .i_freq         (in_freq),
@@ -1670,6 +1717,11 @@ module tb_carrier;
     wrap_clear_word      = -1;
     slip_at              = -1;
     slip_turn            = 0.0;
+    step_at              = -1;
+    freq_step            = 0.0;
+    expect_slips         = -1;
+    zero_from            = -1;
+    zero_to              = -1;
     slip_en              = 1'b0;
     slip_limit           = 4096;
     case (scenario)
@@ -1702,6 +1754,19 @@ module tb_carrier;
         for (int f = 0; f < 4; f++)
         frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
         check_frames = '{1, 2, 3};
+      end
+      "uw_line_p32": begin
+        // as uw_line with a pilot block after every 32 data symbols, 63 per frame, so the
+        // frame's unique word must survive more pilot references than the table holds
+        frame_cfg[0]  = make_cfg(32, 2048, 1'b1, 0);
+        frame_cfg[1]  = frame_cfg[0];
+        freq          = 4.0e-5;
+        noise_sigma   = 600.0;
+        valid_percent = 80;
+        uw_line       = 1'b1;
+        for (int f = 0; f < 3; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        check_frames = '{1, 2};
       end
       "remainder": begin
         // the words carry a derotator frequency with steps, which the lines must not follow
@@ -1737,6 +1802,46 @@ module tb_carrier;
         for (int f = 0; f < 5; f++)
         frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
         check_frames = '{3, 4};
+      end
+      "zero_ref": begin
+        // the second pilot block of frame 1 arrives as exact zeros, so its reference is rejected
+        frame_cfg[0]  = make_cfg(32, 700, 1'b1, 3);
+        frame_cfg[1]  = frame_cfg[0];
+        freq          = 2.0e-4;
+        valid_percent = 70;
+        amp_enable    = 1'b1;
+        for (int f = 0; f < 4; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        check_frames = '{2, 3};
+      end
+      "slip_steps": begin
+        // the slip of slip_no_pilots with the carrier removed by a derotator that steps by up
+        // to 3e-3 of the symbol rate between unique words, as loop steps would
+        frame_cfg[0]  = make_cfg(32, 1500, 1'b0, 0);
+        frame_cfg[1]  = frame_cfg[0];
+        freq          = 0.0123;
+        step_top      = 108134;
+        noise_sigma   = 600.0;
+        slip_en       = 1'b1;
+        slip_turn     = -0.125;
+        expect_slips  = 1;
+        for (int f = 0; f < 6; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        check_frames = '{4, 5};
+      end
+      "slip_restart": begin
+        // a frequency step in frame 2 that the filtered slope does not follow, so the next two
+        // unique words are slips and the filter must restart at the second
+        frame_cfg[0]  = make_cfg(32, 1500, 1'b0, 0);
+        frame_cfg[1]  = frame_cfg[0];
+        freq          = 4.0e-5;
+        noise_sigma   = 600.0;
+        slip_en       = 1'b1;
+        freq_step     = 1.0e-4;
+        expect_slips  = 2;
+        for (int f = 0; f < 7; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        check_frames = '{5, 6};
       end
       "no_pilots": begin
         frame_cfg[0]  = make_cfg(32, 1500, 1'b0, 0);
@@ -1961,6 +2066,11 @@ module tb_carrier;
     build_applied();
     in_sym_step = STEP_W'(step_top << 16);
     if (slip_turn != 0.0) slip_at = frame_start[2] + 32 + HDR_SYMS + 200;
+    if (freq_step != 0.0) step_at = frame_start[2] + 32 + HDR_SYMS + 200;
+    if (scenario == "zero_ref") begin
+      zero_from = frame_start[1] + 32 + HDR_SYMS + 2 * 128 + 32;
+      zero_to   = zero_from + 32;
+    end
     foreach (sym_field[k]) exp_aborted.push_back(1'b0);
     run_channel();
     run_model(ff_enable, amp_enable, amp_target);
@@ -2067,8 +2177,16 @@ module tb_carrier;
     end
     $display("slips: %0d and %0d, bit-exact model %0d, double-precision model %0d", slip_count[0],
              slip_count[1], exact_slips, model_slips);
+    $display("zero references: %0d and %0d, bit-exact model %0d", zero_count[0], zero_count[1],
+             exact_zero_refs);
+    if (zero_count[0] != exact_zero_refs || zero_count[1] != exact_zero_refs
+        || (scenario == "zero_ref" && exact_zero_refs != 1)) begin
+      errors++;
+      $error("zero reference count mismatch");
+    end
     if (slip_count[0] != exact_slips || slip_count[1] != exact_slips || model_slips != exact_slips
-        || (slip_turn != 0.0 && exact_slips == 0)) begin
+        || (slip_turn != 0.0 && exact_slips == 0)
+        || (expect_slips >= 0 && exact_slips != expect_slips)) begin
       errors++;
       $error("slip count mismatch");
     end

@@ -88,6 +88,7 @@ module tb_carrier_fll;
   dropout_t                            dropout;
   logic                                rescale;
   logic signed   [          3:0]       rescale_shift;
+  logic                                lock_loss;
   logic                                in_valid;
   sym_t          [ WORD_PTS-1:0]       in_pts;
   logic          [   FREQ_W-1:0]       in_freq;
@@ -155,6 +156,7 @@ module tb_carrier_fll;
       .i_dropout      (dropout),
       .i_rescale      (rescale),
       .i_rescale_shift(rescale_shift),
+      .i_lock_loss    (lock_loss),
       .i_known_valid  (known_valid),
       .i_known_re     (known_re),
       .i_known_im     (known_im),
@@ -270,6 +272,7 @@ module tb_carrier_fll;
   int     reset_frame;
   int     jump_frame;
   real    jump_by;
+  int     lock_loss_frame;
   int     expect_changes;
   int     quiet_until;
 
@@ -629,76 +632,108 @@ module tb_carrier_fll;
   end
 
   // stage model from the stage rule, fed with the checked pull-in estimates
+  localparam int LEAVE_SET = 64;
   bit     model_track;
   bit     model_change;
   int     model_below;
-  int     model_above;
   bit     model_pv;
   longint model_est;
   bit     model_armed;
   bit     model_tv;
   longint model_track_res;
+  longint model_leave_sum;
+  int     model_leave_count;
+  bit     model_leave_due;
   int     stage_checks;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      model_track  <= 1'b0;
-      model_change <= 1'b0;
-      model_below  <= 0;
-      model_above  <= 0;
-      model_pv     <= 1'b0;
-      model_armed  <= 1'b0;
-      model_tv     <= 1'b0;
+      model_track       <= 1'b0;
+      model_change      <= 1'b0;
+      model_below       <= 0;
+      model_pv          <= 1'b0;
+      model_armed       <= 1'b0;
+      model_tv          <= 1'b0;
+      model_leave_sum   <= 0;
+      model_leave_count <= 0;
+      model_leave_due   <= 1'b0;
     end else begin
       bit     next_track;
       int     next_below;
-      int     next_above;
       bit     next_armed;
+      longint next_sum;
+      int     next_count;
+      bit     next_due;
       longint magnitude;
       longint track_magnitude;
+      longint limit;
+      longint clip;
+      limit           = longint'(fll_cfg.interp_limit);
       model_pv        <= u_fll.est_valid;
       model_est       <= longint'(u_fll.est);
       model_tv        <= u_fll.i_adv_valid;
       model_track_res <= longint'(u_fll.i_adv_slope) >>> 9;
       model_change    <= 1'b0;
       if (fll_cfg.clear || !fll_cfg.enable) begin
-        model_track <= fll_cfg.track_only;
-        model_below <= 0;
-        model_above <= 0;
-        model_armed <= 1'b0;
+        model_track       <= fll_cfg.track_only;
+        model_below       <= 0;
+        model_armed       <= 1'b0;
+        model_leave_sum   <= 0;
+        model_leave_count <= 0;
+        model_leave_due   <= 1'b0;
+      end else if (lock_loss && model_track && !fll_cfg.track_only) begin
+        model_track       <= 1'b0;
+        model_below       <= 0;
+        model_armed       <= 1'b0;
+        model_leave_sum   <= 0;
+        model_leave_count <= 0;
+        model_leave_due   <= 1'b0;
+        model_change      <= 1'b1;
       end else if (!rescale && !fll_cfg.hold && !dropout.active) begin
         next_track = model_track;
         next_below = model_below;
-        next_above = model_above;
         next_armed = model_armed;
+        next_sum   = model_leave_sum;
+        next_count = model_leave_count;
+        next_due   = 1'b0;
         magnitude  = model_est < 0 ? -model_est : model_est;
         track_magnitude = model_track_res < 0 ? -model_track_res : model_track_res;
         if (model_pv && !model_track) begin
-          next_below = magnitude < longint'(fll_cfg.interp_limit) ? model_below + 1 : 0;
-          next_above = 0;
-          next_armed = magnitude < 2 * longint'(fll_cfg.interp_limit);
+          next_below = magnitude < limit ? model_below + 1 : 0;
+          next_armed = magnitude < 2 * limit;
           if (next_below == 2) next_track = 1'b1;
         end else if (model_pv) begin
-          next_below = 0;
-          next_above = magnitude >= 2 * longint'(fll_cfg.interp_limit) && !fll_cfg.track_only ?
-              model_above + 1 : 0;
-          if (next_above == 4) next_track = 1'b0;
+          clip = model_est > 4 * limit ? 4 * limit : model_est < -4 * limit ? -4 * limit : model_est;
+          next_sum   = model_leave_sum + clip;
+          next_count = (model_leave_count + 1) % LEAVE_SET;
+          next_due   = model_leave_count == LEAVE_SET - 1;
         end
-        if (model_tv && !model_track && model_armed
-            && track_magnitude < longint'(fll_cfg.interp_limit)) begin
+        if (model_leave_due) begin
+          $display("leave set: sum %0d against %0d", model_leave_sum, 2 * LEAVE_SET * limit);
+          if ((model_leave_sum >= 2 * LEAVE_SET * limit || model_leave_sum <= -2 * LEAVE_SET * limit)
+              && !fll_cfg.track_only) begin
+            next_track = 1'b0;
+          end
+          next_sum = 0;
+        end
+        if (model_tv && !model_track && model_armed && track_magnitude < limit) begin
           next_track = 1'b1;
         end
         if (fll_cfg.track_only) next_track = 1'b1;
         if (next_track != model_track) begin
           next_below = 0;
-          next_above = 0;
           next_armed = 1'b0;
+          next_sum   = 0;
+          next_count = 0;
+          next_due   = 1'b0;
         end
-        model_track  <= next_track;
-        model_below  <= next_below;
-        model_above  <= next_above;
-        model_armed  <= next_armed;
-        model_change <= next_track != model_track;
+        model_track       <= next_track;
+        model_below       <= next_below;
+        model_armed       <= next_armed;
+        model_leave_sum   <= next_sum;
+        model_leave_count <= next_count;
+        model_leave_due   <= next_due;
+        model_change      <= next_track != model_track;
       end
     end
   end
@@ -755,6 +790,7 @@ module tb_carrier_fll;
     control_test         = 1'b0;
     reset_frame          = -1;
     jump_frame           = -1;
+    lock_loss_frame      = -1;
     jump_by              = 0.0;
     expect_changes       = -1;
     fll_cfg.enable       = 1'b1;
@@ -803,13 +839,32 @@ module tb_carrier_fll;
         control_test  = 1'b1;
       end
       "fll_leave": begin
-        // a carrier jump of 0.5% in the tracking stage sends the loop back to pull-in
+        // a carrier jump of 0.5% in the tracking stage sends the loop back to pull-in at the end
+        // of the set of estimates that it spoils
         freq0          = 0.012;
         jump_frame     = 10;
         jump_by        = 0.005;
-        frames         = 22;
-        settle_frames  = 17;
+        frames         = 84;
+        settle_frames  = 78;
         expect_changes = 3;
+      end
+      "fll_lock_loss": begin
+        freq0           = -0.008;
+        lock_loss_frame = 9;
+        frames          = 18;
+        settle_frames   = 14;
+        expect_changes  = 3;
+      end
+      "fll_noise_1db": begin
+        // noise alone must never send the loop back to pull-in
+        frame_cfg[0]   = make_cfg(16, 2048, 1'b0, 0);
+        frame_cfg[1]   = frame_cfg[0];
+        freq0          = 2.0e-5;
+        snr_db         = 1.0;
+        decoded_from   = 0;
+        frames         = 120;
+        settle_frames  = 4;
+        expect_changes = 1;
       end
       "fll_track_only": begin
         freq0              = 6.0e-5;
@@ -889,6 +944,7 @@ module tb_carrier_fll;
       dropout              = '0;
       rescale              = 1'b0;
       rescale_shift        = '0;
+      lock_loss            = 1'b0;
       cfg.ff_enable        = 1'b1;
       cfg.amp_enable       = 1'b0;
       cfg.amp_target       = 16'd8192;
@@ -928,6 +984,7 @@ module tb_carrier_fll;
         while (int'(rng_next() % 100) >= valid_percent) begin
           in_valid      <= 1'b0;
           rescale       <= 1'b0;
+          lock_loss     <= 1'b0;
           dropout.start <= 1'b0;
           @(posedge i_clk);
         end
@@ -964,6 +1021,8 @@ module tb_carrier_fll;
         end
         dropout.active <= abort;
         dropout.start  <= abort && !dropout.active;
+        lock_loss <= frame == lock_loss_frame && word * WORD_SYMS >= frame_starts[frame] + 400
+                     && (word - 1) * WORD_SYMS < frame_starts[frame] + 400;
         if (control_test) begin
           fll_cfg.hold   <= frame == 2 || frame == 3;
           fll_cfg.clear  <= frame == 8 && word * WORD_SYMS < frame_starts[8] + 40;
@@ -1015,9 +1074,10 @@ module tb_carrier_fll;
         in_freq  <= 32'(applied);
         @(posedge i_clk);
       end
-      in_valid <= 1'b0;
-      rescale  <= 1'b0;
-      dropout  <= '0;
+      in_valid  <= 1'b0;
+      rescale   <= 1'b0;
+      lock_loss <= 1'b0;
+      dropout   <= '0;
       repeat (80) @(posedge i_clk);
 
       // summary

@@ -419,6 +419,10 @@ module rdm_regs_bench
         carrier_evt.ref_miss = value != 0;
         return value != 0;
       end
+      "CARRIER_ZERO_REF": begin
+        carrier_evt.zero_ref = value != 0;
+        return value != 0;
+      end
       "DEMAP_LLR_SAT": begin
         demap_evt.llr_sat = EVT_W'(value);
         return value;

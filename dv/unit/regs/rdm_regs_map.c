@@ -174,7 +174,7 @@ static const char *const counter_names[RDM_CNT_COUNT] = {
     "FLL_FREQ_SAT",   "FLL_EST_SAT",      "FLL_STAGE",       "TRACK_SLIP",
     "TRACK_SLIP_ABORT", "TRACK_INT_SAT",  "EQ_RESTART",      "EQ_UW_RESTART",
     "EQ_TAP_SAT",     "EQ_ACC_SAT",       "DEMAP_NVAR_SAT",  "DROPOUT",
-    "SYNC_CUT",
+    "SYNC_CUT",       "CARRIER_ZERO_REF",
 };
 
 /* counter index of each name, from the header */
@@ -194,6 +194,7 @@ static const uint32_t counter_index[RDM_CNT_COUNT] = {
     RDM_CNT_TRACK_SLIP_ABORT, RDM_CNT_TRACK_INT_SAT,  RDM_CNT_EQ_RESTART,
     RDM_CNT_EQ_UW_RESTART,  RDM_CNT_EQ_TAP_SAT,       RDM_CNT_EQ_ACC_SAT,
     RDM_CNT_DEMAP_NVAR_SAT, RDM_CNT_DROPOUT,          RDM_CNT_SYNC_CUT,
+    RDM_CNT_CARRIER_ZERO_REF,
 };
 
 /* interrupt bits raised by each counter's event, from the interrupt table */
