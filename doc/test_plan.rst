@@ -44,10 +44,14 @@ testbench          checks
                    the dropout watchdog
 ``carrier``        feedforward references with the zero-mean pilots, interpolation, remainder
                    interpolation on the applied derotator phase, extrapolation without
-                   pilots, the DR12 frame, mixed pilot spacing, saturation, reset; the FLL
-                   loop closed around the feedforward section with a bit-exact estimator
-                   model, pull-in from +2% and -2%, hold, dropout, rescale, clear; the
-                   ``rdm_carrier`` wrapper in both builds
+                   pilots, the DR12 frame, mixed pilot spacing, pilots every 32 symbols
+                   without interpolation, saturation, reset, a rejected zero reference,
+                   slips with the slope-filter restart and with derotator steps between
+                   unique words; the FLL loop closed around the feedforward section with a
+                   bit-exact estimator model, pull-in from +2% and -2%, hold, dropout,
+                   rescale, clear, leaving tracking on loss of lock and on the estimate
+                   set, 120 frames at 1 dB without a leave; the ``rdm_carrier`` wrapper in
+                   both builds
 ``track``          phase and frequency tracking for every modulation, unique-word phase
                    replacement checked bit-exactly for frames starting in every lane, slips
                    and the aborted frame, dropout, hold, the slicer against its rules

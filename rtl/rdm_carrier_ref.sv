@@ -459,7 +459,7 @@ module rdm_carrier_ref
   logic        [   SLOT_W-1:0] gain_slot;
   logic        [   GAIN_W-1:0] gain_value;
 
-  // Pilot references of a frame without interpolation are not written, because its symbols all
+  // Pilot references of a frame without interpolation take no entry, because its symbols all
   // read its unique word, which up to 64 pilot blocks would otherwise overwrite.
   assign tab_write     = f1_valid_r && (f1_uw_r || f1_interp_r);
   assign tab_slot      = f1_seq_r[SLOT_W-1:0];

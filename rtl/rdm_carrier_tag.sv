@@ -375,6 +375,7 @@ module rdm_carrier_tag
 
   // block end, accumulation masks and lines
   logic                       end_any;
+  logic                       end_numbered;
   logic  [SYM_IDX_W-1:0]      end_at;
   logic  [WORD_SYMS-1:0]      close_mask;
   logic  [WORD_SYMS-1:0]      open_mask;
@@ -396,6 +397,9 @@ module rdm_carrier_tag
     end
   end
 
+  // a pilot block of a frame without interpolation takes no table entry
+  assign end_numbered = end_any && !s1_uw_line_r[end_at];
+
   always_comb begin
     logic                 any_zero;
     logic                 any_one;
@@ -413,7 +417,7 @@ module rdm_carrier_tag
       close_mask[s] = s1_block_r[s] && end_any && !after_end;
       open_mask[s]  = s1_block_r[s] && (end_any ? after_end : 1'b1)
                     && (s1_sof_any_r ? after_sof : 1'b1);
-      rel[s] = 2'(s1_block_r[s]) + 2'(after_end);
+      rel[s] = 2'(s1_block_r[s]) + 2'(after_end && end_numbered);
       if (s1_none_r[s]) begin
         line[s] = LINE_HOLD;
       end else if (s1_uw_line_r[s]) begin
@@ -451,7 +455,7 @@ module rdm_carrier_tag
       uw_seq_r  <= '0;
       gap_r     <= 1'b1;
     end else if (s1_valid_r) begin
-      ref_seq_r <= ref_seq_r + SEQ_W'(end_any);
+      ref_seq_r <= ref_seq_r + SEQ_W'(end_numbered);
       gap_r     <= end_any ? none_after_end : gap_r || (|s1_none_r);
       if (end_any && end_uw) begin
         uw_seq_r <= ref_seq_r;
@@ -537,7 +541,7 @@ module rdm_carrier_tag
     s2_meta_r.base_advance <= '0;
     s2_meta_r.base_freq    <= '0;
     s2_meta_r.frame_id     <= end_uw ? prev_id_r : s1_tags_r[end_at].frame_id;
-    s2_meta_r.interp       <= frame_interp_r;
+    s2_meta_r.interp       <= end_uw ? frame_interp_r : !s1_uw_line_r[end_at];
     s2_center_offset_r     <= signed'(CENTER_W'({end_at, 1'b1}) - CENTER_W'(s1_len_r[end_at]));
   end
 

@@ -597,7 +597,9 @@ one reference with:
 - for a unique word, whether its frame is in step.
 
 References are numbered ``g`` = 0, 1, 2 and so on in order and kept in a table
-of 32 entries indexed by ``g mod 32``.
+of 32 entries indexed by ``g mod 32``. A pilot reference of a frame without
+interpolation (Line of each symbol) is formed and chained as any other, but it
+takes no number and is not written.
 
 A reference with ``S = 0`` on both rails has no phase, for example when the
 signal is absent with valid words still arriving. It is rejected. It is
@@ -829,8 +831,8 @@ Line of each symbol
 ~~~~~~~~~~~~~~~~~~~
 
 Every symbol is given a line, which is an entry ``e`` and a choice of slope.
-With ``b`` the number of references ended before the symbol (within its word the
-ending symbol itself does not count):
+With ``b`` the number of numbered references ended before the symbol (within
+its word the ending symbol itself does not count):
 
 .. list-table::
    :header-rows: 1
@@ -865,9 +867,9 @@ before). So data between two references is interpolated between them while
 the loop is in its tracking stage, and data of a frame without pilots, or of
 any frame during pull-in, is extrapolated from its unique word with the
 filtered unique-word slope. Pilot references are still formed and chained in a
-frame without interpolation, so they give loop estimates, but they are not
-written to the table (their gains neither), because every symbol of that frame
-reads its unique word and a frame holds up to 64 pilot blocks. Header and reference symbols follow the line
+frame without interpolation, so they give loop estimates, but they take no
+number and no table entry (Reference blocks), because every symbol of that
+frame reads its unique word and a frame holds up to 63 pilot blocks. Header and reference symbols follow the line
 that ends at their own reference. When the chosen slope is not valid the slope
 0 is used, so the phase holds at the anchor. The ``ref_miss`` event is set on an
 output word that holds a ``FLD_DATA`` symbol for which this happened. It
@@ -972,7 +974,7 @@ word never holds two block ends, because a block has at least 16 symbols. The
 table holds 32 references and at most 20 are in use at once (one per 64 symbols
 at the densest pilot spacing over 160 words, plus the pipeline). A frame
 without interpolation uses only its unique word's entry, which stays in place
-because its pilot references are not written. Tags are not
+because its pilot references take no entry. Tags are not
 checked for consistency. A block that is cut short by a ``FLD_NONE`` gap and
 later completed is not detected. Reset clears the word counter, so no word of
 the delay line leaves after a reset until ``DELAY_WORDS`` new words have
@@ -1163,9 +1165,9 @@ unique word 64, N 1,200 and P 256 unless stated.
      - 2e-5, 4e-5
    * - ``fll_noise_1db``
      - +2e-5, 1 dB, unique word 16, N 2,048, no pilots, 120 frames, the loop
-       must never leave tracking (one switch)
-     - FLL_NOISE_LOCK
-     - FLL_NOISE_RES
+       must never leave tracking (one switch), residual from frame 16
+     - 4,568
+     - -9.1e-8, 2.9e-6
      - 2e-5, 4e-5
    * - ``fll_track_only``
      - +6e-5, ``track_only`` set from reset

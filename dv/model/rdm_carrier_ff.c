@@ -87,6 +87,7 @@ static struct {
   int k, pilot_index;
   int32_t sum_re, sum_im;
   int refs_formed;
+  int refs_numbered;
   int none_since_ref;
   int frame_uw_entry;
   int frame_interp;
@@ -240,7 +241,7 @@ static void analyse(int64_t c, const int pts[][2], int word_pts, uint32_t freq, 
       ff.prev_len = length;
       ff.k = 0;
       ff.sum_re = ff.sum_im = 0;
-      ff.frame_uw_entry = ff.refs_formed;
+      ff.frame_uw_entry = ff.refs_numbered;
       ff.frame_interp = interp_en;
       ff.frame_in_step_pending = in_step;
       ff.close_before_sof = ff.last_frame_id;
@@ -249,7 +250,7 @@ static void analyse(int64_t c, const int pts[][2], int word_pts, uint32_t freq, 
     }
 
     // line of the symbol
-    int b = ff.refs_formed;
+    int b = ff.refs_numbered;
     int pilot_en = (int)bank[3];
     s->forward = 0;
     switch (t->field) {
@@ -318,6 +319,8 @@ static void analyse(int64_t c, const int pts[][2], int word_pts, uint32_t freq, 
         r.close_id = r.is_uw ? ff.close_before_sof : t->frame_id;
         push_event(c + FF_REF_LAT, EV_REF, 0, &r, 0);
         ff.refs_formed++;
+        // a pilot block of a frame without interpolation takes no table entry
+        if (r.is_uw || r.interp) ff.refs_numbered++;
         ff.none_since_ref = 0;
         ff.sum_re = ff.sum_im = 0;
       }
@@ -459,7 +462,7 @@ static void form_ref(int64_t c, const ff_ref_in_t *r_in) {
     e->fwd_valid = 0;
     e->gain = gain;
   }
-  ff.refs_written++;
+  if (write) ff.refs_written++;
   ff.have_ref = 1;
   ff.prev_phi = phi;
   ff.prev_centre = r->centre;

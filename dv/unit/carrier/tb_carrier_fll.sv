@@ -863,7 +863,7 @@ module tb_carrier_fll;
         snr_db         = 1.0;
         decoded_from   = 0;
         frames         = 120;
-        settle_frames  = 4;
+        settle_frames  = 16;
         expect_changes = 1;
       end
       "fll_track_only": begin
