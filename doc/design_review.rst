@@ -256,3 +256,12 @@ Findings
      - The filter restarts from the measured slope at the second slip in a
        row.
      - ``carrier/slip_restart`` (exactly two slips, later frames measured).
+   * - R13
+     - Pilot spacing 32 or 64 during pull-in. Every symbol of a frame without
+       interpolation reads the frame's unique-word entry, but its 63 or 31
+       pilot references took table entries, so the 32-entry table reused that
+       entry while the frame was still in the delay line.
+     - data corruption
+     - Pilot references of a frame without interpolation take no number and
+       no table entry. They still chain and feed the FLL.
+     - ``carrier/uw_line_p32``.

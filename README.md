@@ -92,10 +92,13 @@ a top-level run of a feature fails, it is in the known-issues list below.
   header symbols passed on as known symbols, per-symbol tags and beat counts,
   cuts on a dropout.
 - Carrier recovery: two-stage FLL (multi-lag estimator over the unique word and
-  header, then reference-to-reference tracking), zero-mean pilot blocks,
+  header, then reference-to-reference tracking, left only on loss of frame lock
+  or when the mean of 64 clipped pull-in estimates is far off), zero-mean pilot
+  blocks, rejection of references of zero magnitude,
   feedforward phase and amplitude references with interpolation of the remainder
-  after the applied derotator phase, a check of every reference against the
-  step predicted by the filtered unique-word slope, decision-directed tracking
+  after the applied derotator phase, a unique-word slope filter that follows
+  the anchors against its own prediction, a check of every reference against
+  the step predicted by the filtered unique-word slope, decision-directed tracking
   loop with a slicer per constellation, unique-word phase replacement, and
   cycle slips from either section counted and closing their frame as aborted.
 - Equalizer (gateway): 16-tap T/2 filter, CMA then decision-directed block LMS
@@ -110,7 +113,7 @@ a top-level run of a feature fails, it is in the known-issues list below.
   backpressure; the same buffer serves the telemetry soft-symbol stream.
 - Registers: APB4 slave with PSLVERR rules, shadow set with commits at frame
   boundaries in lock (one in flight, status readable), two frame configuration
-  banks, 45 saturating event counters, a 4,096-symbol capture buffer and a level
+  banks, 46 saturating event counters, a 4,096-symbol capture buffer and a level
   interrupt from a write-one-to-clear status register. The software header is
   `sw/rdm_regs.h`.
 - Dropout watchdog: the pending vector is discarded, the loops hold, the chain is
@@ -174,7 +177,8 @@ final tree of this release; the others say when they were measured.
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry), 0.359% of T (gateway) | `make test` (`timing`) |
 | same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.375% (1.2 Gbaud, decimation 2), 0.347% (600 Mbaud), 0.334% (150 Mbaud, decimation 4) | `make test` (`ctrl_rate_*`) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.005 and 0.035 dB (telemetry), 0.022 and 0.034 dB (gateway) | `make test` (`ber_short`) |
-| uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | worst point 1 dB: 0.139 dB (telemetry), 0.158 dB (gateway); the sweep was measured during integration, and the 1 dB point again on the final tree | `make test-long` (`ber_sweep`, `dr9_long`) |
+| uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | worst point 1 dB: 0.125 dB (telemetry), 0.147 dB (gateway); the sweep was measured during integration, and the 1 dB point again on the final tree, where no frame was lost or unmatched | `make test-long` (`ber_sweep`, `dr9_long`) |
+| uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.153, 0.078 and 0.123 dB (telemetry); 0.162, 0.093 and 0.117 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 19,790 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 42.07 dB | `make test` (`gateway/dr12`) |
@@ -273,18 +277,20 @@ Failing runs and missed targets:
   `loop/bl_tm_1e4_avg`). The reset value therefore selects
   the sum form, which meets both; `doc/units/ted.rst` gives both forms'
   figures.
-- `gateway/dr9_uw16`: with a 16-symbol unique word at 1 dB in lock no frame is
-  lost, but the BER loss is 0.217 dB against 0.2 dB.
 - `telemetry/dr9_uw16_long`, `gateway/dr9_uw16_long`: with a 16-symbol unique
-  word at 1 dB over 10^6 symbols, 36 and 47 frames are lost and 9 and 20 frames
-  are delivered that match no transmitted frame. The FLL leaves its tracking
-  stage again and again through its four-in-a-row leave rule (`FLL_LEAVE_RUNS`),
-  and its pull-in steps wrap the unique-word phase steps, so slips go unseen.
-- `telemetry/dr9_long` (32-symbol unique word, 1 dB, 10^6 symbols, in lock):
-  of 490 frames 17 are lost and one is delivered that matches no transmitted
-  frame, while the synchronizer reports no unique-word miss, slip or lock loss
-  (BER loss 0.139 dB). Not analysed. `gateway/dr9_long` passes (489 frames, none
-  lost, 0.158 dB).
+  word at 1 dB over 10^6 symbols no frame is delivered that matches no
+  transmitted frame, but 16 and 8 of 489 frames are lost, all by
+  header failures or mismatches in the synchronizer (the FLL now stays in
+  tracking). The synchronizer refines its frame frequency from the two halves
+  of the unique word, which at this length and amplitude leaves too much phase
+  error across the 96-symbol header. The gateway run also measures a BER loss
+  of 0.210 dB against 0.2 dB (telemetry 0.175 dB; the gateway long run was
+  measured before the synchronizer changes of this release), while the
+  80,000-symbol `dr9_uw16` runs meet the target (0.162 and 0.153 dB). The rest
+  of the loss with a 16-symbol unique word comes from anchoring each frame's
+  phase, in the feedforward and the tracking sections, on 16 known symbols;
+  using the decoded header as well would cut that noise by a factor of about
+  2.6, and was not done.
 - `gateway/ctrl_random_2`, `gateway/ctrl_random_3`, `telemetry/ctrl_random_2`
   (long lists): 16APSK and 32APSK segments without noise deliver frames with bit
   errors, and segments with a 16-symbol unique word at 150 and 300 Mbaud deliver
@@ -297,6 +303,14 @@ Failing runs and missed targets:
   The search pick (-1,907 ps) is now registered but not re-synthesized.
 
 Weaknesses found by tests or by reading:
+- After a dropout in lock, the first frame delivered can carry bit errors in
+  its first few hundred symbols (a noiseless 16APSK random run without pilots,
+  not yet in this tree's run lists and not rerun on it). The feedforward
+  reference chain still links the first reference after the gap to the last
+  one before it, and the tracking loop keeps its frequency state across the
+  gap. The FLL no longer takes the tracking estimate that spans the gap, because
+  the cut of a dropout ends frame lock and sends it to pull-in, but breaking the
+  reference chain on loss of frame lock is not built.
 - The DC loop at its reset shift (8) is a notch about 14 kHz wide at
   5.76 GS/s. By arithmetic, not by a run, it takes about 1e-3 of the energy of
   a 37.5 Mbaud signal, which would hold the noiseless MER there near 29 dB,
@@ -315,14 +329,13 @@ Weaknesses found by tests or by reading:
   outside the range and is not done.
 - A silent window used to pass the unique-word search (P = E = 0), which during
   a fade started a false frame about every 92 clocks whose references drove the
-  FLL far off; the search now requires a non-zero energy. The carrier section
-  itself does not reject references of zero magnitude.
+  FLL far off; the search now requires a non-zero energy, and the carrier
+  section rejects references of zero magnitude (`CNT_CARRIER_ZERO_REF`).
 - The output buffer is proved only at 4 rows and to bounded depths (16, 14 and
   22 clocks). The commit in lock is proved outside CI to 14 clocks only, which
   does not reach the switch, so its `ted`, `other` and `done` rules are checked
   only in simulation; an induction did not close. The `rdm_ictl` placement
   proof at 16 lanes did not finish in 16 minutes.
-- The feedforward slip check's restart after two slips in a row has no test.
 - With pilot spacing 32 and the first data symbol off lane 0, a frame of 2,048
   data symbols has 320 beats, not the 257 on which the output buffer chapter
   bases its 256-beat stall budget. That case has no stall test.
