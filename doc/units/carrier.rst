@@ -328,10 +328,10 @@ tail for the set mean.
      - 4e-11
 
 A frame whose header did not decode gives an estimate over the unique word
-alone (``sigma_c`` 2,006 for 16 symbols after clipping). At 1 dB this happens
-for fewer than one frame in 10^6, so it does not change these figures, and
-the clipping bounds the weight of any one estimate. A real residual of
-``4 interp_limit`` leaves tracking within two sets.
+alone (``sigma_c`` 2,006 for 16 symbols after clipping). Even a set made only
+of such estimates would leave with a probability of 4e-5, and the clipping
+bounds the weight of any one estimate. A real residual of ``4 interp_limit``
+leaves tracking within two sets.
 
 Each switch pulses ``stage_change`` in the first clock of the new stage,
 clears the counts and the set and disarms. A return to the first stage by
@@ -386,6 +386,10 @@ Clocks are counted from the clock in which a word is on the inputs of
        ``REF_LAT`` = 28)
    * - ``F`` after ``i_rescale``, ``clear`` or ``enable`` low
      - 1
+   * - pull-in stage after ``i_lock_loss``
+     - 1
+   * - pull-in stage after the estimate that completes a set that leaves
+     - 3
    * - ``fll_evt`` pulses
      - with the change of ``F`` or the stage they report
 
