@@ -284,8 +284,7 @@ Failing runs and missed targets:
   tracking). The synchronizer refines its frame frequency from the two halves
   of the unique word, which at this length and amplitude leaves too much phase
   error across the 96-symbol header. The gateway run also measures a BER loss
-  of 0.210 dB against 0.2 dB (telemetry 0.175 dB; the gateway long run was
-  measured before the synchronizer changes of this release), while the
+  of 0.210 dB against 0.2 dB (telemetry 0.175 dB), while the
   80,000-symbol `dr9_uw16` runs meet the target (0.162 and 0.153 dB). The rest
   of the loss with a 16-symbol unique word comes from anchoring each frame's
   phase, in the feedforward and the tracking sections, on 16 known symbols;
