@@ -256,7 +256,7 @@ Findings
      - The filter restarts from the measured slope at the second slip in a
        row.
      - ``carrier/slip_restart`` (exactly two slips, later frames measured).
-   * - R13
+   * - R14
      - Pilot spacing 32 or 64 during pull-in. Every symbol of a frame without
        interpolation reads the frame's unique-word entry, but its 63 or 31
        pilot references took table entries, so the 32-entry table reused that
