@@ -316,6 +316,12 @@ Weaknesses found by tests or by reading:
   below the 45 dB budget (the 38 dB target is stated at 2.4 Gbaud only).
   Software must raise `dc_shift` and `iq_shift` after acquisition, as the front
   end chapter says for the IQ loops; the top-level benches do not.
+- The front end's blind IQ estimates settle off zero with no imbalance when the
+  carrier phase is static: every frame repeats the same unique word and header,
+  whose shaped waveform is not 90-degree symmetric, so the loops settle where
+  the data offsets it (about 0.8% in gain and 0.4 degrees in phase in a
+  noiseless 32APSK top-level run with short frames and no imbalance). A carrier
+  offset turns the phase and averages it out.
 - Both AGCs take a vector more than 24 dB below the target as a fade and hold,
   so a signal arriving that far below the target at the present gain is not
   acquired until software overrides the gain. A vector is judged alone, so a
