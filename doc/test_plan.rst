@@ -38,7 +38,8 @@ testbench          checks
 ``sync``           Golay decoding, search, lock, misses, loss of lock, slips, header failure
                    and mismatch, unique words of 16 to 64 symbols, pilots, noise, header
                    tags, dropouts in the unique word, header, data and pilots, cuts, bank
-                   flips at frame starts, reset
+                   flips at frame starts, reset; both instances against the C model as
+                   at the top level
 ``commit``         immediate commits out of lock, the minimum lead (R4), back-to-back
                    requests, decimation change, loss of lock, dropout, reset in mid-commit,
                    the dropout watchdog
@@ -90,8 +91,8 @@ clock, each model fed with its unit's own inputs. The carrier feedforward sectio
 is compared word by word with its model, in order and at a fixed latency, and
 the telemetry soft stream is compared beat by beat with the demapper model's
 soft symbols passed through the output buffer's admission model. The
-synchronizer is checked at its word delay, its tags against the frame format and
-its beat counts, but its decisions have no bit-exact model. Every control run
+synchronizer is compared with its own bit-exact model in every run, as described
+below. Every control run
 checks the invariants: strobes equal symbols in order and every step between 1.0
 and 2.5 samples. The rate, stall and random runs also compare every saturation
 counter with its events, and the event counters and status registers that the
@@ -165,10 +166,23 @@ run                   checks
 The runs keep ``CARRIER_CTRL`` at its reset value, so ``amp_enable`` is 0 in
 the gateway, where the equalizer sets the gain, and 1 in the telemetry build.
 
-The synchronizer's own decisions (search peaks, frequency estimates, header
-combining and the state machine) have no bit-exact model at the top level. They
-are covered by the tag-structure check, by the LLR scoreboard, which matches
-every delivered frame to a transmitted one, and by the unit testbench.
+The synchronizer is compared with its transaction-level model (``rdm_sync.c``)
+at the ports of ``rdm_demap_sync`` on every clock of every run of both builds,
+also in the runs that switch the other unit models off. The model is fed with
+the unit's own inputs and is written from the synchronizer and frame format
+chapters. Every output word is compared at the specified latency with its
+points, frequency, flush flags, symbol number, the 8 tags and the beat count. The
+events and the status fields (state, lock, last header, frame id) are compared as
+ordered sequences, one per event or field, each item with its partner from the
+model in the same clock. A mismatch in any of them fails the run. The search
+peaks, the frequency estimates, the header combining and the state machine are
+thereby checked through every decision they lead to (frame starts, slips, misses,
+header outcomes and the known header bits), but the estimates themselves are not
+read from inside the unit. The outputs to the commit sequencer (``o_next_valid``,
+``o_next_sym``, ``o_frame_len``, ``o_arm``, ``o_arm_sym``) are compared on every
+clock and their mismatches are reported, but they do not fail the run, because
+the model does not yet follow their exact clocks. The word delay and the tag structure against the frame format are
+also checked on their own.
 
 The long runs (``runs_long`` and ``runs_long_*`` lists, ``make test-long``,
 outside CI) are the BER sweep from 1 to 8 dB with 10^6 symbols per point, the

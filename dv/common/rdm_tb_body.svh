@@ -434,10 +434,10 @@ function automatic void report_boundaries();
     all[i].report();
     if (all[i].mismatches != 0) fail($sformatf("%s boundary differs from its model", all[i].name));
   end
+  u_sync_check.report();
+  if (u_sync_check.mismatches != 0) fail("synchronizer boundary differs from its model");
   $display("frames cut short by the next frame start at the synchronizer: %0d", sync_short);
   $display("frames closed as aborted by the carrier tracking section: %0d", carrier_aborts);
-  $display("not compared bit by bit: synchronizer decisions (only the word delay and the tag");
-  $display("structure are checked)");
 endfunction
 
 // demapper boundary against its model
@@ -676,6 +676,39 @@ always @(posedge clk) begin
     end
   end
 end
+
+// frame synchronizer against its model at its own ports, in every run
+rdm_tb_sync_check #(
+    .WORD_PTS(WORD_PTS_TB)
+) u_sync_check (
+    .i_clk      (clk),
+    .i_rst_n    (u_dut.u_top.u_sync.i_rst_n),
+    .i_cfg      (u_dut.u_top.u_sync.i_cfg),
+    .i_frame_cfg(u_dut.u_top.u_sync.i_frame_cfg),
+    .i_bank     (u_dut.u_top.u_sync.i_bank),
+    .i_dropout  (u_dut.u_top.u_sync.i_dropout),
+    .i_cut      (u_dut.u_top.u_sync.i_cut),
+    .i_arm_hold (u_dut.u_top.u_sync.i_arm_hold),
+    .i_valid    (u_dut.u_top.u_sync.i_valid),
+    .i_pts      (u_dut.u_top.u_sync.i_pts),
+    .i_flush    (u_dut.u_top.u_sync.i_flush),
+    .i_freq     (u_dut.u_top.u_sync.i_freq),
+    .i_step     (u_dut.u_top.u_sync.i_step),
+    .i_out_valid(u_dut.u_top.u_sync.o_valid),
+    .i_out_pts  (u_dut.u_top.u_sync.o_pts),
+    .i_out_freq (u_dut.u_top.u_sync.o_freq),
+    .i_out_tags (u_dut.u_top.u_sync.o_tags),
+    .i_out_beats(u_dut.u_top.u_sync.o_beats),
+    .i_out_flush(u_dut.u_top.u_sync.o_flush),
+    .i_out_sym  (u_dut.u_top.u_sync.o_out_sym),
+    .i_next_valid(u_dut.u_top.u_sync.o_next_valid),
+    .i_next_sym (u_dut.u_top.u_sync.o_next_sym),
+    .i_frame_len(u_dut.u_top.u_sync.o_frame_len),
+    .i_arm      (u_dut.u_top.u_sync.o_arm),
+    .i_arm_sym  (u_dut.u_top.u_sync.o_arm_sym),
+    .i_stat     (u_dut.u_top.u_sync.o_stat),
+    .i_evt      (u_dut.u_top.u_sync.o_evt)
+);
 
 // carrier recovery (and the equalizer in the gateway), tags and beats unchanged and in
 // order from the synchronizer output to the demapper input

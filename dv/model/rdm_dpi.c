@@ -709,6 +709,55 @@ int rdm_dpi_eq_get(const char *key) {
   exit(2);
 }
 
+// frame synchronizer model over dpi; sync_cfg_t msb first: search_thresh 16, check_thresh 16,
+// miss_limit 4; banks hold uw_len, uw, data_len, pilot_en, pilot_code and modulation of bank 0
+// and then of bank 1; vals returns valid, freq, flush, beats, out_sym, next_valid, next_sym,
+// frame_len, arm, arm_sym, state, lock, last_header, frame_id and the 9 event pulses
+int rdm_dpi_sync(int inst, int rst_n, const svBitVecVal *cfg, const long long *banks, int bank,
+                 int dropout_start, int dropout_active, int cut, int arm_hold, int valid,
+                 const svBitVecVal *pts, int word_pts, int flush, int freq, long long step,
+                 svBitVecVal *out_pts, svBitVecVal *out_tags, long long *vals) {
+  rdm_sync_in_t in;
+  rdm_sync_out_t out;
+  memset(&in, 0, sizeof(in));
+  in.rst_n = rst_n;
+  in.miss_limit = (int)get_bits(cfg, 0, 4);
+  in.check_thresh = (int)get_bits(cfg, 4, 16);
+  in.search_thresh = (int)get_bits(cfg, 20, 16);
+  for (int k = 0; k < 2; k++) {
+    in.bank_cfg[k].uw_len = (int)banks[6 * k];
+    in.bank_cfg[k].uw = (uint64_t)banks[6 * k + 1];
+    in.bank_cfg[k].data_len = (int)banks[6 * k + 2];
+    in.bank_cfg[k].pilot_en = (int)banks[6 * k + 3];
+    in.bank_cfg[k].pilot_code = (int)banks[6 * k + 4];
+    in.bank_cfg[k].modulation = (int)banks[6 * k + 5];
+  }
+  in.bank = bank;
+  in.dropout_start = dropout_start;
+  in.dropout_active = dropout_active;
+  in.cut = cut;
+  in.arm_hold = arm_hold;
+  in.valid = valid;
+  in.word_pts = word_pts;
+  get_pts(pts, word_pts, in.pts);
+  in.flush = flush;
+  in.freq = (uint32_t)freq;
+  in.step = (uint64_t)step;
+  rdm_sync_clock(inst, &in, &out);
+  memset(out_pts, 0, 64);
+  memset(out_tags, 0, 16);
+  put_pts(out_pts, word_pts, out.pts);
+  for (int s = 0; s < 8; s++) put_bits(out_tags, 13 * s, 13, pack_tag(&out.tags[s]));
+  long long v[14] = {out.valid,      out.freq,       out.flush,     out.beats, out.out_sym,
+                     out.next_valid, out.next_sym,   out.frame_len, out.arm,   out.arm_sym,
+                     out.state,      out.lock,       out.last_header, out.frame_id};
+  for (int i = 0; i < 14; i++) vals[i] = v[i];
+  for (int e = 0; e < RDM_SYNC_EVENTS; e++) vals[14 + e] = out.evt[e];
+  return out.valid;
+}
+
+long long rdm_dpi_sync_get(int inst, const char *key) { return rdm_sync_get(inst, key); }
+
 #ifdef __cplusplus
 }
 #endif

@@ -257,6 +257,63 @@ int rdm_ff_pop(int pts[16][2], rdm_eq_tag_t tags[8], int *beats, int *ref_miss, 
 long long rdm_ff_get(const char *key);
 int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out);
 
+// frame synchronizer, one call per clock; the outputs are those registered at this clock
+enum {
+  RDM_SYNC_FRAME_OK,
+  RDM_SYNC_UW_MISS,
+  RDM_SYNC_SLIP,
+  RDM_SYNC_SLIP_DROP,
+  RDM_SYNC_HDR_FAIL,
+  RDM_SYNC_HDR_MISMATCH,
+  RDM_SYNC_LOCK_GAIN,
+  RDM_SYNC_LOCK_LOSS,
+  RDM_SYNC_CUT,
+  RDM_SYNC_EVENTS
+};
+
+typedef struct {
+  int uw_len;
+  uint64_t uw;
+  int data_len;
+  int pilot_en;
+  int pilot_code;
+  int modulation;
+} rdm_sync_bank_t;
+
+typedef struct {
+  int rst_n;
+  int search_thresh, check_thresh, miss_limit;
+  rdm_sync_bank_t bank_cfg[2];
+  int bank;
+  int dropout_start, dropout_active, cut, arm_hold;
+  int valid;
+  int word_pts;
+  int pts[16][2];
+  int flush;
+  uint32_t freq;
+  uint64_t step;
+} rdm_sync_in_t;
+
+typedef struct {
+  int valid;
+  int pts[16][2];
+  uint32_t freq;
+  int flush;
+  rdm_eq_tag_t tags[8];
+  int beats;
+  uint32_t out_sym;
+  int next_valid;
+  uint32_t next_sym;
+  int frame_len;
+  int arm;
+  uint32_t arm_sym;
+  int state, lock, last_header, frame_id;
+  int evt[RDM_SYNC_EVENTS];
+} rdm_sync_out_t;
+
+void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out);
+long long rdm_sync_get(int inst, const char *key);
+
 // theory
 double rdm_qfunc(double x);
 double rdm_qpsk_ber(double esn0_db);

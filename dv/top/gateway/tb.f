@@ -2,6 +2,7 @@
 dv/common/rdm_tb_regs_pkg.sv
 dv/common/rdm_tb_pkg.sv
 dv/common/rdm_tb_if.sv
+dv/common/rdm_tb_sync_check.sv
 dv/top/gateway/rdm_tb_gateway.sv
 dv/model/rdm_dpi.c
 dv/model/rdm_chan.c
@@ -14,5 +15,6 @@ dv/model/rdm_ctrl.c
 dv/model/rdm_eq.c
 dv/model/rdm_track.c
 dv/model/rdm_carrier_ff.c
+dv/model/rdm_sync.c
 +define+RDM_TB_EQ_PROBE=u_dut.u_top.g_eq.u_eq
 +define+RDM_TB_TRACK_PROBE=u_dut.u_top.u_carrier.u_track

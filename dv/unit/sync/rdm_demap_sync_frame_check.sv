@@ -114,6 +114,81 @@ module rdm_demap_sync_frame_check;
       .o_evt      (tm_evt)
   );
 
+  // both instances against the synchronizer model
+  rdm_tb_sync_check #(
+      .WORD_PTS(GW_WORD_PTS),
+      .INSTANCE(0),
+      .NAME    ("gateway")
+  ) u_gateway_model (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_frame_cfg(frame_cfg),
+      .i_bank     (bank),
+      .i_dropout  (dropout),
+      .i_cut      (cut),
+      .i_arm_hold (arm_hold),
+      .i_valid    (in_valid),
+      .i_pts      (gw_pts),
+      .i_flush    (in_flush),
+      .i_freq     (in_freq),
+      .i_step     (step),
+      .i_out_valid(gw_valid),
+      .i_out_pts  (gw_out_pts),
+      .i_out_freq (gw_freq),
+      .i_out_tags (gw_tags),
+      .i_out_beats(gw_beats),
+      .i_out_flush(gw_out_flush),
+      .i_out_sym  (gw_out_sym),
+      .i_next_valid(gw_next_valid),
+      .i_next_sym (gw_next_sym),
+      .i_frame_len(gw_frame_len),
+      .i_arm      (gw_arm),
+      .i_arm_sym  (gw_arm_sym),
+      .i_stat     (gw_stat),
+      .i_evt      (gw_evt)
+  );
+
+  rdm_tb_sync_check #(
+      .WORD_PTS(TM_WORD_PTS),
+      .INSTANCE(1),
+      .NAME    ("telemetry")
+  ) u_telemetry_model (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_frame_cfg(frame_cfg),
+      .i_bank     (bank),
+      .i_dropout  (dropout),
+      .i_cut      (cut),
+      .i_arm_hold (arm_hold),
+      .i_valid    (in_valid),
+      .i_pts      (tm_pts),
+      .i_flush    (in_flush),
+      .i_freq     (in_freq),
+      .i_step     (step),
+      .i_out_valid(tm_valid),
+      .i_out_pts  (tm_out_pts),
+      .i_out_freq (tm_freq),
+      .i_out_tags (tm_tags),
+      .i_out_beats(tm_beats),
+      .i_out_flush(tm_out_flush),
+      .i_out_sym  (tm_out_sym),
+      .i_next_valid(tm_next_valid),
+      .i_next_sym (tm_next_sym),
+      .i_frame_len(tm_frame_len),
+      .i_arm      (tm_arm),
+      .i_arm_sym  (tm_arm_sym),
+      .i_stat     (tm_stat),
+      .i_evt      (tm_evt)
+  );
+
+  function automatic int model_mismatches();
+    u_gateway_model.report();
+    u_telemetry_model.report();
+    return int'(u_gateway_model.mismatches + u_telemetry_model.mismatches);
+  endfunction
+
   initial clk = 1'b0;
 
   initial begin
@@ -817,6 +892,7 @@ module rdm_demap_sync_frame_check;
       $display("more than one false peak in %0d searched words", PEAK_SPACING);
       errors++;
     end
+    errors += model_mismatches();
     result = errors;
   endtask
 
@@ -925,6 +1001,7 @@ module rdm_demap_sync_frame_check;
       $display("%s: %0d symbols checked, frame at the cut %s, %0d frames after the cut, %0d errors",
                test, symbols_checked, (cut_frame_mode == 1) ? "trimmed and aborted" : "never placed",
                resumed_sof, errors);
+      errors += model_mismatches();
       result = errors;
       return;
     end
@@ -955,6 +1032,7 @@ module rdm_demap_sync_frame_check;
     compare("cut", seen.cut, sc.counts.cut, sc.counts.cut);
     $display("%s: %0d frames placed, %0d symbols checked, %0d errors", test, sc.placed.size(),
              symbols_checked, errors);
+    errors += model_mismatches();
     result = errors;
   endtask
 

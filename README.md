@@ -246,9 +246,12 @@ Not built yet:
   `rdm_eq` and `rdm_carrier_track` have no synthesis figure: the equalizer run
   was stopped after 15 minutes before ABC, and the tracking section's run was
   killed after 40 minutes inside ABC on its rotator.
-- The synchronizer's own decisions (search peaks, frequency estimates, header
-  combining, state machine) have no bit-exact model at the top level. They are
-  checked by the tag structure, by the LLR scoreboard and by the unit testbench.
+- The synchronizer's frequency estimates and header combining are compared with
+  its model only through the decisions, tags and events they lead to. The
+  estimates themselves are not read from inside the unit. Its outputs to the
+  commit sequencer (next start, frame length, arm) are compared and reported
+  but do not fail a run, because the model places some of them one to two
+  clocks away from the RTL.
 
 Failing runs and missed targets:
 - `make coverage` was measured on the unit benches only. The synchronizer bench
