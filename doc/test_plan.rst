@@ -249,7 +249,7 @@ from the merged database.
    * - ``rdm_cov_sync.sv``
      - ``cg_event``
      - Unique-word miss, slip, slip drop, header failure, header mismatch, lock gain, lock
-       loss and cut, crossed with the state in the clock before the event.
+       loss and cut, crossed with the state at the port in the clock of the event.
    * - ``rdm_cov_sync.sv``
      - ``cg_format``
      - Modulation crossed with pilots on and off and with the unique-word length (16, 17 to
@@ -283,12 +283,11 @@ Results
 ~~~~~~~
 
 The figures below come from ``coverage.sh`` on the unit testbenches of this release, with
-the covergroups in. The synchronizer bench did not build on that tree (a call of
-``cfg_reset`` with a missing argument), so its runs, and the bins of ``rdm_cov_sync.sv``, are
-not in them. The top-level benches were started beside it but had not finished their build
-when the figures were taken, so ``rdm_cov_top.sv`` and every top-level run are not in them
-either, and the ``bin`` exclusions of ``rdm_cov_sync.sv`` matched no bin. The target is
-therefore not met on this run.
+the covergroups in. The synchronizer bench does not build on that tree (two calls of
+``cfg_reset`` lack their second argument), so its runs were measured on a copy of the tree
+with the argument added to those two calls, and merged. The top-level benches had not
+finished their build when the figures were taken, so ``rdm_cov_top.sv`` and every top-level
+run are not in them, and the target is not met.
 
 .. list-table::
    :header-rows: 1
@@ -298,14 +297,14 @@ therefore not met on this run.
      - Lines
      - Branches
      - Bins hit
-   * - unit CI runs, without the synchronizer bench
-     - 99.3% (4,125 of 4,152)
-     - 96.2% (1,191 of 1,238)
-     - 129 of 132, 2 excluded, 3 listed as missed
+   * - unit CI runs
+     - 99.1% (5,374 of 5,422)
+     - 96.2% (1,588 of 1,650)
+     - 195 of 234, 7 excluded, 39 listed as missed
 
-The three bins listed as missed are ``symbols[0]`` crossed with ``last_lane`` in
-``cg_place`` and the ``tready`` runs of 16 to 255 and of 257 to 1,023 clocks in ``cg_obuf``.
-Each needs a new stimulus, and its reason is in the exclusion file.
+Of the 39 bins listed as missed, 29 are frame formats of the other modulations, which only
+the top-level runs send, and 4 are dropout fields that the covergroup cannot see at the
+synchronizer output. The others need a new stimulus. Each reason is in the exclusion file.
 
 The line and branch exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its
 reason: property declarations, constant functions evaluated at elaboration, and default arms
@@ -398,8 +397,8 @@ Environments and bounds
 
 The ``rdm_ictl`` harness holds reset for the first three clocks, which the unit chapter
 requires to fill the step pipeline, and leaves every other input free. Its placement proof
-uses the ``bitwuzla`` solver, which proves the 4-lane case in about a minute; the 16-lane case
-is left to ``make formal-long``. The window-sum tasks take ``o_count`` and ``o_place_valid`` as
+uses the ``bitwuzla`` solver, which proves the 4-lane case in 90 s on a loaded machine. The
+16-lane case is left to ``make formal-long``. The window-sum tasks take ``o_count`` and ``o_place_valid`` as
 free inputs whose count is at most L, which the placement tasks prove.
 
 The ``rdm_ted`` harness cuts the two gain products of stage 6 into free values, so the loop

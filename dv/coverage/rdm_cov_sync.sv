@@ -30,8 +30,7 @@ module rdm_cov_sync
     UW_64     = 4
   } uw_e;
 
-  // State transitions. Events come one clock after their decision, together with the
-  // new state, so they are crossed with the state of the clock before.
+  // state transitions
   sync_state_e state_r;
   logic        moved;
 
@@ -53,12 +52,14 @@ module rdm_cov_sync
   sync_evt_t   evt_r;
   sync_state_e evt_state_r;
 
+  // The events leave through the output stage of the synchronizer, later than the state
+  // change that they cause, so each is crossed with the state at the port in its own clock.
   always_ff @(posedge i_clk) begin
     moved_r     <= moved;
     from_r      <= state_r;
     to_r        <= i_stat.state;
     evt_r       <= i_rst_n ? i_evt : '0;
-    evt_state_r <= state_r;
+    evt_state_r <= i_stat.state;
   end
 
   covergroup cg_transition @(negedge i_clk);
