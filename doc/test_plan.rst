@@ -283,9 +283,9 @@ Results
 ~~~~~~~
 
 The figures below come from ``coverage.sh`` on the unit testbenches of this release, with
-the covergroups in. The synchronizer bench does not build on that tree (two calls of
-``cfg_reset`` lack their second argument), so its runs were measured on a copy of the tree
-with the argument added to those two calls, and merged. The top-level benches had not
+the covergroups in. The synchronizer bench did not build on that tree (two calls of
+``cfg_reset`` lacked their second argument, which has a default since), so its runs were
+measured on a copy of the tree with the argument added to those two calls, and merged. The top-level benches had not
 finished their build when the figures were taken, so ``rdm_cov_top.sv`` and every top-level
 run are not in them, and the target is not met.
 
