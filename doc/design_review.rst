@@ -265,3 +265,14 @@ Findings
      - Pilot references of a frame without interpolation take no number and
        no table entry. They still chain and feed the FLL.
      - ``carrier/uw_line_p32``.
+   * - R15
+     - ``EQ_CTRL.dd_shift`` 7 or 8 in ``EQ_AUTO`` with the feedforward
+       amplitude normalization on. Frames around the dropout of R1 leave with
+       bit errors.
+     - data corruption
+     - ``CARRIER_CTRL.amp_enable`` resets to 0 in the gateway, and the range of
+       ``dd_shift`` is 5 to 15, bounded by the stability of the delayed-LMS
+       loop (equalizer chapter).
+     - ``ctrl_dropout_dd7`` and ``ctrl_dropout_dd8`` of the gateway, which fail
+       with ``+carrier_ctrl=20000003``, and ``ctrl_r1_sweep`` (R1 for every
+       ``dd_shift`` from 5 to 15).

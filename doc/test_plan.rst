@@ -138,6 +138,7 @@ run                   checks
                       (R7)
 ``ctrl_dropout``      dropouts in the unique word, header, data and pilots, during a stall,
                       and R1
+``ctrl_dropout_dd*``  ``ctrl_dropout`` with ``EQ_CTRL.dd_shift`` 7 and 8 (gateway, R15)
 ``ctrl_r1_sweep``     R1 once for every ``dd_shift`` of its range (gateway) or once
                       (telemetry), with the equalizer in DD before each dropout and the
                       output buffer model checking the zero beats of the cut frame (R8)

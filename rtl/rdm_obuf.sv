@@ -49,7 +49,7 @@ module rdm_obuf
   localparam int WALK_W = $bits(walk_t);
 
   // A pad record stands for its count of zero beats, the last with tlast and the abort flag.
-  // Its payload holds the count and the layout position, so the payload is never narrower.
+  // Its payload carries that count and the layout position, so it is at least that wide.
   localparam int PAYLOAD_W = DATA_W > LEFT_W + WALK_W ? DATA_W : LEFT_W + WALK_W;
 
   typedef struct packed {
@@ -63,7 +63,6 @@ module rdm_obuf
   localparam int BEAT_W = $bits(beat_t);
   localparam int RAM_W = 2 * BEAT_W;
 
-
   function automatic walk_t walk_start(input frame_layout_t layout);
     walk_t walk;
     walk.first_lane = layout.lane;
@@ -74,10 +73,10 @@ module rdm_obuf
     return walk;
   endfunction
 
+  // the first lane only matters for the next segment
+  /* verilator lint_off UNUSEDSIGNAL */
   // A layout used up before the reserved beats can only come from a beat count that does
   // not match the layout, and its remaining zero beats then carry 8.
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the first lane only matters for the next segment
   function automatic logic [SYM_CNT_W-1:0] walk_count(input walk_t walk);
     logic [DATA_LEN_W-1:0] count;
     count = FULL_WORD - DATA_LEN_W'(walk.lane);

@@ -397,6 +397,19 @@ them. The run ``ctrl_dropout`` of the gateway, with ``EQ_CTRL`` set by the
 frames from 4 on. The run ``ctrl_r1_sweep`` checks R1 for every value from 5 to
 15 with the unit in DD when the input stops.
 
+Bit errors around R1 with ``dd_shift`` 7 or 8 appear only with
+``CARRIER_CTRL.amp_enable`` 1, the gateway reset value of earlier releases.
+Two gain controls then act on the same symbols: the feedforward section gives
+each reference block its own gain, and the DD loop sets the gain too. With
+normalization turned on by the ``+carrier_ctrl=20000003`` option, the runs
+``ctrl_dropout_dd7`` and ``ctrl_dropout_dd8`` (``ctrl_dropout`` at those steps)
+deliver frames with 4 bit errors each, while ``ctrl_dropout`` at ``dd_shift`` 9
+stays clean, and so does ``ctrl_r1_sweep`` at every step, whose R1 comes
+without the dropouts before it. Only the larger DD steps turn the two gain
+controls into bit errors, and the runs were not analysed further. With
+``amp_enable`` 0, now the gateway reset value, ``ctrl_dropout`` is clean for
+every ``dd_shift`` from 4 to 9.
+
 The unit relies on the carrier recovery's feedforward section leaving the gain
 alone in the gateway build (``CARRIER_CTRL.amp_enable`` 0, its reset value in
 that build). With amplitude

@@ -1148,6 +1148,10 @@ task automatic program_block();
   apb.write(REG_DEMAP_RING, {ring2, ring1});
   apb.write(REG_EQ_CTRL, eq_ctrl);
   apb.write(REG_EQ_RADIUS, 32'(rdm_dpi_cma_radius(modulation, int'(ring1), int'(ring2))));
+  begin
+    logic [31:0] carrier_ctrl;
+    if ($value$plusargs("carrier_ctrl=%h", carrier_ctrl)) apb.write(REG_CARRIER_CTRL, carrier_ctrl);
+  end
   program_carrier();
   apb.write(REG_CTRL, CTRL_COMMIT);
   wait_commit();

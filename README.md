@@ -109,8 +109,9 @@ a top-level run of a feature fails, it is in the known-issues list below.
   ratios, a modulation per symbol from its bank, noise-variance scaling from the
   MER estimator with counted saturation.
 - Output buffer of 512 beats (a parameter) with whole-frame admission, whole-frame drops, the
-  abort flag, completion of cut frames with zero beats, and AXI4-Stream
-  backpressure; the same buffer serves the telemetry soft-symbol stream.
+  abort flag, completion of cut frames with zero beats that carry the symbol
+  counts of the frame layout, and AXI4-Stream backpressure; the same buffer
+  serves the telemetry soft-symbol stream.
 - Registers: APB4 slave with PSLVERR rules, shadow set with commits at frame
   boundaries in lock (one in flight, status readable), two frame configuration
   banks, 46 saturating event counters, a 4,096-symbol capture buffer and a level
@@ -352,8 +353,6 @@ Weaknesses found by tests or by reading:
 - With pilot spacing 32 and the first data symbol off lane 0, a frame of 2,048
   data symbols has 320 beats, not the 257 on which the output buffer chapter
   bases its 256-beat stall budget. That case has no stall test.
-- EQ_CTRL `dd_shift` 7 or 8 gives bit errors around the last dropout of the R1
-  case in automatic mode; the reset value 9 avoids it. Cause not found.
 - At a 0.05 roll-off the chain's noiseless MER (40.4 to 41.0 dB) is below the
   45 dB fixed-point budget, though above the 38 dB target. Not analysed.
 - The FLL with the unique word alone (headers not decoded) cannot reach its
