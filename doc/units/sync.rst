@@ -217,7 +217,9 @@ steers the derotator. Word n of a frame with frequency w is rotated by the
 residual w_n = w - v_n. The synchronizer keeps one estimate w_hat, which is 0
 after reset. A frame found by the search takes a + v as its coarse frequency,
 where a is the angle of C at its start and v is v_(m-1) for the word m in
-whose clock the search registered the pick, and w_hat takes the same value. A frame placed
+whose clock the search registered the pick. w_hat takes the same value at the
+end of the 8th clock after the decision (the CORDIC), and a prediction armed
+before then is armed with the previous w_hat. A frame placed
 by the flywheel takes w_hat, as it is when the frame is decided, as its
 coarse frequency. The header engine then refines the estimate from the
 frame's own unique word (see below), and w_hat takes the refined value.
@@ -336,8 +338,10 @@ tie, and of two others the one with the lower e wins. Then:
      - ``uw_miss``, ``lock_loss`` when in lock, state goes to search
 
 The limit is ``miss_limit``, and a value of 0 acts as 1. When the state
-returns to search, the results of checks that are still outstanding are
-discarded.
+returns to search (a stop), the results of checks that are still outstanding
+are discarded. The check engine keeps the frames loaded in it, which become
+active and form windows whose results are dropped, and a frame pending there
+holds back the first arm of the next chain until it becomes active.
 
 A miss at low Es/N0 is normal operation and costs no data, because the frame
 is still placed and its header decides it. With ``check_thresh`` 0x8000 a
@@ -366,17 +370,22 @@ tap, 48 for the header tap).
        after it.
    * - header result
      - T is the header-tap word holding header symbol 95. The codeword is
-       complete in the clock of input word T + 75, and the decoder result
-       follows 4 clocks after that clock. ``frame_ok``, ``hdr_fail``,
-       ``hdr_mismatch`` and the state change are decided in that clock.
+       registered in the clock of input word T + 75, and the decoder result
+       is decided 5 clocks after that clock, with ``frame_ok``, ``hdr_fail``,
+       ``hdr_mismatch`` and the state change.
    * - refined w_hat
      - T is the header-tap word holding S + L - 1. The halves are taken in
-       the clock of input word T + 54, and w_hat takes the refined value 13
-       clocks after that clock.
+       the clock of input word T + 54, and w_hat takes the refined value at
+       the end of the 13th clock after that clock.
    * - frame record at the tag queue
      - 2 clocks after the decision
    * - chain start of a found frame
-     - 2 clocks after its decision
+     - 2 clocks after its decision, so ``o_next_valid`` can rise 3 clocks
+       after the decision
+   * - flywheel outputs after an arm in clock A
+     - ``o_next_valid`` is low from A + 1. ``o_next_sym`` and ``o_frame_len``
+       take the next start and the new length, and ``o_next_valid`` rises
+       again, from A + 3
    * - arming of a predicted start
      - the first clock in which the chain has a start, the length of the
        previous arm has returned (2 clocks), the check engine holds no
@@ -509,8 +518,9 @@ no event. ``last_header`` takes every decodable h.
 Tags and beats
 --------------
 
-A frame is placed at its start S with its frame id, which counts decided
-frames modulo 16, and its bank. Symbols are tagged by their frame index
+A frame is placed at its start S with its frame id and its bank. The id counts
+the frames decided before it, modulo 16, so the first frame after reset has
+id 0. Symbols are tagged by their frame index
 q = position - S as described in the frame format. The frame ends at the
 earlier of S plus its length and the next frame's start, and its last
 symbol carries ``eof``. In the normal case this is the last data symbol.
@@ -584,8 +594,10 @@ frame is longer than a word, a cut normally counts one frame. The count of an
 undecided frame is taken in the clock of the cut, that of a decided frame in
 the clock in which its record is trimmed (the clock of the cut, or the clock in
 which a record decided before the cut reaches the record queue). Counts wait in
-a register and leave as one-clock ``cut`` pulses, one per clock, starting one
-clock after they are taken.
+a register and leave as one-clock ``cut`` pulses, one per clock. The count of
+undecided frames leaves from the clock after the cut. The count of a trimmed
+record is first registered in the tag unit, so it leaves from the second clock
+after it is taken.
 
 Status and events
 -----------------
@@ -703,6 +715,24 @@ Below the reset value false peaks grow fast for short unique words. At
 of the searched words with 16 symbols and in 1.8% with 24 symbols, so a
 search at 1 dB spends most of its time in the acquire state of false frames.
 
+The header engine truncates both halves to [21:6] before the cross product,
+so a weak unique word keeps only a few bits of each. A 16-symbol unique word
+at 1 dB with a rail amplitude of 2,048, near the level of the full chain,
+loses 90 of 480 headers (``dr9_uw16_long`` with ``+amp=2048``), against none
+at 8,192. Normalizing the halves by a common shift removes the dependence on
+the amplitude, but with the present gains it also lets the noisy 1 dB
+measurements move the estimate, and the top-level ``dr9_uw16`` run then loses
+one header in 40, so that change is not in this release. At 8,192 the
+per-frame measurement of a 16-symbol unique word at 1 dB is still too noisy
+for the lock gain of 1/32 now and then (``dr9_uw16_long_seed2`` loses 4 of
+480 headers), and an estimate over the decoded header, about ten times more
+accurate, is not built.
+
+A frame left pending in the check engine by a stop can hold back the first
+arm of the next chain until that chain's next start is too close to the check
+tap, which the assertion ``a_check_loaded_in_time`` reports. Dropping the
+waiting frames on a stop removes it and is not in this release.
+
 Two slips decided for the same prediction are not followed, because only
 offsets within one symbol of the target are candidates. Two slips in the
 same direction on consecutive frames are followed only when the first is
@@ -761,7 +791,9 @@ header event, after which frame 3 is found and locks.
 The ``dr9`` runs lock at 10 dB on four frames and then hold lock at 1 dB. They
 accept unique-word misses in up to 1 + F / 100 of the F frames at 1 dB, as
 allowed above, and require every frame to be placed, no slip, no header
-failure and no loss of lock.
+failure and no loss of lock. ``+amp=A`` sets the rail amplitude of a symbol
+(8,192 by default), and ``dr9_uw16_amp2048`` runs the 16-symbol case at
+2,048, near the level of the full chain at 1 dB.
 
 The ``false_peaks`` runs feed 30,000 words of QPSK data at Es/N0 1 dB without
 any frame, with the reset values of ``SYNC_THRESH`` and ``SYNC_CTRL``, and
@@ -775,8 +807,9 @@ A value of ``search_thresh`` can be tried with ``+search_thresh=HEX``.
 
    * - Run
      - Result
-   * - ``dv/unit/sync``, every line of ``runs`` (37 runs)
-     - all pass
+   * - ``dv/unit/sync``, every line of ``runs`` (38 runs)
+     - all pass except ``dr9_uw16_amp2048`` (17 of 47 headers failed or
+       mismatched, a known failure)
    * - ``dv/unit/sync`` ``false_peaks_uw16``, ``false_peaks_uw24``,
        ``false_peaks_uw64`` (1 dB, ``search_thresh`` 0xCC00)
      - 25 false peaks in 28,010 searched words (one in 1,120), none in 29,881

@@ -208,6 +208,9 @@ after the change), the split lock-detector stage of `rdm_ted` (+345 ps after the
 change), and the carrier and equalizer changes. The telemetry build whole was
 not run. `rdm_interp`, `rdm_front`, `rdm_derot`, `rdm_compact`, `rdm_obuf` and
 `rdm_demap` were not rerun and their figures come from the previous release.
+`rdm_demap_sync` is timed as one unit with its small parts in place and only
+`rdm_demap_sync_corr` and `rdm_demap_sync_coh` blackboxed, on this release's
+RTL, so the paths between its parts are timed as they are.
 
 | unit (gateway parameters) | cells | area um2 | RAM macros | worst slack ps | worst path |
 |---|---|---|---|---|---|
@@ -226,14 +229,10 @@ not run. `rdm_interp`, `rdm_front`, `rdm_derot`, `rdm_compact`, `rdm_obuf` and
 | rdm_carrier_fll | 53,246 | 6,119 | 0 | +1,364 | |
 | rdm_ictl | 33,043 | 3,793 | 0 | +411 | |
 | rdm_regs, with capture | 30,467 | 9,631 | 2 | +1,034 | PENABLE to PSLVERR |
-| rdm_demap_sync_out | 27,967 | 11,041 | 5 | +198 | |
-| rdm_demap_sync, own logic | 25,926 | 9,297 | 4 | -65 | frame configuration through the length divider |
-| rdm_demap_sync_tag | 17,566 | 1,867 | 0 | -572 | port to port, position to tags |
+| rdm_demap_sync, small parts in place | 69,074 | 25,424 | 11 | +207 | frame configuration to `o_arm`, port to port (+343 inside) |
 | rdm_compact (previous release) | 14,686 | 1,855 | 0 | +1,507 | |
 | rdm_obuf (previous release, standalone width) | 11,259 | 9,915 | 3 | +950 | |
 | rdm_commit (before the change) | 10,407 | 1,115 | 0 | +106 | |
-| rdm_demap_sync_fly | 4,037 | 463 | 0 | -414 | port to port, check magnitude to start |
-| rdm_demap_sync_search (before the change) | 2,656 | 274 | 0 | -1,907 | candidate pick, now registered |
 | rdm_dropout | 252 | 33 | 0 | +1,625 | |
 
 ## Known issues
@@ -302,13 +301,27 @@ Failing runs and missed targets:
 - `gateway/ctrl_random_2`, `gateway/ctrl_random_3`, `telemetry/ctrl_random_2`
   (long lists): 16APSK and 32APSK segments without noise deliver frames with bit
   errors, and segments with a 16-symbol unique word at 150 and 300 Mbaud deliver
-  frames that match no transmitted frame. Not analysed.
-- Synthesis: `rdm_demap_sync` has three failing paths on the measured RTL:
-  -572 ps port to port in `rdm_demap_sync_tag`, -414 ps in
-  `rdm_demap_sync_fly` (both measured with 833 ps taken at each unit port, not
-  yet timed in place), and -65 ps through the frame-length divider of its own
-  logic, which takes quasi-static configuration and has no timing exception.
-  The search pick (-1,907 ps) is now registered but not re-synthesized.
+  frames that match no transmitted frame. Not analysed. `+test=ctrl_random
+  +seed=14` in the telemetry build shows the same in a 16-symbol segment at
+  300 Mbaud, with 6 frames closed as aborted by the tracking section and
+  compactor boundary mismatches after a dropout.
+- `sync/dr9_uw16_amp2048`: the synchronizer's header engine truncates the
+  unique-word halves before its frequency cross product, so a 16-symbol unique
+  word at 1 dB and the chain's symbol level (rails near 2,000) gives a noisy
+  estimate, and 17 of 47 headers fail or mismatch (none at rails of 8,192).
+  A common normalization of the halves removes the amplitude dependence, but
+  with the present lock gains `telemetry/dr9_uw16` then loses one header in
+  40, so it is not in this release.
+- Gateway `ctrl_random_8` (and the short-frame dropout case of the random
+  test): after a dropout a frame left pending in the synchronizer's check
+  engine holds back the first check of the new chain, and
+  `a_check_loaded_in_time` fires. Dropping the waiting frames on a stop would
+  fix it; not done in this release.
+- `sync/dr9_uw16_long_seed2`: the same 480 frames at 1 dB as
+  `sync/dr9_uw16_long` with another noise seed lose 4 headers. With a
+  16-symbol unique word the per-frame frequency measurement at 1 dB is too
+  noisy for the lock gain of 1/32, and an estimate over the decoded header,
+  which would be about ten times more accurate, is not built.
 
 Weaknesses found by tests or by reading:
 - After a dropout in lock, the first frame delivered can carry bit errors in
