@@ -463,13 +463,14 @@ frame on average.
 
 The per-frame measurement is noisy at low Es/N0 (its standard deviation is
 about 0.04 rad per symbol with a 16-symbol unique word at 1 dB, estimated
-from the phase noise of the two halves). The decreasing weights make w_hat
-close to the average of the measurements since the frame found by the
-search, and the header is rotated by the same u, which combines w_hat with
-the frame's own measurement in about the ratio of their accuracies. A
-fixed weight of 1/4 would leave w_hat with about 0.38 times the noise of
-one measurement, which is about 1.5 rad at the end of a header behind a
-16-symbol unique word.
+from the phase noise of the two halves). The halving weights are not a
+running mean: the frame found by the search and the first flywheel frame
+keep about a third of the weight each, so w_hat is set mostly by the first
+frames after acquisition, and 1/32 then leaves about 0.13 times the noise of
+one measurement. The header is rotated by the same u, which combines w_hat
+with the frame's own measurement. A fixed weight of 1/4 would leave w_hat
+with about 0.38 times the noise of one measurement, which is about 1.5 rad at
+the end of a header behind a 16-symbol unique word.
 
 Header symbol m (m = 0 to 95, frame index k = L + m) gives the term
 h = (-j)^(k mod 2) * y'. The 4 terms of code bit j are summed exactly into
@@ -727,6 +728,12 @@ per-frame measurement of a 16-symbol unique word at 1 dB is still too noisy
 for the lock gain of 1/32 now and then (``dr9_uw16_long_seed2`` loses 4 of
 480 headers), and an estimate over the decoded header, about ten times more
 accurate, is not built.
+
+After a stop the active check frame of the old chain finishes its windows,
+and its result is skipped by count. If a frame of the new chain becomes
+active before those windows end (possible only with frames of about the
+minimum length), the old result never comes and the skip takes the new
+frame's result instead. This case is found by reading and has no test.
 
 A frame left pending in the check engine by a stop can hold back the first
 arm of the next chain until that chain's next start is too close to the check
