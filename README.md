@@ -324,6 +324,13 @@ Failing runs and missed targets:
   which would be about ten times more accurate, is not built.
 
 Weaknesses found by tests or by reading:
+- After a stop of the synchronizer's flywheel the old chain's active check
+  frame is skipped by count; a new frame that becomes active before its
+  windows end (frames near the minimum length only) would take its place, and
+  the skip would eat the new frame's check result. Found by reading, no test.
+- The first prediction armed after a search decision is checked with the
+  frequency estimate from before that search (the CORDIC has not finished),
+  so with a large carrier offset it counts a unique-word miss.
 - After a dropout in lock, the first frame delivered can carry bit errors in
   its first few hundred symbols (a noiseless 16APSK random run without pilots,
   not yet in this tree's run lists and not rerun on it). The feedforward
