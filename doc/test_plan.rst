@@ -157,12 +157,43 @@ run                   checks
                       miss (a half turn inside the unique word), timing slip and its
                       frame drop (two samples lost), soft-stream drop and abort
                       (telemetry), timing lock loss (a fade)
-``ctrl_random_*``     random frame length, unique word, pilot spacing, modulation (APSK
-                      without noise, after 10 frames), rate, stalls and dropouts on fixed
-                      seeds
+``ctrl_random_*``     segments drawn from the seed: modulation, samples per symbol after
+                      decimation (2.4 to 4.8, so any symbol rate of the build), decimation
+                      (up to 2 in CI, up to 32 in the long runs), unique word of 16, 32, 36,
+                      48 or 64 symbols, data length, pilots and their spacing, roll-off 0.05
+                      to 0.35, APSK ring ratios, then output stalls, dropouts and step
+                      commits in lock; every frame delivered matches a transmitted one with
+                      no bit error (APSK without noise, after 10 frames)
+``ctrl_dropout_*``    one segment with one dropout, reduced from a random seed: frames after
+                      re-acquisition clean (16APSK), re-acquisition with a 16-symbol unique
+                      word, and a data field of 2 symbols (telemetry)
+``impair_dc_iq``      converter DC offset of 5% of full scale and IQ imbalance of 1 dB and 5
+                      degrees with 200 ppm: lock points, front-end estimates against the
+                      channel, noiseless MER of at least 38 dB and clean frames after lock
+``impair_ramp_*``     Doppler ramp of 10 kHz/s with ``DEROT_RAMP`` programmed (``reg``) and
+                      with the FLL alone (``fll``), and a stress ramp far beyond the
+                      specified rate (about 1e-4 of the symbol rate over the run) cancelled
+                      by the register (``stress``), same checks
+``impair_all``        the DC offset, the IQ imbalance and the ramp of the opposite signs
+                      with -200 ppm and a first-order all-pass channel, same checks
+``qpsk_pilots_p*``    QPSK frames with pilot spacing 32 and 64 symbols
 ``ctrl_reset``        resets while a capture fills, a commit is in flight, a dropout is under
                       way and the output is stalled, each followed by an access and a sample
 ====================  =======================================================================
+
+The impairment runs use the top symbol rate of the build with 32APSK (gateway) or
+8PSK (telemetry), roll-off 0.10 and pilots every 1,024 symbols. The front end
+acquires with small DC and IQ shifts and steps up to large ones before the MER is
+measured, as its chapter advises, because the sign-based IQ statistics jitter.
+At the specified Doppler rate the frequency moves by less than one derotator
+frequency LSB over a run of this length, so ``impair_ramp_reg`` and
+``impair_ramp_fll`` cannot fail from the ramp itself. The stress run is the one
+that checks the ramp arithmetic where it sits. The random test programs the
+search threshold at its reset value.
+
+A random segment draws only from its own generator, seeded by the run seed and the
+segment number, so ``+segment`` replays one segment alone and a plusarg of the same
+name pins any draw (``+trace`` prints the event pulses at the register file).
 
 The runs keep ``CARRIER_CTRL`` at its reset value, so ``amp_enable`` is 0 in
 the gateway, where the equalizer sets the gain, and 1 in the telemetry build.

@@ -34,6 +34,11 @@ localparam logic [15:0] ADDR_DECIM = 16'h0248;
 localparam logic [15:0] ADDR_DROPOUT = 16'h024C;
 localparam logic [15:0] ADDR_TED_CTRL = 16'h026C;
 localparam logic [15:0] ADDR_TED_LOCK = 16'h0270;
+localparam logic [15:0] ADDR_FRONT_DC_EST = 16'h0108;
+localparam logic [15:0] ADDR_FRONT_IQ_EST = 16'h010C;
+localparam logic [15:0] ADDR_DEROT_FREQ_EST = 16'h0114;
+localparam logic [15:0] ADDR_DEROT_RAMP = 16'h0224;
+localparam logic [15:0] ADDR_DEROT_CTRL = 16'h0228;
 localparam logic [15:0] ADDR_CAP_CTRL = 16'h0500;
 localparam logic [15:0] ADDR_CAP_STATUS = 16'h0504;
 localparam logic [15:0] ADDR_CAP_DATA = 16'h8000;
@@ -83,6 +88,8 @@ bit ctl_zero_gain;
 real ctl_delay;
 bit ctl_measure;
 longint ctl_frame_clocks;
+int ctl_front_ctrl;
+int ctl_ramp;
 
 // invariant and probe bookkeeping
 rdm_boundary b_decim = new("decim");
@@ -156,6 +163,11 @@ task automatic ctl_program();
   program_block();
   ctl_program_rate(ctl_sps, ctl_stages, ctl_bnt);
   apb.write(ADDR_DROPOUT, 32'(ctl_dropout_limit));
+  if (ctl_front_ctrl >= 0) apb.write(REG_FRONT_CTRL, 32'(ctl_front_ctrl));
+  if (ctl_ramp != 0) begin
+    apb.write(ADDR_DEROT_RAMP, 32'(ctl_ramp));
+    apb.write(ADDR_DEROT_CTRL, 32'h1);
+  end
   ctl_commit_now();
 endtask
 
@@ -327,6 +339,7 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_random": ctl_test_random();
     "ctrl_reset": ctl_test_reset();
     "ctrl_bandwidth": ctl_test_bandwidth();
+    "ctrl_impair": ctl_test_impair();
     default: found = 1'b0;
   endcase
   if (found) ctl_report();

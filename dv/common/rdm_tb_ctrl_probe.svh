@@ -424,3 +424,36 @@ always @(posedge clk) begin
     if (u_dut.u_top.u_regs.i_dropout.start) ctl_dropouts_rst++;
   end
 end
+
+// event trace for replaying a failing segment
+bit ctl_trace;
+initial ctl_trace = $test$plusargs("trace");
+
+always @(posedge clk) begin
+  if (ctl_trace && rst_n) begin
+    string events;
+    events = "";
+    if (u_dut.u_top.u_regs.i_dropout.start) events = {events, " dropout"};
+    if (u_dut.u_top.u_regs.i_ted_evt.lock_gain != 0) events = {events, " timing-lock"};
+    if (u_dut.u_top.u_regs.i_ted_evt.lock_loss != 0) events = {events, " timing-loss"};
+    if (u_dut.u_top.u_regs.i_sync_evt.lock_gain != 0) events = {events, " frame-lock"};
+    if (u_dut.u_top.u_regs.i_sync_evt.lock_loss != 0) events = {events, " frame-loss"};
+    if (u_dut.u_top.u_regs.i_sync_evt.frame_ok != 0) events = {events, " frame-ok"};
+    if (u_dut.u_top.u_regs.i_sync_evt.uw_miss != 0) events = {events, " uw-miss"};
+    if (u_dut.u_top.u_regs.i_sync_evt.slip != 0) events = {events, " timing-slip"};
+    if (u_dut.u_top.u_regs.i_sync_evt.slip_drop != 0) events = {events, " slip-drop"};
+    if (u_dut.u_top.u_regs.i_sync_evt.hdr_fail != 0) events = {events, " header-fail"};
+    if (u_dut.u_top.u_regs.i_sync_evt.hdr_mismatch != 0) events = {events, " header-mismatch"};
+    if (u_dut.u_top.u_regs.i_sync_evt.cut != 0) events = {events, " cut"};
+    if (u_dut.u_top.u_regs.i_fll_evt.stage_change != 0) events = {events, " fll-stage"};
+    if (u_dut.u_top.u_regs.i_carrier_evt.ref_miss != 0) events = {events, " ref-miss"};
+    if (u_dut.u_top.u_regs.i_track_evt.slip != 0) events = {events, " cycle-slip"};
+    if (u_dut.u_top.u_regs.i_track_evt.slip_abort != 0) events = {events, " slip-abort"};
+    if (u_dut.u_top.u_regs.i_eq_evt.restart != 0) events = {events, " eq-restart"};
+    if (u_dut.u_top.u_regs.i_eq_evt.uw_restart != 0) events = {events, " eq-uw-restart"};
+    if (u_dut.u_top.u_regs.i_obuf_evt.frame_out != 0) events = {events, " obuf-out"};
+    if (u_dut.u_top.u_regs.i_obuf_evt.frame_drop != 0) events = {events, " obuf-drop"};
+    if (u_dut.u_top.u_regs.i_obuf_evt.frame_abort != 0) events = {events, " obuf-abort"};
+    if (events != "") $display("trace cycle %0d:%s", cycle, events);
+  end
+end

@@ -28,7 +28,8 @@ always @(posedge clk) begin
         f.beats = info.beats == 0 ? 1 : int'(info.beats);
         f.data.push_back(256'(u_dut.u_top.u_obuf.i_data));
         ctl_in_frames.push_back(f);
-        if (ctl_in_frames.size() > 12) begin
+        // the buffer can hold hundreds of frames of a few symbols each
+        if (ctl_in_frames.size() > 600) begin
           void'(ctl_in_frames.pop_front());
           if (ctl_port_frame >= 0) ctl_port_frame--;
         end
@@ -108,6 +109,8 @@ task automatic ctl_defaults();
   ctl_delay = 40.0;
   ctl_measure = 1'b0;
   ctl_soft_on = LANES == TM_LANES;
+  ctl_front_ctrl = -1;
+  ctl_ramp = 0;
   if (test_name inside {"ctrl_dropout", "ctrl_irq", "ctrl_irq_rare", "ctrl_random", "ctrl_reset",
                         "ctrl_r1_sweep"})
     ctl_dropout_limit = 1000;
@@ -843,58 +846,203 @@ task automatic ctl_test_reset();
   end
 endtask
 
-// random formats, rates, stalls and dropouts on a fixed seed
+// random segments on a fixed seed
+// Every segment draws from its own generator, seeded by the run seed and the segment number,
+// so +segment replays one segment alone and a plusarg of the same name pins any one draw.
+longint unsigned ctl_rng;
+bit ctl_frame_log;
+longint ctl_log_frames;
+longint ctl_log_errors;
+longint ctl_log_unmatched;
+
+function automatic void ctl_seed(int unsigned run_seed, int unsigned segment);
+  longint unsigned z;
+  z = {32'(run_seed), 32'(segment)} + 64'h9E3779B97F4A7C15;
+  z = (z ^ (z >> 30)) * 64'hBF58476D1CE4E5B9;
+  z = (z ^ (z >> 27)) * 64'h94D049BB133111EB;
+  ctl_rng = z ^ (z >> 31);
+  if (ctl_rng == 0) ctl_rng = 64'h1;
+endfunction
+
+function automatic int ctl_draw(int lo, int hi);
+  if (hi < lo) hi = lo;
+  ctl_rng ^= ctl_rng << 13;
+  ctl_rng ^= ctl_rng >> 7;
+  ctl_rng ^= ctl_rng << 17;
+  return lo + int'(ctl_rng % 64'(hi - lo + 1));
+endfunction
+
+function automatic void ctl_log_mark();
+  ctl_log_frames = llr_sink.frames;
+  ctl_log_errors = rdm_dpi_sb_get("bit_errors");
+  ctl_log_unmatched = rdm_dpi_sb_get("unmatched");
+endfunction
+
+// damaged frames as they leave, with the clock and the input position
+always @(posedge clk) begin
+  if (ctl_frame_log && llr_sink.frames != ctl_log_frames) begin
+    longint errors, unmatched;
+    errors = rdm_dpi_sb_get("bit_errors");
+    unmatched = rdm_dpi_sb_get("unmatched");
+    if (errors != ctl_log_errors || unmatched != ctl_log_unmatched)
+      $display("cycle %0d: frame %0d at the port, %0d bit errors, %0d unmatched, input at symbol %.0f",
+               cycle, llr_sink.frames, errors - ctl_log_errors, unmatched - ctl_log_unmatched,
+               rdm_dpi_symbols_at(real'(rdm_dpi_samples())));
+    ctl_log_mark();
+  end
+end
+
 task automatic ctl_test_random();
-  int segments;
-  longint unsigned uw_table[3] = '{64'h1ACFFC1D, 64'hEB90, 64'h034776C7272895B0};
-  int uw_len_table[3] = '{32, 16, 64};
-  real baud_gw[5] = '{2400.0, 1200.0, 900.0, 600.0, 300.0};
-  real baud_tm[5] = '{600.0, 450.0, 300.0, 200.0, 150.0};
-  segments = 3;
+  int segments, first, max_stages, max_events, max_data;
+  longint unsigned uw_table[5] = '{64'hEB90, 64'h1ACFFC1D, 64'h7272895B0, 64'h76C7272895B0,
+                                   64'h034776C7272895B0};
+  int uw_len_table[5] = '{16, 32, 36, 48, 64};
+  segments = 4;
+  first = 0;
+  max_stages = 3;
+  max_events = 4;
+  max_data = 2048;
   void'($value$plusargs("segments=%d", segments));
+  void'($value$plusargs("max_data=%d", max_data));
+  void'($value$plusargs("max_stages=%d", max_stages));
+  void'($value$plusargs("max_events=%d", max_events));
+  if ($value$plusargs("segment=%d", first)) segments = 1;
+  // the search threshold at its reset value, because below it a short unique word spends most
+  // of a search on false frames (synchronizer chapter)
+  if (!$test$plusargs("sync_search=")) sync_search = 'hCC00;
   obuf_check_on = 1'b0;
-  for (int g = 0; g < segments; g++) begin
-    int u, stages, events;
-    real baud, sps, esn0;
+  for (int g = first; g < first + segments; g++) begin
+    int u, stages, events, value, warm;
+    bit dropped;
+    real baud, sps, esn0, value_real;
     logic [31:0] drops_before, drops_after;
-    u = $urandom(seed + g) % 3;
+
+    // format, rate and constellation
+    ctl_seed(seed, g);
+    modulation = ctl_draw(0, LANES == TM_LANES ? int'(MOD_8PSK) : int'(MOD_32APSK));
+    u = ctl_draw(0, 4);
     uw = uw_table[u];
     uw_len = uw_len_table[u];
-    data_len = $urandom_range(200, 2048);
-    pilot_en = $urandom_range(0, 1);
-    pilot_code = $urandom_range(0, 31);
-    modulation = $urandom_range(0, LANES == TM_LANES ? int'(MOD_8PSK) : int'(MOD_32APSK));
+    data_len = ctl_draw(0, 7) == 0 ? ctl_draw(1, 64) : ctl_draw(200, max_data);
+    pilot_en = ctl_draw(0, 1);
+    pilot_code = ctl_draw(0, 31);
+    stages = ctl_draw(0, max_stages);
+    sps = real'(ctl_draw(2400, 4800)) / 1000.0;
+    rolloff = real'(ctl_draw(5, 35)) / 100.0;
+    ring1 = DEMAP_RING_RESET[15:0];
+    ring2 = DEMAP_RING_RESET[31:16];
+    if (modulation == int'(MOD_16APSK)) ring1 = 16'(ctl_draw(16'h291F, 16'h3266));
+    if (modulation == int'(MOD_32APSK)) begin
+      ring1 = 16'(ctl_draw(16'h287B, 16'h2D71));
+      ring2 = 16'(ctl_draw(16'h44CD, 16'h5452));
+    end
+    events = ctl_draw(2, max_events);
+
+    // pinned draws
+    if ($value$plusargs("modulation=%d", value)) modulation = value;
+    if ($value$plusargs("uw_len=%d", value)) begin
+      uw_len = value;
+      foreach (uw_len_table[i]) if (uw_len_table[i] == value) uw = uw_table[i];
+    end
+    void'($value$plusargs("uw=%h", uw));
+    void'($value$plusargs("data_len=%d", data_len));
+    void'($value$plusargs("pilot_en=%d", pilot_en));
+    void'($value$plusargs("pilot_code=%d", pilot_code));
+    void'($value$plusargs("stages=%d", stages));
+    void'($value$plusargs("sps=%f", sps));
+    void'($value$plusargs("rolloff=%f", rolloff));
+    if ($value$plusargs("ring1=%h", value)) ring1 = 16'(value);
+    if ($value$plusargs("ring2=%h", value)) ring2 = 16'(value);
+    void'($value$plusargs("events=%d", events));
+    baud = CTL_CLOCK_HZ * real'(LANES) / (sps * real'(1 << stages));
+    if ($value$plusargs("baud=%f", value_real)) begin
+      baud = value_real * 1e6;
+      sps = CTL_CLOCK_HZ * real'(LANES) / baud;
+      stages = 0;
+      while (sps / real'(1 << stages) > 4.8) stages++;
+      if (stages > 0 && sps / real'(1 << stages) < 2.4) stages--;
+    end
+
     // APSK frames run without noise and after the equalizer has converged, so that a
     // clean frame has no bit error
     esn0 = modulation >= int'(MOD_16APSK) ? 100.0 : esn0_db;
-    baud = LANES == TM_LANES ? baud_tm[$urandom_range(0, 4)] : baud_gw[$urandom_range(0, 4)];
-    sps = CTL_CLOCK_HZ * real'(LANES) / (baud * 1e6);
-    stages = 0;
-    while (sps / real'(1 << stages) > 4.8) stages++;
-    if (stages > 0 && sps / real'(1 << stages) < 2.4) stages--;
-    $display("segment %0d: uw %0d, data %0d, pilots %0d code %0d, modulation %0d, %.1f Mbaud, decimation %0d",
-             g, uw_len, data_len, pilot_en, pilot_code, modulation, baud, 1 << stages);
-    ctl_start(baud * 1e6, stages, esn0, ctl_bnt);
-    ctl_frames(modulation >= int'(MOD_16APSK) ? 10 : 3, 20000.0);
+    rdm_dpi_chan_set("rolloff", rolloff);
+    rdm_dpi_frame_set("ring1", longint'(ring1));
+    rdm_dpi_frame_set("ring2", longint'(ring2));
+    $display("segment %0d: uw %0d, data %0d, pilots %0d code %0d, modulation %0d, rings %h %h, %.3f Mbaud, decimation %0d, roll-off %.2f, %0d events",
+             g, uw_len, data_len, pilot_en, pilot_code, modulation, ring1, ring2, baud / 1e6,
+             1 << stages, rolloff, events);
+    ctl_start(baud, stages, esn0, ctl_bnt);
+    ctl_frame_log = 1'b1;
+    ctl_log_mark();
+    // the equalizer converges over a number of symbols, so short frames need more of them
+    warm = modulation >= int'(MOD_16APSK) ? 10 : 3;
+    if (warm * rdm_dpi_frame_length() < (modulation >= int'(MOD_16APSK) ? 25000 : 8000))
+      warm = (modulation >= int'(MOD_16APSK) ? 25000 : 8000) / rdm_dpi_frame_length() + 1;
+    ctl_frames(warm, 20000.0);
     rdm_dpi_sb_clear();
+    ctl_log_mark();
+    ctl_h_old = ctl_sps / 2.0;
+    dropped = 1'b0;
     read_counter(CNT_OBUF_FRAME_DROP, drops_before);
-    events = $urandom_range(2, 4);
+
+    // stalls, dropouts and commits in lock
     for (int e = 0; e < events; e++) begin
       int kind;
-      kind = $urandom_range(0, 2);
+      kind = ctl_draw(0, 3);
+      void'($value$plusargs("event_kind=%d", kind));
       if (kind == 0) begin
-        llr_sink.stall($urandom_range(16, 256));
-        repeat ($urandom_range(1500, 3000)) @(posedge clk);
+        value = ctl_draw(16, 256);
+        $display("cycle %0d: event %0d, stall of %0d clocks", cycle, e, value);
+        llr_sink.stall(value);
+        repeat (ctl_draw(1500, 3000)) @(posedge clk);
       end else if (kind == 1) begin
-        llr_sink.stall($urandom_range(300, 3 * int'(ctl_frame_clocks)));
+        value = ctl_draw(300, 3 * int'(ctl_frame_clocks));
+        $display("cycle %0d: event %0d, stall of %0d clocks", cycle, e, value);
+        llr_sink.stall(value);
         ctl_frames(2, 0.0);
-      end else begin
-        ctl_dropout_at(ctl_frame_sample(real'(rdm_dpi_samples()), $urandom_range(0, rdm_dpi_frame_length() - 1)),
-                       $urandom_range(ctl_dropout_limit + 10, 3 * ctl_dropout_limit));
+      end else if (kind == 2) begin
+        real t;
+        int pos;
+        pos = ctl_draw(0, rdm_dpi_frame_length() - 1);
+        value = ctl_draw(ctl_dropout_limit + 10, 3 * ctl_dropout_limit);
+        void'($value$plusargs("dropout_pos=%d", pos));
+        void'($value$plusargs("dropout_clocks=%d", value));
+        t = ctl_frame_sample(real'(rdm_dpi_samples()), pos);
+        $display("cycle %0d: event %0d, dropout of %0d clocks at symbol %0d of a frame", cycle, e,
+                 value, pos);
+        ctl_dropout_at(t, value);
+        dropped = 1'b1;
         ctl_frames(3, 20000.0);
+      end else begin
+        bit in_vector, ok;
+        int lead;
+        real h;
+        lead = ctl_draw(4, rdm_dpi_frame_length());
+        h = ctl_h_old == ctl_sps / 2.0 ? ctl_sps / 2.0 + 2.0 ** -13 : ctl_sps / 2.0;
+        $display("cycle %0d: event %0d, step commit in lock %0d symbols ahead", cycle, e, lead);
+        // The probe numbers strobes and synchronizer symbols from reset, and a dropout discards
+        // symbols between the two, so after one only the commit's completion is checked. APSK
+        // segments commit their own step again, because the timing transient of a step that
+        // differs from the channel's can cost a noiseless APSK frame a bit.
+        if (modulation >= int'(MOD_16APSK)) h = ctl_h_old;
+        if (dropped || modulation >= int'(MOD_16APSK)) begin
+          logic [33:0] step;
+          step = ctl_step_value(2.0 * h);
+          apb.write(REG_ICTL_STEP_LO, step[31:0]);
+          apb.write(REG_ICTL_STEP_HI, {30'h0, step[33:32]});
+          ctl_commit_wait(6 * ctl_frame_clocks + 5000, ok);
+          if (!ok) fail($sformatf("segment %0d: commit in lock not done within six frames", g));
+          ctl_h_old = h;
+        end else begin
+          ctl_commit_step(h, lead, $sformatf("segment %0d commit", g), in_vector);
+        end
+        ctl_frames(2, 0.0);
       end
     end
     ctl_frames(3, 0.0);
+    repeat (2) @(posedge clk);
+    ctl_frame_log = 1'b0;
     read_counter(CNT_OBUF_FRAME_DROP, drops_after);
     $display("segment %0d: %0d frames clean, %0d aborted, %0d dropped at the buffer, %0d unmatched, %0d structure errors, %0d bit errors",
              g, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("aborted"), drops_after - drops_before,
@@ -1188,4 +1336,118 @@ task automatic ctl_test_bandwidth();
   if (blt < 0.8 * ctl_bnt || blt > 1.2 * ctl_bnt)
     fail("measured B_L*T outside 20% of the programmed value");
   if (settled < 0.9 || settled > 1.1) fail("timing step response has not settled");
+endtask
+
+// converter DC offset and IQ imbalance, a Doppler ramp and group delay at the top rate, with
+// the lock points, the front-end estimates and the noiseless MER after lock
+task automatic ctl_test_impair();
+  real dc_re, dc_im, gain_db, phase_deg, sps, baud, ramp_hz, rate, limit, bound, mer, g_expect,
+      p_expect;
+  int ramp, frames, track_ctrl, settle;
+  string gears;
+  logic [31:0] dc_est, iq_est, freq_est, slips_before, slips_after;
+  logic signed [15:0] dc_i, dc_q, iq_g, iq_p;
+  dc_re = 0.0;
+  dc_im = 0.0;
+  gain_db = 0.0;
+  phase_deg = 0.0;
+  ramp = 0;
+  ramp_hz = 0.0;
+  limit = 60000.0;
+  bound = 38.0;
+  frames = 6;
+  settle = 4;
+  void'($value$plusargs("dc_re=%f", dc_re));
+  void'($value$plusargs("dc_im=%f", dc_im));
+  void'($value$plusargs("iq_gain_db=%f", gain_db));
+  void'($value$plusargs("iq_phase_deg=%f", phase_deg));
+  void'($value$plusargs("ramp=%d", ramp));
+  void'($value$plusargs("ramp_hz=%f", ramp_hz));
+  void'($value$plusargs("front_ctrl=%h", ctl_front_ctrl));
+  void'($value$plusargs("lock_limit=%f", limit));
+  void'($value$plusargs("mer_bound=%f", bound));
+  void'($value$plusargs("frames=%d", frames));
+
+  // A ramp given in Hz/s takes the register value that software would program. A ramp given
+  // in register steps per vector is a stress run in which the channel ramp equals the register
+  // exactly.
+  baud = LANES == TM_LANES ? 600.0e6 : 2400.0e6;
+  sps = CTL_CLOCK_HZ * real'(LANES) / baud;
+  if (ramp != 0) begin
+    rate = real'(ramp) * sps * sps / (real'(LANES) * 2.0 ** 56);
+    ramp_hz = rate * baud * baud;
+  end else begin
+    rate = ramp_hz / (baud * baud);
+    ramp = int'(ramp_hz * real'(LANES) * 2.0 ** 56 / (sps * sps * baud * baud));
+  end
+  rdm_dpi_chan_set("dc_re", dc_re);
+  rdm_dpi_chan_set("dc_im", dc_im);
+  rdm_dpi_chan_set("iq_gain_db", gain_db);
+  rdm_dpi_chan_set("iq_phase_deg", phase_deg);
+  rdm_dpi_chan_set("cfo_rate", rate);
+  if ($test$plusargs("ramp_reg")) ctl_ramp = ramp;
+  $display("impairments: dc %.1f %.1f LSB, iq gain %.2f dB, phase %.2f degrees, ramp %.4g Hz/s (%.3e cycles per symbol squared, register %0d, %0s)",
+           dc_re, dc_im, gain_db, phase_deg, ramp_hz, rate, ramp,
+           $test$plusargs("ramp_reg") ? "programmed" : "off");
+  ctl_start(LANES == TM_LANES ? 600.0e6 : 2400.0e6, 0, esn0_db, ctl_bnt);
+
+  // lock points in channel symbols
+  watch_lock(limit);
+  $display("%s: timing lock at %.0f symbols, carrier lock at %.0f symbols", run_name,
+           timing_lock_at, carrier_lock_at);
+  if (timing_lock_at < 0.0) fail("timing not locked");
+  if (carrier_lock_at < 0.0) fail("carrier not locked");
+
+  // The IQ estimators are sign-based and noisy, so software acquires with a small shift and
+  // steps up to a larger one for tracking (front end chapter, loop gains), each step committed
+  // and given settle_frames frames.
+  void'($value$plusargs("settle_frames=%d", settle));
+  if ($value$plusargs("front_track=%s", gears)) begin
+    int start;
+    start = 0;
+    for (int i = 0; i <= gears.len(); i++) begin
+      if (i == gears.len() || gears[i] == ",") begin
+        bit ok;
+        if ($sscanf(gears.substr(start, i - 1), "%h", track_ctrl) != 1)
+          fail($sformatf("front_track %s not understood", gears));
+        apb.write(REG_FRONT_CTRL, 32'(track_ctrl));
+        ctl_commit_wait(6 * ctl_frame_clocks + 5000, ok);
+        if (!ok) fail("front-end tracking shifts not committed");
+        ctl_frames(settle, 0.0);
+        start = i + 1;
+      end
+    end
+  end else begin
+    ctl_frames(settle, 0.0);
+  end
+  rdm_dpi_sb_restart();
+  rdm_dpi_mer_clear();
+  read_counter(CNT_TRACK_SLIP, slips_before);
+  mer_on = 1'b1;
+  ctl_frames(frames, 0.0);
+  mer_on = 1'b0;
+  read_counter(CNT_TRACK_SLIP, slips_after);
+  check_clean("after lock", frames - 1);
+  mer = report_mer("impairments");
+
+  // the front end's estimates against the correction that the channel needs
+  apb.read(ADDR_FRONT_DC_EST, dc_est);
+  apb.read(ADDR_FRONT_IQ_EST, iq_est);
+  apb.read(ADDR_DEROT_FREQ_EST, freq_est);
+  g_expect = 1.0 / (10.0 ** (gain_db / 20.0) * $cos(phase_deg * 3.14159265358979 / 180.0)) - 1.0;
+  p_expect = -$tan(phase_deg * 3.14159265358979 / 180.0);
+  dc_i = dc_est[15:0];
+  dc_q = dc_est[31:16];
+  iq_g = iq_est[15:0];
+  iq_p = iq_est[31:16];
+  $display("front end: dc %0d %0d (offset x16 %.0f %.0f), iq gain %.4f (%.4f), iq phase %.4f (%.4f)",
+           dc_i, dc_q, 16.0 * dc_re, 16.0 * dc_im, real'(iq_g) / 32768.0, g_expect,
+           real'(iq_p) / 32768.0, p_expect);
+  $display("derotator frequency %.4e cycles per sample, channel %.4e at the input now",
+           real'(int'(freq_est)) / 4294967296.0, rate * (rdm_dpi_symbols_at(real'(rdm_dpi_samples()))) / sps);
+  $display("%s: %0d cycle slips after lock, mer %.2f dB against a bound of %.1f dB", run_name,
+           slips_after - slips_before, mer, bound);
+  if (slips_after != slips_before) fail("cycle slip after lock");
+  if (mer < bound) fail($sformatf("mer %.2f dB below %.1f dB", mer, bound));
+  ctl_check_counters();
 endtask

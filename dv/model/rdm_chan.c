@@ -141,8 +141,8 @@ const rdm_tx_frame_t *rdm_chan_tx_frame(int64_t number) {
   return &tx_frames[number % RDM_TX_FRAMES];
 }
 
-static int quantize(double x) {
-  double q = floor(x * chan.level + 0.5);
+static int quantize(double x, double offset) {
+  double q = floor(x * chan.level + offset + 0.5);
   if (q > 2047) {
     saturations++;
     return 2047;
@@ -205,13 +205,13 @@ void rdm_chan_next(rdm_cpx_t *clean, int *re, int *im) {
   r.re += noise_sigma * rdm_rng_gauss(&noise_rng);
   r.im += noise_sigma * rdm_rng_gauss(&noise_rng);
 
-  // iq gain and phase imbalance on the q rail
+  // iq gain and phase imbalance on the q rail, then the converter's dc offset
   double g = pow(10.0, chan.iq_gain_db / 20.0);
   double p = chan.iq_phase_deg * M_PI / 180.0;
   double q = g * (r.im * cos(p) + r.re * sin(p));
 
-  *re = quantize(r.re);
-  *im = quantize(q);
+  *re = quantize(r.re, chan.dc_re);
+  *im = quantize(q, chan.dc_im);
   sample_index++;
 }
 

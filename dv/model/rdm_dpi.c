@@ -192,6 +192,8 @@ void rdm_dpi_chan_set(const char *key, double value) {
   else if (!strcmp(key, "noise_en")) chan_cfg.noise_en = value != 0.0;
   else if (!strcmp(key, "iq_gain_db")) chan_cfg.iq_gain_db = value;
   else if (!strcmp(key, "iq_phase_deg")) chan_cfg.iq_phase_deg = value;
+  else if (!strcmp(key, "dc_re")) chan_cfg.dc_re = value;
+  else if (!strcmp(key, "dc_im")) chan_cfg.dc_im = value;
   else if (!strcmp(key, "allpass")) chan_cfg.allpass = value;
   else if (!strcmp(key, "level")) chan_cfg.level = value;
   else if (!strcmp(key, "seed")) chan_cfg.seed = (uint64_t)value;

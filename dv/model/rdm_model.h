@@ -93,6 +93,9 @@ typedef struct {
   int noise_en;
   double iq_gain_db;
   double iq_phase_deg;
+  // converter offset in output LSBs
+  double dc_re;
+  double dc_im;
   double allpass;
   double level;
   double echo_gain;

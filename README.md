@@ -183,6 +183,8 @@ final tree of this release; the others say when they were measured.
 | same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.109 dB (telemetry), 0.115 dB (gateway), 489 frames each | `make test-long` (`dr9_uw64_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 19,790 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
+| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.41 dB (gateway), 43.70 dB (telemetry); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`) |
+| same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | 40.48, 40.48, 40.20 dB (gateway); 43.58, 43.62, 44.09 dB (telemetry) | `make test` (`impair_ramp_reg`, `impair_ramp_fll`, `impair_ramp_stress`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 42.07 dB | `make test` (`gateway/dr12`) |
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 43.54 dB and 33.91 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
 | noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.05, 45.98, 48.71 dB (telemetry); 40.40, 44.51, 46.97 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
@@ -298,13 +300,6 @@ Failing runs and missed targets:
   phase, in the feedforward and the tracking sections, on 16 known symbols;
   using the decoded header as well would cut that noise by a factor of about
   2.6, and was not done.
-- `gateway/ctrl_random_2`, `gateway/ctrl_random_3`, `telemetry/ctrl_random_2`
-  (long lists): 16APSK and 32APSK segments without noise deliver frames with bit
-  errors, and segments with a 16-symbol unique word at 150 and 300 Mbaud deliver
-  frames that match no transmitted frame. Not analysed. `+test=ctrl_random
-  +seed=14` in the telemetry build shows the same in a 16-symbol segment at
-  300 Mbaud, with 6 frames closed as aborted by the tracking section and
-  compactor boundary mismatches after a dropout.
 - `sync/dr9_uw16_amp2048`: the synchronizer's header engine truncates the
   unique-word halves before its frequency cross product, so a 16-symbol unique
   word at 1 dB and the chain's symbol level (rails near 2,000) gives a noisy
@@ -322,6 +317,44 @@ Failing runs and missed targets:
   16-symbol unique word the per-frame frequency measurement at 1 dB is too
   noisy for the lock gain of 1/32, and an estimate over the decoded header,
   which would be about ten times more accurate, is not built.
+- `gateway/qpsk_pilots_p32`, `gateway/qpsk_pilots_p64`, `telemetry/qpsk_pilots_p32`,
+  `telemetry/qpsk_pilots_p64`: with 32 or 64 data symbols between pilot blocks
+  the feedforward section's assertion `a_entry_live` fails during acquisition.
+  The pilot references of a frame that is still in pull-in take entries of the
+  32-entry reference table and overwrite the frame's unique-word entry.
+- `gateway/ctrl_dropout_16apsk_errors`: noiseless 16APSK at 2.4 Gbaud with one
+  dropout. The second frame accepted after re-acquisition carries 47 bit errors,
+  and later frames are clean. Every unit boundary agrees with its bit-exact
+  model and the equalizer in DD mode gives the same errors, so the specified
+  behaviour after a dropout allows them. Cause not found.
+- `telemetry/ctrl_dropout_short_frame`: with a data field of 2 symbols, a
+  dropout is followed by 14 frames that match no transmitted frame and 2 with a
+  wrong structure (an earlier draw of the same case stopped on
+  `a_check_loaded_in_time`, see `ctrl_random_8` below). Cause not found.
+- `telemetry/impair_all`: with the DC offset, the IQ imbalance, -200 ppm, a
+  10 kHz/s ramp and a first-order all-pass channel (coefficient 0.3) the
+  noiseless 8PSK MER after lock is 32.4 dB against 38 dB. The telemetry build has
+  no equalizer, so the all-pass channel's intersymbol interference stays; the same
+  run without the all-pass passes at 43.6 dB (`impair_dc_iq`). The specification
+  states no group-delay limit for this build.
+- Random seeds that fail: `gateway/ctrl_random_1`, `_2`, `_4` and
+  `telemetry/ctrl_random_1`, `_2`, `_4` (CI), `gateway/ctrl_random_6`, `_8`, `_9`,
+  `_12` (long lists). The causes seen are the issues above: APSK and 8PSK frames
+  with bit errors after a dropout or a step commit in lock (as
+  `ctrl_dropout_16apsk_errors`; in `gateway/ctrl_random_6` one 8PSK bit at 20 dB,
+  cause not found), pilot spacing 64 (`_1` of both builds), no frame lock with a
+  16-symbol unique word (`gateway/ctrl_random_9`), `a_check_loaded_in_time`
+  (`gateway/ctrl_random_8`), and 2-symbol data fields after a dropout delivering
+  unmatched frames (`_4` of both builds). `ctrl_random_3` passes in both builds
+  and `gateway/ctrl_random_5` and `_10` pass. The other long seeds
+  (`gateway/ctrl_random_7`, `_11`, `_13` to `_24` and every telemetry seed from
+  `_5`) were not run on this release.
+- Synthesis: `rdm_demap_sync` has three failing paths on the measured RTL:
+  -572 ps port to port in `rdm_demap_sync_tag`, -414 ps in
+  `rdm_demap_sync_fly` (both measured with 833 ps taken at each unit port, not
+  yet timed in place), and -65 ps through the frame-length divider of its own
+  logic, which takes quasi-static configuration and has no timing exception.
+  The search pick (-1,907 ps) is now registered but not re-synthesized.
 
 Weaknesses found by tests or by reading:
 - After a stop of the synchronizer's flywheel the old chain's active check
@@ -370,6 +403,17 @@ Weaknesses found by tests or by reading:
   does not reach the switch, so its `ted`, `other` and `done` rules are checked
   only in simulation; an induction did not close. The `rdm_ictl` placement
   proof at 16 lanes did not finish in 16 minutes.
+- At the specified Doppler rate of 10 kHz/s the derotator frequency moves by less
+  than one LSB over an impairment run, so `impair_ramp_reg` and
+  `impair_ramp_fll` cannot fail from the ramp itself; `impair_ramp_stress`
+  checks the ramp arithmetic with a ramp far beyond the specified rate.
+- The front end's IQ estimates settle about 0.8% in gain and 0.4 degrees in phase
+  away from the exact correction, also with no imbalance (32APSK, roll-off 0.10).
+  The MER after the impairment runs is still 40.4 dB (gateway).
+- After a dropout the random test checks a step commit in lock for its completion
+  only, because the probe numbers strobes and synchronizer symbols from reset
+  and a dropout discards symbols between the two. APSK segments commit their
+  own step again instead of a changed one.
 - With pilot spacing 32 and the first data symbol off lane 0, a frame of 2,048
   data symbols has 320 beats, not the 257 on which the output buffer chapter
   bases its 256-beat stall budget. That case has no stall test.
