@@ -208,8 +208,10 @@ filter with its lane split), so later changes are not in them: the
 synchronizer's registered search pick, the pipelined commit sequencer (+828 ps
 after the change), the split lock-detector stage of `rdm_ted` (+345 ps after the
 change), and the carrier and equalizer changes. The telemetry build whole was
-not run. `rdm_interp`, `rdm_front`, `rdm_derot`, `rdm_compact`, `rdm_obuf` and
-`rdm_demap` were not rerun and their figures come from the previous release.
+not run. `rdm_interp`, `rdm_front`, `rdm_derot`, `rdm_compact` and `rdm_demap`
+were not rerun and their figures come from the previous release. `rdm_obuf`
+was rerun alone after the zero-beat layout change (`syn/synth.sh gateway OUT
+rdm_obuf DATA_W=240`), and `rdm_obuf_layout` was not synthesized.
 `rdm_demap_sync` is timed as one unit with its small parts in place and only
 `rdm_demap_sync_corr` and `rdm_demap_sync_coh` blackboxed, on this release's
 RTL, so the paths between its parts are timed as they are.
@@ -233,7 +235,7 @@ RTL, so the paths between its parts are timed as they are.
 | rdm_regs, with capture | 30,467 | 9,631 | 2 | +1,034 | PENABLE to PSLVERR |
 | rdm_demap_sync, small parts in place | 69,074 | 25,424 | 11 | +207 | frame configuration to `o_arm`, port to port (+343 inside) |
 | rdm_compact (previous release) | 14,686 | 1,855 | 0 | +1,507 | |
-| rdm_obuf (previous release, standalone width) | 11,259 | 9,915 | 3 | +950 | |
+| rdm_obuf (LLR width) | 16,744 | 7,814 | 2 | +576 | port `i_info` to the layout position register |
 | rdm_commit (before the change) | 10,407 | 1,115 | 0 | +106 | |
 | rdm_dropout | 252 | 33 | 0 | +1,625 | |
 
