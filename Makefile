@@ -78,9 +78,10 @@ synth-whole-gateway:
 # unit by unit, and a unit too large to route here is taken as one of its parts or only through
 # placement (PNR_PLACE). The table fails on a missing stage, a DRC or a negative slack.
 PNR_ROUTE := telemetry:rdm_telemetry gateway:rdm_dropout gateway:rdm_commit gateway:rdm_obuf \
-  gateway:rdm_compact gateway:rdm_regs gateway:rdm_ictl gateway:rdm_demap_sync_fly \
-  gateway:rdm_demap_sync_search gateway:rdm_demap_sync_out
-PNR_PLACE := gateway:rdm_mfilt_lane gateway:rdm_ted
+  gateway:rdm_compact gateway:rdm_regs gateway:rdm_ictl gateway:rdm_demap_sync_search \
+  gateway:rdm_demap_sync_fly gateway:rdm_demap_sync_out
+PNR_PLACE := $(addprefix gateway:,rdm_mfilt_lane rdm_interp rdm_carrier_ff rdm_carrier_fll \
+  rdm_carrier_track rdm_demap_sync_corr rdm_demap_sync_coh rdm_decim rdm_front rdm_derot rdm_ted rdm_demap)
 
 pnr:
 	@for row in $(PNR_ROUTE); do syn/pnr.sh $${row%%:*} $(BUILD)/pnr $${row#*:} finish || true; done

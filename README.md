@@ -139,7 +139,8 @@ one `make -j` so that the mutants and proofs overlap the top-level runs.
 | `make formal-long` | the proofs too slow for CI: `rdm_ictl` placement and window sum at 16 lanes, and the commit in lock | outside CI |
 | `make coverage` | line and branch coverage of `rtl/*.sv` and the bins of the covergroups in `dv/coverage` over the CI runs of every testbench, with the exclusions of `dv/coverage/exclusions.tsv` (about 40 CPU minutes) | outside CI |
 | `make test-long` | the `runs_long` and `runs_long_*` lists: the 10^9-sample strobe count, the 10^8-sample window-sum bound, the 1e-4 loop-bandwidth runs, the BER sweep, the long timing, acquisition and DR9 runs, ring-ratio ends, DR7 at 32APSK, equalizer convergence at the other modulation, further rates, commits and random seeds, DR10 at 37.5 Mbaud | outside CI |
-| `make synth` | OpenROAD-flow synthesis (slang front end, `-noabc`, ASAP7 with the fakeram macros) and OpenSTA at the slow corner on data pins, one SDC at 360 MHz: `synth-gateway` unit by unit (the largest units as parts), `synth-telemetry` whole; `synth-whole-gateway` is the one-run flow | outside CI |
+| `make synth` | OpenROAD-flow synthesis (slang front end, `-noabc`, ASAP7 with the fakeram macros) and OpenSTA at the slow corner on data pins, one SDC at 360 MHz: `synth-gateway` unit by unit (the largest units as parts, `rdm_demap_sync` with only its correlator and coherent check blackboxed), `synth-telemetry` whole; `synth-whole-gateway` is the one-run flow | outside CI |
+| `make pnr` | the OpenROAD flow through routing (`PNR_ROUTE`) or detailed placement (`PNR_PLACE`) for the telemetry build whole and the gateway unit by unit, setup at WC and hold at BC read into one table by `syn/pnr_summary.py`, then the routed `rdm_commit` in Icarus from X (`pnr-gls`) | outside CI |
 | `make test-<unit>` | one unit testbench, for example `make test-ictl` | by hand |
 
 The test command is `make test`. A run passes when it exits 0 and prints
@@ -201,43 +202,112 @@ final tree of this release; the others say when they were measured.
 | formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; commit in lock bounded to 14 clocks (a run to 20 clocks stopped after 25 minutes), which reaches the target search, the bank flip and the arming of the target but not the switch; `rdm_ictl` placement at 16 lanes stopped undecided after 16 minutes | `make formal-long` |
 | mutants | every one killed, at most two waived | 45 of 48 killed, M03 and M18 waived, M51 proved equivalent by eqy | `make mutants` |
 
-Synthesis (`make synth`, slow corner, data pins before placement, 2,778 ps, with
-833 ps of the cycle given to each unit port). The gateway is synthesized unit by
-unit. The figures come from the RTL of the start of this integration (the matched
-filter with its lane split), so later changes are not in them: the
-synchronizer's registered search pick, the pipelined commit sequencer (+828 ps
-after the change), the split lock-detector stage of `rdm_ted` (+345 ps after the
-change), and the carrier and equalizer changes. The telemetry build whole was
-not run. `rdm_interp`, `rdm_front`, `rdm_derot`, `rdm_compact` and `rdm_demap`
-were not rerun and their figures come from the previous release. `rdm_obuf`
-was rerun alone after the zero-beat layout change (`syn/synth.sh gateway OUT
-rdm_obuf DATA_W=240`), and `rdm_obuf_layout` was not synthesized.
-`rdm_demap_sync` is timed as one unit with its small parts in place and only
-`rdm_demap_sync_corr` and `rdm_demap_sync_coh` blackboxed, on this release's
-RTL, so the paths between its parts are timed as they are.
+### Synthesis
 
-| unit (gateway parameters) | cells | area um2 | RAM macros | worst slack ps | worst path |
-|---|---|---|---|---|---|
-| rdm_mfilt, 16 lanes | 2,531,739 | 287,098 | 0 | +990 | lane: coefficient to first product |
-| rdm_interp (previous release) | 645,717 | 76,586 | 0 | +1,310 | |
-| rdm_carrier_ff | 449,979 | 73,352 | 6 | +836 | tags to the tag stage |
-| rdm_demap_sync_corr | 343,025 | 38,732 | 0 | +917 | |
-| rdm_demap_sync_coh | 200,083 | 23,393 | 0 | +876 | |
-| rdm_decim | 190,631 | 23,571 | 0 | +1,296 | |
-| rdm_front (previous release) | 160,239 | 20,393 | 0 | +864 | |
-| rdm_derot (previous release) | 158,227 | 20,399 | 0 | +376 | |
-| rdm_ted | 133,905 | 16,632 | 0 | +294 | configuration to the loop-filter output |
-| rdm_carrier_track_rot | 111,423 | 12,153 | 0 | +999 | |
-| rdm_demap (previous release) | 109,297 | 13,338 | 0 | +1,024 | |
-| rdm_demap_sync_hdr | 73,554 | 9,147 | 0 | +923 | |
-| rdm_carrier_fll | 53,246 | 6,119 | 0 | +1,364 | |
-| rdm_ictl | 33,043 | 3,793 | 0 | +411 | |
-| rdm_regs, with capture | 30,467 | 9,631 | 2 | +1,034 | PENABLE to PSLVERR |
-| rdm_demap_sync, small parts in place | 69,074 | 25,424 | 11 | +207 | frame configuration to `o_arm`, port to port (+343 inside) |
-| rdm_compact (previous release) | 14,686 | 1,855 | 0 | +1,507 | |
-| rdm_obuf (LLR width) | 16,744 | 7,814 | 2 | +576 | port `i_info` to the layout position register |
-| rdm_commit (before the change) | 10,407 | 1,115 | 0 | +106 | |
-| rdm_dropout | 252 | 33 | 0 | +1,625 | |
+`make synth` runs the OpenROAD flow's synthesis (slang front end, ASAP7, the
+fakeram macros behind the RAM wrapper) and times the netlist with OpenSTA at the
+slow corner (WC) on data pins before placement, at 2,778 ps with 50 ps of
+uncertainty. A unit run gives 833 ps of the cycle to each of its ports. The
+gateway is synthesized unit by unit by `syn/synth.sh`. A unit too large for one
+run is taken with some of its parts blackboxed, and each part is synthesized once
+alone. These are `rdm_mfilt` (its lane `rdm_mfilt_lane`), `rdm_carrier`
+(`rdm_carrier_ff`, `rdm_carrier_fll`, `rdm_carrier_track`), `rdm_carrier_track`
+(its rotator `rdm_carrier_track_rot`), `rdm_eq` (`rdm_eq_filter`,
+`rdm_eq_update`, `rdm_eq_error`, `rdm_eq_uw`) and `rdm_demap_sync`. The
+synchronizer keeps every part in place but its correlator
+(`rdm_demap_sync_corr`) and coherent check (`rdm_demap_sync_coh`), so the paths
+between its other parts are timed as they are. Paths into and out of a
+blackboxed part are not timed in the run of its parent.
+
+The tree column names the main commit of each run. Rows marked "earlier" were
+not rerun on this release and come from the RTL at the start of this
+integration or from the release before it, so the later changes to those units
+are not in them.
+
+| unit (gateway parameters) | tree | cells | area um2 | RAM macros | worst slack ps | worst path |
+|---|---|---|---|---|---|---|
+| `rdm_mfilt`, 16 lanes | earlier (lane RTL unchanged since) | 2,531,739 | 287,098 | 0 | +990 | lane: coefficient to first product |
+| `rdm_interp` | earlier | 645,717 | 76,586 | 0 | +1,310 | |
+| `rdm_carrier_ff` | 67286ad, before the later reference changes | 451,451 | 73,734 | 6 | +857 | input tags to the tag stage (`u_tag/s1_z_re_r`) |
+| `rdm_carrier_track`, its two rotators blackboxed | 3de1df8 | 298,556 | 36,509 | 0 | +244 | configuration to the phase accumulator (`theta_r`) |
+| `rdm_demap_sync_corr` | earlier | 343,025 | 38,732 | 0 | +917 | |
+| `rdm_demap_sync_coh` (with `rdm_demap_sync_hdr`) | earlier | 200,083 | 23,393 | 0 | +876 | |
+| `rdm_decim` | earlier | 190,631 | 23,571 | 0 | +1,296 | |
+| `rdm_front` | earlier | 160,239 | 20,393 | 0 | +864 | |
+| `rdm_derot` | earlier | 158,227 | 20,399 | 0 | +376 | |
+| `rdm_ted` | earlier | 133,905 | 16,632 | 0 | +294 | configuration to the loop-filter output |
+| `rdm_carrier_track_rot` | earlier | 111,423 | 12,153 | 0 | +999 | |
+| `rdm_demap` | earlier | 109,297 | 13,338 | 0 | +1,024 | |
+| `rdm_demap_sync`, all parts but the two above in place | 3de1df8 | 69,074 | 25,424 | 11 | +207 | port to port, frame configuration to `o_arm`; +343 inside, dropout to the tag unit's cut |
+| `rdm_eq` own logic, with its control and phasor, four parts blackboxed | 3de1df8 | 8,342 | 1,482 | 0 | +1,262 | track phase to the phasor |
+| `rdm_eq_uw` | 3de1df8 | 36,998 | 4,515 | 0 | +1,373 | frame configuration to the unique-word selection |
+| `rdm_carrier_fll` | earlier | 53,246 | 6,119 | 0 | +1,364 | |
+| `rdm_ictl` | earlier | 33,043 | 3,793 | 0 | +411 | |
+| `rdm_regs`, with capture | earlier | 30,467 | 9,631 | 2 | +1,034 | PENABLE to PSLVERR |
+| `rdm_compact` | earlier | 14,686 | 1,855 | 0 | +1,507 | |
+| `rdm_obuf` (LLR width, `syn/synth.sh gateway OUT rdm_obuf DATA_W=240`) | after the zero-beat layout change | 16,744 | 7,814 | 2 | +576 | port `i_info` to the layout position register |
+| `rdm_commit` | earlier | 10,407 | 1,115 | 0 | +106 | |
+| `rdm_dropout` | earlier | 252 | 33 | 0 | +1,625 | |
+
+With its two rotators at the earlier figure, `rdm_carrier_track` comes to about
+521,400 cells and 60,800 um2. `rdm_eq` has no total: its filter, update and
+error parts were not synthesized on this release. `rdm_carrier` own logic,
+`rdm_mfilt` shared logic, `rdm_obuf_layout` and the telemetry build whole were
+not run either.
+Every unit run on this release meets timing at the slow corner.
+
+### Area
+
+The three largest blocks were broken down from the hierarchical statistics of
+their `make synth` runs and from Yosys's operator counts after coarse
+synthesis (`synth -run :fine`) on the same tree. The flow already maps every
+multiplier of 10 bits or more as a Booth multiplier, and all figures include it.
+Other adder architectures of the flow (`SYNTH_WRAPPED_ADDERS`) were not tried.
+
+| block | what dominates | what the arithmetic does not need |
+|---|---|---|
+| `rdm_mfilt_lane`, one of 16 lanes (158,000 cells) | 50 signed 16 x 13 multipliers, with 48 pair adders of 13 bits and 48 tree adders of 30 to 34 bits | Every coefficient is 16 bits, but the sets that `dv/scripts/design_filters.py` designs for roll-off 0.05 to 0.35 at 2.4 to 4.8 samples per symbol need at most 10 bits for `coef[0..9]`, 11 for `coef[10..15]`, 12 for `coef[16..19]`, 13 for `coef[20..21]`, 14 for `coef[22]` and 15 for the two centre coefficients. That is 284 coefficient bits instead of 400, about 29% fewer Booth partial products, with a range rule in the register map. |
+| `rdm_carrier_ff` (451,451 cells, 73,734 um2) | the 16 rotation CORDICs: 194,872 cells, 23,276 um2 (41% of the standard-cell area) and 14,672 flops, 917 a CORDIC | Each CORDIC registers x, y and the angle after every one of its 14 iterations, although an iteration is one 22-bit add and a mux. Two iterations a stage would halve those flops and shorten the sideband delay lines with the same arithmetic. The 22-bit working width is also above what the 12-bit output needs, but narrowing it changes the rounding. |
+| `rdm_demap_sync_corr` (343,000 cells) | the three tap trees (real, imaginary, magnitude) of 8 offsets x 63 taps, about 504 multi-operand adders of 18 bits, and 2,040 operand muxes of 18 bits; the 32 multipliers are a small share | The 12-bit terms need 14 bits after the first level and 16 after the second, not 18. Each tap negates its term before the mux, where an inversion and a count of inverted taps added once would give the same sum. The 8 magnitude sums cover overlapping windows of the same values, so one shared sum and the terms at each end would replace seven of the eight trees. |
+
+None of these changes is made in this release. Each is listed in the known
+issues.
+
+### Layout
+
+`make pnr` takes each block through the OpenROAD flow with the configuration
+and SDC of synthesis: the 2,778 ps clock with 50 ps of uncertainty, and separate
+maximum (833 ps) and minimum (20 ps) input and output delays on every port. The
+flow places the fakeram macros, repairs setup at the WC corner and hold at the
+BC corner, and routes. The telemetry build is taken whole. The gateway is taken
+unit by unit, because the gateway and its largest units are far above what can
+be routed in the memory available here (about 60,000 ASAP7 cells take 18 GB to
+route). A unit that cannot be routed is taken through detailed placement only
+and timed there with placement parasitics (`PNR_PLACE` in the Makefile).
+`syn/pnr_summary.py` reads the flow's logs and reports into the table below. It
+fails a row that has not reached its stage, or has a router DRC violation or a
+negative setup or hold slack at either corner. After layout the routed netlist
+of `rdm_commit` is simulated in Icarus from unknown register state with the
+platform's cell models (`syn/rdm_gls_commit_tb.sv`), and every output must be
+known from the first clock after reset on.
+
+Each row below is one run of `syn/pnr.sh` as `make pnr` calls it. The RTL of
+these three units is the same on the final tree as in the tree of each run.
+
+| block | tree | stage reached | cells | area um2 | utilization | setup WNS at WC ps | setup TNS at WC ps | hold WNS at BC ps | router DRC | run time min | peak memory GB |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `rdm_dropout` | 2c5d469 | routed | 355 | 37 | 0.46 | +1,579.8 | 0 | +4.7 | 0 | 9.3 | 1.15 |
+| `rdm_commit` | 67286ad | routed | 10,777 | 1,103 | 0.44 | +505.8 | 0 | +2.4 | 0 | 113.8 | 2.92 |
+| `rdm_demap_sync_search` | 3de1df8 | routed | 3,584 | 335 | 0.54 | +189.0 | 0 | +0.3 | 0 | 30.1 | 1.59 |
+| telemetry build whole | 2c5d469 | synthesis, stopped in technology mapping | not reached | | | | | | | 9 (processor) | 3.9 |
+
+Cells, area and utilization are those of the flow's final report, and peak
+memory is that of its largest step. The other rows of `PNR_ROUTE` and `PNR_PLACE` were not run.
+
+The routed `rdm_commit` leaves reset with every output known in the Icarus
+check from X (`make pnr-gls`, `TEST PASSED`). Run times are those of a machine
+loaded far beyond its cores by other work, so they are several times what the
+flow needs alone.
 
 ## Known issues
 
@@ -246,11 +316,17 @@ weakness found by a test or by reading, with its reason. Failing runs are listed
 in `dv/known_failures.txt` so that they are reported without failing CI.
 
 Not built yet:
-- `make pnr` and the gate-level check from X. `make synth` has not run the
-  telemetry build whole or the gateway as one command on this release, and
-  `rdm_eq` and `rdm_carrier_track` have no synthesis figure: the equalizer run
-  was stopped after 15 minutes before ABC, and the tracking section's run was
-  killed after 40 minutes inside ABC on its rotator.
+- `make pnr` is not complete, so the target fails. Of the gateway units it
+  names, only those in the layout table were run, for lack of time on a shared
+  machine. The telemetry build whole was started, but its synthesis was stopped
+  during Yosys's technology mapping (flow step 1_2_yosys, 3.9 GB at that point,
+  9 minutes of processor time) and never reached a cell count, placement or
+  routing. The top-level test on a synthesized netlist was not run, and the
+  gate-level check from X covers `rdm_commit` only.
+- `make synth` was not run as one command on this release. The units of the
+  synthesis table marked with a tree were run one at a time through
+  `syn/synth.sh`, and the others keep figures from earlier trees. The telemetry
+  build was not synthesized whole.
 - The synchronizer's frequency estimates and header combining are compared with
   its model only through the decisions, tags and events they lead to. The
   estimates themselves are not read from inside the unit. Its outputs to the
@@ -351,12 +427,9 @@ Failing runs and missed targets:
   and `gateway/ctrl_random_5` and `_10` pass. The other long seeds
   (`gateway/ctrl_random_7`, `_11`, `_13` to `_24` and every telemetry seed from
   `_5`) were not run on this release.
-- Synthesis: `rdm_demap_sync` has three failing paths on the measured RTL:
-  -572 ps port to port in `rdm_demap_sync_tag`, -414 ps in
-  `rdm_demap_sync_fly` (both measured with 833 ps taken at each unit port, not
-  yet timed in place), and -65 ps through the frame-length divider of its own
-  logic, which takes quasi-static configuration and has no timing exception.
-  The search pick (-1,907 ps) is now registered but not re-synthesized.
+- The area savings of the area table (narrower matched-filter coefficients,
+  CORDIC iterations paired per register stage, and narrower, shared correlator
+  trees) are not made.
 
 Weaknesses found by tests or by reading:
 - After a stop of the synchronizer's flywheel the old chain's active check
