@@ -325,8 +325,10 @@ Not built yet:
   gate-level check from X covers `rdm_commit` only.
 - `make synth` was not run as one command on this release. The units of the
   synthesis table marked with a tree were run one at a time through
-  `syn/synth.sh`, and the others keep figures from earlier trees. The telemetry
-  build was not synthesized whole.
+  `syn/synth.sh`, and the others keep figures from earlier trees, so later
+  changes are untimed, among them the stage-5 product of `rdm_ted` and the
+  reference changes of `rdm_carrier_ff`. The telemetry build was not
+  synthesized whole.
 - The synchronizer's frequency estimates and header combining are compared with
   its model only through the decisions, tags and events they lead to. The
   estimates themselves are not read from inside the unit. Its outputs to the
