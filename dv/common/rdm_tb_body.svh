@@ -707,6 +707,9 @@ rdm_tb_sync_check #(
     .i_arm      (u_dut.u_top.u_sync.o_arm),
     .i_arm_sym  (u_dut.u_top.u_sync.o_arm_sym),
     .i_stat     (u_dut.u_top.u_sync.o_stat),
+    .i_w_hat    (u_dut.u_top.u_sync.u_issue.o_omega),
+    .i_header_valid(u_dut.u_top.u_sync.header_valid),
+    .i_header_code(u_dut.u_top.u_sync.header_code),
     .i_evt      (u_dut.u_top.u_sync.o_evt)
 );
 

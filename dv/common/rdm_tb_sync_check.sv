@@ -31,6 +31,9 @@ module rdm_tb_sync_check
     input logic                       i_arm,
     input logic       [         31:0] i_arm_sym,
     input sync_stat_t                 i_stat,
+    input logic       [         15:0] i_w_hat,
+    input logic                       i_header_valid,
+    input logic       [         23:0] i_header_code,
     input sync_evt_t                  i_evt
 );
 
@@ -52,7 +55,7 @@ module rdm_tb_sync_check
     input longint step,
     output bit [511:0] out_pts,
     output bit [103:0] out_tags,
-    output longint vals[23]
+    output longint vals[26]
   );
   import "DPI-C" function longint rdm_dpi_sync_get(
     input int inst,
@@ -75,12 +78,16 @@ module rdm_tb_sync_check
   localparam int VAL_HEADER = 12;
   localparam int VAL_FRAME_ID = 13;
   localparam int VAL_EVT = 14;
+  localparam int VAL_W_HAT = 23;
+  localparam int VAL_HEADER_VALID = 24;
+  localparam int VAL_HEADER_CODE = 25;
 
   // items pair up in the same clock
   localparam longint SLACK_CLOCKS = 0;
 
-  // the outputs to the commit sequencer are compared and reported, but do not fail the run
-  localparam bit CHECK_ARM = 1'b0;
+  // the estimate, the code bits and the outputs to the commit sequencer are reported, and
+  // fail the run once they have passed every run of the present lists
+  localparam bit FAIL_EXTRA = 1'b0;
 
   // sequences compared in order, one per event and one per status field
   localparam int SEQS = EVENTS + 4;
@@ -117,7 +124,7 @@ module rdm_tb_sync_check
 
   bit [511:0] want_pts;
   bit [103:0] want_tags;
-  longint want[23];
+  longint want[26];
   bit started;
   bit trace;
 
@@ -128,14 +135,14 @@ module rdm_tb_sync_check
     if (mismatches <= 8) $display("%s model: mismatch %0d: %s", NAME, mismatches, detail);
   endfunction
 
-  longint arm_checked;
-  longint arm_mismatches;
+  longint extra_checked;
+  longint extra_mismatches;
 
-  function automatic void arm_mismatch(string detail);
-    arm_mismatches++;
-    if (CHECK_ARM) mismatches++;
-    if (arm_mismatches <= 8)
-      $display("%s model: flywheel port mismatch %0d: %s", NAME, arm_mismatches, detail);
+  function automatic void extra_mismatch(string detail);
+    extra_mismatches++;
+    if (FAIL_EXTRA) mismatches++;
+    if (extra_mismatches <= 8)
+      $display("%s model: estimate or flywheel mismatch %0d: %s", NAME, extra_mismatches, detail);
   endfunction
 
   function automatic bit near(item_t a, item_t b);
@@ -216,8 +223,8 @@ module rdm_tb_sync_check
   function automatic void report();
     for (int k = 0; k < SEQS; k++) match(k, 1'b1);
     $display("boundary %-8s %0d outputs checked, %0d mismatches", NAME, checked, mismatches);
-    $display("boundary %-8s %0d flywheel outputs checked, %0d mismatches%s", NAME, arm_checked,
-             arm_mismatches, CHECK_ARM ? "" : " (reported only)");
+    $display("boundary %-8s %0d estimate and flywheel outputs checked, %0d mismatches%s", NAME,
+             extra_checked, extra_mismatches, FAIL_EXTRA ? "" : " (reported only)");
   endfunction
 
   always @(posedge i_clk) begin
@@ -264,20 +271,48 @@ module rdm_tb_sync_check
         end
       end
 
+      // frequency estimate and the sliced header codeword inside the unit
+      extra_checked++;
+      if (i_w_hat != 16'(want[VAL_W_HAT]) || i_header_valid != (want[VAL_HEADER_VALID] != 0)
+          || (i_header_valid && i_header_code != 24'(want[VAL_HEADER_CODE])))
+        extra_mismatch($sformatf(
+                       "clock %0d w_hat %h header %0d %h, model w_hat %h header %0d %h",
+                       clock,
+                       i_w_hat,
+                       i_header_valid,
+                       i_header_code,
+                       want[VAL_W_HAT],
+                       want[VAL_HEADER_VALID],
+                       want[VAL_HEADER_CODE]
+                       ));
+
       // the next start and the frame length are registered
-      arm_checked++;
+      if (trace && (i_next_valid || want[VAL_NEXT_VALID] != 0 || i_arm))
+        $display(
+            "%s flywheel clock %0d next %0d %0d len %0d arm %0d, model next %0d %0d len %0d",
+            NAME,
+            clock,
+            i_next_valid,
+            i_next_sym,
+            i_frame_len,
+            i_arm,
+            want[VAL_NEXT_VALID],
+            want[VAL_NEXT_SYM],
+            want[VAL_FRAME_LEN]
+        );
+      extra_checked++;
       if (i_next_valid != (want[VAL_NEXT_VALID] != 0) || (i_next_valid
           && i_next_sym != want[VAL_NEXT_SYM]) || i_frame_len != want[VAL_FRAME_LEN])
-        arm_mismatch($sformatf(
-                     "clock %0d next %0d sym %0d frame_len %0d, model next %0d sym %0d frame_len %0d",
-                     clock,
-                     i_next_valid,
-                     i_next_sym,
-                     i_frame_len,
-                     want[VAL_NEXT_VALID],
-                     want[VAL_NEXT_SYM],
-                     want[VAL_FRAME_LEN]
-                     ));
+        extra_mismatch($sformatf(
+                       "clock %0d next %0d sym %0d frame_len %0d, model next %0d sym %0d frame_len %0d",
+                       clock,
+                       i_next_valid,
+                       i_next_sym,
+                       i_frame_len,
+                       want[VAL_NEXT_VALID],
+                       want[VAL_NEXT_SYM],
+                       want[VAL_FRAME_LEN]
+                       ));
 
       // events and status changes as ordered sequences
       dut_evt = '{
@@ -342,16 +377,16 @@ module rdm_tb_sync_check
     ));
     // the arm strobe and its start are combinational, so they belong to this clock's call
     if (i_rst_n && started) begin
-      arm_checked++;
+      extra_checked++;
       if (i_arm != (want[VAL_ARM] != 0) || (i_arm && i_arm_sym != want[VAL_ARM_SYM]))
-        arm_mismatch($sformatf(
-                     "clock %0d arm %0d sym %0d, model arm %0d sym %0d",
-                     clock,
-                     i_arm,
-                     i_arm_sym,
-                     want[VAL_ARM],
-                     want[VAL_ARM_SYM]
-                     ));
+        extra_mismatch($sformatf(
+                       "clock %0d arm %0d sym %0d, model arm %0d sym %0d",
+                       clock,
+                       i_arm,
+                       i_arm_sym,
+                       want[VAL_ARM],
+                       want[VAL_ARM_SYM]
+                       ));
     end
     if (!i_rst_n) begin
       started = 1'b1;

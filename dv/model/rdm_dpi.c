@@ -714,7 +714,8 @@ int rdm_dpi_eq_get(const char *key) {
 // frame synchronizer model over dpi; sync_cfg_t msb first: search_thresh 16, check_thresh 16,
 // miss_limit 4; banks hold uw_len, uw, data_len, pilot_en, pilot_code and modulation of bank 0
 // and then of bank 1; vals returns valid, freq, flush, beats, out_sym, next_valid, next_sym,
-// frame_len, arm, arm_sym, state, lock, last_header, frame_id and the 9 event pulses
+// frame_len, arm, arm_sym, state, lock, last_header, frame_id, the 9 event pulses, w_hat, and
+// the sliced header codeword with its valid
 int rdm_dpi_sync(int inst, int rst_n, const svBitVecVal *cfg, const long long *banks, int bank,
                  int dropout_start, int dropout_active, int cut, int arm_hold, int valid,
                  const svBitVecVal *pts, int word_pts, int flush, int freq, long long step,
@@ -755,6 +756,9 @@ int rdm_dpi_sync(int inst, int rst_n, const svBitVecVal *cfg, const long long *b
                      out.state,      out.lock,       out.last_header, out.frame_id};
   for (int i = 0; i < 14; i++) vals[i] = v[i];
   for (int e = 0; e < RDM_SYNC_EVENTS; e++) vals[14 + e] = out.evt[e];
+  vals[23] = out.w_hat;
+  vals[24] = out.hdr_valid;
+  vals[25] = out.hdr_code;
   return out.valid;
 }
 

@@ -312,6 +312,8 @@ typedef struct {
   uint32_t arm_sym;
   int state, lock, last_header, frame_id;
   int evt[RDM_SYNC_EVENTS];
+  int w_hat, hdr_valid;
+  uint32_t hdr_code;
 } rdm_sync_out_t;
 
 void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out);

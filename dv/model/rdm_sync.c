@@ -113,6 +113,7 @@ typedef struct {
 
   int fly_on;
   int64_t fly_next, arm_after, chain_at;
+  int frame_len;
   pick_t pick;
   action_t actions[MAX_ACTIONS];
   int nactions;
@@ -410,7 +411,7 @@ static void search_decide(sync_t *m, int state) {
   m->fly_on = 1;
   m->fly_next = f->start + f->len;
   m->arm_after = m->clock + 3;
-  m->chain_at = m->clock + 2;
+  m->chain_at = m->clock + 3;
 }
 
 // one word of a coherent engine, with the code-bit sums at the header tap
@@ -616,8 +617,7 @@ static void drop_after(sync_t *m, int64_t seq) {
 }
 
 // slice, decode and decide one header
-static void header_decide(sync_t *m, header_t *h) {
-  frame_t *f = frame_by_seq(m, h->seq);
+static uint32_t header_slice(const header_t *h) {
   uint32_t code = 0;
   int len = h->uw_len;
   for (int j = 0; j < 24; j++) {
@@ -627,6 +627,12 @@ static void header_decide(sync_t *m, header_t *h) {
     rotate(g, psi, gr);
     if ((int64_t)gr[0] * h->r[0] + (int64_t)gr[1] * h->r[1] < 0) code |= 1u << j;
   }
+  return code;
+}
+
+static void header_decide(sync_t *m, header_t *h) {
+  frame_t *f = frame_by_seq(m, h->seq);
+  uint32_t code = header_slice(h);
   int info = 0, ok = golay_decode(code, &info);
   note(m, "header of frame at %lld code %06x decoded %d info %03x\n", (long long)h->start, code, ok,
        info);
@@ -685,7 +691,7 @@ static void arm(sync_t *m, int state) {
   note(m, "arm start %lld w %d\n", (long long)c->start, c->w);
   m->regs.arm = 1;
   m->regs.arm_sym = (uint32_t)(m->sym + (c->start - 8 * m->words));
-  m->regs.frame_len = frame_length(&c->cfg);
+  m->frame_len = frame_length(&c->cfg);
   m->fly_next = c->target + frame_length(&c->cfg);
 }
 
@@ -868,10 +874,18 @@ void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out) {
     wd->cfg = in->bank_cfg[wd->bank];
     wd->search_thresh = in->search_thresh;
 
-    // decisions that wait for this word
-    for (int i = 0; i < m->nactions; i++)
-      if (m->actions[i].due_clock == -1 && m->actions[i].due_word <= wm)
-        m->actions[i].due_clock = m->clock + m->actions[i].extra;
+    // decisions that wait for this word; a header's codeword is registered in its clock
+    m->regs.hdr_valid = 0;
+    for (int i = 0; i < m->nactions; i++) {
+      action_t *a = &m->actions[i];
+      if (a->due_clock != -1 || a->due_word > wm) continue;
+      a->due_clock = m->clock + a->extra;
+      for (int k = 0; k < m->nheads && a->type == ACT_HEADER; k++)
+        if (m->heads[k].seq == a->r.seq) {
+          m->regs.hdr_valid = 1;
+          m->regs.hdr_code = header_slice(&m->heads[k]);
+        }
+    }
 
     // differential products and the search
     for (int s = 0; s < 8; s++) {
@@ -914,6 +928,7 @@ void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out) {
   } else {
     m->regs.valid = 0;
     m->regs.flush = 0;
+    m->regs.hdr_valid = 0;
   }
   run_actions(m, 1);
 
@@ -933,7 +948,10 @@ void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out) {
   m->regs.lock = m->state == ST_LOCK;
   m->regs.last_header = m->last_header;
   m->regs.frame_id = m->frame_id;
+  // the chain's next start and the frame length return 2 clocks after a decision or an arm
   m->regs.next_valid = m->fly_on && m->clock + 1 >= m->chain_at;
+  if (m->clock + 1 >= m->chain_at) m->regs.frame_len = m->frame_len;
+  m->regs.w_hat = m->w_hat;
   m->regs.next_sym = (uint32_t)(m->sym + (m->fly_next - 8 * m->words));
   *out = m->regs;
 }

@@ -146,6 +146,9 @@ module rdm_demap_sync_frame_check;
       .i_arm      (gw_arm),
       .i_arm_sym  (gw_arm_sym),
       .i_stat     (gw_stat),
+      .i_w_hat    (u_gateway.u_issue.o_omega),
+      .i_header_valid(u_gateway.header_valid),
+      .i_header_code(u_gateway.header_code),
       .i_evt      (gw_evt)
   );
 
@@ -180,6 +183,9 @@ module rdm_demap_sync_frame_check;
       .i_arm      (tm_arm),
       .i_arm_sym  (tm_arm_sym),
       .i_stat     (tm_stat),
+      .i_w_hat    (u_telemetry.u_issue.o_omega),
+      .i_header_valid(u_telemetry.header_valid),
+      .i_header_code(u_telemetry.header_code),
       .i_evt      (tm_evt)
   );
 

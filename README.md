@@ -329,12 +329,14 @@ Not built yet:
   changes are untimed, among them the stage-5 product of `rdm_ted` and the
   reference changes of `rdm_carrier_ff`. The telemetry build was not
   synthesized whole.
-- The synchronizer's frequency estimates and header combining are compared with
-  its model only through the decisions, tags and events they lead to. The
-  estimates themselves are not read from inside the unit. Its outputs to the
-  commit sequencer (next start, frame length, arm) are compared and reported
-  but do not fail a run, because the model places some of them one to two
-  clocks away from the RTL.
+- The synchronizer's frequency estimate, its sliced header code bits and its
+  outputs to the commit sequencer are compared with its model and reported, but a
+  mismatch there does not fail a run yet. They matched in every run of both
+  top-level lists before the last rebase. In `dv/unit/sync` `short` (and the
+  `reset_state_*` runs, which use it) the last two code bits of one header differ
+  from the model (RTL 0x28e004, model 0xe8e004 at clock 252), where the data field
+  is so short that the next frame becomes active in the header engine during that
+  header. The decoded header, the tags and the events still match.
 
 Failing runs and missed targets:
 - `make coverage` was measured on the unit benches only, the synchronizer
