@@ -436,6 +436,11 @@ Failing runs and missed targets:
   trees) are not made.
 
 Weaknesses found by tests or by reading:
+- The synchronizer's coherent unique-word check passes a silent window: with
+  G and E both zero, G[21:6] * 2^16 >= check_thresh * E[21:6] holds, so checks
+  during a fade with valid high count no miss. The search has a non-zero energy
+  condition, the check has none. Found by reading the specification while
+  writing its model; not tested.
 - After a stop of the synchronizer's flywheel the old chain's active check
   frame is skipped by count; a new frame that becomes active before its
   windows end (frames near the minimum length only) would take its place, and
