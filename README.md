@@ -239,6 +239,7 @@ are not in them.
 | `rdm_carrier_track_rot` | earlier | 111,423 | 12,153 | 0 | +999 | |
 | `rdm_demap` | earlier | 109,297 | 13,338 | 0 | +1,024 | |
 | `rdm_demap_sync`, all parts but the two above in place | 3de1df8 | 69,074 | 25,424 | 11 | +207 | port to port, frame configuration to `o_arm`; +343 inside, dropout to the tag unit's cut |
+| `rdm_eq_error` | 3de1df8 | 357,805 | 42,708 | 0 | +295 | phasor to the rotation stage (`rot_c_r`) |
 | `rdm_eq` own logic, with its control and phasor, four parts blackboxed | 3de1df8 | 8,342 | 1,482 | 0 | +1,262 | track phase to the phasor |
 | `rdm_eq_uw` | 3de1df8 | 36,998 | 4,515 | 0 | +1,373 | frame configuration to the unique-word selection |
 | `rdm_carrier_fll` | earlier | 53,246 | 6,119 | 0 | +1,364 | |
@@ -250,8 +251,8 @@ are not in them.
 | `rdm_dropout` | earlier | 252 | 33 | 0 | +1,625 | |
 
 With its two rotators at the earlier figure, `rdm_carrier_track` comes to about
-521,400 cells and 60,800 um2. `rdm_eq` has no total: its filter, update and
-error parts were not synthesized on this release. `rdm_carrier` own logic,
+521,400 cells and 60,800 um2. `rdm_eq` has no total: its filter and update parts
+were not synthesized on this release. `rdm_carrier` own logic,
 `rdm_mfilt` shared logic, `rdm_obuf_layout` and the telemetry build whole were
 not run either.
 Every unit run on this release meets timing at the slow corner.
