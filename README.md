@@ -421,17 +421,29 @@ Failing runs and missed targets:
   run without the all-pass passes at 43.6 dB (`impair_dc_iq`). The specification
   states no group-delay limit for this build.
 - Random seeds that fail: `gateway/ctrl_random_1`, `_2`, `_4` and
-  `telemetry/ctrl_random_1`, `_2`, `_4` (CI), `gateway/ctrl_random_6`, `_8`, `_9`,
-  `_12` (long lists). The causes seen are the issues above: APSK and 8PSK frames
-  with bit errors after a dropout or a step commit in lock (as
-  `ctrl_dropout_16apsk_errors`; in `gateway/ctrl_random_6` one 8PSK bit at 20 dB,
-  cause not found), pilot spacing 64 (`_1` of both builds), no frame lock with a
-  16-symbol unique word (`gateway/ctrl_random_9`), `a_check_loaded_in_time`
-  (`gateway/ctrl_random_8`), and 2-symbol data fields after a dropout delivering
-  unmatched frames (`_4` of both builds). `ctrl_random_3` passes in both builds
-  and `gateway/ctrl_random_5` and `_10` pass. The other long seeds
-  (`gateway/ctrl_random_7`, `_11`, `_13` to `_24` and every telemetry seed from
-  `_5`) were not run on this release.
+  `telemetry/ctrl_random_1`, `_2`, `_4` (CI), and `gateway/ctrl_random_6` to
+  `_9`, `_11` to `_13`, `_15`, `_16` and `_18` to `_20` (long lists). The causes
+  seen are the issues above: APSK and 8PSK frames with bit errors or matching no
+  transmitted frame after a dropout or a step commit in lock (as
+  `ctrl_dropout_16apsk_errors`, not analysed seed by seed), pilot spacing 64
+  (`_1` of both builds), no frame lock with a 16-symbol unique word
+  (`gateway/ctrl_random_9`, `_19`), `a_check_loaded_in_time`
+  (`gateway/ctrl_random_8`), 2-symbol data fields after a dropout delivering
+  unmatched frames (`_4` of both builds), fewer frames than the bench allows
+  for at 37.5 and 47.4 Mbaud with decimation 32 (`gateway/ctrl_random_7`, `_11`,
+  not analysed), and a
+  port check failure after a long stall in `gateway/ctrl_random_15` (not
+  analysed). `ctrl_random_3` passes in both builds and `gateway/ctrl_random_5`,
+  `_10` and `_17` pass. The long seeds were measured on the tree before the last
+  synchronizer and carrier changes of this release. `gateway/ctrl_random_14` and
+  `_21` to `_24` and every telemetry long seed (`_5` to `_24`) were not run to
+  the end.
+- Synthesis: `rdm_demap_sync` has three failing paths on the measured RTL:
+  -572 ps port to port in `rdm_demap_sync_tag`, -414 ps in
+  `rdm_demap_sync_fly` (both measured with 833 ps taken at each unit port, not
+  yet timed in place), and -65 ps through the frame-length divider of its own
+  logic, which takes quasi-static configuration and has no timing exception.
+  The search pick (-1,907 ps) is now registered but not re-synthesized.
 - The area savings of the area table (narrower matched-filter coefficients,
   CORDIC iterations paired per register stage, and narrower, shared correlator
   trees) are not made.
