@@ -184,8 +184,8 @@ final tree of this release; the others say when they were measured.
 | same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.109 dB (telemetry), 0.115 dB (gateway), 489 frames each | `make test-long` (`dr9_uw64_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 19,790 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
-| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.41 dB (gateway), 43.70 dB (telemetry); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`) |
-| same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | 40.48, 40.48, 40.20 dB (gateway); 43.58, 43.62, 44.09 dB (telemetry) | `make test` (`impair_ramp_reg`, `impair_ramp_fll`, `impair_ramp_stress`) |
+| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.35 dB (gateway), 43.70 dB (telemetry); with the ramp and an all-pass channel of 0.3 as well 39.93 dB (gateway, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`) |
+| same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | 40.43, 40.43, 40.15 dB (gateway); 43.58, 43.62, 44.09 dB (telemetry, measured on the tree before the last synchronizer and carrier changes) | `make test` (`impair_ramp_reg`, `impair_ramp_fll`, `impair_ramp_stress`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 42.07 dB | `make test` (`gateway/dr12`) |
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 43.54 dB and 33.91 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
 | noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.05, 45.98, 48.71 dB (telemetry); 40.40, 44.51, 46.97 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
@@ -400,11 +400,12 @@ Failing runs and missed targets:
   16-symbol unique word the per-frame frequency measurement at 1 dB is too
   noisy for the lock gain of 1/32, and an estimate over the decoded header,
   which would be about ten times more accurate, is not built.
-- `gateway/qpsk_pilots_p32`, `gateway/qpsk_pilots_p64`, `telemetry/qpsk_pilots_p32`,
-  `telemetry/qpsk_pilots_p64`: with 32 or 64 data symbols between pilot blocks
-  the feedforward section's assertion `a_entry_live` fails during acquisition.
-  The pilot references of a frame that is still in pull-in take entries of the
-  32-entry reference table and overwrite the frame's unique-word entry.
+- `gateway/qpsk_pilots_p32`, `telemetry/qpsk_pilots_p32`: with 32 data symbols
+  between pilot blocks, QPSK at 20 dB, the gateway delivers a frame that matches
+  no transmitted frame and 768 bit errors in 3 frames. With 64 symbols
+  (`qpsk_pilots_p64`) the gateway passes since the reference table stopped
+  numbering the pilots of frames in pull-in. Cause not found; the telemetry runs
+  were not rerun on this tree.
 - `gateway/ctrl_dropout_16apsk_errors`: noiseless 16APSK at 2.4 Gbaud with one
   dropout. The second frame accepted after re-acquisition carries 47 bit errors,
   and later frames are clean. Every unit boundary agrees with its bit-exact
