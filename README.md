@@ -200,7 +200,7 @@ final tree of this release; the others say when they were measured.
 | line, branch and bin coverage, unit CI runs, with the cover points | 90% each, every bin hit or listed | 99.1% lines (5,374 of 5,422), 96.2% branches (1,588 of 1,650), 195 of 234 bins hit, 7 excluded and 39 listed as missed; the top-level runs are not in it, so the target is not met | `make coverage` (`coverage.sh` on the unit benches) |
 | formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records; commit progress bounded to 30 clocks | `make formal` |
 | formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; commit in lock bounded to 14 clocks (a run to 20 clocks stopped after 25 minutes), which reaches the target search, the bank flip and the arming of the target but not the switch; `rdm_ictl` placement at 16 lanes stopped undecided after 16 minutes | `make formal-long` |
-| mutants | every one killed, at most two waived | 45 of 48 killed, M03 and M18 waived, M51 proved equivalent by eqy | `make mutants` |
+| mutants | every one killed, at most two waived | 107 of 124 killed, M03 and M18 waived, M51 proved equivalent by eqy, 14 survivors listed in the known issues | `make mutants` |
 
 ### Synthesis
 
@@ -339,6 +339,12 @@ Not built yet:
   is so short that the next frame becomes active in the header engine during that
   header. The decoded header, the tags and the events still match.
 
+- The long runs were not repeated on the final tree of this release: the BER
+  sweep at 1 to 8 dB with 10^6 symbols per point, the 10^9-sample strobe count,
+  the 1e-4 loop bandwidths, DR10 at 37.5 Mbaud, the ring-ratio ends and the
+  long acquisition run (`make test-long`). Their rows in the measured table say
+  which tree they come from. The DR9 long runs were rerun during this release.
+
 Failing runs and missed targets:
 - `make coverage` was measured on the unit benches only, the synchronizer
   bench with the `cfg_reset` argument that its tree lacked added by hand. The
@@ -410,7 +416,14 @@ Failing runs and missed targets:
   dropout. The second frame accepted after re-acquisition carries 47 bit errors,
   and later frames are clean. Every unit boundary agrees with its bit-exact
   model and the equalizer in DD mode gives the same errors, so the specified
-  behaviour after a dropout allows them. Cause not found.
+  behaviour after a dropout allows them. The errors follow the carrier phase
+  jump over the gap (on an earlier tree of this release a dropout of 1,061 or
+  1,062 clocks gave them, one of 900, 1,063 or 1,200 clocks none), but not the
+  carrier loop gains, the slip
+  limit or the FLL shifts, and breaking the feedforward reference chain on the
+  dropout, tried outside this tree, leaves them unchanged. With the unit models
+  on, the compactor boundary differs from its model at the dropout cycles.
+  Cause not found.
 - `telemetry/ctrl_dropout_short_frame`: with a data field of 2 symbols, a
   dropout is followed by 14 frames that match no transmitted frame and 2 with a
   wrong structure (an earlier draw of the same case stopped on
@@ -462,14 +475,10 @@ Weaknesses found by tests or by reading:
 - The first prediction armed after a search decision is checked with the
   frequency estimate from before that search (the CORDIC has not finished),
   so with a large carrier offset it counts a unique-word miss.
-- After a dropout in lock, the first frame delivered can carry bit errors in
-  its first few hundred symbols (a noiseless 16APSK random run without pilots,
-  not yet in this tree's run lists and not rerun on it). The feedforward
-  reference chain still links the first reference after the gap to the last
-  one before it, and the tracking loop keeps its frequency state across the
-  gap. The FLL no longer takes the tracking estimate that spans the gap, because
-  the cut of a dropout ends frame lock and sends it to pull-in, but breaking the
-  reference chain on loss of frame lock is not built.
+- The feedforward reference chain links the first reference after a dropout to
+  the last one before it, and the tracking loop keeps its frequency state across
+  the gap. The FLL no longer takes the tracking estimate that spans the gap,
+  because the cut of a dropout ends frame lock and sends it to pull-in.
 - The DC loop at its reset shift (8) is a notch about 14 kHz wide at
   5.76 GS/s. By arithmetic, not by a run, it takes about 1e-3 of the energy of
   a 37.5 Mbaud signal, which would hold the noiseless MER there near 29 dB,
@@ -522,9 +531,30 @@ Weaknesses found by tests or by reading:
 - The mutant draw classifies lines by pattern, so control and data shares are not
   exactly half each. Rows whose lines were reformatted or moved to a split file
   follow them; M04, M13, M22, M26 and M44 left the table because their lines are
-  gone, and M51 to M54 were drawn in their place.
+  gone, and M51 to M54 were drawn in their place. M111 and M112 left it because
+  they do not build.
+- Mutants M55 to M132 were drawn over the units whose RTL did not change in this
+  release: the demapper, decimator, interpolator, compactor, commit sequencer,
+  dropout watchdog, equalizer, RAM wrapper, capture, and the synchronizer and
+  carrier parts (correlator, controller, output, search, arctangent, delay,
+  frequency, Golay decoder, CORDIC, reciprocal, slope, tag start, tag sum, FLL
+  estimator, tracking parts). Fourteen survive their benches and are listed in
+  `dv/known_failures.txt`: M59 (demapper metric), M63 and M64 (commit
+  sequencer), M74 and M75 (RAM wrapper width padding and simulation-model
+  scramble constant), M87, M90, M92 and M99 (synchronizer output count, search
+  cut block, search pick and frequency part), M103, M115, M121, M122 and M131
+  (carrier CORDIC quadrant at zero, tag start age, FLL estimator accumulator
+  width and block flag, tracking unique-word valid in reset). None has a new
+  test or an eqy proof yet. The units changed in this release (front end,
+  matched filter, derotator, `rdm_ictl`, `rdm_ted`, output buffer, registers,
+  `rdm_top`, and the synchronizer and carrier parts that changed) have no new
+  rows, and several small parts gave fewer than four candidate lines, so the
+  rule of one row per 200 lines and at least four per unit is not met.
 - slang 11.0 on this machine has no `--strict-driver-checking`, so slang lint runs
   without it.
 - CI: a dry run of `.ci/run` on a clean clone of this release, with an empty
-  compiler cache and `make coverage` running beside it, took 634 s, above the
-  600 s aim; with a warm cache its make targets took 375 s.
+  HOME and compiler cache, passed in 1,781 s, above the 600 s aim and the
+  15-minute limit set for it. The unit and top-level runs and the mutants were
+  done after about 22 minutes. `make formal` runs its proofs one after another,
+  and the output buffer's pad proof and the `rdm_ictl` proofs at 4 lanes take
+  most of the rest.
