@@ -107,6 +107,33 @@ because a pilot block is 32 symbols long. A segment of n symbols fills
 inner ones 8 and the last ``(a + n - 1) mod 8 + 1``. A frame cut at a word
 boundary in its data therefore still carries exactly N symbols.
 
+Each stream has its own output buffer of two-beat rows, 384 rows (768 beats) in
+``rdm_gateway`` and 256 rows (512 beats) in each stream of ``rdm_telemetry``. A
+frame of B beats, by the rule above, is admitted at its first data beat when the
+rows reserved by earlier frames that have not yet left, plus ``ceil(B / 2)``, do
+not exceed the buffer's rows. Otherwise the whole frame is dropped, none of its
+beats leaves, and the drop is counted in ``CNT_OBUF_FRAME_DROP``
+(``CNT_SOFT_FRAME_DROP`` for the soft stream). A reserved row is released
+when the last beat it holds has been taken, and the unused rows of a frame that
+ends early are released when it ends.
+
+The largest frame has 320 beats: 2,048 data symbols, pilot spacing 32 and the
+first data symbol off lane 0, so that each of the 64 segments fills 5 beats.
+Without pilots the largest frame has 257 beats. The highest beat rate is one
+beat per clock in ``rdm_gateway`` (0.834 at 2.4 Gbaud) and 0.25 in
+``rdm_telemetry`` (0.209 at 600 Mbaud), reached in frames without pilots. The
+worst case for a stall is a run of frames without pilots at the highest beat
+rate, followed after a commit by a 320-beat frame whose first data beat arrives
+in the last clock of the stall. With a stall of 256 clocks that starts with the
+buffer drained to its own pipeline, the frame is admitted in both builds and both
+streams, with at most 289 of 384 rows reserved in the gateway and 193 of 256 in
+the telemetry build. The output buffer chapter gives the arithmetic. With a single
+format the worst case is pilot spacing 32 and 2,048 data symbols, where every
+frame whose first data symbol is off lane 0 has 320 beats (every other frame with
+a unique word of 36 symbols). A longer stall, or stalls closer together than the
+buffer drains (one beat per clock less the input beat rate), can drop frames,
+each one whole and counted.
+
 Interrupt
 ---------
 

@@ -3,7 +3,7 @@ module rdm_obuf
 #(
     parameter int DATA_W = TDATA_W,
     parameter int DROPOUT_WAIT = 1024,
-    parameter int ROWS = 256
+    parameter int ROWS = GW_OBUF_ROWS
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -22,7 +22,7 @@ module rdm_obuf
 );
 
   localparam int ROW_AW = $clog2(ROWS);
-  localparam int USED_W = ROW_AW + 1;
+  localparam int USED_W = $clog2(ROWS + 1);
   localparam int NEED_W = BEATS_W + 1;
   localparam int SUM_W = (NEED_W > USED_W ? NEED_W : USED_W) + 1;
   localparam int LEFT_W = BEATS_W + 1;
@@ -30,6 +30,7 @@ module rdm_obuf
   localparam int QPTR_W = 2;
   localparam int WAIT_W = $clog2(DROPOUT_WAIT + 1);
   localparam logic [SUM_W-1:0] ROWS_LIMIT = SUM_W'(ROWS);
+  localparam logic [ROW_AW:0] ROWS_WRAP = (ROW_AW + 1)'(ROWS);
   localparam logic [QPTR_W-1:0] QROWS_LIMIT = QPTR_W'(QROWS);
   localparam logic [QPTR_W-1:0] QPTR_LAST = QPTR_W'(QROWS - 1);
   localparam logic [WAIT_W-1:0] WAIT_DONE = WAIT_W'(DROPOUT_WAIT);
@@ -112,6 +113,15 @@ module rdm_obuf
     beat_t odd;
     beat_t even;
   } row_t;
+
+  // row pointers wrap at ROWS, which need not be a power of two
+  function automatic logic [ROW_AW-1:0] row_add(input logic [ROW_AW-1:0] ptr,
+                                                input logic [1:0] step);
+    logic [ROW_AW:0] sum;
+    sum = (ROW_AW + 1)'(ptr) + (ROW_AW + 1)'(step);
+    if (sum >= ROWS_WRAP) sum = sum - ROWS_WRAP;
+    return sum[ROW_AW-1:0];
+  endfunction
 
   function automatic beat_t pad_beat(input logic [LEFT_W-1:0] beats, input walk_t walk);
     beat_t b;
@@ -274,7 +284,7 @@ module rdm_obuf
     end
     if (in_row) begin
       wq_row_r[base|close_row]  <= in_row_data;
-      wq_addr_r[base|close_row] <= wr_ptr_r + ROW_AW'(close_row);
+      wq_addr_r[base|close_row] <= row_add(wr_ptr_r, 2'(close_row));
     end
   end
 
@@ -409,7 +419,7 @@ module rdm_obuf
           - release_in - USED_W'(row_pop);
       half_r <= half_nxt;
       wq_count_r <= wq_count_nxt;
-      wr_ptr_r <= wr_ptr_r + ROW_AW'(wq_push);
+      wr_ptr_r <= row_add(wr_ptr_r, wq_push);
       rows_avail_r <= rows_avail_r + USED_W'(wq_pop) - USED_W'(rd_issue);
       rd_inflight_r <= rd_issue;
       q_count_r <= q_count_nxt;
@@ -417,7 +427,7 @@ module rdm_obuf
       out_r <= handshake & o_tlast;
       abort_r <= handshake & o_tlast & o_tuser[TUSER_W-1];
       if (rd_issue) begin
-        rd_ptr_r <= rd_ptr_r + 1'b1;
+        rd_ptr_r <= row_add(rd_ptr_r, 2'd1);
       end
       if (rd_inflight_r) begin
         q_tail_r <= next_qptr(q_tail_r);
@@ -436,6 +446,10 @@ module rdm_obuf
 
   // level in beats, two per row
   logic [BEATS_W-1:0] level;
+
+  if (2 * ROWS >= 2 ** BEATS_W) begin : g_level_check
+    $error("rdm_obuf: 2 * ROWS does not fit the level field");
+  end
 
   always_comb begin
     level = '0;

@@ -600,8 +600,12 @@ module rdm_top
       .o_layout   (llr_layout)
   );
 
+  // the gateway beat rate needs more rows
+  localparam int OBUF_ROWS = LANES == GW_LANES ? GW_OBUF_ROWS : TM_OBUF_ROWS;
+
   rdm_obuf #(
-      .DATA_W(BEAT_LLRS * LLR_W)
+      .DATA_W(BEAT_LLRS * LLR_W),
+      .ROWS  (OBUF_ROWS)
   ) u_obuf (
       .i_clk   (i_clk),
       .i_rst_n  (i_rst_n),
@@ -621,7 +625,8 @@ module rdm_top
 
   if (HAS_SOFT) begin : g_soft
     rdm_obuf #(
-        .DATA_W(WORD_SYMS * 2 * SOFT_W)
+        .DATA_W(WORD_SYMS * 2 * SOFT_W),
+        .ROWS  (OBUF_ROWS)
     ) u_soft_buf (
         .i_clk   (i_clk),
         .i_rst_n  (i_rst_n),

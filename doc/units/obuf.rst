@@ -3,11 +3,12 @@ Output buffer
 
 The output buffer (``rdm_obuf``) sits between the demapper, which cannot be
 stalled, and an AXI4-Stream master port whose ``tready`` may stay low for
-hundreds of beats. It stores 512 beats in a one-port RAM and admits or drops
-whole frames, so a frame leaves either complete or not at all. The gateway
-build has one instance for the LLR stream (``DATA_W`` 240). The telemetry
-build adds a second instance for the soft-symbol stream (``DATA_W`` 256),
-which sees the same beats and applies the same rules on its own.
+hundreds of beats. It stores beats in a one-port RAM (768 in the gateway build,
+512 in the telemetry build) and admits or drops whole frames, so a frame leaves
+either complete or not at all. The gateway build has one instance for the LLR
+stream (``DATA_W`` 240). The telemetry build adds a second instance for the
+soft-symbol stream (``DATA_W`` 256), which sees the same beats and applies the
+same rules on its own.
 
 Ports
 -----
@@ -17,8 +18,9 @@ Port              Direction  Use
 ================  =========  ======================================================
 ``DATA_W``        parameter  payload width, at most 256
 ``DROPOUT_WAIT``  parameter  clocks of dropout before an open frame is closed, 1024
-``ROWS``          parameter  RAM rows of two beat slots, 256 (smaller only for
-                             formal proofs)
+``ROWS``          parameter  RAM rows of two beat slots, ``GW_OBUF_ROWS`` (384)
+                             in the gateway, ``TM_OBUF_ROWS`` (256) in the
+                             telemetry build, smaller only for formal proofs
 ``i_dropout``     in         ``dropout_t`` from the dropout watchdog
 ``i_valid``       in         beat valid, at most one beat per clock, no backpressure
 ``i_data``        in         beat payload
@@ -38,7 +40,7 @@ Port              Direction  Use
 Storage
 -------
 
-The RAM (``rdm_ram_1p``) has ``ROWS`` rows of two slots (256 in both builds). A slot holds either a beat,
+The RAM (``rdm_ram_1p``) has ``ROWS`` rows of two slots. A slot holds either a beat,
 with its payload, ``count``, ``last`` and ``aborted``, or a pad record, which
 stands for a run of zero beats that completes a frame cut short (see below).
 Rows are written whole, because the RAM has no write mask, so the unit gathers
@@ -57,12 +59,96 @@ queue absorbs them. Two rows complete in one clock only when a frame is closed
 by a first beat that is itself a one-beat frame, and the write queue holds the
 second row for a clock.
 
-A frame of the largest size (2,048 data symbols, at most 257 beats) reserves
-129 rows. At 2.4 Gbaud the input carries at most 0.83 words per clock, so a
-stall of 256 clocks stores at most 213 beats, and the frame that is being
-received and the next one still fit. The unit testbench checks this with
-stalls of 256 clocks at least 1,500 clocks apart and finds no drop (runs
-``stall256`` and ``stall256_mixed`` of ``make test-obuf``).
+Sizing
+------
+
+The buffer must ride out a stall of 256 clocks without a drop for every legal
+frame format, in both builds and in both streams of the telemetry build. Two
+figures set its size: the largest beat count of a frame, which is reserved whole
+at its first beat, and the highest beat rate, which fills the buffer during the
+stall.
+
+A frame with its first data symbol in lane ``a``, ``N`` data symbols and pilot
+spacing ``P`` has one beat for every word that holds a data symbol. Its data
+forms segments of ``P`` symbols (the last one shorter, and one segment without
+pilots), each starting in lane ``a``, and a segment of ``n`` symbols fills
+``ceil((a + n) / 8)`` beats. The count is largest for ``N`` = 2,048 with ``a``
+not 0, because then every segment has one partial beat at each end. The
+modulation does not change it, because every symbol has five LLR positions, and
+words are 8 symbols in both builds.
+
+==============  ========================================  ============  ==========
+pilot spacing   largest frame (``N`` 2,048, ``a`` not 0)  beats         rows
+==============  ========================================  ============  ==========
+off             1 segment of 2,048 symbols                257           129
+32              64 segments of 32 symbols, 5 beats each   320           160
+64              32 segments of 64 symbols, 9 beats each   288           144
+96              21 segments of 96 and one of 32           278           139
+1,024           2 segments of 1,024 symbols               258           129
+==============  ========================================  ============  ==========
+
+The largest frame of any legal format therefore has 320 beats and reserves 160
+rows. The other spacings lie between the rows shown.
+
+Every word that holds a data symbol is one beat, and the compactor passes at most
+one word per clock. The step check admits 2.0 samples per symbol, so the gateway
+can reach 8 symbols per clock, one beat per clock, in the data of a frame
+without pilots (0.834 beats per clock at 2.4 Gbaud with a 200 ppm offset). The
+telemetry build reaches 2 symbols per clock, 0.25 beats per clock (0.209 at 600
+Mbaud). Pilot blocks only lower the rate.
+
+The worst case is a stall whose last clock takes the first beat of a 320-beat
+frame, while the frames before it have no pilots and arrive at the highest beat
+rate (a commit at a frame boundary can change the spacing). At that first beat
+the buffer holds the beats received during the stall and those of the write and
+output queues at its start. The 256 clocks of the stall carry at most 256 words,
+and 13 of them are the unique word (16 symbols) and header of the new frame,
+which hold no data symbol. Because ``a`` is not 0, the frame shares its first
+and last words with its neighbours, so there are 13 such words and not 14. The
+table gives the rows at that first beat.
+
+=====================================  ===============  ================
+rows                                   gateway          telemetry
+=====================================  ===============  ================
+beats of the stall                     243, 122 rows    51, 26 rows
+row shared with a beat before it       1                1
+write queue, read and output queue     6                6
+largest frame                          160              160
+total                                  289              193
+=====================================  ===============  ================
+
+The gateway needs 289 rows and has 384, and the telemetry build needs 193 and
+keeps 256. The earlier size of 256 rows in the gateway was based on 257 beats for
+the largest frame and drops the 320-beat frame in this case (run
+``worst_gateway`` of ``make test-obuf`` drops 29 of 60 frames at 256 rows). In
+the unit testbench the level at that first beat reaches 248 beats at one beat per
+clock, 204 beats at 0.834 and 52 beats at 0.25, and with the new frame reserved
+the level reaches 568, 524 and 372 beats.
+
+The gateway's 384 rows are four ``fakeram7_256x256`` macros, two stacked for
+depth and two side by side for the 494-bit row, so the upper pair is half used.
+A depth of 512 would use the same macros but gives a level of 1,024 beats,
+which does not fit the 10-bit level field of ``OBUF_LEVEL``. The telemetry
+buffers keep two macros each. Packing the data symbols of a frame into full
+words would hold the 320-beat frame in 256 slots and keep 256 rows, but it
+needs a symbol funnel shifter at each side of the RAM to pack and to restore the
+word-aligned beats of the interface, and the pad records would have to follow
+the layout in symbols. The larger RAM keeps the beat format and the logic as
+they are.
+
+A stall drains at one beat per clock less the input beat rate, so the budget
+holds when the stall starts with no more than the queues above in the buffer.
+Stalls that follow each other more closely, or last longer, fill the buffer, and
+first beats that do not fit are dropped whole and counted.
+
+The unit testbench places every stall so that it ends at the first beat of a
+320-beat frame and checks that no frame is dropped (runs ``worst_gateway`` at
+one beat per clock, ``worst_gateway_2g4`` at 0.834, ``worst_pilot32_gateway``
+with pilot spacing 32 only, and ``worst_telemetry`` at 0.25 beats per clock with
+both sizes). Run ``worst_long_stall`` stalls for 700 clocks and checks that
+frames are dropped whole and that each drop pulses ``frame_drop``. The
+testbench sends the pilot words of each layout as words without a beat, so the
+beat timing follows the layout.
 
 Admission
 ---------
@@ -74,7 +160,7 @@ a pad record the last of its beats).
 
 A beat with ``i_info.first`` set starts a frame of ``B`` beats, where ``B`` is
 ``i_info.beats`` (a value of zero is taken as one). The frame needs
-``ceil(B / 2)`` rows and is admitted when ``used + ceil(B / 2) <= 256``, with
+``ceil(B / 2)`` rows and is admitted when ``used + ceil(B / 2) <= ROWS``, with
 ``used`` taken at the start of that clock, so a row that leaves in the same
 clock, or a frame closed in the same clock, is not counted as free. An admitted
 frame reserves its rows at once, becomes the open frame with ``B`` beats left,
@@ -170,7 +256,7 @@ Output             Meaning
 ``frame_drop``     a first beat was refused
 ``frame_out``      a beat with ``tlast`` completed its handshake
 ``frame_abort``    a beat with ``tlast`` and the abort bit completed its handshake
-``o_stat.level``   ``2 * used`` as a registered value, 0 to 512
+``o_stat.level``   ``2 * used`` as a registered value, 0 to ``2 * ROWS``
 =================  =============================================================
 
 Latency

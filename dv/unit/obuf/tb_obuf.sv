@@ -2,7 +2,10 @@ module tb_obuf;
   import rdm_pkg::*;
   import tb_obuf_model_pkg::*;
 
+  // words of a 16-symbol unique word and the header with no data symbol, 13 when the first
+  // data lane is not 0 because the frame's first and last words are shared with its neighbours
   localparam int HEADER_WORDS = 14;
+  localparam int HEADER_WORDS_SHARED = 13;
   localparam int DROPOUT_WAIT = 64;
 
   logic clk = 1'b0;
@@ -29,7 +32,11 @@ module tb_obuf;
   int                       max_cycles = 2000000;
   int                       seed = 1;
   bit                       expect_no_drop = 0;
+  bit                       no_drop_gateway = 0;
   bit                       expect_drop = 0;
+  bit                       steady = 0;
+  int                       format = 0;
+  int                       stall_lead = -1;
 
   // input beat
   logic                     in_valid;
@@ -39,9 +46,10 @@ module tb_obuf;
   int                       frame_counts[$];
   dropout_t                 dropout;
 
-  // two instances, one per payload width
+  // the gateway LLR buffer and the telemetry soft-symbol buffer
   localparam int NDUT = 2;
   localparam int WIDTHS[NDUT] = '{BEAT_LLRS * LLR_W, WORD_SYMS * 2 * SOFT_W};
+  localparam int ROWS_OF[NDUT] = '{GW_OBUF_ROWS, TM_OBUF_ROWS};
 
   logic       [NDUT-1:0]              tvalid;
   logic       [NDUT-1:0]              tready;
@@ -54,7 +62,8 @@ module tb_obuf;
   for (genvar d = 0; d < NDUT; d++) begin : g_dut
     rdm_obuf #(
         .DATA_W      (WIDTHS[d]),
-        .DROPOUT_WAIT(DROPOUT_WAIT)
+        .DROPOUT_WAIT(DROPOUT_WAIT),
+        .ROWS        (ROWS_OF[d])
     ) u_dut (
         .i_clk    (clk),
         .i_rst_n  (rst_n),
@@ -93,6 +102,7 @@ module tb_obuf;
   int cycle = 0;
   int frames_sent = 0;
   int frame_id = 0;
+  int header_words = HEADER_WORDS;
   int header_left = HEADER_WORDS;
   int beat_k = 0;
   int beat_n = 0;
@@ -105,6 +115,20 @@ module tb_obuf;
   int resets = 0;
   int dropouts = 0;
   int markers = 0;
+
+  // pilot words after each beat, and words of the frame not yet sent
+  int frame_gaps[$];
+  int pilot_left = 0;
+  int frame_words_left = 0;
+  int rate_acc = 0;
+
+  // stalls placed before the first beat of a target frame
+  bit target_cur = 0;
+  bit stall_now = 0;
+  int stall_age = 0;
+  int stalls_placed = 0;
+  int stalls_hit = 0;
+  int hit_level_max = 0;
 
   // dropout in progress: clocks left with no input, and the clock at which the end marker of
   // the cut frame arrives (-1 for none)
@@ -127,6 +151,39 @@ module tb_obuf;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
+  // words of a frame with first data lane a and spacing P: the last beat of every segment but
+  // the last is followed by the pilot words, four when a is 0 and three otherwise
+  function automatic int layout_words(frame_layout_t layout, int n);
+    int blocks;
+    blocks = layout.segment == 0 ? 0 : (n - 1) / int'(layout.segment);
+    return (int'(layout.lane) + n + 32 * blocks - 1) / 8 + 1;
+  endfunction
+
+  function automatic int layout_beats(frame_layout_t layout, int n);
+    int blocks;
+    blocks = layout.segment == 0 ? 0 : (n - 1) / int'(layout.segment);
+    return layout_words(layout, n) - (layout.lane == 0 ? 4 : 3) * blocks;
+  endfunction
+
+  task automatic set_layout(frame_layout_t layout);
+    int k;
+    int data_left;
+    in_layout = layout;
+    layout_counts(layout, frame_counts);
+    frame_gaps.delete();
+    data_left = int'(layout.data_len);
+    while (data_left > 0) begin
+      int left;
+      left = (layout.segment == 0 || int'(layout.segment) > data_left) ? data_left
+          : int'(layout.segment);
+      data_left -= left;
+      k = (int'(layout.lane) + left + 7) / 8;
+      repeat (k - 1) frame_gaps.push_back(0);
+      frame_gaps.push_back(data_left > 0 ? (layout.lane == 0 ? 4 : 3) : 0);
+    end
+    if (frame_gaps.size() != frame_counts.size()) $fatal(1, "pilot words do not match the beats");
+  endtask
+
   // a layout of exactly the given number of beats, with pilots where one fits
   task automatic pick_layout(int beats);
     int fits[$];
@@ -134,13 +191,18 @@ module tb_obuf;
     layout.lane = 3'(pick(0, 7));
     layout.segment = ($urandom % 2) ? SEGMENT_W'(32 * pick(1, 32)) : '0;
     for (int n = 1; n <= 2048; n++) begin
-      int blocks;
       int words;
-      blocks = layout.segment == 0 ? 0 : (n - 1) / int'(layout.segment);
-      words = (int'(layout.lane) + n + 32 * blocks - 1) / 8 + 1;
-      words -= (layout.lane == 0 ? 4 : 3) * blocks;
+      words = layout_beats(layout, n);
       if (words == beats) fits.push_back(n);
       if (words > beats) break;
+    end
+    // beyond 257 beats only short pilot spacings fit
+    for (int p = 1; p <= 32 && fits.size() == 0 && beats > 257; p++) begin
+      layout.segment = SEGMENT_W'(32 * p);
+      layout.lane = 3'(pick(1, 7));
+      for (int n = 1; n <= 2048; n++) begin
+        if (layout_beats(layout, n) == beats) fits.push_back(n);
+      end
     end
     if (fits.size() == 0) begin
       int lo;
@@ -154,15 +216,34 @@ module tb_obuf;
       fits.push_back(pick(lo, hi));
     end
     layout.data_len = DATA_LEN_W'(fits[pick(0, fits.size() - 1)]);
-    layout_counts(layout, frame_counts);
+    set_layout(layout);
     if (frame_counts.size() != beats) $fatal(1, "no layout of %0d beats", beats);
-    in_layout = layout;
+  endtask
+
+  // the largest frames: 2,048 data symbols off lane 0, without pilots (257 beats) or with
+  // pilot spacing 32 (320 beats)
+  task automatic largest_layout(bit pilots);
+    frame_layout_t layout;
+    layout.lane = 3'(pick(1, 7));
+    layout.segment = pilots ? SEGMENT_W'(32) : '0;
+    layout.data_len = DATA_LEN_W'(2048);
+    set_layout(layout);
   endtask
 
   task automatic next_frame();
     frame_id = (frame_id + 1) % (1 << FRAME_ID_W);
-    beat_n   = pick(beats_min, beats_max);
-    pick_layout(beat_n);
+    // format 1 alternates the two largest frames, format 2 sends pilot spacing 32 only
+    if (format == 0) begin
+      beat_n = pick(beats_min, beats_max);
+      pick_layout(beat_n);
+    end else begin
+      target_cur = is_target(frames_sent);
+      largest_layout(target_cur);
+      beat_n = frame_counts.size();
+    end
+    pilot_left = 0;
+    frame_words_left = beat_n;
+    foreach (frame_gaps[k]) frame_words_left += frame_gaps[k];
     beat_k   = 0;
     cut_at   = -1;
     declared = beat_n;
@@ -206,6 +287,25 @@ module tb_obuf;
     if (dropout_left > 0) dropout_left--;
   endtask
 
+  // a stall of stall_len clocks that ends as the first beat of the next target frame arrives,
+  // started only once the previous one has drained
+  function automatic bit is_target(int frame);
+    return format == 2 || (format == 1 && frame % 2 == 0);
+  endfunction
+
+  task automatic place_stall();
+    int to_first;
+    bit target;
+    if (stall_lead < 0 || stopping) return;
+    target = beat_k == 0 ? target_cur : is_target(frames_sent + 1);
+    to_first = beat_k == 0 ? header_left : frame_words_left + header_words;
+    if (target && to_first == stall_lead && stall_left[0] == 0 && model[0].queue.size() <= 32)
+    begin
+      stall_now = 1'b1;
+      stalls_placed++;
+    end
+  endtask
+
   // one clock of input words; a word is a beat once the header words of its frame have passed
   task automatic drive_input();
     in_valid = 1'b0;
@@ -220,14 +320,32 @@ module tb_obuf;
       restart = 0;
       header_left = 0;
       next_frame();
+    end else if (steady) begin
+      rate_acc += word_rate;
+      if (rate_acc < 1000) return;
+      rate_acc -= 1000;
     end else if (int'($urandom % 1000) >= word_rate) begin
       return;
     end
     if (header_left > 0) begin
       header_left--;
+      place_stall();
       return;
     end
     if (stopping && beat_k == 0) return;
+    if (pilot_left > 0) begin
+      pilot_left--;
+      frame_words_left--;
+      place_stall();
+      return;
+    end
+    if (beat_k == 0 && target_cur && stall_left[0] > 0) begin
+      stall_age = stall_len - stall_left[0];
+      if (stall_age + 8 >= stall_len) begin
+        stalls_hit++;
+        if (model[0].used > hit_level_max) hit_level_max = model[0].used;
+      end
+    end
     in_valid = 1'b1;
     in_info.first = (beat_k == 0);
     in_info.beats = (beat_k == 0) ? BEATS_W'(declared) : '0;
@@ -241,7 +359,10 @@ module tb_obuf;
       dropout.active = 1'b1;
       early_active = 1'b1;
     end
+    pilot_left = frame_gaps[beat_k];
+    frame_words_left--;
     beat_k++;
+    place_stall();
     if (beat_k == beat_n || beat_k == cut_at) begin
       if (beat_k == cut_at && truncate_rate == 0) start_dropout();
       if (early_active) begin
@@ -250,7 +371,7 @@ module tb_obuf;
         marker_at = -1;
       end
       frames_sent++;
-      header_left = HEADER_WORDS;
+      header_left = header_words;
       next_frame();
     end
   endtask
@@ -259,11 +380,14 @@ module tb_obuf;
     for (int d = 0; d < NDUT; d++) begin
       if (stopping) begin
         tready[d] = 1'b1;
+      end else if (stall_now) begin
+        stall_left[d] = stall_len - 1;
+        tready[d] = 1'b0;
       end else if (stall_left[d] > 0) begin
         stall_left[d]--;
         tready[d] = 1'b0;
       end else begin
-        if (stall_period > 0) begin
+        if (stall_period > 0 && stall_lead < 0) begin
           if (gap_left[d] == 0) begin
             stall_left[d] = stall_len;
             gap_left[d]   = pick(stall_period, 2 * stall_period);
@@ -274,6 +398,7 @@ module tb_obuf;
         tready[d] = int'($urandom % 1000) < ready_rate;
       end
     end
+    stall_now = 1'b0;
   endtask
 
   // scoreboard, sampled before each edge
@@ -293,6 +418,12 @@ module tb_obuf;
   end
 
   task automatic check_totals();
+    if (stall_lead >= 0) begin
+      $display("stalls placed %0d, ending at a first beat %0d, highest level there %0d beats",
+               stalls_placed, stalls_hit, 2 * hit_level_max);
+      if (stalls_hit == 0 || stalls_hit * 2 < stalls_placed)
+        $fatal(1, "the stalls missed the first beats of the target frames");
+    end
     for (int d = 0; d < NDUT; d++) begin
       if (model[d].queue.size() != 0) begin
         $fatal(1, "%s: %0d beats never left", model[d].name, model[d].queue.size());
@@ -301,7 +432,9 @@ module tb_obuf;
                model[d].name, model[d].admitted,
                model[d].dropped, model[d].frames_out, model[d].frames_aborted,
                model[d].frames_padded, model[d].beats_out, resets, dropouts, markers);
-      if (expect_no_drop && model[d].dropped != 0) $fatal(1, "%s: frames dropped", model[d].name);
+      $display("%s: highest level %0d beats", model[d].name, 2 * model[d].max_used);
+      if ((expect_no_drop || (no_drop_gateway && d == 0)) && model[d].dropped != 0)
+        $fatal(1, "%s: frames dropped", model[d].name);
       if (expect_drop && model[d].dropped == 0) $fatal(1, "%s: no frame dropped", model[d].name);
       if (model[d].frames_out == 0) $fatal(1, "%s: no frame left the buffer", model[d].name);
       if (abort_rate > 0 && model[d].frames_aborted == 0) begin
@@ -337,10 +470,19 @@ module tb_obuf;
     void'($value$plusargs("seed=%d", seed));
     expect_no_drop = $test$plusargs("expect_no_drop");
     expect_drop = $test$plusargs("expect_drop");
+    no_drop_gateway = $test$plusargs("no_drop_gateway");
+    steady = $test$plusargs("steady");
+    void'($value$plusargs("format=%d", format));
+    if (format != 0) header_words = HEADER_WORDS_SHARED;
+    // the stall ends as the target frame's first beat arrives, which is the word after the
+    // stall_lead words that follow the word in the stall's first clock
+    if ($test$plusargs("place_stalls")) stall_lead = (stall_len - 1) * word_rate / 1000 - 1;
+    void'($value$plusargs("stall_lead=%d", stall_lead));
     void'($urandom(seed));
 
     for (int d = 0; d < NDUT; d++) begin
-      model[d] = new($sformatf("obuf%0d", WIDTHS[d]), WIDTHS[d], DROPOUT_WAIT);
+      model[d] = new($sformatf("obuf%0d_rows%0d", WIDTHS[d], ROWS_OF[d]), ROWS_OF[d], WIDTHS[d],
+                     DROPOUT_WAIT);
       stall_left[d] = 0;
       gap_left[d] = pick(0, stall_period);
     end

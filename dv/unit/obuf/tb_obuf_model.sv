@@ -1,8 +1,6 @@
 package tb_obuf_model_pkg;
   import rdm_pkg::*;
 
-  localparam int ROWS = 256;
-
   typedef struct {
     logic [TDATA_W-1:0]   data;
     logic [SYM_CNT_W-1:0] count;
@@ -37,6 +35,7 @@ package tb_obuf_model_pkg;
   // transaction model of the output buffer, written from its specification
   class obuf_model;
     string name;
+    int rows;
     int data_w;
     int dropout_wait;
     int used;
@@ -56,12 +55,14 @@ package tb_obuf_model_pkg;
     int frames_aborted;
     int frames_padded;
     int beats_out;
+    int max_used;
     bit drop_pulse;
     bit out_pulse;
     bit abort_pulse;
 
-    function new(string name, int data_w, int dropout_wait);
+    function new(string name, int rows, int data_w, int dropout_wait);
       this.name = name;
+      this.rows = rows;
       this.data_w = data_w;
       this.dropout_wait = dropout_wait;
       reset();
@@ -71,6 +72,7 @@ package tb_obuf_model_pkg;
       frames_aborted = 0;
       frames_padded = 0;
       beats_out = 0;
+      max_used = 0;
     endfunction
 
     function void reset();
@@ -167,7 +169,7 @@ package tb_obuf_model_pkg;
       declared = (info.beats == 0) ? 1 : int'(info.beats);
       if (in_valid && info.first) begin
         need = (declared + 1) / 2;
-        admit = used + need <= ROWS;
+        admit = used + need <= rows;
         if (admit) begin
           admitted++;
           store = 1;
@@ -237,7 +239,8 @@ package tb_obuf_model_pkg;
       end
 
       used = used + (admit ? need : 0) - release_rows - leave;
-      if (used < 0 || used > ROWS) $fatal(1, "%s: model rows out of range (%0d)", name, used);
+      if (used < 0 || used > rows) $fatal(1, "%s: model rows out of range (%0d)", name, used);
+      if (used > max_used) max_used = used;
     endfunction
   endclass
 
