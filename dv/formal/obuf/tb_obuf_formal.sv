@@ -13,8 +13,9 @@ module tb_obuf_formal;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  // mode 0 sends whole frames only, mode 1 adds cut markers, stale frames and dropouts
-  for (genvar m = 0; m < 2; m++) begin : g_mode
+  // mode 0 sends whole frames only, mode 1 adds cut markers, stale frames and dropouts, and
+  // mode 2 repeats mode 1 on three rows, where the row pointers wrap short of a power of two
+  for (genvar m = 0; m < 3; m++) begin : g_mode
     logic       valid;
     beat_info_t info;
     dropout_t   dropout;
@@ -27,7 +28,8 @@ module tb_obuf_formal;
     int         max_level = 0;
 
     rdm_obuf_formal #(
-        .PADS(m == 1)
+        .PADS(m != 0),
+        .ROWS(m == 2 ? 3 : 4)
     ) u_props (
         .i_clk    (clk),
         .i_rst_n  (rst_n),
@@ -61,14 +63,14 @@ module tb_obuf_formal;
         return;
       end
       dropout.active = 1'b0;
-      if (m == 1 && pick(0, 999) < 3) begin
+      if (m != 0 && pick(0, 999) < 3) begin
         dropout_left   = pick(1, 12);
         dropout.start  = 1'b1;
         dropout.active = 1'b1;
         return;
       end
       if (pick(0, 99) < 30) return;
-      if (model_open && !(m == 1 && pick(0, 99) < 2)) begin
+      if (model_open && !(m != 0 && pick(0, 99) < 2)) begin
         valid = 1'b1;
         left = int'(model_left);
         info.frame_id = (pick(0, 99) < 3) ? FRAME_ID_W'($urandom) : model_id;
@@ -132,7 +134,10 @@ module tb_obuf_formal;
     $display("whole frames: out %0d, drops %0d; with pads: out %0d, pad beats %0d, drops %0d",
              g_mode[0].frames_out, g_mode[0].drops, g_mode[1].frames_out, g_mode[1].pad_beats,
              g_mode[1].drops);
-    if (g_mode[0].frames_out == 0 || g_mode[0].drops == 0 || g_mode[1].pad_beats == 0) begin
+    $display("three rows: out %0d, pad beats %0d, drops %0d", g_mode[2].frames_out,
+             g_mode[2].pad_beats, g_mode[2].drops);
+    if (g_mode[0].frames_out == 0 || g_mode[0].drops == 0 || g_mode[1].pad_beats == 0
+        || g_mode[2].frames_out == 0 || g_mode[2].pad_beats == 0) begin
       $fatal(1, "stimulus too weak");
     end
     $display("TEST PASSED");
