@@ -87,8 +87,8 @@ off             1 segment of 2,048 symbols                257           129
 1,024           2 segments of 1,024 symbols               258           129
 ==============  ========================================  ============  ==========
 
-The largest frame of any legal format therefore has 320 beats and reserves 160
-rows. The other spacings lie between the rows shown.
+Spacings from 128 to 992 give 272 down to 259 beats. The largest frame of any
+legal format therefore has 320 beats and reserves 160 rows.
 
 Every word that holds a data symbol is one beat, and the compactor passes at most
 one word per clock. The step check admits 2.0 samples per symbol, so the gateway
@@ -118,10 +118,10 @@ total                                  289              193
 =====================================  ===============  ================
 
 The gateway needs 289 rows and has 384, and the telemetry build needs 193 and
-keeps 256. The earlier size of 256 rows in the gateway was based on 257 beats for
-the largest frame and drops the 320-beat frame in this case (run
-``worst_gateway`` of ``make test-obuf`` drops 29 of 60 frames at 256 rows). In
-the unit testbench the level at that first beat reaches 248 beats at one beat per
+keeps 256. A buffer of 256 rows, enough for frames of 257 beats, drops the
+320-beat frame at the gateway rate (the 256-row instance of the unit testbench
+drops 15 of 60 frames in run ``worst_gateway`` and 29 of 60 in
+``worst_gateway_2g4``, where the stalls come more often). In the unit testbench the level at that first beat reaches 248 beats at one beat per
 clock, 204 beats at 0.834 and 52 beats at 0.25, and with the new frame reserved
 the level reaches 568, 524 and 372 beats.
 
