@@ -68,12 +68,29 @@ IQ phase imbalance                      5 degrees either way
 symbol-clock offset                     200 ppm either way
 carrier offset at acquisition           2% of the symbol rate either way
 Doppler rate                            10 kHz/s either way
+group delay (gateway)                   all-pass coefficient 0.3
+group delay (telemetry)                 all-pass coefficient 0.05 either way
 ======================================  ==========================================
 
 The Doppler rate covers a low Earth orbit pass at Ka-band (about 8 kHz/s at
 20 GHz for an orbit of 500 km at zenith). The derotator's ramp register removes
 a known rate exactly, and without it the FLL's tracking stage follows the rate
 on its own.
+
+The group delay is that of a first-order all-pass
+H(z) = (c + z^-1) / (1 + c z^-1) at the converter sample rate, with c the
+coefficient in the table. The gateway's equalizer removes the intersymbol
+interference that it leaves. The telemetry build has no equalizer, so the
+limit there is the coefficient at which the noiseless 8PSK MER at 600 Mbaud,
+roll-off 0.10, 200 ppm and the other conditions of the table at their limits
+is still 38 dB. It was found by a double-precision calculation of the pulse
+after the all-pass and the raised-cosine response of the two matched
+filters, sampled where the mean Gardner error is zero (SciPy). The
+interference alone is then 41.9 dB of MER at c = 0.05 and 39.5 dB at
+c = -0.05, and 32.9 dB at c = 0.3, because the detector settles off the peak
+of the distorted pulse. Combined with the 43.9 dB that the other conditions
+leave (run with c = 0), this predicts 39.8 dB and 38.2 dB at the limit, and
+the runs measure 39.4 dB and 38.4 dB.
 
 AXI4-Stream masters
 -------------------
