@@ -375,62 +375,142 @@ task automatic ctl_soft_ready(bit ready);
   @(posedge clk);
 endtask
 
+// beats of a frame whose first data symbol is in lane a, by the layout rule of the interface
+function automatic int ctl_layout_beats(int a);
+  int spacing, blocks, total;
+  spacing = 32 * (pilot_code + 1);
+  blocks = pilot_en != 0 ? (data_len - 1) / spacing : 0;
+  total = data_len + 32 * blocks;
+  return (a + total - 1) / 8 + 1 - blocks * (a == 0 ? 4 : 3);
+endfunction
+
+function automatic int ctl_worst_beats();
+  int worst;
+  worst = 0;
+  for (int a = 0; a < 8; a++) if (ctl_layout_beats(a) > worst) worst = ctl_layout_beats(a);
+  return worst;
+endfunction
+
+// beats per frame at the LLR port
+int ctl_stall_beats;
+int ctl_stall_worst;
+longint ctl_stall_worst_frames;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ctl_stall_beats = 0;
+  end else if (llr_if.tvalid && llr_if.tready) begin
+    ctl_stall_beats++;
+    if (llr_if.tlast) begin
+      if (ctl_stall_worst != 0 && ctl_stall_beats == ctl_stall_worst) ctl_stall_worst_frames++;
+      ctl_stall_beats = 0;
+    end
+  end
+end
+
+// waits for the first beat of a frame at the output buffer's input, of the given beat count
+// when it is not zero
+task automatic ctl_wait_first_beat(int beats);
+  longint limit;
+  limit = 20 * ctl_frame_clocks;
+  while (!(u_dut.u_top.u_obuf.i_valid && u_dut.u_top.u_obuf.i_info.first
+           && (beats == 0 || int'(u_dut.u_top.u_obuf.i_info.beats) == beats)) && limit > 0) begin
+    @(posedge clk);
+    limit--;
+  end
+  if (limit == 0) fail($sformatf("no frame of %0d beats reached the output buffer", beats));
+endtask
+
+// ready low on exactly the given number of edges in both streams
+task automatic ctl_stall_both(int len);
+  logic [31:0] drops;
+  longint start;
+  start = longint'(cycle);
+  llr_sink.stall(len);
+  ctl_soft_ready(1'b0);
+  repeat (LANES == TM_LANES ? len - 1 : len) @(posedge clk);
+  ctl_soft_ready(1'b1);
+  read_counter(CNT_OBUF_FRAME_DROP, drops);
+  $display("cycle %0d: ready low for %0d clocks, %0d LLR frames dropped by its end", start, len, drops);
+endtask
+
 // stalls at the buffer limit at the top beat rate, then stalls that must drop whole frames
 task automatic ctl_test_stall();
   logic [31:0] drops_before, drops_after, soft_before, soft_after;
-  longint lost;
-  real baud;
-  bit soft_stream;
+  longint lost, worst_before;
+  real baud, period;
+  bit soft_stream, stall_end;
+  int stall_len, first_long, stalls, target, wait_clocks;
+  int long_stalls[$];
   baud = LANES == TM_LANES ? 600.0 : 2400.0;
+  stall_len = 256;
+  first_long = 512;
+  stalls = 8;
   void'($value$plusargs("baud=%f", baud));
+  void'($value$plusargs("stall=%d", stall_len));
+  void'($value$plusargs("first_long=%d", first_long));
+  void'($value$plusargs("stalls=%d", stalls));
   soft_stream = LANES == TM_LANES;
+  ctl_stall_worst = ctl_worst_beats();
+  // with +worst the aligned stalls take only frames of the largest beat count
+  target = $test$plusargs("worst") ? ctl_stall_worst : 0;
   ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
+  period = real'(rdm_dpi_frame_length()) * ctl_sps_in / real'(LANES);
+  $display("frame layout: %0d beats with the first data symbol in lane 0, %0d at most", ctl_layout_beats(0),
+           ctl_stall_worst);
   ctl_frames(4, 20000.0);
   rdm_dpi_sb_clear();
   read_counter(CNT_OBUF_FRAME_DROP, drops_before);
   read_counter(CNT_SOFT_DROP, soft_before);
+  worst_before = ctl_stall_worst_frames;
 
-  // 256-clock stalls, at a frame's first beat and at random points
-  for (int i = 0; i < 8; i++) begin
-    if (i % 2 == 0) begin
-      longint limit;
-      limit = 2 * ctl_frame_clocks;
-      while (!(u_dut.u_top.u_obuf.i_valid && u_dut.u_top.u_obuf.i_info.first) && limit > 0) begin
-        @(posedge clk);
-        limit--;
+  // stalls from a frame's first beat and at random points, and with +stall_end also stalls
+  // that end as the next frame arrives, which leave the most beats stored when it is admitted
+  stall_end = $test$plusargs("stall_end");
+  for (int i = 0; i < stalls; i++) begin
+    if (stall_end && i % 4 != 2) begin
+      ctl_wait_first_beat(target);
+      if (i % 2 == 1) begin
+        wait_clocks = int'(period) - stall_len + (i % 4 == 1 ? -4 : 2);
+        repeat (wait_clocks > 0 ? wait_clocks : 0) @(posedge clk);
       end
-      if (limit == 0) fail("no frame reached the output buffer for the stall");
+    end else if (i % 2 == 0) begin
+      ctl_wait_first_beat(target);
     end else begin
       repeat ($urandom_range(1, int'(ctl_frame_clocks))) @(posedge clk);
     end
-    // ready low on exactly 256 edges in both streams
-    llr_sink.stall(256);
-    ctl_soft_ready(1'b0);
-    repeat (LANES == TM_LANES ? 255 : 256) @(posedge clk);
-    ctl_soft_ready(1'b1);
-    repeat (1600) @(posedge clk);
+    ctl_stall_both(stall_len);
+    repeat (stall_end ? int'(2 * ctl_frame_clocks) : 1600) @(posedge clk);
   end
   ctl_frames(2, 0.0);
   read_counter(CNT_OBUF_FRAME_DROP, drops_after);
   read_counter(CNT_SOFT_DROP, soft_after);
-  $display("256-clock stalls: %0d LLR frames dropped, %0d soft frames dropped", drops_after - drops_before,
-           soft_after - soft_before);
-  if (drops_after != drops_before) fail("a 256-clock stall dropped an LLR frame");
-  if (soft_stream && soft_after != soft_before) fail("a 256-clock stall dropped a soft frame");
-  check_clean("256-clock stalls", 4);
+  $display("%0d-clock stalls: %0d LLR frames dropped, %0d soft frames dropped, %0d frames of %0d beats out",
+           stall_len, drops_after - drops_before, soft_after - soft_before,
+           ctl_stall_worst_frames - worst_before, ctl_stall_worst);
+  if (drops_after != drops_before) fail($sformatf("a %0d-clock stall dropped an LLR frame", stall_len));
+  if (soft_stream && soft_after != soft_before)
+    fail($sformatf("a %0d-clock stall dropped a soft frame", stall_len));
+  if (target != 0 && ctl_stall_worst_frames == worst_before)
+    fail($sformatf("no frame of %0d beats left the port", ctl_stall_worst));
+  check_clean($sformatf("%0d-clock stalls", stall_len), 4);
 
   // stalls past the buffer drop whole frames and count them
-  for (int i = 0; i < 3; i++) begin
+  long_stalls = '{first_long, 512, 512 + int'(2 * ctl_frame_clocks), 512 + int'(4 * ctl_frame_clocks)};
+  if (first_long == 512) void'(long_stalls.pop_front());
+  foreach (long_stalls[i]) begin
     int len;
-    longint frames_before;
-    len = 512 + i * int'(2 * ctl_frame_clocks);
+    len = long_stalls[i];
     rdm_dpi_sb_clear();
     read_counter(CNT_OBUF_FRAME_DROP, drops_before);
     read_counter(CNT_SOFT_DROP, soft_before);
-    llr_sink.stall(len);
-    ctl_soft_ready(1'b0);
-    repeat (len) @(posedge clk);
-    ctl_soft_ready(1'b1);
+    // the first one ends as a frame arrives, like the stalls above
+    if (stall_end && i == 0) begin
+      ctl_wait_first_beat(target);
+      wait_clocks = int'(period) - len + 2;
+      repeat (wait_clocks > 0 ? wait_clocks : 0) @(posedge clk);
+    end
+    ctl_stall_both(len);
     ctl_frames(4, 0.0);
     read_counter(CNT_OBUF_FRAME_DROP, drops_after);
     read_counter(CNT_SOFT_DROP, soft_after);
@@ -440,8 +520,9 @@ task automatic ctl_test_stall();
     if (rdm_dpi_sb_get("structure_errors") != 0) fail("partial frame after a long stall");
     if (longint'(drops_after - drops_before) != lost)
       fail("dropped frames differ from the frames missing at the port");
-    if (i > 0 && drops_after == drops_before) fail("a stall of two frames dropped nothing");
-    if (soft_stream && i > 0 && soft_after == soft_before) fail("a stall of two frames dropped no soft frame");
+    if (len > 2 * ctl_frame_clocks && drops_after == drops_before) fail("a stall of two frames dropped nothing");
+    if (soft_stream && len > 2 * ctl_frame_clocks && soft_after == soft_before)
+      fail("a stall of two frames dropped no soft frame");
   end
   $display("soft stream: %0d beats, %0d frames checked, %0d aborted", ctl_soft_beats,
            ctl_soft_frames, ctl_soft_aborts);
