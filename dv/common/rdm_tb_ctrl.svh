@@ -340,6 +340,7 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_reset": ctl_test_reset();
     "ctrl_bandwidth": ctl_test_bandwidth();
     "ctrl_impair": ctl_test_impair();
+    "ctrl_first_check": ctl_test_first_check();
     default: found = 1'b0;
   endcase
   if (found) ctl_report();

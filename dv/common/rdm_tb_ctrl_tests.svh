@@ -112,7 +112,7 @@ task automatic ctl_defaults();
   ctl_front_ctrl = -1;
   ctl_ramp = 0;
   if (test_name inside {"ctrl_dropout", "ctrl_irq", "ctrl_irq_rare", "ctrl_random", "ctrl_reset",
-                        "ctrl_r1_sweep"})
+                        "ctrl_r1_sweep", "ctrl_first_check"})
     ctl_dropout_limit = 1000;
   void'($value$plusargs("dropout_limit=%d", ctl_dropout_limit));
   if ($test$plusargs("no_probes")) probes_on = 1'b0;
@@ -528,6 +528,59 @@ task automatic ctl_test_stall();
            ctl_soft_frames, ctl_soft_aborts);
   if (soft_stream && ctl_soft_frames == 0) fail("no soft frame checked");
   ctl_check_counters();
+endtask
+
+// the check of the frame after the one found by the search, with the carrier offset of the
+// channel still there at the decision, counts no unique-word miss
+task automatic ctl_test_first_check();
+  logic [31:0] lock, misses_at, misses_after;
+  longint limit, wait_clocks, found;
+  real baud, period;
+  int decisions;
+  baud = LANES == TM_LANES ? 600.0 : 2400.0;
+  decisions = 1;
+  void'($value$plusargs("baud=%f", baud));
+  void'($value$plusargs("decisions=%d", decisions));
+  ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
+  period = real'(rdm_dpi_frame_length()) * ctl_sps_in / real'(LANES);
+  wait_clocks = longint'(1.5 * period);
+
+  for (int d = 0; d < decisions; d++) begin
+    // search decision, seen as the state leaving search
+    limit = 40 * ctl_frame_clocks;
+    do begin
+      apb.read(REG_LOCK, lock);
+      limit--;
+    end while (lock[5:4] == 2'd0 && limit > 0);
+    if (limit == 0) begin
+      fail("the synchronizer never left search");
+      return;
+    end
+    read_counter(CNT_SYNC_UW_MISS, misses_at);
+    found = longint'(cycle);
+
+    // the first check ends about a frame after the decision, the second one half a frame later
+    while (longint'(cycle) - found < wait_clocks) @(posedge clk);
+    read_counter(CNT_SYNC_UW_MISS, misses_after);
+    apb.read(REG_LOCK, lock);
+    $display("search decision %0d at cycle %0d: %0d unique-word misses by then, %0d at the first check, state %0d",
+             d, found, misses_at, misses_after - misses_at, lock[5:4]);
+    if (misses_after != misses_at)
+      fail($sformatf("%0d unique-word misses counted at the first check after the search decision",
+                     misses_after - misses_at));
+    if (lock[5:4] == 2'd0) fail("the synchronizer is back in search after the first check");
+
+    // a dropout sends the synchronizer back to search for the next decision
+    if (d + 1 < decisions) begin
+      ctl_dropout_at(-1.0, ctl_dropout_limit + 200);
+      limit = 4 * ctl_frame_clocks;
+      do begin
+        apb.read(REG_LOCK, lock);
+        limit--;
+      end while (lock[5:4] != 2'd0 && limit > 0);
+    end
+  end
+  ctl_frames(4, 0.0);
 endtask
 
 // capture words as the register file receives them, each replaced by the tracking model's
