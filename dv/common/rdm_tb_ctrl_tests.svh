@@ -1027,7 +1027,8 @@ always @(posedge clk) begin
 end
 
 task automatic ctl_test_random();
-  int segments, first, max_stages, max_events, max_data;
+  int segments, first, max_stages, max_events, max_data, after_frames;
+  bit after_check;
   longint unsigned uw_table[5] = '{64'hEB90, 64'h1ACFFC1D, 64'h7272895B0, 64'h76C7272895B0,
                                    64'h034776C7272895B0};
   int uw_len_table[5] = '{16, 32, 36, 48, 64};
@@ -1040,6 +1041,9 @@ task automatic ctl_test_random();
   void'($value$plusargs("max_data=%d", max_data));
   void'($value$plusargs("max_stages=%d", max_stages));
   void'($value$plusargs("max_events=%d", max_events));
+  // frames that must leave whole after the last event
+  after_frames = 3;
+  after_check = $value$plusargs("after_frames=%d", after_frames);
   if ($value$plusargs("segment=%d", first)) segments = 1;
   // the search threshold at its reset value, because below it a short unique word spends most
   // of a search on false frames (synchronizer chapter)
@@ -1047,6 +1051,8 @@ task automatic ctl_test_random();
   obuf_check_on = 1'b0;
   for (int g = first; g < first + segments; g++) begin
     int u, stages, events, value, warm;
+    string kinds;
+    longint clean_at_event;
     bit dropped;
     real baud, sps, esn0, value_real;
     logic [31:0] drops_before, drops_after;
@@ -1119,12 +1125,15 @@ task automatic ctl_test_random();
     ctl_h_old = ctl_sps / 2.0;
     dropped = 1'b0;
     read_counter(CNT_OBUF_FRAME_DROP, drops_before);
+    clean_at_event = 0;
 
     // stalls, dropouts and commits in lock
     for (int e = 0; e < events; e++) begin
       int kind;
       kind = ctl_draw(0, 3);
       void'($value$plusargs("event_kind=%d", kind));
+      // one digit per event pins the kinds in order
+      if ($value$plusargs("event_list=%s", kinds) && e < kinds.len()) kind = kinds[e] - "0";
       if (kind == 0) begin
         value = ctl_draw(16, 256);
         $display("cycle %0d: event %0d, stall of %0d clocks", cycle, e, value);
@@ -1147,6 +1156,7 @@ task automatic ctl_test_random();
                  value, pos);
         ctl_dropout_at(t, value);
         dropped = 1'b1;
+        clean_at_event = rdm_dpi_sb_get("frames");
         ctl_frames(3, 20000.0);
       end else begin
         bit in_vector, ok;
@@ -1174,17 +1184,23 @@ task automatic ctl_test_random();
         ctl_frames(2, 0.0);
       end
     end
-    ctl_frames(3, 0.0);
+    ctl_frames(after_frames, 0.0);
     repeat (2) @(posedge clk);
     ctl_frame_log = 1'b0;
     read_counter(CNT_OBUF_FRAME_DROP, drops_after);
-    $display("segment %0d: %0d frames clean, %0d aborted, %0d dropped at the buffer, %0d unmatched, %0d structure errors, %0d bit errors",
-             g, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("aborted"), drops_after - drops_before,
+    $display("segment %0d: %0d frames clean (%0d after the last dropout), %0d aborted (%0d off the frame layout), %0d dropped at the buffer, %0d unmatched, %0d structure errors, %0d bit errors",
+             g, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("frames") - clean_at_event,
+             rdm_dpi_sb_get("aborted"), rdm_dpi_sb_get("abort_layout_errors"), drops_after - drops_before,
              rdm_dpi_sb_get("unmatched"), rdm_dpi_sb_get("structure_errors"),
              rdm_dpi_sb_get("bit_errors"));
     if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0
         || rdm_dpi_sb_get("bit_errors") != 0)
       fail($sformatf("segment %0d: damaged, spliced or partial frame", g));
+    if (rdm_dpi_sb_get("abort_layout_errors") != 0)
+      fail($sformatf("segment %0d: aborted frame whose beats do not follow the frame layout", g));
+    if (after_check && dropped && rdm_dpi_sb_get("frames") - clean_at_event < longint'(after_frames))
+      fail($sformatf("segment %0d: %0d clean frames after the dropout, %0d expected", g,
+                     rdm_dpi_sb_get("frames") - clean_at_event, after_frames));
     ctl_check_counters();
   end
 endtask

@@ -27,6 +27,7 @@ typedef struct {
   int64_t zero_llrs;
   int64_t structure_errors;
   int64_t unmatched;
+  int64_t abort_layout_errors;
   int64_t last_number;
 } sb_stats_t;
 
@@ -335,6 +336,24 @@ static void sb_frame_done(int aborted) {
   }
 
   if (aborted) {
+    // a cut frame is completed with zero beats to the whole frame's beat pattern, so its counts
+    // fit the layout of a transmitted frame at one lane alignment
+    int ok = 0;
+    static int counts[RDM_DATA_MAX];
+    for (int64_t n = rdm_chan_tx_frames() - 1; n >= 0 && n >= rdm_chan_tx_frames() - 256 && !ok; n--) {
+      const rdm_tx_frame_t *f = rdm_chan_tx_frame(n);
+      if (!f || f->data_len != sb_symbols || sb_overflow) continue;
+      for (int a = 0; a < 8 && !ok; a++) {
+        int beats = expected_counts(f, a, counts);
+        ok = beats == sb_beats && !memcmp(counts, sb_counts, sizeof(int) * beats);
+      }
+    }
+    if (!ok) {
+      if (sb_verbose)
+        fprintf(stderr, "scoreboard: aborted frame of %d beats and %d symbols fits no frame layout\n",
+                sb_beats, sb_symbols);
+      sb.abort_layout_errors++;
+    }
     sb.aborted++;
   } else if (sb_overflow || !match) {
     if (sb_verbose)
@@ -432,6 +451,7 @@ long long rdm_dpi_sb_get(const char *key) {
   if (!strcmp(key, "zero_llrs")) return sb.zero_llrs;
   if (!strcmp(key, "structure_errors")) return sb.structure_errors;
   if (!strcmp(key, "unmatched")) return sb.unmatched;
+  if (!strcmp(key, "abort_layout_errors")) return sb.abort_layout_errors;
   if (!strcmp(key, "open_beats")) return sb_beats;
   if (!strcmp(key, "pad_errors")) return sb_pad_errors;
   if (!strcmp(key, "frames_qpsk")) return sb_frames_mod[0];
