@@ -99,87 +99,102 @@ counter with its events, and the event counters and status registers that the
 models produce (demapper, tracking section, equalizer, output buffers) with the
 models.
 
-====================  =======================================================================
-run                   checks
-====================  =======================================================================
-``reset``             PREADY and ``tvalid`` low in reset, an access and a sample in the first
-                      cycle after reset, reset in mid-traffic and re-acquisition
-``qpsk``              frames end to end with valid gaps, LLR signs against the sent bits
-``qpsk_pilots``       the same with pilot blocks
-``backpressure``      random and 256-beat stalls without drops, longer stalls with
-                      whole-frame drops counted and no partial frame
-``timing``            RMS timing error after lock against the channel's true delay
-``ber_short``         BER against theory at two points
-``qpsk_uw16``         acquisition and clean frames with a 16-symbol unique word
-``dr9_uw*``           frames in lock at 1 dB with unique words of 16, 32 and 64 symbols
-``acquire``           timing and carrier lock points in symbols from 200 ppm and 1% carrier
-                      offset at 6 dB with pilots every 1,024 symbols (DR1)
-``pullin_*``          FLL pull-in from +2% and -2% of the symbol rate
-``frames_*``          8PSK, 16APSK and 32APSK frames with LLRs against the model, and in
-                      the long runs the ring ratios at both ends of their range, with the
-                      channel's constellation built from the programmed ``DEMAP_RING``
-                      values
-``dr7``               a modulation change between frames of 4 mod 8 data symbols
-``dr11``              32APSK without pilots with a residual frequency offset
-``dr12``              N 2,047, P 1,024, unique word 64: MER of the last segment (gateway)
-``slip_*``            a phase step in mid-frame: slip counted, damaged frame dropped or
-                      aborted, next frame clean
-``eq_*``              equalizer convergence on group-delay and echo channels, the 38 dB
-                      noiseless 32APSK MER target, mode and freeze under traffic, reset
-                      (gateway)
-``fade``              a fade with valid high and recovery (R2)
-``mer_r*``            noiseless MER with the matched-filter sets of roll-off 0.05, 0.10, 0.35
-``ctrl_rate_*``       rates and decimation factors, decimator bit-exact, timing error
-``ctrl_corner``       strobes on a lane boundary and instants at the window wrap
-``ctrl_commit``       rate commits in lock with and without a change of decimation, R4, R5,
-                      back-to-back requests
-``ctrl_commit_lost``  a step commit in lock, frame lock lost by a fade before its target,
-                      a second step commit out of lock, and no return of the first step
-                      (R7)
-``ctrl_dropout``      dropouts in the unique word, header, data and pilots, during a stall,
-                      and R1
-``ctrl_dropout_dd*``  ``ctrl_dropout`` with ``EQ_CTRL.dd_shift`` 7 and 8 (gateway, R15)
-``ctrl_r1_sweep``     R1 once for every ``dd_shift`` of its range (gateway) or once
-                      (telemetry), with the equalizer in DD before each dropout and the
-                      output buffer model checking the zero beats of the cut frame (R8)
-``ctrl_stall_*``      ``tready`` low on exactly 256 edges at the highest beat rate (gateway
-                      32APSK at 2.4 Gbaud, telemetry LLR and soft streams at 600 Mbaud
-                      8PSK) without a drop, then longer stalls that drop whole frames,
-                      counted and equal to the frames missing at the port
-``ctrl_capture``      capture armed at once and at a frame start, reads while filling and
-                      after, against the tracking model's output words, reset in
-                      mid-capture
-``ctrl_irq``          interrupt sources from lock, MER, commit, dropout, buffer drops and
-                      aborts, capture, header mismatch and saturation, each raised,
-                      masked, enabled and cleared
-``ctrl_irq_rare``     the other sources from channel events: header failure and cycle
-                      slip (a half turn over the last 16 header symbols), unique-word
-                      miss (a half turn inside the unique word), timing slip and its
-                      frame drop (two samples lost), soft-stream drop and abort
-                      (telemetry), timing lock loss (a fade)
-``ctrl_random_*``     segments drawn from the seed: modulation, samples per symbol after
-                      decimation (2.4 to 4.8, so any symbol rate of the build), decimation
-                      (up to 2 in CI, up to 32 in the long runs), unique word of 16, 32, 36,
-                      48 or 64 symbols, data length, pilots and their spacing, roll-off 0.05
-                      to 0.35, APSK ring ratios, then output stalls, dropouts and step
-                      commits in lock; every frame delivered matches a transmitted one with
-                      no bit error (APSK without noise, after 10 frames)
-``ctrl_dropout_*``    one segment with one dropout, reduced from a random seed: frames after
-                      re-acquisition clean (16APSK), re-acquisition with a 16-symbol unique
-                      word, and a data field of 2 symbols (telemetry)
-``impair_dc_iq``      converter DC offset of 5% of full scale and IQ imbalance of 1 dB and 5
-                      degrees with 200 ppm: lock points, front-end estimates against the
-                      channel, noiseless MER of at least 38 dB and clean frames after lock
-``impair_ramp_*``     Doppler ramp of 10 kHz/s with ``DEROT_RAMP`` programmed (``reg``) and
-                      with the FLL alone (``fll``), and a stress ramp far beyond the
-                      specified rate (about 1e-4 of the symbol rate over the run) cancelled
-                      by the register (``stress``), same checks
-``impair_all``        the DC offset, the IQ imbalance and the ramp of the opposite signs
-                      with -200 ppm and a first-order all-pass channel, same checks
-``qpsk_pilots_p*``    QPSK frames with pilot spacing 32 and 64 symbols
-``ctrl_reset``        resets while a capture fills, a commit is in flight, a dropout is under
-                      way and the output is stalled, each followed by an access and a sample
-====================  =======================================================================
+======================  =======================================================================
+run                     checks
+======================  =======================================================================
+``reset``               PREADY and ``tvalid`` low in reset, an access and a sample in the first
+                        cycle after reset, reset in mid-traffic and re-acquisition
+``qpsk``                frames end to end with valid gaps, LLR signs against the sent bits
+``qpsk_pilots``         the same with pilot blocks
+``backpressure``        random and 256-beat stalls without drops, longer stalls with
+                        whole-frame drops counted and no partial frame
+``timing``              RMS timing error after lock against the channel's true delay
+``ber_short``           BER against theory at two points
+``qpsk_uw16``           acquisition and clean frames with a 16-symbol unique word
+``dr9_uw*``             frames in lock at 1 dB with unique words of 16, 32 and 64 symbols
+``acquire``             timing and carrier lock points in symbols from 200 ppm and 1% carrier
+                        offset at 6 dB with pilots every 1,024 symbols (DR1)
+``pullin_*``            FLL pull-in from +2% and -2% of the symbol rate
+``frames_*``            8PSK, 16APSK and 32APSK frames with LLRs against the model, and in
+                        the long runs the ring ratios at both ends of their range, with the
+                        channel's constellation built from the programmed ``DEMAP_RING``
+                        values
+``dr7``                 a modulation change between frames of 4 mod 8 data symbols
+``dr11``                32APSK without pilots with a residual frequency offset
+``dr12``                N 2,047, P 1,024, unique word 64: MER of the last segment (gateway)
+``slip_*``              a phase step in mid-frame: slip counted, damaged frame dropped or
+                        aborted, next frame clean
+``eq_*``                equalizer convergence on group-delay and echo channels, the 38 dB
+                        noiseless 32APSK MER target, mode and freeze under traffic, reset
+                        (gateway)
+``fade``                a fade with valid high and recovery (R2)
+``mer_r*``              noiseless MER with the matched-filter sets of roll-off 0.05, 0.10, 0.35
+``ctrl_rate_*``         rates and decimation factors, decimator bit-exact, timing error
+``ctrl_corner``         strobes on a lane boundary and instants at the window wrap
+``ctrl_commit``         rate commits in lock with and without a change of decimation, R4, R5,
+                        back-to-back requests
+``ctrl_commit_lost``    a step commit in lock, frame lock lost by a fade before its target,
+                        a second step commit out of lock, and no return of the first step
+                        (R7)
+``ctrl_dropout``        dropouts in the unique word, header, data and pilots, during a stall,
+                        and R1
+``ctrl_dropout_dd*``    ``ctrl_dropout`` with ``EQ_CTRL.dd_shift`` 7 and 8 (gateway, R15)
+``ctrl_r1_sweep``       R1 once for every ``dd_shift`` of its range (gateway) or once
+                        (telemetry), with the equalizer in DD before each dropout and the
+                        output buffer model checking the zero beats of the cut frame (R8)
+``ctrl_stall_*``        ``tready`` low on exactly 256 edges at the highest beat rate (gateway
+                        32APSK at 2.4 Gbaud, telemetry LLR and soft streams at 600 Mbaud
+                        8PSK) without a drop, then longer stalls that drop whole frames,
+                        counted and equal to the frames missing at the port
+``ctrl_stall_end_*``    the same with stalls that end as the next frame arrives, which leave
+                        the most beats stored when it is admitted, and a 257-clock stall
+``ctrl_stall_worst_*``  ``ctrl_stall_end_*`` with the format of the most beats per frame (pilot
+                        spacing 32, 2,048 data symbols, a 17-symbol unique word so that the
+                        first data symbol moves one lane per frame, 320 beats), and with pilot
+                        spacing 64 (``ctrl_stall_p64_*``, 288 beats)
+``ctrl_first_check*``   no unique-word miss counted at the first check after the search
+                        decision, with no carrier offset and with 1% of the symbol rate either
+                        way at the input
+``ctrl_capture``        capture armed at once and at a frame start, reads while filling and
+                        after, against the tracking model's output words, reset in
+                        mid-capture
+``ctrl_irq``            interrupt sources from lock, MER, commit, dropout, buffer drops and
+                        aborts, capture, header mismatch and saturation, each raised,
+                        masked, enabled and cleared
+``ctrl_irq_rare``       the other sources from channel events: header failure and cycle
+                        slip (a half turn over the last 16 header symbols), unique-word
+                        miss (a half turn inside the unique word), timing slip and its
+                        frame drop (two samples lost), soft-stream drop and abort
+                        (telemetry), timing lock loss (a fade)
+``ctrl_random_*``       segments drawn from the seed: modulation, samples per symbol after
+                        decimation (2.4 to 4.8, so any symbol rate of the build), decimation
+                        (up to 2 in CI, up to 32 in the long runs), unique word of 16, 32, 36,
+                        48 or 64 symbols, data length, pilots and their spacing, roll-off 0.05
+                        to 0.35, APSK ring ratios, then output stalls, dropouts and step
+                        commits in lock; every frame delivered matches a transmitted one with
+                        no bit error (APSK without noise, after 10 frames);
+                        ``ctrl_random_dropout_commit`` pins a dropout, a step commit in
+                        lock and a second dropout (QPSK)
+``ctrl_dropout_*``      one segment with one dropout, reduced from a random seed: frames after
+                        re-acquisition clean (16APSK), re-acquisition with a 16-symbol unique
+                        word, and a data field of 2 symbols (8PSK, and QPSK with at least 20
+                        clean frames after the dropout)
+``impair_dc_iq``        converter DC offset of 5% of full scale and IQ imbalance of 1 dB and 5
+                        degrees with 200 ppm: lock points, front-end estimates against the
+                        channel, noiseless MER of at least 38 dB and clean frames after lock
+``impair_ramp_*``       Doppler ramp of 10 kHz/s with ``DEROT_RAMP`` programmed (``reg``) and
+                        with the FLL alone (``fll``), and a stress ramp far beyond the
+                        specified rate (about 1e-4 of the symbol rate over the run) cancelled
+                        by the register (``stress``), same checks
+``impair_all``          the DC offset, the IQ imbalance and the ramp of the opposite signs
+                        with -200 ppm and a first-order all-pass channel at its limit
+                        (coefficient 0.3 in the gateway, 0.05 in the telemetry build, and -0.05
+                        in ``impair_all_neg``), same checks; ``impair_all_ap03`` keeps the
+                        telemetry build at 0.3, beyond its limit, where it measures 32.4 dB
+``qpsk_pilots_p*``      QPSK frames with pilot spacing 32 and 64 symbols
+``ctrl_reset``          resets while a capture fills, a commit is in flight, a dropout is under
+                        way and the output is stalled, each followed by an access and a sample
+======================  =======================================================================
 
 The impairment runs use the top symbol rate of the build with 32APSK (gateway) or
 8PSK (telemetry), roll-off 0.10 and pilots every 1,024 symbols. The front end
@@ -194,6 +209,13 @@ search threshold at its reset value.
 A random segment draws only from its own generator, seeded by the run seed and the
 segment number, so ``+segment`` replays one segment alone and a plusarg of the same
 name pins any draw (``+trace`` prints the event pulses at the register file).
+Every frame that leaves with the abort flag must carry the beat counts of a whole
+frame of the run's format at one lane alignment, with zero beats after the cut.
+The probe that checks a step commit in lock numbers on-time strobes and
+synchronizer symbols from reset. After a dropout it takes the distance between
+the two numbers from the first symbol that the compactor delivers, so the commit
+is checked to the instant after dropouts as well. APSK segments commit their own
+step again and check only the completion.
 
 The runs keep ``CARRIER_CTRL`` at its reset value, so ``amp_enable`` is 0 in
 the gateway, where the equalizer sets the gain, and 1 in the telemetry build.

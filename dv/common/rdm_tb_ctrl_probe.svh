@@ -142,12 +142,31 @@ end
 
 // interpolants against placements, and compactor symbols against interpolants, in order
 typedef struct {
-  sym_t pt;
-  bit   mid;
+  sym_t   pt;
+  bit     mid;
+  longint index;
 } ctl_point_t;
 ctl_point_t ctl_points[$];
 bit ctl_resync;
 bit ctl_skip_zero;
+
+// On-time strobes and compactor symbols are both numbered from reset, and a dropout discards
+// strobes between the two, so every resync records the distance between the numbers from the
+// compactor symbol on. Synchronizer words are the compactor's words in order.
+typedef struct {
+  longint from;
+  longint delta;
+} ctl_offset_t;
+ctl_offset_t ctl_offsets[$];
+longint ctl_interp_ontime;
+longint ctl_compact_syms;
+
+function automatic longint ctl_symbol_to_ontime(longint symbol);
+  longint delta;
+  delta = 0;
+  foreach (ctl_offsets[i]) if (ctl_offsets[i].from <= symbol) delta = ctl_offsets[i].delta;
+  return symbol + delta;
+endfunction
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -155,6 +174,9 @@ always @(posedge clk) begin
     ctl_resync = 1'b1;
     ctl_skip_zero = 1'b0;
     ctl_in_dropout = 1'b0;
+    ctl_offsets.delete();
+    ctl_interp_ontime = 0;
+    ctl_compact_syms = 0;
   end else begin
     if (u_dut.u_top.u_regs.i_dropout.start) begin
       ctl_dropouts_seen++;
@@ -193,6 +215,8 @@ always @(posedge clk) begin
           ctl_point_t q;
           q.pt  = u_dut.u_top.u_interp.o_pts[j];
           q.mid = 1'((j & 1) ^ parity);
+          q.index = ctl_interp_ontime;
+          if (!q.mid) ctl_interp_ontime++;
           ctl_points.push_back(q);
         end
       end
@@ -212,6 +236,13 @@ always @(posedge clk) begin
           bit ok;
           // a leading mid-symbol point has no on-time partner
           while (ctl_resync && ctl_points.size() != 0 && ctl_points[0].mid) void'(ctl_points.pop_front());
+          if (ctl_resync && ctl_points.size() != 0) begin
+            ctl_offset_t o;
+            o.from  = ctl_compact_syms + s;
+            o.delta = ctl_points[0].index - o.from;
+            ctl_offsets.push_back(o);
+            if (ctl_offsets.size() > 16) void'(ctl_offsets.pop_front());
+          end
           ctl_resync = 1'b0;
           // a symbol is an on-time point and the mid-symbol point after it, in both builds
           ok = ctl_points.size() >= 2 && !ctl_points[0].mid && ctl_points[1].mid;
@@ -227,6 +258,7 @@ always @(posedge clk) begin
                                          cycle, s));
         end
       end
+      ctl_compact_syms += WORD_SYMS;
     end
   end
 end
@@ -304,7 +336,7 @@ always @(posedge clk) begin
 end
 
 // steps of the placed instants against the two steps of a committed rate switch, with the
-// loop correction that each placement used, and frame starts in instant numbers
+// loop correction that each placement used, and frame starts in on-time strobe numbers
 localparam int CTL_RING = 65536;
 logic signed [CORR_W-1:0] ctl_corr_hist[4];
 longint ctl_instants;
@@ -390,7 +422,8 @@ always @(posedge clk) begin
     // frame starts at the synchronizer output, in symbols since reset
     if (u_dut.u_top.u_sync.o_valid) begin
       for (int s = 0; s < WORD_SYMS; s++)
-        if (u_dut.u_top.u_sync.o_tags[s].sof) ctl_frame_starts.push_back(8 * ctl_sync_words + s);
+        if (u_dut.u_top.u_sync.o_tags[s].sof)
+          ctl_frame_starts.push_back(ctl_symbol_to_ontime(8 * ctl_sync_words + s));
       if (ctl_frame_starts.size() > 64) void'(ctl_frame_starts.pop_front());
       ctl_sync_words++;
     end

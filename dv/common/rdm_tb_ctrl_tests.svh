@@ -1165,12 +1165,10 @@ task automatic ctl_test_random();
         lead = ctl_draw(4, rdm_dpi_frame_length());
         h = ctl_h_old == ctl_sps / 2.0 ? ctl_sps / 2.0 + 2.0 ** -13 : ctl_sps / 2.0;
         $display("cycle %0d: event %0d, step commit in lock %0d symbols ahead", cycle, e, lead);
-        // The probe numbers strobes and synchronizer symbols from reset, and a dropout discards
-        // symbols between the two, so after one only the commit's completion is checked. APSK
-        // segments commit their own step again, because the timing transient of a step that
-        // differs from the channel's can cost a noiseless APSK frame a bit.
+        // APSK segments commit their own step again, because the timing transient of a step
+        // that differs from the channel's can cost a noiseless APSK frame a bit.
         if (modulation >= int'(MOD_16APSK)) h = ctl_h_old;
-        if (dropped || modulation >= int'(MOD_16APSK)) begin
+        if (modulation >= int'(MOD_16APSK)) begin
           logic [33:0] step;
           step = ctl_step_value(2.0 * h);
           apb.write(REG_ICTL_STEP_LO, step[31:0]);
