@@ -153,8 +153,9 @@ run                     checks
                         first data symbol moves one lane per frame, 320 beats), and with pilot
                         spacing 64 (``ctrl_stall_p64_*``, 288 beats)
 ``ctrl_first_check*``   no unique-word miss counted at the first check after the search
-                        decision, with no carrier offset and with 1% of the symbol rate either
-                        way at the input
+                        decision, with a 64-symbol unique word and no carrier offset or 1% of
+                        the symbol rate either way at the input, and with the 32-symbol word
+                        at +1% (``_uw32``)
 ``ctrl_capture``        capture armed at once and at a frame start, reads while filling and
                         after, against the tracking model's output words, reset in
                         mid-capture
