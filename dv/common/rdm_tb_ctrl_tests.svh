@@ -112,7 +112,7 @@ task automatic ctl_defaults();
   ctl_front_ctrl = -1;
   ctl_ramp = 0;
   if (test_name inside {"ctrl_dropout", "ctrl_irq", "ctrl_irq_rare", "ctrl_random", "ctrl_reset",
-                        "ctrl_r1_sweep"})
+                        "ctrl_r1_sweep", "ctrl_first_check"})
     ctl_dropout_limit = 1000;
   void'($value$plusargs("dropout_limit=%d", ctl_dropout_limit));
   if ($test$plusargs("no_probes")) probes_on = 1'b0;
@@ -375,62 +375,142 @@ task automatic ctl_soft_ready(bit ready);
   @(posedge clk);
 endtask
 
+// beats of a frame whose first data symbol is in lane a, by the layout rule of the interface
+function automatic int ctl_layout_beats(int a);
+  int spacing, blocks, total;
+  spacing = 32 * (pilot_code + 1);
+  blocks = pilot_en != 0 ? (data_len - 1) / spacing : 0;
+  total = data_len + 32 * blocks;
+  return (a + total - 1) / 8 + 1 - blocks * (a == 0 ? 4 : 3);
+endfunction
+
+function automatic int ctl_worst_beats();
+  int worst;
+  worst = 0;
+  for (int a = 0; a < 8; a++) if (ctl_layout_beats(a) > worst) worst = ctl_layout_beats(a);
+  return worst;
+endfunction
+
+// beats per frame at the LLR port
+int ctl_stall_beats;
+int ctl_stall_worst;
+longint ctl_stall_worst_frames;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ctl_stall_beats = 0;
+  end else if (llr_if.tvalid && llr_if.tready) begin
+    ctl_stall_beats++;
+    if (llr_if.tlast) begin
+      if (ctl_stall_worst != 0 && ctl_stall_beats == ctl_stall_worst) ctl_stall_worst_frames++;
+      ctl_stall_beats = 0;
+    end
+  end
+end
+
+// waits for the first beat of a frame at the output buffer's input, of the given beat count
+// when it is not zero
+task automatic ctl_wait_first_beat(int beats);
+  longint limit;
+  limit = 20 * ctl_frame_clocks;
+  while (!(u_dut.u_top.u_obuf.i_valid && u_dut.u_top.u_obuf.i_info.first
+           && (beats == 0 || int'(u_dut.u_top.u_obuf.i_info.beats) == beats)) && limit > 0) begin
+    @(posedge clk);
+    limit--;
+  end
+  if (limit == 0) fail($sformatf("no frame of %0d beats reached the output buffer", beats));
+endtask
+
+// ready low on exactly the given number of edges in both streams
+task automatic ctl_stall_both(int len);
+  logic [31:0] drops;
+  longint start;
+  start = longint'(cycle);
+  llr_sink.stall(len);
+  ctl_soft_ready(1'b0);
+  repeat (LANES == TM_LANES ? len - 1 : len) @(posedge clk);
+  ctl_soft_ready(1'b1);
+  read_counter(CNT_OBUF_FRAME_DROP, drops);
+  $display("cycle %0d: ready low for %0d clocks, %0d LLR frames dropped by its end", start, len, drops);
+endtask
+
 // stalls at the buffer limit at the top beat rate, then stalls that must drop whole frames
 task automatic ctl_test_stall();
   logic [31:0] drops_before, drops_after, soft_before, soft_after;
-  longint lost;
-  real baud;
-  bit soft_stream;
+  longint lost, worst_before;
+  real baud, period;
+  bit soft_stream, stall_end;
+  int stall_len, first_long, stalls, target, wait_clocks;
+  int long_stalls[$];
   baud = LANES == TM_LANES ? 600.0 : 2400.0;
+  stall_len = 256;
+  first_long = 512;
+  stalls = 8;
   void'($value$plusargs("baud=%f", baud));
+  void'($value$plusargs("stall=%d", stall_len));
+  void'($value$plusargs("first_long=%d", first_long));
+  void'($value$plusargs("stalls=%d", stalls));
   soft_stream = LANES == TM_LANES;
+  ctl_stall_worst = ctl_worst_beats();
+  // with +worst the aligned stalls take only frames of the largest beat count
+  target = $test$plusargs("worst") ? ctl_stall_worst : 0;
   ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
+  period = real'(rdm_dpi_frame_length()) * ctl_sps_in / real'(LANES);
+  $display("frame layout: %0d beats with the first data symbol in lane 0, %0d at most", ctl_layout_beats(0),
+           ctl_stall_worst);
   ctl_frames(4, 20000.0);
   rdm_dpi_sb_clear();
   read_counter(CNT_OBUF_FRAME_DROP, drops_before);
   read_counter(CNT_SOFT_DROP, soft_before);
+  worst_before = ctl_stall_worst_frames;
 
-  // 256-clock stalls, at a frame's first beat and at random points
-  for (int i = 0; i < 8; i++) begin
-    if (i % 2 == 0) begin
-      longint limit;
-      limit = 2 * ctl_frame_clocks;
-      while (!(u_dut.u_top.u_obuf.i_valid && u_dut.u_top.u_obuf.i_info.first) && limit > 0) begin
-        @(posedge clk);
-        limit--;
+  // stalls from a frame's first beat and at random points, and with +stall_end also stalls
+  // that end as the next frame arrives, which leave the most beats stored when it is admitted
+  stall_end = $test$plusargs("stall_end");
+  for (int i = 0; i < stalls; i++) begin
+    if (stall_end && i % 4 != 2) begin
+      ctl_wait_first_beat(target);
+      if (i % 2 == 1) begin
+        wait_clocks = int'(period) - stall_len + (i % 4 == 1 ? -4 : 2);
+        repeat (wait_clocks > 0 ? wait_clocks : 0) @(posedge clk);
       end
-      if (limit == 0) fail("no frame reached the output buffer for the stall");
+    end else if (i % 2 == 0) begin
+      ctl_wait_first_beat(target);
     end else begin
       repeat ($urandom_range(1, int'(ctl_frame_clocks))) @(posedge clk);
     end
-    // ready low on exactly 256 edges in both streams
-    llr_sink.stall(256);
-    ctl_soft_ready(1'b0);
-    repeat (LANES == TM_LANES ? 255 : 256) @(posedge clk);
-    ctl_soft_ready(1'b1);
-    repeat (1600) @(posedge clk);
+    ctl_stall_both(stall_len);
+    repeat (stall_end ? int'(2 * ctl_frame_clocks) : 1600) @(posedge clk);
   end
   ctl_frames(2, 0.0);
   read_counter(CNT_OBUF_FRAME_DROP, drops_after);
   read_counter(CNT_SOFT_DROP, soft_after);
-  $display("256-clock stalls: %0d LLR frames dropped, %0d soft frames dropped", drops_after - drops_before,
-           soft_after - soft_before);
-  if (drops_after != drops_before) fail("a 256-clock stall dropped an LLR frame");
-  if (soft_stream && soft_after != soft_before) fail("a 256-clock stall dropped a soft frame");
-  check_clean("256-clock stalls", 4);
+  $display("%0d-clock stalls: %0d LLR frames dropped, %0d soft frames dropped, %0d frames of %0d beats out",
+           stall_len, drops_after - drops_before, soft_after - soft_before,
+           ctl_stall_worst_frames - worst_before, ctl_stall_worst);
+  if (drops_after != drops_before) fail($sformatf("a %0d-clock stall dropped an LLR frame", stall_len));
+  if (soft_stream && soft_after != soft_before)
+    fail($sformatf("a %0d-clock stall dropped a soft frame", stall_len));
+  if (target != 0 && ctl_stall_worst_frames == worst_before)
+    fail($sformatf("no frame of %0d beats left the port", ctl_stall_worst));
+  check_clean($sformatf("%0d-clock stalls", stall_len), 4);
 
   // stalls past the buffer drop whole frames and count them
-  for (int i = 0; i < 3; i++) begin
+  long_stalls = '{first_long, 512, 512 + int'(2 * ctl_frame_clocks), 512 + int'(4 * ctl_frame_clocks)};
+  if (first_long == 512) void'(long_stalls.pop_front());
+  foreach (long_stalls[i]) begin
     int len;
-    longint frames_before;
-    len = 512 + i * int'(2 * ctl_frame_clocks);
+    len = long_stalls[i];
     rdm_dpi_sb_clear();
     read_counter(CNT_OBUF_FRAME_DROP, drops_before);
     read_counter(CNT_SOFT_DROP, soft_before);
-    llr_sink.stall(len);
-    ctl_soft_ready(1'b0);
-    repeat (len) @(posedge clk);
-    ctl_soft_ready(1'b1);
+    // the first one ends as a frame arrives, like the stalls above
+    if (stall_end && i == 0) begin
+      ctl_wait_first_beat(target);
+      wait_clocks = int'(period) - len + 2;
+      repeat (wait_clocks > 0 ? wait_clocks : 0) @(posedge clk);
+    end
+    ctl_stall_both(len);
     ctl_frames(4, 0.0);
     read_counter(CNT_OBUF_FRAME_DROP, drops_after);
     read_counter(CNT_SOFT_DROP, soft_after);
@@ -440,13 +520,67 @@ task automatic ctl_test_stall();
     if (rdm_dpi_sb_get("structure_errors") != 0) fail("partial frame after a long stall");
     if (longint'(drops_after - drops_before) != lost)
       fail("dropped frames differ from the frames missing at the port");
-    if (i > 0 && drops_after == drops_before) fail("a stall of two frames dropped nothing");
-    if (soft_stream && i > 0 && soft_after == soft_before) fail("a stall of two frames dropped no soft frame");
+    if (len > 2 * ctl_frame_clocks && drops_after == drops_before) fail("a stall of two frames dropped nothing");
+    if (soft_stream && len > 2 * ctl_frame_clocks && soft_after == soft_before)
+      fail("a stall of two frames dropped no soft frame");
   end
   $display("soft stream: %0d beats, %0d frames checked, %0d aborted", ctl_soft_beats,
            ctl_soft_frames, ctl_soft_aborts);
   if (soft_stream && ctl_soft_frames == 0) fail("no soft frame checked");
   ctl_check_counters();
+endtask
+
+// the check of the frame after the one found by the search, with the carrier offset of the
+// channel still there at the decision, counts no unique-word miss
+task automatic ctl_test_first_check();
+  logic [31:0] lock, misses_at, misses_after;
+  longint limit, wait_clocks, found;
+  real baud, period;
+  int decisions;
+  baud = LANES == TM_LANES ? 600.0 : 2400.0;
+  decisions = 1;
+  void'($value$plusargs("baud=%f", baud));
+  void'($value$plusargs("decisions=%d", decisions));
+  ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
+  period = real'(rdm_dpi_frame_length()) * ctl_sps_in / real'(LANES);
+  wait_clocks = longint'(1.5 * period);
+
+  for (int d = 0; d < decisions; d++) begin
+    // search decision, seen as the state leaving search
+    limit = 40 * ctl_frame_clocks;
+    do begin
+      apb.read(REG_LOCK, lock);
+      limit--;
+    end while (lock[5:4] == 2'd0 && limit > 0);
+    if (limit == 0) begin
+      fail("the synchronizer never left search");
+      return;
+    end
+    read_counter(CNT_SYNC_UW_MISS, misses_at);
+    found = longint'(cycle);
+
+    // the first check ends about a frame after the decision, the second one half a frame later
+    while (longint'(cycle) - found < wait_clocks) @(posedge clk);
+    read_counter(CNT_SYNC_UW_MISS, misses_after);
+    apb.read(REG_LOCK, lock);
+    $display("search decision %0d at cycle %0d: %0d unique-word misses by then, %0d at the first check, state %0d",
+             d, found, misses_at, misses_after - misses_at, lock[5:4]);
+    if (misses_after != misses_at)
+      fail($sformatf("%0d unique-word misses counted at the first check after the search decision",
+                     misses_after - misses_at));
+    if (lock[5:4] == 2'd0) fail("the synchronizer is back in search after the first check");
+
+    // a dropout sends the synchronizer back to search for the next decision
+    if (d + 1 < decisions) begin
+      ctl_dropout_at(-1.0, ctl_dropout_limit + 200);
+      limit = 4 * ctl_frame_clocks;
+      do begin
+        apb.read(REG_LOCK, lock);
+        limit--;
+      end while (lock[5:4] != 2'd0 && limit > 0);
+    end
+  end
+  ctl_frames(4, 0.0);
 endtask
 
 // capture words as the register file receives them, each replaced by the tracking model's
@@ -893,7 +1027,8 @@ always @(posedge clk) begin
 end
 
 task automatic ctl_test_random();
-  int segments, first, max_stages, max_events, max_data;
+  int segments, first, max_stages, max_events, max_data, after_frames;
+  bit after_check;
   longint unsigned uw_table[5] = '{64'hEB90, 64'h1ACFFC1D, 64'h7272895B0, 64'h76C7272895B0,
                                    64'h034776C7272895B0};
   int uw_len_table[5] = '{16, 32, 36, 48, 64};
@@ -906,6 +1041,9 @@ task automatic ctl_test_random();
   void'($value$plusargs("max_data=%d", max_data));
   void'($value$plusargs("max_stages=%d", max_stages));
   void'($value$plusargs("max_events=%d", max_events));
+  // frames that must leave whole after the last event
+  after_frames = 3;
+  after_check = $value$plusargs("after_frames=%d", after_frames);
   if ($value$plusargs("segment=%d", first)) segments = 1;
   // the search threshold at its reset value, because below it a short unique word spends most
   // of a search on false frames (synchronizer chapter)
@@ -913,6 +1051,8 @@ task automatic ctl_test_random();
   obuf_check_on = 1'b0;
   for (int g = first; g < first + segments; g++) begin
     int u, stages, events, value, warm;
+    string kinds;
+    longint clean_at_event;
     bit dropped;
     real baud, sps, esn0, value_real;
     logic [31:0] drops_before, drops_after;
@@ -985,12 +1125,15 @@ task automatic ctl_test_random();
     ctl_h_old = ctl_sps / 2.0;
     dropped = 1'b0;
     read_counter(CNT_OBUF_FRAME_DROP, drops_before);
+    clean_at_event = 0;
 
     // stalls, dropouts and commits in lock
     for (int e = 0; e < events; e++) begin
       int kind;
       kind = ctl_draw(0, 3);
       void'($value$plusargs("event_kind=%d", kind));
+      // one digit per event pins the kinds in order
+      if ($value$plusargs("event_list=%s", kinds) && e < kinds.len()) kind = kinds[e] - "0";
       if (kind == 0) begin
         value = ctl_draw(16, 256);
         $display("cycle %0d: event %0d, stall of %0d clocks", cycle, e, value);
@@ -1013,6 +1156,7 @@ task automatic ctl_test_random();
                  value, pos);
         ctl_dropout_at(t, value);
         dropped = 1'b1;
+        clean_at_event = rdm_dpi_sb_get("frames");
         ctl_frames(3, 20000.0);
       end else begin
         bit in_vector, ok;
@@ -1021,12 +1165,10 @@ task automatic ctl_test_random();
         lead = ctl_draw(4, rdm_dpi_frame_length());
         h = ctl_h_old == ctl_sps / 2.0 ? ctl_sps / 2.0 + 2.0 ** -13 : ctl_sps / 2.0;
         $display("cycle %0d: event %0d, step commit in lock %0d symbols ahead", cycle, e, lead);
-        // The probe numbers strobes and synchronizer symbols from reset, and a dropout discards
-        // symbols between the two, so after one only the commit's completion is checked. APSK
-        // segments commit their own step again, because the timing transient of a step that
-        // differs from the channel's can cost a noiseless APSK frame a bit.
+        // APSK segments commit their own step again, because the timing transient of a step
+        // that differs from the channel's can cost a noiseless APSK frame a bit.
         if (modulation >= int'(MOD_16APSK)) h = ctl_h_old;
-        if (dropped || modulation >= int'(MOD_16APSK)) begin
+        if (modulation >= int'(MOD_16APSK)) begin
           logic [33:0] step;
           step = ctl_step_value(2.0 * h);
           apb.write(REG_ICTL_STEP_LO, step[31:0]);
@@ -1040,17 +1182,23 @@ task automatic ctl_test_random();
         ctl_frames(2, 0.0);
       end
     end
-    ctl_frames(3, 0.0);
+    ctl_frames(after_frames, 0.0);
     repeat (2) @(posedge clk);
     ctl_frame_log = 1'b0;
     read_counter(CNT_OBUF_FRAME_DROP, drops_after);
-    $display("segment %0d: %0d frames clean, %0d aborted, %0d dropped at the buffer, %0d unmatched, %0d structure errors, %0d bit errors",
-             g, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("aborted"), drops_after - drops_before,
+    $display("segment %0d: %0d frames clean (%0d after the last dropout), %0d aborted (%0d off the frame layout), %0d dropped at the buffer, %0d unmatched, %0d structure errors, %0d bit errors",
+             g, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("frames") - clean_at_event,
+             rdm_dpi_sb_get("aborted"), rdm_dpi_sb_get("abort_layout_errors"), drops_after - drops_before,
              rdm_dpi_sb_get("unmatched"), rdm_dpi_sb_get("structure_errors"),
              rdm_dpi_sb_get("bit_errors"));
     if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0
         || rdm_dpi_sb_get("bit_errors") != 0)
       fail($sformatf("segment %0d: damaged, spliced or partial frame", g));
+    if (rdm_dpi_sb_get("abort_layout_errors") != 0)
+      fail($sformatf("segment %0d: aborted frame whose beats do not follow the frame layout", g));
+    if (after_check && dropped && rdm_dpi_sb_get("frames") - clean_at_event < longint'(after_frames))
+      fail($sformatf("segment %0d: %0d clean frames after the dropout, %0d expected", g,
+                     rdm_dpi_sb_get("frames") - clean_at_event, after_frames));
     ctl_check_counters();
   end
 endtask
