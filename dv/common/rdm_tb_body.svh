@@ -450,7 +450,7 @@ typedef struct {
 dm_beat_t dm_queue[$];
 // soft symbols of the model's beats, in the order the output buffers take them
 logic [255:0] soft_payload[$];
-rdm_obuf_model m_soft = new("soft");
+rdm_obuf_model m_soft = new("soft", LANES == GW_LANES ? GW_OBUF_ROWS : TM_OBUF_ROWS);
 longint dm_checked;
 localparam int DEMAP_LAT_TB = 17;
 
@@ -992,7 +992,7 @@ always @(posedge clk) begin
 end
 
 // output buffer against its admission model, fed with the buffer's own input beats
-rdm_obuf_model m_obuf = new("obuf");
+rdm_obuf_model m_obuf = new("obuf", LANES == GW_LANES ? GW_OBUF_ROWS : TM_OBUF_ROWS);
 
 always @(posedge clk) begin
   if (!rst_n) begin

@@ -18,6 +18,11 @@ always @(posedge clk) begin
     ctl_port_frame = -1;
     ctl_port_beat  = 0;
   end else begin
+    // a frame refused at the buffer leaves nothing on the port
+    if (u_dut.u_top.u_obuf.o_evt.frame_drop && ctl_in_frames.size() != 0) begin
+      void'(ctl_in_frames.pop_back());
+      if (ctl_port_frame >= ctl_in_frames.size()) ctl_port_frame = -1;
+    end
     if (u_dut.u_top.u_obuf.i_valid) begin
       beat_info_t info;
       info = u_dut.u_top.u_obuf.i_info;

@@ -376,8 +376,9 @@ package rdm_tb_pkg;
       bit row_end;
     } record_t;
 
-    localparam int ROWS = 256;
     localparam int DROPOUT_WAIT = 1024;
+
+    int rows;
 
     rdm_boundary check;
     record_t queue[$];
@@ -399,8 +400,9 @@ package rdm_tb_pkg;
     longint frames_out;
     longint frames_aborted;
 
-    function new(string name);
+    function new(string name, int rows);
       check = new(name);
+      this.rows = rows;
       reset();
     endfunction
 
@@ -515,7 +517,7 @@ package rdm_tb_pkg;
           int need;
           if (open) pad();
           need = (info.beats == 0) ? 1 : (int'(info.beats) + 1) / 2;
-          if (used_before + need <= ROWS) begin
+          if (used_before + need <= rows) begin
             used += need;
             open = 1'b1;
             open_id = info.frame_id;
