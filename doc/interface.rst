@@ -85,7 +85,7 @@ limit there is the coefficient at which the noiseless 8PSK MER at 600 Mbaud,
 roll-off 0.10, 200 ppm and the other conditions of the table at their limits
 is still 38 dB. It was found by a double-precision calculation of the pulse
 after the all-pass and the raised-cosine response of the two matched
-filters, sampled where the mean Gardner error is zero (SciPy). The
+filters, sampled where the mean Gardner error is zero (`scripts/allpass_isi.py`). The
 interference alone is then 41.9 dB of MER at c = 0.05 and 39.5 dB at
 c = -0.05, and 32.9 dB at c = 0.3, because the detector settles off the peak
 of the distorted pulse. Combined with the 43.9 dB that the other conditions
