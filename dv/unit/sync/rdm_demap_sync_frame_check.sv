@@ -588,6 +588,26 @@ module rdm_demap_sync_frame_check;
         sc.specs[0].hdr_late = 1'b1;
         sc.specs[1].uw_bad = 1'b1;
       end
+      // The found frame's header fails while its first prediction is in its window and the
+      // second waits in the check engine, and the search then finds the first prediction
+      // (stop_pending) or a frame 24 symbols after it (stop_active).
+      "stop_pending", "stop_active": begin
+        sc.fmt = '{uw_len: 32, data_len: 508, pilot_en: 1'b0, pilot_code: 0, modulation: 0};
+        sc.add_frames(8);
+        sc.specs[0].hdr_errors = 4;
+        if (test == "stop_active") begin
+          sc.fmt.data_len = 492;
+          sc.specs[0].stretch = 24;
+        end
+      end
+      // three frames without signal or noise in lock, the input still valid
+      "fade": begin
+        sc.fmt = '{uw_len: 32, data_len: 200, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
+        sc.add_frames(12);
+        sc.specs[4].silent = 1'b1;
+        sc.specs[5].silent = 1'b1;
+        sc.specs[6].silent = 1'b1;
+      end
       "acquire_fail": begin
         sc.fmt = '{uw_len: 64, data_len: 560, pilot_en: 1'b0, pilot_code: 0, modulation: 2};
         sc.add_frames(6);
@@ -625,6 +645,13 @@ module rdm_demap_sync_frame_check;
         sc.freq  = 0.004;
         sc.phase = 3.0;
         sc.set_snr(12.0);
+        sc.add_frames(8);
+      end
+      // the first prediction after the search is checked at 1% of the symbol rate
+      "freq_1pct": begin
+        sc.fmt   = '{uw_len: 64, data_len: 400, pilot_en: 1'b1, pilot_code: 7, modulation: 0};
+        sc.freq  = 0.01;
+        sc.phase = 1.0;
         sc.add_frames(8);
       end
       "dr9_uw16", "dr9_uw32", "dr9_uw64": begin

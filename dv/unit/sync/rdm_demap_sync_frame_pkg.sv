@@ -48,7 +48,21 @@ package rdm_demap_sync_frame_pkg;
     int slip;
     // a found frame whose header result comes after the next search decision
     bit hdr_late;
+    // data symbols added in the middle of the data field, which moves every later frame
+    int stretch;
+    // no signal and no noise over the whole frame, with the input still valid
+    bit silent;
   } frame_spec_t;
+
+  localparam frame_spec_t NO_SPEC = '{
+      uw_bad: 0,
+      hdr_errors: 0,
+      hdr_mismatch: 0,
+      slip: 0,
+      hdr_late: 0,
+      stretch: 0,
+      silent: 0
+  };
 
   // a frame as the synchronizer must place it
   typedef struct {
@@ -184,7 +198,7 @@ package rdm_demap_sync_frame_pkg;
     endfunction
 
     function void add_frames(int count);
-      repeat (count) specs.push_back('{uw_bad: 0, hdr_errors: 0, hdr_mismatch: 0, slip: 0, hdr_late: 0});
+      repeat (count) specs.push_back(NO_SPEC);
     endfunction
 
     // pi/2-BPSK symbol of frame index k
@@ -211,6 +225,7 @@ package rdm_demap_sync_frame_pkg;
       lcg  rng;
       real sym_re[$];
       real sym_im[$];
+      bit  quiet [$];
       rng = new(seed);
       // the header result trails its frame by several hundred symbols
       tail_frames = 3 + 900 / frame_length(fmt);
@@ -226,6 +241,7 @@ package rdm_demap_sync_frame_pkg;
         end
         sym_re.push_back(sr);
         sym_im.push_back(si);
+        quiet.push_back(1'b0);
       end
 
       for (int g = 0; g < specs.size() + tail_frames; g++) begin
@@ -235,13 +251,7 @@ package rdm_demap_sync_frame_pkg;
         real                        fr         [$];
         real                        fi         [$];
         int                         data_index;
-        spec = (g < specs.size()) ? specs[g] : '{
-            uw_bad: 0,
-            hdr_errors: 0,
-            hdr_mismatch: 0,
-            slip: 0,
-            hdr_late: 0
-        };
+        spec = (g < specs.size()) ? specs[g] : NO_SPEC;
         gen_start.push_back(sym_re.size());
 
         info = {4'b0000, 5'(fmt.pilot_code), fmt.pilot_en, 2'(fmt.modulation)};
@@ -285,15 +295,18 @@ package rdm_demap_sync_frame_pkg;
           fi.push_back(si);
           if (layout(
                   fmt, q
-              ) == FLD_DATA && data_index == fmt.data_len / 2 + 1 && spec.slip > 0) begin
-            qpsk(rng, sr, si);
-            fr.push_back(sr);
-            fi.push_back(si);
+              ) == FLD_DATA && data_index == fmt.data_len / 2 + 1) begin
+            repeat ((spec.slip > 0 ? 1 : 0) + spec.stretch) begin
+              qpsk(rng, sr, si);
+              fr.push_back(sr);
+              fi.push_back(si);
+            end
           end
         end
         foreach (fr[i]) begin
           sym_re.push_back(fr[i]);
           sym_im.push_back(fi[i]);
+          quiet.push_back(spec.silent);
         end
       end
 
@@ -316,6 +329,10 @@ package rdm_demap_sync_frame_pkg;
           end
           yr = amp * (sym_re[t] * $cos(angle) - sym_im[t] * $sin(angle)) + noise * rng.gauss();
           yi = amp * (sym_re[t] * $sin(angle) + sym_im[t] * $cos(angle)) + noise * rng.gauss();
+          if (quiet[t]) begin
+            yr = 0.0;
+            yi = 0.0;
+          end
           re.push_back(clamp(yr));
           im.push_back(clamp(yi));
         end
@@ -344,15 +361,17 @@ package rdm_demap_sync_frame_pkg;
       info = {4'b0000, 5'(fmt.pilot_code), fmt.pilot_en, 2'(fmt.modulation)};
       if (spec.hdr_mismatch == 1) info[1:0] = info[1:0] ^ 2'b01;
       if (spec.hdr_mismatch == 2) info[9] = 1'b1;
-      placed[$].known = spec.hdr_errors < 4 && spec.hdr_mismatch == 0;
+      placed[$].known = spec.hdr_errors < 4 && spec.hdr_mismatch == 0 && !spec.silent;
       placed[$].code  = golay_encode(info);
     endfunction
 
     local function void header_outcome(frame_spec_t spec, output bit accepted);
       accepted = 1'b0;
+      // a silent header slices to the all-zero codeword, information 0, which matches no
+      // format with pilots
       if (spec.hdr_errors >= 4) begin
         counts.hdr_fail++;
-      end else if (spec.hdr_mismatch != 0) begin
+      end else if (spec.hdr_mismatch != 0 || spec.silent) begin
         counts.hdr_mismatch++;
       end else begin
         counts.frame_ok++;
@@ -380,7 +399,7 @@ package rdm_demap_sync_frame_pkg;
         bit          tail;
         int          shift;
         tail  = g >= specs.size();
-        spec  = tail ? '{uw_bad: 0, hdr_errors: 0, hdr_mismatch: 0, slip: 0, hdr_late: 0} : specs[g];
+        spec  = tail ? NO_SPEC : specs[g];
         shift = gen_start[g] - target;
 
         if (state == SYNC_SEARCH && late) begin
@@ -393,7 +412,7 @@ package rdm_demap_sync_frame_pkg;
           target = gen_start[g] + length;
           misses = 0;
         end else if (state == SYNC_SEARCH) begin
-          if (spec.uw_bad) $fatal(1, "scenario: damaged unique word while searching");
+          if (spec.uw_bad || spec.silent) $fatal(1, "scenario: damaged unique word while searching");
           place(gen_start[g], 1'b0, 1'b0);
           header_bits(spec);
           header_outcome(spec, accepted);
@@ -408,7 +427,7 @@ package rdm_demap_sync_frame_pkg;
           end
           target = gen_start[g] + length;
           misses = 0;
-        end else if (spec.uw_bad) begin
+        end else if (spec.uw_bad || spec.silent) begin
           counts.uw_miss++;
           misses++;
           if (misses >= miss_limit) begin
