@@ -600,13 +600,15 @@ module rdm_demap_sync_frame_check;
           sc.specs[0].stretch = 24;
         end
       end
-      // three frames without signal or noise in lock, the input still valid
+      // Three unique words without signal or noise in lock, the input still valid. The
+      // fade ends in the header of the third, before the search resumes, because a window
+      // that holds a single product after silence passes the search.
       "fade": begin
         sc.fmt = '{uw_len: 32, data_len: 200, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
         sc.add_frames(12);
-        sc.specs[4].silent = 1'b1;
-        sc.specs[5].silent = 1'b1;
-        sc.specs[6].silent = 1'b1;
+        sc.specs[4].quiet = frame_length(sc.fmt);
+        sc.specs[5].quiet = frame_length(sc.fmt);
+        sc.specs[6].quiet = sc.fmt.uw_len + 8;
       end
       "acquire_fail": begin
         sc.fmt = '{uw_len: 64, data_len: 560, pilot_en: 1'b0, pilot_code: 0, modulation: 2};

@@ -50,8 +50,8 @@ package rdm_demap_sync_frame_pkg;
     bit hdr_late;
     // data symbols added in the middle of the data field, which moves every later frame
     int stretch;
-    // no signal and no noise over the whole frame, with the input still valid
-    bit silent;
+    // symbols from the frame start without signal or noise, with the input still valid
+    int quiet;
   } frame_spec_t;
 
   localparam frame_spec_t NO_SPEC = '{
@@ -61,7 +61,7 @@ package rdm_demap_sync_frame_pkg;
       slip: 0,
       hdr_late: 0,
       stretch: 0,
-      silent: 0
+      quiet: 0
   };
 
   // a frame as the synchronizer must place it
@@ -225,7 +225,7 @@ package rdm_demap_sync_frame_pkg;
       lcg  rng;
       real sym_re[$];
       real sym_im[$];
-      bit  quiet [$];
+      bit  silent[$];
       rng = new(seed);
       // the header result trails its frame by several hundred symbols
       tail_frames = 3 + 900 / frame_length(fmt);
@@ -241,7 +241,7 @@ package rdm_demap_sync_frame_pkg;
         end
         sym_re.push_back(sr);
         sym_im.push_back(si);
-        quiet.push_back(1'b0);
+        silent.push_back(1'b0);
       end
 
       for (int g = 0; g < specs.size() + tail_frames; g++) begin
@@ -306,7 +306,7 @@ package rdm_demap_sync_frame_pkg;
         foreach (fr[i]) begin
           sym_re.push_back(fr[i]);
           sym_im.push_back(fi[i]);
-          quiet.push_back(spec.silent);
+          silent.push_back(i < spec.quiet);
         end
       end
 
@@ -329,7 +329,7 @@ package rdm_demap_sync_frame_pkg;
           end
           yr = amp * (sym_re[t] * $cos(angle) - sym_im[t] * $sin(angle)) + noise * rng.gauss();
           yi = amp * (sym_re[t] * $sin(angle) + sym_im[t] * $cos(angle)) + noise * rng.gauss();
-          if (quiet[t]) begin
+          if (silent[t]) begin
             yr = 0.0;
             yi = 0.0;
           end
@@ -361,17 +361,17 @@ package rdm_demap_sync_frame_pkg;
       info = {4'b0000, 5'(fmt.pilot_code), fmt.pilot_en, 2'(fmt.modulation)};
       if (spec.hdr_mismatch == 1) info[1:0] = info[1:0] ^ 2'b01;
       if (spec.hdr_mismatch == 2) info[9] = 1'b1;
-      placed[$].known = spec.hdr_errors < 4 && spec.hdr_mismatch == 0 && !spec.silent;
+      placed[$].known = spec.hdr_errors < 4 && spec.hdr_mismatch == 0 && spec.quiet < fmt.uw_len;
       placed[$].code  = golay_encode(info);
     endfunction
 
     local function void header_outcome(frame_spec_t spec, output bit accepted);
       accepted = 1'b0;
-      // a silent header slices to the all-zero codeword, information 0, which matches no
-      // format with pilots
+      // with a silent unique word the header slices to the all-zero codeword, information 0,
+      // which matches no format with pilots
       if (spec.hdr_errors >= 4) begin
         counts.hdr_fail++;
-      end else if (spec.hdr_mismatch != 0 || spec.silent) begin
+      end else if (spec.hdr_mismatch != 0 || spec.quiet >= fmt.uw_len) begin
         counts.hdr_mismatch++;
       end else begin
         counts.frame_ok++;
@@ -412,7 +412,7 @@ package rdm_demap_sync_frame_pkg;
           target = gen_start[g] + length;
           misses = 0;
         end else if (state == SYNC_SEARCH) begin
-          if (spec.uw_bad || spec.silent) $fatal(1, "scenario: damaged unique word while searching");
+          if (spec.uw_bad || spec.quiet != 0) $fatal(1, "scenario: damaged unique word while searching");
           place(gen_start[g], 1'b0, 1'b0);
           header_bits(spec);
           header_outcome(spec, accepted);
@@ -427,7 +427,7 @@ package rdm_demap_sync_frame_pkg;
           end
           target = gen_start[g] + length;
           misses = 0;
-        end else if (spec.uw_bad || spec.silent) begin
+        end else if (spec.uw_bad || spec.quiet >= fmt.uw_len) begin
           counts.uw_miss++;
           misses++;
           if (misses >= miss_limit) begin
