@@ -195,6 +195,9 @@ module rdm_demap_sync
   logic        [       2:0][ACC_W-1:0] check_mag;
   logic        [ POS_W-1:0]            check_used_start;
   logic signed [       1:0]            check_shift;
+  logic                                check_drop;
+  logic                                check_found;
+  logic signed [      15:0]            check_found_omega;
 
   logic                                check_unused_valid;
   logic        [CODE_W-1:0]            check_unused_code;
@@ -211,11 +214,14 @@ module rdm_demap_sync
       .i_pos        (pos_r - CHECK_BACK),
       .i_y          (syms_t'(check_y)),
       .i_applied    (check_applied),
+      .i_drop       (check_drop),
       .i_load       (check_load),
       .i_start      (check_start),
       .i_shift      (check_shift),
       .i_omega      (omega_r),
       .i_refine     (2'd0),
+      .i_found      (check_found),
+      .i_found_omega(check_found_omega),
       .i_uw         (live_cfg.uw),
       .i_uw_len     (live_cfg.uw_len),
       .i_thresh     (i_cfg.check_thresh),
@@ -262,11 +268,14 @@ module rdm_demap_sync
       .i_pos        (pos_r - HEADER_BACK),
       .i_y          (syms_t'(header_y)),
       .i_applied    (header_applied),
+      .i_drop       (1'b0),
       .i_load       (header_load),
       .i_start      (header_start),
       .i_shift      (2'sd0),
       .i_omega      (header_omega),
       .i_refine     (decision_r.refine),
+      .i_found      (1'b0),
+      .i_found_omega(16'sd0),
       .i_uw         (header_uw),
       .i_uw_len     (header_uw_len),
       .i_thresh     (16'h0000),
@@ -389,6 +398,7 @@ module rdm_demap_sync
 
   assign check_load  = arm_now;
   assign check_start = chain_next;
+  assign check_drop  = cancel || lose;
 
   // decisions
   logic                                         decide;
@@ -427,6 +437,10 @@ module rdm_demap_sync
       .o_valid(atan_valid),
       .o_angle(atan_angle)
   );
+
+  // the first predictions after a search are armed before its estimate is ready
+  assign check_found       = atan_valid;
+  assign check_found_omega = header_omega;
 
   // controller
   sync_evt_t                                   evt;

@@ -13,11 +13,14 @@ module rdm_demap_sync_coh
     input  logic        [    POS_W-1:0]            i_pos,
     input  sym_t        [WORD_SYMS-1:0]            i_y,
     input  logic        [         15:0]            i_applied,
+    input  logic                                   i_drop,
     input  logic                                   i_load,
     input  logic        [    POS_W-1:0]            i_start,
     input  logic signed [          1:0]            i_shift,
     input  logic signed [         15:0]            i_omega,
     input  logic        [          1:0]            i_refine,
+    input  logic                                   i_found,
+    input  logic signed [         15:0]            i_found_omega,
     input  logic        [   UW_MAX-1:0]            i_uw,
     input  logic        [ UW_LEN_W-1:0]            i_uw_len,
     input  logic        [         15:0]            i_thresh,
@@ -74,10 +77,14 @@ module rdm_demap_sync_coh
 
   assign shift = $unsigned(POS_W'(i_shift));
   assign lead  = $signed(queue_r[0].start - i_pos);
-  assign apply = i_en && count_r != '0 && (lead <= POS_W'(2 * WORD_SYMS));
+  assign apply = i_en && !i_drop && count_r != '0 && (lead <= POS_W'(2 * WORD_SYMS));
 
+  // A stop drops every frame and result of the old chain. A search estimate that
+  // arrives late replaces the frequency of the frames armed before it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (i_drop) begin
       count_r <= '0;
     end else begin
       logic [1:0] count;
@@ -102,6 +109,10 @@ module rdm_demap_sync_coh
         };
         count = count + 2'd1;
       end
+      if (i_found) begin
+        queue_r[0].omega <= i_found_omega;
+        queue_r[1].omega <= i_found_omega;
+      end
       count_r <= count;
     end
   end
@@ -110,6 +121,8 @@ module rdm_demap_sync_coh
   // position wrap never replay a window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      cur_live_r <= 1'b0;
+    end else if (i_drop) begin
       cur_live_r <= 1'b0;
     end else if (apply) begin
       cur_live_r <= 1'b1;
@@ -125,12 +138,17 @@ module rdm_demap_sync_coh
       cur_uw_r    <= '0;
       cur_len_r   <= '0;
       cur_refine_r <= '0;
-    end else if (apply) begin
-      cur_start_r  <= queue_r[0].start + shift;
-      cur_omega_r  <= queue_r[0].omega;
-      cur_uw_r     <= queue_r[0].uw;
-      cur_len_r    <= queue_r[0].len;
-      cur_refine_r <= queue_r[0].refine;
+    end else begin
+      if (apply) begin
+        cur_start_r  <= queue_r[0].start + shift;
+        cur_omega_r  <= queue_r[0].omega;
+        cur_uw_r     <= queue_r[0].uw;
+        cur_len_r    <= queue_r[0].len;
+        cur_refine_r <= queue_r[0].refine;
+      end
+      if (i_found) begin
+        cur_omega_r <= i_found_omega;
+      end
     end
   end
 
@@ -261,6 +279,8 @@ module rdm_demap_sync_coh
       first5_r   <= 1'b0;
       c0_end5_r  <= 1'b0;
       chk_end5_r <= 1'b0;
+    end else if (i_drop) begin
+      chk_end5_r <= 1'b0;
     end else if (i_en) begin
       first5_r   <= first5;
       c0_end5_r  <= c0_end5;
@@ -335,6 +355,8 @@ module rdm_demap_sync_coh
       first6_r   <= 1'b0;
       c0_end6_r  <= 1'b0;
       chk_end6_r <= 1'b0;
+    end else if (i_drop) begin
+      chk_end6_r <= 1'b0;
     end else if (i_en) begin
       first6_r   <= first5_r;
       c0_end6_r  <= c0_end5_r;
@@ -383,23 +405,28 @@ module rdm_demap_sync_coh
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chk_end7_r <= 1'b0;
+    end else if (i_drop) begin
+      chk_end7_r <= 1'b0;
     end else if (i_en) begin
       chk_end7_r <= chk_end6_r;
     end
   end
 
-  // check metric
-  logic [ ACC_W-1:0] abs_re8_r [OFFSETS];
-  logic [ ACC_W-1:0] abs_im8_r [OFFSETS];
+  // check metric, which a window without energy never passes
+  logic [ ACC_W-1:0] abs_re8_r  [OFFSETS];
+  logic [ ACC_W-1:0] abs_im8_r  [OFFSETS];
   logic [MULT_W-1:0] energy8_r;
-  logic [ ACC_W-1:0] mag9_r    [OFFSETS];
+  logic [ ACC_W-1:0] mag9_r     [OFFSETS];
   logic [MULT_W-1:0] energy9_r;
-  logic [ ACC_W-1:0] mag10_r   [OFFSETS];
+  logic [ ACC_W-1:0] mag10_r    [OFFSETS];
   logic [      31:0] limit10_r;
+  logic              silent10_r;
   logic [       3:0] chk_end_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      chk_end_r <= '0;
+    end else if (i_drop) begin
       chk_end_r <= '0;
     end else if (i_en) begin
       chk_end_r <= {chk_end_r[2:0], chk_end7_r};
@@ -415,9 +442,10 @@ module rdm_demap_sync_coh
             : abs_im8_r[d] + (abs_re8_r[d] >> 1);
         mag10_r[d] <= mag9_r[d];
       end
-      energy8_r <= snap_mag_r;
-      energy9_r <= energy8_r;
-      limit10_r <= i_thresh * energy9_r;
+      energy8_r  <= snap_mag_r;
+      energy9_r  <= energy8_r;
+      limit10_r  <= i_thresh * energy9_r;
+      silent10_r <= energy9_r == '0;
     end
   end
 
@@ -425,14 +453,14 @@ module rdm_demap_sync_coh
     if (!i_rst_n) begin
       o_chk_valid <= 1'b0;
     end else begin
-      o_chk_valid <= i_en && chk_end_r[3];
+      o_chk_valid <= i_en && !i_drop && chk_end_r[3];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_en && chk_end_r[3]) begin
       for (int d = 0; d < OFFSETS; d++) begin
-        o_chk_pass[d] <= {mag10_r[d][ACC_W-1:ACC_W-MULT_W], 16'h0000} >= limit10_r;
+        o_chk_pass[d] <= !silent10_r && {mag10_r[d][ACC_W-1:ACC_W-MULT_W], 16'h0000} >= limit10_r;
         o_chk_mag[d]  <= mag10_r[d];
       end
       o_chk_start <= snap_start_r;
@@ -478,6 +506,8 @@ module rdm_demap_sync_coh
   // a frame must be active before its first window symbol, S - 1
   a_window_not_missed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) apply |-> lead >= 1);
+  a_drop_no_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop |-> !i_load);
   a_queue_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !count_r[1] || apply);
   a_chk_pulse :

@@ -45,7 +45,6 @@ module rdm_demap_sync_fly
   } armed_t;
 
   armed_t                armed_r          [ARM_DEPTH];
-  logic   [         2:0] check_skip_r;
   logic   [         2:0] armed_count_r;
   logic                  chain_valid_r;
   logic                  chain_wait_r;
@@ -140,7 +139,8 @@ module rdm_demap_sync_fly
     endcase
   endfunction
 
-  assign o_take = i_check_valid && check_skip_r == '0 && armed_count_r != '0 && !i_search;
+  // a stop also empties the check engine, so every result belongs to the oldest armed frame
+  assign o_take = i_check_valid;
   assign o_pass = pass;
   assign o_slip = pass && best_shift != 0;
   assign o_shift = (o_take && pass) ? best_shift : 2'sd0;
@@ -214,18 +214,6 @@ module rdm_demap_sync_fly
     end
   end
 
-  // results of checks armed before a loss of lock are discarded
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      check_skip_r <= '0;
-    end else if (i_stop) begin
-      check_skip_r <= armed_count_r - 3'(o_take) + check_skip_r
-          - 3'(i_check_valid && check_skip_r != '0);
-    end else if (i_check_valid && check_skip_r != '0) begin
-      check_skip_r <= check_skip_r - 3'd1;
-    end
-  end
-
   // frame length for the commit sequencer
   logic [LEN_W-1:0] frame_len_r;
 
@@ -258,6 +246,9 @@ module rdm_demap_sync_fly
 `ifndef SYNTHESIS
   a_armed_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) armed_count_r <= ARM_LIMIT);
+  a_result_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check_valid |-> armed_count_r != '0
+      && !i_search);
 `endif
 
 endmodule

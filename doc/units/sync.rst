@@ -218,8 +218,9 @@ residual w_n = w - v_n. The synchronizer keeps one estimate w_hat, which is 0
 after reset. A frame found by the search takes a + v as its coarse frequency,
 where a is the angle of C at its start and v is v_(m-1) for the word m in
 whose clock the search registered the pick. w_hat takes the same value at the
-end of the 8th clock after the decision (the CORDIC), and a prediction armed
-before then is armed with the previous w_hat. A frame placed
+end of the 8th clock after the decision (the CORDIC). A prediction armed
+before then is armed with the previous w_hat, and the check engine replaces
+it with the new value in that clock (see below). A frame placed
 by the flywheel takes w_hat, as it is when the frame is decided, as its
 coarse frequency. The header engine then refines the estimate from the
 frame's own unique word (see below), and w_hat takes the refined value.
@@ -251,6 +252,21 @@ active frame, and an engine without one forms no window, reports no check
 result and slices no header, so neither reset nor the wrap of the position
 counter can start a window.
 
+The check engine is emptied by a stop of the flywheel. In the clock of the
+stop it drops its pending frames, ends its active frame without a result and
+discards every result still in its pipeline, and no frame becomes active in
+that clock. A frame of the old chain therefore never delays the first arm of
+the next chain, and every result that the engine reports belongs to the
+oldest frame armed since the last stop.
+
+The first predictions after a search are armed before the estimate of the
+found frame is ready. In the clock in which w_hat takes that estimate, every
+pending frame of the check engine, a frame loaded in that clock and the
+frequency w of the phase below take the estimate, from the next word on. The
+window of offset -1 of the first prediction reaches the engine no earlier
+than that next word, even for a frame of the minimum length at one word per
+clock, so the whole window is rotated by the new estimate.
+
 The engine keeps a 16-bit phase F, which is 0 after reset and advances by
 8w_n on every word n, where w_n = w - v_n with v_n the applied frequency of
 the word and w the frequency of the last frame that became active (of the
@@ -279,6 +295,9 @@ over the window of offset 0. The engine reports, after the window of offset
 +1 has ended, the magnitude G_e = M(C_e) (22 bits) and
 
    pass_e = G_e[21:6] * 2^16 >= check_thresh * E[21:6]
+
+and E[21:6] is not zero, as in the search, so that a silent window (a fade
+with valid still high) never passes.
 
 Because the common factor exp(j pi / 4) of the pi/2-BPSK symbols is not
 removed, a noiseless unique word gives C_0 = abs(C_0) exp(j (theta - pi/4)).
@@ -338,10 +357,9 @@ tie, and of two others the one with the lower e wins. Then:
      - ``uw_miss``, ``lock_loss`` when in lock, state goes to search
 
 The limit is ``miss_limit``, and a value of 0 acts as 1. When the state
-returns to search (a stop), the results of checks that are still outstanding
-are discarded. The check engine keeps the frames loaded in it, which become
-active and form windows whose results are dropped, and a frame pending there
-holds back the first arm of the next chain until it becomes active.
+returns to search (a stop), the armed frames are forgotten and the check
+engine is emptied as described above, so no result of a check that was
+outstanding at the stop is reported.
 
 A miss at low Es/N0 is normal operation and costs no data, because the frame
 is still placed and its header decides it. With ``check_thresh`` 0x8000 a
@@ -695,7 +713,9 @@ Limitations
 -----------
 
 The check of a predicted frame uses the estimate w_hat held when it is
-armed, which is the estimate of a frame one or more frames earlier.
+armed, which is the estimate of a frame one or more frames earlier. Only the
+predictions armed before the estimate of a found frame is ready take that
+estimate later.
 
 With a 16-symbol unique word the refinement of a found frame still leaves
 an error of about 0.008 rad per symbol at 15 dB (estimated, not measured),
@@ -729,16 +749,13 @@ for the lock gain of 1/32 now and then (``dr9_uw16_long_seed2`` loses 4 of
 480 headers), and an estimate over the decoded header, about ten times more
 accurate, is not built.
 
-After a stop the active check frame of the old chain finishes its windows,
-and its result is skipped by count. If a frame of the new chain becomes
-active before those windows end (possible only with frames of about the
-minimum length), the old result never comes and the skip takes the new
-frame's result instead. This case is found by reading and has no test.
-
-A frame left pending in the check engine by a stop can hold back the first
-arm of the next chain until that chain's next start is too close to the check
-tap, which the assertion ``a_check_loaded_in_time`` reports. Dropping the
-waiting frames on a stop removes it and is not in this release.
+A search window that holds only a few differential products, because the
+input was exactly zero before them (a fade with valid still high that ends
+while the search runs), passes the search whatever those products are, since
+one product alone gives P = E. The false frame is dropped by its header, and
+the frames that arrive before that are lost. Noise on the input during the
+fade avoids it (reasoned, not run), and the ``fade`` run ends its fade before
+the search resumes.
 
 Two slips decided for the same prediction are not followed, because only
 offsets within one symbol of the target are candidates. Two slips in the
@@ -795,6 +812,22 @@ frame 0, which fails, is still outstanding. Its failure must come in the
 acquisition of frame 2 (the run checks this order) and drop frame 2 with no
 header event, after which frame 3 is found and locks.
 
+``stop_pending`` and ``stop_active`` fail the header of the found frame 0
+(frames of 640 and 620 symbols with a 32-symbol unique word) while the first
+prediction is in its check window and the second waits in the check engine.
+In ``stop_pending`` the search then finds frame 1 at the first prediction, so
+the next chain's first start is the prediction that waits. In
+``stop_active`` frame 0 is 24 symbols longer than the others, so the next
+chain's first frame becomes active 8 symbols after the waiting one. Both
+must lock on frame 1 with no unique-word miss. ``fade`` takes signal and
+noise away from frames 4 and 5 and from the unique word and 8 header
+symbols of frame 6 in lock, and requires three unique-word misses, two
+header mismatches (the silent header decodes as information 0), one loss of
+lock and a new lock on frame 7. ``freq_1pct`` runs a 64-symbol unique word
+at a carrier offset of 1% of the symbol rate and requires no unique-word
+miss, which the first prediction after the search counts when it is checked
+with the estimate from before the search.
+
 The ``dr9`` runs lock at 10 dB on four frames and then hold lock at 1 dB. They
 accept unique-word misses in up to 1 + F / 100 of the F frames at 1 dB, as
 allowed above, and require every frame to be placed, no slip, no header
@@ -814,7 +847,7 @@ A value of ``search_thresh`` can be tried with ``+search_thresh=HEX``.
 
    * - Run
      - Result
-   * - ``dv/unit/sync``, every line of ``runs`` (38 runs)
+   * - ``dv/unit/sync``, every line of ``runs`` (42 runs)
      - all pass except ``dr9_uw16_amp2048`` (17 of 47 headers failed or
        mismatched, a known failure)
    * - ``dv/unit/sync`` ``false_peaks_uw16``, ``false_peaks_uw24``,

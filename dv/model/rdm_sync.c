@@ -84,7 +84,7 @@ typedef struct {
 } window_t;
 
 // a decision that waits for an input word and then a number of clocks
-enum { ACT_CHECK, ACT_HEADER, ACT_REFINE };
+enum { ACT_CHECK, ACT_HEADER, ACT_REFINE, ACT_FOUND };
 
 typedef struct {
   int type, extra, w_hat;
@@ -268,11 +268,12 @@ static void drop_check(sync_t *m, int64_t seq) {
     }
 }
 
-// flywheel stop, as on a loss of lock; the check engine keeps its frames and their results
-// are dropped, so a frame still pending there holds back the next arm
+// flywheel stop, as on a loss of lock; the check engine drops its frames and their results
 static void stop_flywheel(sync_t *m) {
   m->fly_on = 0;
   m->nchecks = 0;
+  m->chk.npend = 0;
+  m->chk.has_act = 0;
 }
 
 // decisions to stderr when RDM_SYNC_TRACE is set, to follow a mismatch
@@ -404,7 +405,7 @@ static void search_decide(sync_t *m, int state) {
   int w = (cordic(k.c[0], k.c[1]) + k.v) & 0xffff;
   window_t none;
   memset(&none, 0, sizeof(none));
-  schedule(m, ACT_REFINE, 0, 0, &none, w);
+  schedule(m, ACT_FOUND, 0, 0, &none, w);
   m->actions[m->nactions - 1].due_clock = m->clock + 8;
   set_state(m, ST_ACQUIRE);
   frame_t *f = place(m, k.start, k.bank, &k.cfg, KIND_SEARCH, w);
@@ -529,7 +530,7 @@ static void check_outcome(sync_t *m, const window_t *r) {
   for (int e = -1; e <= 1; e++) {
     int64_t at = k.start + e;
     int64_t g = mag(r->c[e + 1][0], r->c[e + 1][1]);
-    pass[e + 1] = ((g >> 6) & 0xffff) * 65536 >= (int64_t)m->in->check_thresh * e16;
+    pass[e + 1] = e16 != 0 && ((g >> 6) & 0xffff) * 65536 >= (int64_t)m->in->check_thresh * e16;
     if (at < k.target - 1 || at > k.target + 1) continue;
     if (g > best || (g == best && at == k.target)) {
       best = g;
@@ -811,7 +812,8 @@ static header_t *take_header(sync_t *m, int64_t seq, header_t *out) {
 static void run_actions(sync_t *m, int at_end) {
   for (int i = 0; i < m->nactions; i++) {
     action_t a = m->actions[i];
-    if (a.due_clock < 0 || a.due_clock > m->clock || (a.type == ACT_REFINE) != at_end) continue;
+    int late = a.type == ACT_REFINE || a.type == ACT_FOUND;
+    if (a.due_clock < 0 || a.due_clock > m->clock || late != at_end) continue;
     memmove(&m->actions[i], &m->actions[i + 1], (size_t)(m->nactions - i - 1) * sizeof(action_t));
     m->nactions--;
     i--;
@@ -822,7 +824,13 @@ static void run_actions(sync_t *m, int at_end) {
       if (take_header(m, a.r.seq, &h)) header_decide(m, &h);
     } else {
       m->w_hat = a.w_hat;
-    note(m, "w_hat %d\n", a.w_hat);
+      note(m, "w_hat %d\n", a.w_hat);
+      // the frames armed since the search take its estimate
+      if (a.type == ACT_FOUND) {
+        for (int k = 0; k < m->chk.npend; k++) m->chk.pend[k].w = a.w_hat;
+        for (int k = 0; k < m->nchecks; k++) m->checks[k].w = a.w_hat;
+        m->chk.w = a.w_hat;
+      }
     }
   }
 }
