@@ -242,7 +242,12 @@ module rdm_demap_sync_frame_check;
       if (t == cut_frame_start && cut_frame_mode == 0) begin
         cut_frame_mode = tags[s].sof ? 1 : 2;
       end
-      if (cut_frame_mode == 2 && t >= cut_frame_start && t < cut_frame_end) begin
+      // so are the frames before it whose check had not returned
+      foreach (early_start[i]) begin
+        if (t == early_start[i] && early_mode[i] == 0) early_mode[i] = tags[s].sof ? 1 : 2;
+      end
+      if (cut_frame_mode == 2 && t >= cut_frame_start && t < cut_frame_end
+          || never_placed(t)) begin
         if (tags[s] !== '0) begin
           if (errors < 20) $display("%s symbol %0d: %s in a frame never placed", build, t,
                                     tag_text(tags[s]));
@@ -268,8 +273,12 @@ module rdm_demap_sync_frame_check;
         errors++;
       end
     end
-    if (cut_frame_mode == 2 && word * WORD_SYMS + WORD_SYMS > cut_frame_start) begin
-      if (beats != '0) errors++;
+    if (cut_frame_mode == 2 && word * WORD_SYMS + WORD_SYMS > cut_frame_start
+        || never_placed_beats(word)) begin
+      if (beats != '0) begin
+        if (errors < 20) $display("%s word %0d: beats %0d in a frame never placed", build, word, beats);
+        errors++;
+      end
     end else if (int'(beats) != (sc.exp_beats.exists(word) ? sc.exp_beats[word] : 0)) begin
       if (errors < 20) begin
         $display("%s word %0d: beats %0d, expected %0d", build, word, beats, sc.exp_beats.exists(
@@ -313,6 +322,26 @@ module rdm_demap_sync_frame_check;
   int cut_frame_start;
   int cut_frame_end;
   int cut_frame_mode;
+  // frames that end before the cut but may still wait for their check there
+  int early_start[$];
+  int early_end[$];
+  int early_mode[$];
+
+  function automatic bit never_placed(int t);
+    foreach (early_start[i]) begin
+      if (early_mode[i] == 2 && t >= early_start[i] && t < early_end[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the word of the first data symbol of a frame never placed carries no beats
+  function automatic bit never_placed_beats(int word);
+    foreach (early_start[i]) begin
+      if (early_mode[i] == 2 && (early_start[i] + sc.fmt.uw_len + HDR_SYMS) / WORD_SYMS == word)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
   int flush_words;
   int resumed_sof;
   int resumed_data;
@@ -684,6 +713,11 @@ module rdm_demap_sync_frame_check;
         sc.fmt = '{uw_len: 32, data_len: 250, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
         sc.add_frames(12);
       end
+      // frames of 114 symbols, shorter than the check latency
+      "dropout_short": begin
+        sc.fmt = '{uw_len: 16, data_len: 2, pilot_en: 1'b0, pilot_code: 0, modulation: 1};
+        sc.add_frames(16);
+      end
       "dropout_uw", "dropout_hdr", "dropout_data", "dropout_pilot", "cut_data", "dropout_flip": begin
         sc.fmt = '{uw_len: 32, data_len: 300, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
         sc.add_frames(12);
@@ -794,6 +828,8 @@ module rdm_demap_sync_frame_check;
     cut      <= 1'b0;
   endtask
 
+  localparam int UNDECIDED_SPAN = 300;
+
   // expected tags up to the cut: the frame open at the cut ends there, aborted
   task automatic expect_cut(input int cut_sym);
     int k;
@@ -810,6 +846,14 @@ module rdm_demap_sync_frame_check;
     cut_frame_start = sc.placed[k].start;
     cut_frame_end = cut_sym;
     cut_frame_mode = 0;
+    // a check returns about 200 symbols after its unique word
+    for (int f = 0; f < k; f++) begin
+      if (sc.placed[f].start + sc.fmt.uw_len + UNDECIDED_SPAN > cut_sym) begin
+        early_start.push_back(sc.placed[f].start);
+        early_end.push_back(sc.placed[f+1].start);
+        early_mode.push_back(0);
+      end
+    end
     sc.exp_eof[cut_sym-1] = 1'b1;
     sc.exp_aborted[cut_sym-1] = 1'b1;
     // the pilot block that the cut leaves unfinished is data
@@ -993,15 +1037,21 @@ module rdm_demap_sync_frame_check;
     cut_frame_start = -1;
     cut_frame_end = -1;
     cut_frame_mode = 0;
+    early_start.delete();
+    early_end.delete();
+    early_mode.delete();
     flush_words = 0;
     resumed_sof = 0;
     resumed_data = 0;
     if (test.substr(0, 3) == "cut_" || test.substr(0, 7) == "dropout_") begin
       int start5;
       int at;
+      int cut_count;
       start5 = sc.placed[5].start;
       case (test)
         "dropout_uw": at = start5 + 10;
+        // late enough that the first acquisition has locked
+        "dropout_short": at = sc.placed[10].start + 60;
         "dropout_hdr": at = start5 + sc.fmt.uw_len + 40;
         // the second pilot block and the data after it, late enough that the frame is decided
         "dropout_pilot": at = start5 + sc.fmt.uw_len + HDR_SYMS + 2 * 64 + 32 + 10;
@@ -1013,13 +1063,18 @@ module rdm_demap_sync_frame_check;
       drive_cut(words, cut_word, flush_words, test.substr(0, 7) == "dropout_", gaps);
       repeat (20) @(posedge clk);
       @(negedge clk);
+      // every frame that the cut drops counts once
+      cut_count = 1;
+      foreach (early_mode[i]) cut_count += int'(early_mode[i] == 2);
       if (seen.lock_loss != 1 || seen.lock_gain != 2 || seen.hdr_fail != 0 || seen.uw_miss != 0
-          || seen.slip != 0 || seen.cut != 1) begin
-        $display("cut events: loss %0d gain %0d fail %0d miss %0d slip %0d cut %0d",
-                 seen.lock_loss, seen.lock_gain, seen.hdr_fail, seen.uw_miss, seen.slip, seen.cut);
+          || seen.slip != 0 || seen.cut != cut_count) begin
+        $display("cut events: loss %0d gain %0d fail %0d miss %0d slip %0d cut %0d of %0d",
+                 seen.lock_loss, seen.lock_gain, seen.hdr_fail, seen.uw_miss, seen.slip, seen.cut,
+                 cut_count);
         errors++;
       end
-      if (test != "dropout_uw" && test != "dropout_hdr" && cut_frame_mode != 1) begin
+      if (test != "dropout_uw" && test != "dropout_hdr" && test != "dropout_short"
+          && cut_frame_mode != 1) begin
         $display("the frame at the cut was not placed");
         errors++;
       end
@@ -1033,9 +1088,9 @@ module rdm_demap_sync_frame_check;
                  resumed_data);
         errors++;
       end
-      $display("%s: %0d symbols checked, frame at the cut %s, %0d frames after the cut, %0d errors",
+      $display("%s: %0d symbols checked, frame at the cut %s, %0d earlier frames never placed, %0d frames after the cut, %0d errors",
                test, symbols_checked, (cut_frame_mode == 1) ? "trimmed and aborted" : "never placed",
-               resumed_sof, errors);
+               cut_count - 1, resumed_sof, errors);
       errors += model_mismatches();
       result = errors;
       return;
