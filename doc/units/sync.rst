@@ -600,16 +600,18 @@ A frame whose header ends after C is dropped, with no header event and no
 ``hdr_known``. A frame that was not yet decided at the cut (its unique-word
 check had not returned) is never placed, so its symbols stay ``FLD_NONE``.
 Frames that were decided before the cut but reach the record queue after it
-are handled the same way. The words keep moving, so the frames received
-whole before the cut leave the synchronizer whole, pushed out by the flush
-words. A search after the cut starts no frame before C.
+are handled the same way. The words keep moving, so the decided frames
+received whole before the cut leave the synchronizer whole, pushed out by the
+flush words. A search after the cut starts no frame before C.
 
-Every frame that a cut drops counts once in ``cut``. These are the frames
-that start before C and end after it, whether decided (trimmed) or not (a
-frame whose check had not returned, never placed), and the predicted frames
-that start before C and were not yet armed or decided. A frame that ends at or
-before C, and a frame that starts at or after C, is not counted. Since every
-frame is longer than a word, a cut normally counts one frame. The count of an
+Every frame that a cut drops counts once in ``cut``. These are the decided
+frames that start before C and end after it (trimmed), the armed frames that
+start before C and whose check had not returned (never placed, also when they
+end at or before C, which frames shorter than the check latency can), and the
+predicted start of the chain when it lies before C and is not yet armed. A
+decided frame that ends at or before C, and a frame that starts at or after C,
+is not counted. Since every frame is longer than a word, a cut normally counts
+one frame, and more with frames of a few hundred symbols or less. The count of an
 undecided frame is taken in the clock of the cut, that of a decided frame in
 the clock in which its record is trimmed (the clock of the cut, or the clock in
 which a record decided before the cut reaches the record queue). Counts wait in
@@ -779,8 +781,12 @@ decision, the first two runs) or trimmed with ``eof`` and ``aborted`` on its
 last symbol (the last two runs, required, with the unfinished pilot block of
 ``dropout_pilot`` tagged as data), one ``lock_loss``, no header
 failure or unique-word miss, and that the synchronizer relocks by search.
-``cut_data`` does the same through ``i_cut`` without flush words. The flush
-words carry ``i_flush``, and these runs also check one ``cut`` pulse,
+``cut_data`` does the same through ``i_cut`` without flush words.
+``dropout_short`` cuts frame 10 of a stream of 114-symbol frames (16-symbol
+unique word, 2 data symbols). Any frame that starts less than 300 symbols
+before the cut may still wait for its check there, and is then never placed
+and counted in ``cut``. The flush words carry ``i_flush``, and these runs also
+check one ``cut`` pulse for each frame that the cut drops,
 ``o_flush`` of every output word, ``o_out_sym`` of every output word against
 the count of earlier words without flush flags, and that every ``o_next_sym``
 is a frame start of the stream numbered without flush symbols.

@@ -704,11 +704,9 @@ static void cut(sync_t *m) {
   m->cut_pos = at;
   m->cut_block = 1;
 
-  // undecided frames that the cut drops
-  for (int i = 0; i < m->nchecks; i++) {
-    check_t *c = &m->checks[i];
-    if (c->target < at && c->target + frame_length(&c->cfg) > at) m->cut_pending++;
-  }
+  // undecided frames that the cut drops, also those that end before it
+  for (int i = 0; i < m->nchecks; i++)
+    if (m->checks[i].target < at) m->cut_pending++;
   if (m->fly_on && m->fly_next < at) m->cut_pending++;
   stop_flywheel(m);
 
