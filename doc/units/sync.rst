@@ -853,7 +853,7 @@ A value of ``search_thresh`` can be tried with ``+search_thresh=HEX``.
 
    * - Run
      - Result
-   * - ``dv/unit/sync``, every line of ``runs`` (42 runs)
+   * - ``dv/unit/sync``, every line of ``runs`` (43 runs)
      - all pass except ``dr9_uw16_amp2048`` (17 of 47 headers failed or
        mismatched, a known failure)
    * - ``dv/unit/sync`` ``false_peaks_uw16``, ``false_peaks_uw24``,
@@ -892,6 +892,23 @@ A value of ``search_thresh`` can be tried with ``+search_thresh=HEX``.
    * - ``dv/top/telemetry`` ``ctrl_random_2`` (long list)
      - fails, segment 2 (16-symbol unique word, 8PSK) delivers one frame that
        matches no transmitted frame, cause not found
+   * - ``dv/top/gateway`` ``ctrl_acquire_fail_pending`` (segment 1 of
+       ``ctrl_random_8`` without events)
+     - pass (stopped on ``a_check_loaded_in_time`` before the check engine was
+       emptied on a stop)
+   * - ``dv/top/gateway`` ``ctrl_random_8``, segments 1 to 3 run alone with
+       ``+segment``
+     - the assertion no longer fires and the synchronizer boundary agrees with
+       its model, segment 2 passes, and segments 1 and 3 fail on one 32APSK
+       frame after a dropout with 22 and 48 bit errors (as
+       ``ctrl_dropout_16apsk_errors``)
+   * - ``dv/top/telemetry`` ``ctrl_dropout_short_frame``,
+       ``ctrl_short_frame_no_dropout``, segment 0 of ``ctrl_random_4`` in both
+       builds (2-symbol data fields)
+     - fail with frames whose two data symbols carry bit errors, also without
+       a dropout, while the synchronizer boundary agrees with its model except
+       for header code bits, which are reported only
 
-The top-level runs were made with ``RUN_ONLY`` on ``dv/scripts/run_unit.sh``.
-No other top-level run is listed here.
+The top-level runs were made with ``RUN_ONLY`` on ``dv/scripts/run_unit.sh``,
+or with the run's binary and arguments and ``+segment``. No other top-level run
+is listed here.
