@@ -279,12 +279,15 @@ module rdm_demap_sync_coh
       first5_r   <= 1'b0;
       c0_end5_r  <= 1'b0;
       chk_end5_r <= 1'b0;
-    end else if (i_drop) begin
-      chk_end5_r <= 1'b0;
-    end else if (i_en) begin
-      first5_r   <= first5;
-      c0_end5_r  <= c0_end5;
-      chk_end5_r <= chk_end5;
+    end else begin
+      if (i_en) begin
+        first5_r   <= first5;
+        c0_end5_r  <= c0_end5;
+        chk_end5_r <= chk_end5;
+      end
+      if (i_drop) begin
+        chk_end5_r <= 1'b0;
+      end
     end
   end
 
@@ -355,12 +358,15 @@ module rdm_demap_sync_coh
       first6_r   <= 1'b0;
       c0_end6_r  <= 1'b0;
       chk_end6_r <= 1'b0;
-    end else if (i_drop) begin
-      chk_end6_r <= 1'b0;
-    end else if (i_en) begin
-      first6_r   <= first5_r;
-      c0_end6_r  <= c0_end5_r;
-      chk_end6_r <= chk_end5_r;
+    end else begin
+      if (i_en) begin
+        first6_r   <= first5_r;
+        c0_end6_r  <= c0_end5_r;
+        chk_end6_r <= chk_end5_r;
+      end
+      if (i_drop) begin
+        chk_end6_r <= 1'b0;
+      end
     end
   end
 
