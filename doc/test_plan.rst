@@ -206,15 +206,15 @@ chapters. Every output word is compared at the specified latency with its
 points, frequency, flush flags, symbol number, the 8 tags and the beat count. The
 events and the status fields (state, lock, last header, frame id) are compared as
 ordered sequences, one per event or field, each item with its partner from the
-model in the same clock. A mismatch in any of these fails the run. Three more
-comparisons are made on every clock and reported, but do not yet fail the run:
+model in the same clock. Three more comparisons are made on every clock:
 the frequency estimate w_hat inside the unit (``o_omega`` of
 ``rdm_demap_sync_issue``), the 24 code bits of every header as sliced, before the
 decoder, and the outputs to the commit sequencer (``o_next_valid``,
 ``o_next_sym``, ``o_frame_len``, ``o_arm``, ``o_arm_sym``). The search peaks and
 the phase reference of each frame are checked through the decisions and code bits
 they lead to. The word delay and the tag structure against the frame
-format are also checked on their own.
+format are also checked on their own. A mismatch in any of these comparisons
+fails the run.
 
 The long runs (``runs_long`` and ``runs_long_*`` lists, ``make test-long``,
 outside CI) are the BER sweep from 1 to 8 dB with 10^6 symbols per point, the

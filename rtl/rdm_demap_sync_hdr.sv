@@ -41,6 +41,7 @@ module rdm_demap_sync_hdr
   localparam int HOLD = 14;
   localparam int GEAR_MAX = 5;
   localparam int GEAR_W = 3;
+  localparam int TAGS = 3;
   localparam logic [3:0] LOCK_SHIFT = 4'd8;
   localparam int CROSS_SHIFT = 2 * MULT_W + 1 - ATAN_IN_W;
   localparam logic signed [2*MULT_W:0] CROSS_HALF = 1 <<< (CROSS_SHIFT - 1);
@@ -122,10 +123,13 @@ module rdm_demap_sync_hdr
     end
   end
 
-  // phase references, one set per frame parity
-  logic                       parity_r;
-  logic signed [  MULT_W-1:0] ref_re_r    [2];
-  logic signed [  MULT_W-1:0] ref_im_r    [2];
+  // Phase references, one set per frame tag. Three sets are kept because the last
+  // code bits of a frame leave the hold after the unique word of the frame after
+  // next has ended when frames are near their minimum length.
+  logic        [         1:0] tag_r;
+  logic        [         1:0] tag_next;
+  logic signed [  MULT_W-1:0] ref_re_r    [TAGS];
+  logic signed [  MULT_W-1:0] ref_im_r    [TAGS];
   logic signed [  MULT_W-1:0] first_re_r;
   logic signed [  MULT_W-1:0] first_im_r;
   logic signed [  MULT_W-1:0] second_re_r;
@@ -137,27 +141,29 @@ module rdm_demap_sync_hdr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      parity_r <= 1'b0;
-      snap_r   <= 1'b0;
+      tag_r  <= '0;
+      snap_r <= 1'b0;
     end else begin
       snap_r <= i_en && i_ref_end;
       if (i_en && i_ref_end) begin
-        parity_r <= ~parity_r;
+        tag_r <= tag_next;
       end
     end
   end
 
+  assign tag_next = (tag_r == $unsigned(2'(TAGS - 1))) ? 2'd0 : tag_r + 2'd1;
+
   always_ff @(posedge i_clk) begin
     if (i_en && i_ref_end) begin
-      ref_re_r[~parity_r] <= i_ref_re;
-      ref_im_r[~parity_r] <= i_ref_im;
-      first_re_r          <= $signed(half_re_nxt[ACC_W-1:ACC_W-MULT_W]);
-      first_im_r          <= $signed(half_im_nxt[ACC_W-1:ACC_W-MULT_W]);
-      second_re_r         <= i_ref_re - $signed(half_re_nxt[ACC_W-1:ACC_W-MULT_W]);
-      second_im_r         <= i_ref_im - $signed(half_im_nxt[ACC_W-1:ACC_W-MULT_W]);
-      coarse_r            <= i_omega;
-      refine_r            <= i_refine;
-      len_r               <= i_len;
+      ref_re_r[tag_next] <= i_ref_re;
+      ref_im_r[tag_next] <= i_ref_im;
+      first_re_r         <= $signed(half_re_nxt[ACC_W-1:ACC_W-MULT_W]);
+      first_im_r         <= $signed(half_im_nxt[ACC_W-1:ACC_W-MULT_W]);
+      second_re_r        <= i_ref_re - $signed(half_re_nxt[ACC_W-1:ACC_W-MULT_W]);
+      second_im_r        <= i_ref_im - $signed(half_im_nxt[ACC_W-1:ACC_W-MULT_W]);
+      coarse_r           <= i_omega;
+      refine_r           <= i_refine;
+      len_r              <= i_len;
     end
   end
 
@@ -217,8 +223,8 @@ module rdm_demap_sync_hdr
   // residual in 2^-24 turn per symbol, with a gain that halves on every
   // confirmed frame in lock down to 2^-GEAR_MAX
   logic                     residual_valid_r;
-  logic signed [ RES_W-1:0] residual_r        [2];
-  logic                     residual_parity_r;
+  logic signed [ RES_W-1:0] residual_r       [TAGS];
+  logic        [       1:0] residual_tag_r;
   logic        [GEAR_W-1:0] gear_r;
 
   always_ff @(posedge i_clk) begin
@@ -245,11 +251,11 @@ module rdm_demap_sync_hdr
     if (step_angle_valid) begin
       logic signed [RES_W+10:0] scaled;
       scaled = (RES_W + 11)'(step_angle) * (RES_W + 11)'($signed({1'b0, RECIP[len_r]}));
-      residual_parity_r <= parity_r;
+      residual_tag_r <= tag_r;
       case (refine_r)
-        REFINE_FULL: residual_r[parity_r] <= RES_W'(scaled >>> 8);
-        REFINE_LOCK: residual_r[parity_r] <= RES_W'(scaled >>> (LOCK_SHIFT + 4'(gear_r)));
-        default: residual_r[parity_r] <= '0;
+        REFINE_FULL: residual_r[tag_r] <= RES_W'(scaled >>> 8);
+        REFINE_LOCK: residual_r[tag_r] <= RES_W'(scaled >>> (LOCK_SHIFT + 4'(gear_r)));
+        default: residual_r[tag_r] <= '0;
       endcase
     end
   end
@@ -263,8 +269,8 @@ module rdm_demap_sync_hdr
   end
 
   always_ff @(posedge i_clk) begin
-    o_omega <= coarse_r + $signed(residual_r[residual_parity_r][RES_W-1:8]) +
-        $signed({15'd0, residual_r[residual_parity_r][7]});
+    o_omega <= coarse_r + $signed(residual_r[residual_tag_r][RES_W-1:8]) +
+        $signed({15'd0, residual_r[residual_tag_r][7]});
   end
 
   // header symbols with the pi/2 rotation removed
@@ -383,7 +389,7 @@ module rdm_demap_sync_hdr
   // hold the code bits until the residual frequency is known
   typedef struct packed {
     logic                     valid;
-    logic                     parity;
+    logic [1:0]               tag;
     logic [SLOT_W-1:0]        slot;
     logic [DIST_W-1:0]        span;
     logic signed [MULT_W-1:0] re;
@@ -400,7 +406,7 @@ module rdm_demap_sync_hdr
   for (genvar b = 0; b < 2; b++) begin : g_bit_in
     assign bits_in[b] = '{
             valid: bit_valid6_r[b],
-            parity: i_ref_end ? ~parity_r : parity_r,
+            tag: i_ref_end ? tag_next : tag_r,
             slot: bit_slot6_r[b],
             span: bit_span6_r[b],
             re: bit_re6_r[b],
@@ -451,8 +457,8 @@ module rdm_demap_sync_hdr
     end else if (i_en) begin
       for (int b = 0; b < 2; b++) begin
         logic signed [RES_W+DIST_W:0] phase;
-        phase = (RES_W + DIST_W + 1)'(residual_r[bits_out[b].parity])
-            * (RES_W + DIST_W + 1)'($signed({1'b0, bits_out[b].span}));
+        phase = (RES_W + DIST_W + 1)'(residual_r[bits_out[b].tag]) *
+            (RES_W + DIST_W + 1)'($signed({1'b0, bits_out[b].span}));
         turn1_r[b] <= $unsigned(8'(phase >>> (RES_W - 8)));
       end
       bit1_r <= bits_out;
@@ -503,12 +509,12 @@ module rdm_demap_sync_hdr
       bit4_r[1].valid <= 1'b0;
     end else if (i_en) begin
       for (int b = 0; b < 2; b++) begin
-        bit4_r[b].valid  <= bit3_r[b].valid;
-        bit4_r[b].parity <= bit3_r[b].parity;
-        bit4_r[b].slot   <= bit3_r[b].slot;
-        bit4_r[b].span   <= bit3_r[b].span;
-        bit4_r[b].re     <= sat_rail((PROD_W + 1)'(rc3_r[b]) + (PROD_W + 1)'(is3_r[b]));
-        bit4_r[b].im     <= sat_rail((PROD_W + 1)'(ic3_r[b]) - (PROD_W + 1)'(rs3_r[b]));
+        bit4_r[b].valid <= bit3_r[b].valid;
+        bit4_r[b].tag   <= bit3_r[b].tag;
+        bit4_r[b].slot  <= bit3_r[b].slot;
+        bit4_r[b].span  <= bit3_r[b].span;
+        bit4_r[b].re    <= sat_rail((PROD_W + 1)'(rc3_r[b]) + (PROD_W + 1)'(is3_r[b]));
+        bit4_r[b].im    <= sat_rail((PROD_W + 1)'(ic3_r[b]) - (PROD_W + 1)'(rs3_r[b]));
       end
     end
   end
@@ -524,8 +530,8 @@ module rdm_demap_sync_hdr
       bit_valid5_r <= '0;
     end else if (i_en) begin
       for (int b = 0; b < 2; b++) begin
-        proj_re5_r[b]   <= bit4_r[b].re * ref_re_r[bit4_r[b].parity];
-        proj_im5_r[b]   <= bit4_r[b].im * ref_im_r[bit4_r[b].parity];
+        proj_re5_r[b]   <= bit4_r[b].re * ref_re_r[bit4_r[b].tag];
+        proj_im5_r[b]   <= bit4_r[b].im * ref_im_r[bit4_r[b].tag];
         bit_valid5_r[b] <= bit4_r[b].valid;
         bit_slot5_r[b]  <= bit4_r[b].slot;
       end

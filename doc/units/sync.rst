@@ -487,10 +487,13 @@ with sat as above. The code bit is
 
    c[j] = 1 when g'_re * r_re + g'_im * r_im < 0, else 0
 
-Code bits wait 14 words before this rotation so that u is known, and each
-carries the parity of its frame, so the references of two frames can be in
-use at once. The header of a frame is sliced once, and nothing leaves this
-hold in the first 14 words after reset.
+Code bits wait 14 words before this rotation so that u is known. Each code
+bit carries a tag that counts the ends of unique words modulo 3, and r and u
+are kept for three tags. With a frame of the minimum length (16-symbol unique
+word and one data symbol) the last code bits of a frame are still in the hold
+when the unique word of the next frame but one has ended, so two sets would
+let that frame overwrite the reference. The header of a frame is sliced once,
+and nothing leaves this hold in the first 14 words after reset.
 
 The 24 code bits are decoded algebraically with the matrix B of the frame
 format. With the received bits split into c_lo = c[11:0] and
@@ -689,7 +692,7 @@ to form and the on-time points wait for it in registers.
    * - output, all points, frequency and flush flags
      - 64 x 1,104 (64 x 592 in the telemetry build)
    * - code-bit hold in the header engine
-     - 16 x 184
+     - 16 x 188
 
 Limitations
 -----------

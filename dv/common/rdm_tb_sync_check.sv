@@ -85,10 +85,6 @@ module rdm_tb_sync_check
   // items pair up in the same clock
   localparam longint SLACK_CLOCKS = 0;
 
-  // the estimate, the code bits and the outputs to the commit sequencer are reported, and
-  // fail the run once they have passed every run of the present lists
-  localparam bit FAIL_EXTRA = 1'b0;
-
   // sequences compared in order, one per event and one per status field
   localparam int SEQS = EVENTS + 4;
   typedef struct {
@@ -140,7 +136,7 @@ module rdm_tb_sync_check
 
   function automatic void extra_mismatch(string detail);
     extra_mismatches++;
-    if (FAIL_EXTRA) mismatches++;
+    mismatches++;
     if (extra_mismatches <= 8)
       $display("%s model: estimate or flywheel mismatch %0d: %s", NAME, extra_mismatches, detail);
   endfunction
@@ -223,8 +219,8 @@ module rdm_tb_sync_check
   function automatic void report();
     for (int k = 0; k < SEQS; k++) match(k, 1'b1);
     $display("boundary %-8s %0d outputs checked, %0d mismatches", NAME, checked, mismatches);
-    $display("boundary %-8s %0d estimate and flywheel outputs checked, %0d mismatches%s", NAME,
-             extra_checked, extra_mismatches, FAIL_EXTRA ? "" : " (reported only)");
+    $display("boundary %-8s %0d estimate and flywheel outputs checked, %0d mismatches", NAME,
+             extra_checked, extra_mismatches);
   endfunction
 
   always @(posedge i_clk) begin
