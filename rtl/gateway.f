@@ -33,6 +33,7 @@ rtl/rdm_demap_golay.sv
 rtl/rdm_demap_sync_delay.sv
 rtl/rdm_demap_sync_corr.sv
 rtl/rdm_demap_sync_atan.sv
+rtl/rdm_demap_sync_refine.sv
 rtl/rdm_demap_sync_hdr.sv
 rtl/rdm_demap_sync_freq.sv
 rtl/rdm_demap_sync_coh.sv

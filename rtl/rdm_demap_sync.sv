@@ -219,6 +219,9 @@ module rdm_demap_sync
       .i_uw         (live_cfg.uw),
       .i_uw_len     (live_cfg.uw_len),
       .i_thresh     (i_cfg.check_thresh),
+      .i_dec_valid  (1'b0),
+      .i_dec_code   ('0),
+      .i_dec_ok     (1'b0),
       .o_pending    (check_pending),
       .o_full       (check_unused_full),
       .o_chk_valid  (check_valid),
@@ -230,6 +233,12 @@ module rdm_demap_sync
       .o_omega_valid(check_unused_omega_valid),
       .o_omega      (check_unused_omega)
   );
+
+  // header decoder results, which also refine the frequency estimate
+  logic                                                    golay_valid;
+  logic                          [HDR_BITS-1:0]            golay_info;
+  logic                          [  CODE_W-1:0]            golay_code;
+  logic                                                    golay_ok;
 
   // decisions waiting for the estimator and the length unit
   rdm_demap_sync_pkg::decision_t                           decision_r;
@@ -270,6 +279,9 @@ module rdm_demap_sync
       .i_uw         (header_uw),
       .i_uw_len     (header_uw_len),
       .i_thresh     (16'h0000),
+      .i_dec_valid  (golay_valid),
+      .i_dec_code   (golay_code),
+      .i_dec_ok     (golay_ok),
       .o_pending    (header_unused_pending),
       .o_full       (header_full),
       .o_chk_valid  (header_unused_valid),
@@ -281,11 +293,6 @@ module rdm_demap_sync
       .o_omega_valid(refine_valid),
       .o_omega      (refine_omega)
   );
-
-  logic                golay_valid;
-  logic [HDR_BITS-1:0] golay_info;
-  logic [  CODE_W-1:0] golay_code;
-  logic                golay_ok;
 
   rdm_demap_golay u_golay (
       .i_clk  (i_clk),

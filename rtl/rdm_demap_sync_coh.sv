@@ -21,6 +21,12 @@ module rdm_demap_sync_coh
     input  logic        [   UW_MAX-1:0]            i_uw,
     input  logic        [ UW_LEN_W-1:0]            i_uw_len,
     input  logic        [         15:0]            i_thresh,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the header instance refines the frequency
+    input  logic                                   i_dec_valid,
+    input  logic        [   CODE_W-1:0]            i_dec_code,
+    input  logic                                   i_dec_ok,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                   o_pending,
     output logic                                   o_full,
     output logic                                   o_chk_valid,
@@ -462,6 +468,9 @@ module rdm_demap_sync_coh
         .i_ref_end    (c0_end6_r),
         .i_ref_re     ($signed(acc_re_nxt[1][ACC_W-1:ACC_W-MULT_W])),
         .i_ref_im     ($signed(acc_im_nxt[1][ACC_W-1:ACC_W-MULT_W])),
+        .i_dec_valid  (i_dec_valid),
+        .i_dec_code   (i_dec_code),
+        .i_dec_ok     (i_dec_ok),
         .o_hdr_valid  (o_hdr_valid),
         .o_hdr_code   (o_hdr_code),
         .o_omega_valid(o_omega_valid),

@@ -24,6 +24,9 @@ module rdm_demap_sync_hdr
     input  logic                       i_ref_end,
     input  logic signed [        15:0] i_ref_re,
     input  logic signed [        15:0] i_ref_im,
+    input  logic                       i_dec_valid,
+    input  logic        [  CODE_W-1:0] i_dec_code,
+    input  logic                       i_dec_ok,
     output logic                       o_hdr_valid,
     output logic        [  CODE_W-1:0] o_hdr_code,
     output logic                       o_omega_valid,
@@ -46,6 +49,7 @@ module rdm_demap_sync_hdr
   localparam int CROSS_SHIFT = 2 * MULT_W + 1 - ATAN_IN_W;
   localparam logic signed [2*MULT_W:0] CROSS_HALF = 1 <<< (CROSS_SHIFT - 1);
   localparam logic signed [PART_W-1:0] PART_ZERO = '0;
+
 
   // the header keeps its own frame once the next unique word is near
   logic [   POS_W-1:0] hdr_start_r;
@@ -84,14 +88,20 @@ module rdm_demap_sync_hdr
     end
   end
 
-  // first half of the on-time window
+  // unique-word halves at full precision
   logic        [WORD_SYMS-1:0] half5_r;
-  logic signed [   PART_W-1:0] half6_re_r  [2];
-  logic signed [   PART_W-1:0] half6_im_r  [2];
+  logic signed [   PART_W-1:0] half6_re_r   [2];
+  logic signed [   PART_W-1:0] half6_im_r   [2];
+  logic signed [   PART_W-1:0] whole6_re_r  [2];
+  logic signed [   PART_W-1:0] whole6_im_r  [2];
   logic signed [    ACC_W-1:0] half_re_r;
   logic signed [    ACC_W-1:0] half_im_r;
+  logic signed [    ACC_W-1:0] whole_re_r;
+  logic signed [    ACC_W-1:0] whole_im_r;
   logic signed [    ACC_W-1:0] half_re_nxt;
   logic signed [    ACC_W-1:0] half_im_nxt;
+  logic signed [    ACC_W-1:0] whole_re_nxt;
+  logic signed [    ACC_W-1:0] whole_im_nxt;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -107,6 +117,10 @@ module rdm_demap_sync_hdr
             + (half5_r[4*h+1] ? PART_W'(i_term_im[4*h+1]) : PART_ZERO)
             + (half5_r[4*h+2] ? PART_W'(i_term_im[4*h+2]) : PART_ZERO)
             + (half5_r[4*h+3] ? PART_W'(i_term_im[4*h+3]) : PART_ZERO);
+        whole6_re_r[h] <= (PART_W'(i_term_re[4*h]) + PART_W'(i_term_re[4*h+1]))
+            + (PART_W'(i_term_re[4*h+2]) + PART_W'(i_term_re[4*h+3]));
+        whole6_im_r[h] <= (PART_W'(i_term_im[4*h]) + PART_W'(i_term_im[4*h+1]))
+            + (PART_W'(i_term_im[4*h+2]) + PART_W'(i_term_im[4*h+3]));
       end
     end
   end
@@ -115,29 +129,41 @@ module rdm_demap_sync_hdr
       + (ACC_W'(half6_re_r[0]) + ACC_W'(half6_re_r[1]));
   assign half_im_nxt = (i_first ? ACC_W'(0) : half_im_r)
       + (ACC_W'(half6_im_r[0]) + ACC_W'(half6_im_r[1]));
+  assign whole_re_nxt = (i_first ? ACC_W'(0) : whole_re_r)
+      + (ACC_W'(whole6_re_r[0]) + ACC_W'(whole6_re_r[1]));
+  assign whole_im_nxt = (i_first ? ACC_W'(0) : whole_im_r)
+      + (ACC_W'(whole6_im_r[0]) + ACC_W'(whole6_im_r[1]));
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      half_re_r <= half_re_nxt;
-      half_im_r <= half_im_nxt;
+      half_re_r  <= half_re_nxt;
+      half_im_r  <= half_im_nxt;
+      whole_re_r <= whole_re_nxt;
+      whole_im_r <= whole_im_nxt;
     end
   end
 
-  // Phase references, one set per frame tag. Three sets are kept because the last
+  // Frame results, one set per frame tag. Three sets are kept because the last
   // code bits of a frame leave the hold after the unique word of the frame after
   // next has ended when frames are near their minimum length.
   logic        [         1:0] tag_r;
   logic        [         1:0] tag_next;
-  logic signed [  MULT_W-1:0] ref_re_r    [TAGS];
-  logic signed [  MULT_W-1:0] ref_im_r    [TAGS];
-  logic signed [  MULT_W-1:0] first_re_r;
-  logic signed [  MULT_W-1:0] first_im_r;
-  logic signed [  MULT_W-1:0] second_re_r;
-  logic signed [  MULT_W-1:0] second_im_r;
-  logic signed [        15:0] coarse_r;
+  logic signed [  MULT_W-1:0] ref_re_r      [TAGS];
+  logic signed [  MULT_W-1:0] ref_im_r      [TAGS];
+  logic signed [   ACC_W-1:0] whole_re_tag_r[TAGS];
+  logic signed [   ACC_W-1:0] whole_im_tag_r[TAGS];
+  logic signed [        15:0] coarse_tag_r  [TAGS];
+  logic        [         1:0] refine_tag_r  [TAGS];
+  logic        [UW_LEN_W-1:0] len_tag_r     [TAGS];
+  logic signed [   ACC_W-1:0] first_re_r;
+  logic signed [   ACC_W-1:0] first_im_r;
+  logic signed [   ACC_W-1:0] second_re_r;
+  logic signed [   ACC_W-1:0] second_im_r;
   logic        [         1:0] refine_r;
   logic        [UW_LEN_W-1:0] len_r;
   logic                       snap_r;
+
+  assign tag_next = (tag_r == $unsigned(2'(TAGS - 1))) ? 2'd0 : tag_r + 2'd1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -151,23 +177,31 @@ module rdm_demap_sync_hdr
     end
   end
 
-  assign tag_next = (tag_r == $unsigned(2'(TAGS - 1))) ? 2'd0 : tag_r + 2'd1;
-
   always_ff @(posedge i_clk) begin
     if (i_en && i_ref_end) begin
-      ref_re_r[tag_next] <= i_ref_re;
-      ref_im_r[tag_next] <= i_ref_im;
-      first_re_r         <= $signed(half_re_nxt[ACC_W-1:ACC_W-MULT_W]);
-      first_im_r         <= $signed(half_im_nxt[ACC_W-1:ACC_W-MULT_W]);
-      second_re_r        <= i_ref_re - $signed(half_re_nxt[ACC_W-1:ACC_W-MULT_W]);
-      second_im_r        <= i_ref_im - $signed(half_im_nxt[ACC_W-1:ACC_W-MULT_W]);
-      coarse_r           <= i_omega;
-      refine_r           <= i_refine;
-      len_r              <= i_len;
+      ref_re_r[tag_next]       <= i_ref_re;
+      ref_im_r[tag_next]       <= i_ref_im;
+      whole_re_tag_r[tag_next] <= whole_re_nxt;
+      whole_im_tag_r[tag_next] <= whole_im_nxt;
+      coarse_tag_r[tag_next]   <= i_omega;
+      refine_tag_r[tag_next]   <= i_refine;
+      len_tag_r[tag_next]      <= i_len;
+      first_re_r               <= half_re_nxt;
+      first_im_r               <= half_im_nxt;
+      second_re_r              <= whole_re_nxt - half_re_nxt;
+      second_im_r              <= whole_im_nxt - half_im_nxt;
+      refine_r                 <= i_refine;
+      len_r                    <= i_len;
     end
   end
 
-  // residual frequency from the phase step between the two halves
+  // residual frequency from the phase step between the two halves, after a
+  // common shift that takes the larger half to 15 magnitude bits
+  logic                        norm_valid_r;
+  logic signed [   MULT_W-1:0] norm_a_re_r;
+  logic signed [   MULT_W-1:0] norm_a_im_r;
+  logic signed [   MULT_W-1:0] norm_b_re_r;
+  logic signed [   MULT_W-1:0] norm_b_im_r;
   logic                        step_valid_r;
   logic signed [ 2*MULT_W-1:0] step_rr_r;
   logic signed [ 2*MULT_W-1:0] step_ii_r;
@@ -181,19 +215,35 @@ module rdm_demap_sync_hdr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      norm_valid_r  <= 1'b0;
       step_valid_r  <= 1'b0;
       cross_valid_r <= 1'b0;
     end else begin
-      step_valid_r  <= snap_r;
+      norm_valid_r  <= snap_r;
+      step_valid_r  <= norm_valid_r;
       cross_valid_r <= step_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    step_rr_r <= second_re_r * first_re_r;
-    step_ii_r <= second_im_r * first_im_r;
-    step_ir_r <= second_im_r * first_re_r;
-    step_ri_r <= second_re_r * first_im_r;
+    logic [NORM_TOP_W-1:0] top;
+    top = norm_top(
+      NORM_IN_W'(first_re_r),
+      NORM_IN_W'(first_im_r),
+      NORM_IN_W'(second_re_r),
+      NORM_IN_W'(second_im_r)
+    );
+    norm_a_re_r <= normalize(NORM_IN_W'(first_re_r), top);
+    norm_a_im_r <= normalize(NORM_IN_W'(first_im_r), top);
+    norm_b_re_r <= normalize(NORM_IN_W'(second_re_r), top);
+    norm_b_im_r <= normalize(NORM_IN_W'(second_im_r), top);
+  end
+
+  always_ff @(posedge i_clk) begin
+    step_rr_r <= norm_b_re_r * norm_a_re_r;
+    step_ii_r <= norm_b_im_r * norm_a_im_r;
+    step_ir_r <= norm_b_im_r * norm_a_re_r;
+    step_ri_r <= norm_b_re_r * norm_a_im_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -201,9 +251,6 @@ module rdm_demap_sync_hdr
     logic signed [2*MULT_W:0] cross_im;
     cross_re = (2 * MULT_W + 1)'(step_rr_r) + (2 * MULT_W + 1)'(step_ii_r);
     cross_im = (2 * MULT_W + 1)'(step_ir_r) - (2 * MULT_W + 1)'(step_ri_r);
-    // Round rather than floor. With a 16-symbol unique word the product is only
-    // about 64 after the shift, and the floor biased the estimate by a few
-    // 1e-4 turn per symbol at 1 dB.
     cross_re_r <= ATAN_IN_W'((cross_re + CROSS_HALF) >>> CROSS_SHIFT);
     cross_im_r <= ATAN_IN_W'((cross_im + CROSS_HALF) >>> CROSS_SHIFT);
   end
@@ -224,6 +271,7 @@ module rdm_demap_sync_hdr
   // confirmed frame in lock down to 2^-GEAR_MAX
   logic                     residual_valid_r;
   logic signed [ RES_W-1:0] residual_r       [TAGS];
+  logic        [GEAR_W-1:0] gear_tag_r       [TAGS];
   logic        [       1:0] residual_tag_r;
   logic        [GEAR_W-1:0] gear_r;
 
@@ -253,25 +301,32 @@ module rdm_demap_sync_hdr
       scaled = (RES_W + 11)'(step_angle) * (RES_W + 11)'($signed({1'b0, RECIP[len_r]}));
       residual_tag_r <= tag_r;
       case (refine_r)
-        REFINE_FULL: residual_r[tag_r] <= RES_W'(scaled >>> 8);
-        REFINE_LOCK: residual_r[tag_r] <= RES_W'(scaled >>> (LOCK_SHIFT + 4'(gear_r)));
-        default: residual_r[tag_r] <= '0;
+        REFINE_FULL: begin
+          residual_r[tag_r] <= RES_W'(scaled >>> 8);
+          gear_tag_r[tag_r] <= '0;
+        end
+        REFINE_LOCK: begin
+          residual_r[tag_r] <= RES_W'(scaled >>> (LOCK_SHIFT + 4'(gear_r)));
+          gear_tag_r[tag_r] <= gear_r;
+        end
+        default: begin
+          residual_r[tag_r] <= '0;
+          gear_tag_r[tag_r] <= '0;
+        end
       endcase
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_omega_valid <= 1'b0;
-    end else begin
-      o_omega_valid <= residual_valid_r && refine_r != REFINE_NONE;
-    end
-  end
+  // a frame found by the search takes its unique-word estimate at once
+  logic               found_valid;
+  logic signed [15:0] found_omega;
 
-  always_ff @(posedge i_clk) begin
-    o_omega <= coarse_r + $signed(residual_r[residual_tag_r][RES_W-1:8]) +
-        $signed({15'd0, residual_r[residual_tag_r][7]});
-  end
+  assign found_valid = residual_valid_r && refine_r == REFINE_FULL;
+  assign found_omega = coarse_tag_r[residual_tag_r] + $signed(
+      residual_r[residual_tag_r][RES_W-1:8]
+  ) + $signed(
+      {15'd0, residual_r[residual_tag_r][7]}
+  );
 
   // header symbols with the pi/2 rotation removed
   rail_t                 hdr_re5_r   [WORD_SYMS];
@@ -586,7 +641,70 @@ module rdm_demap_sync_hdr
 
   assign o_hdr_code = code_r;
 
+  // refinement over unique word and decoded header
+  logic               block_valid;
+  logic signed [15:0] block_omega;
+
+  rdm_demap_sync_refine u_refine (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_en),
+      .i_bit_valid('{bit4_r[0].valid, bit4_r[1].valid}),
+      .i_bit_slot ('{bit4_r[0].slot, bit4_r[1].slot}),
+      .i_bit_tag  ('{bit4_r[0].tag, bit4_r[1].tag}),
+      .i_bit_re   ('{bit4_r[0].re, bit4_r[1].re}),
+      .i_bit_im   ('{bit4_r[0].im, bit4_r[1].im}),
+      .i_last     (i_en && last_r),
+      .i_dec_valid(i_dec_valid),
+      .i_dec_code (i_dec_code),
+      .i_dec_ok   (i_dec_ok),
+      .i_whole_re (whole_re_tag_r),
+      .i_whole_im (whole_im_tag_r),
+      .i_coarse   (coarse_tag_r),
+      .i_refine   (refine_tag_r),
+      .i_len      (len_tag_r),
+      .i_residual (residual_r),
+      .i_gear     (gear_tag_r),
+      .o_valid    (block_valid),
+      .o_omega    (block_omega)
+  );
+
+  // a frame found by the search wins a clash, because its estimate replaces the old one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_omega_valid <= 1'b0;
+    end else begin
+      o_omega_valid <= found_valid || block_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_omega <= found_valid ? found_omega : block_omega;
+  end
+
 `ifndef SYNTHESIS
+  // the residual of a frame must be known before its first code bit leaves the hold
+  logic [TAGS-1:0] residual_known_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      residual_known_r <= '1;
+    end else begin
+      if (step_angle_valid) begin
+        residual_known_r[tag_r] <= 1'b1;
+      end
+      if (i_en && i_ref_end) begin
+        residual_known_r[tag_next] <= 1'b0;
+      end
+    end
+  end
+
+  a_residual_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && bits_out[0].valid |-> residual_known_r[bits_out[0].tag]);
+  a_residual_in_time_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && bits_out[1].valid |-> residual_known_r[bits_out[1].tag]);
   a_hdr_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_valid |=> !o_hdr_valid);
 `endif

@@ -102,6 +102,38 @@ package rdm_demap_sync_pkg;
     return $signed(shifted[SYM_W-1:0]);
   endfunction
 
+  // common shift of four values that takes the highest magnitude bit to NORM_BIT
+  localparam int NORM_IN_W = 32;
+  localparam int NORM_TOP_W = 5;
+  localparam logic [NORM_TOP_W-1:0] NORM_BIT = 5'd14;
+
+  function automatic logic [NORM_IN_W-1:0] magnitude_bits(input logic signed [NORM_IN_W-1:0] value);
+    return $unsigned(value) ^ {NORM_IN_W{value[NORM_IN_W-1]}};
+  endfunction
+
+  function automatic logic [NORM_TOP_W-1:0] norm_top(
+      input logic signed [NORM_IN_W-1:0] a, input logic signed [NORM_IN_W-1:0] b,
+      input logic signed [NORM_IN_W-1:0] c, input logic signed [NORM_IN_W-1:0] d);
+    logic [ NORM_IN_W-1:0] bits;
+    logic [NORM_TOP_W-1:0] top;
+    bits = magnitude_bits(a) | magnitude_bits(b) | magnitude_bits(c) | magnitude_bits(d);
+    top  = '0;
+    for (int i = 0; i < NORM_IN_W; i++) begin
+      if (bits[i]) begin
+        top = $unsigned(NORM_TOP_W'(i));
+      end
+    end
+    return top;
+  endfunction
+
+  function automatic logic signed [15:0] normalize(input logic signed [NORM_IN_W-1:0] value,
+                                                   input logic [NORM_TOP_W-1:0] top);
+    if (top > NORM_BIT) begin
+      return 16'(value >>> (top - NORM_BIT));
+    end
+    return 16'(value <<< (NORM_BIT - top));
+  endfunction
+
   // frame decisions and the header issue queue
   localparam int SYNC_POS_W = 16;
 

@@ -221,8 +221,9 @@ whose clock the search registered the pick. w_hat takes the same value at the
 end of the 8th clock after the decision (the CORDIC), and a prediction armed
 before then is armed with the previous w_hat. A frame placed
 by the flywheel takes w_hat, as it is when the frame is decided, as its
-coarse frequency. The header engine then refines the estimate from the
-frame's own unique word (see below), and w_hat takes the refined value.
+coarse frequency. The header engine then refines the estimate of a found
+frame from its own unique word, and that of every frame whose header decodes
+from its unique word and header together (see below).
 
 Angles are taken by a pipelined CORDIC in vectoring mode. It first folds
 the vector into the right half plane. When the real part is negative, both
@@ -373,10 +374,13 @@ tap, 48 for the header tap).
        registered in the clock of input word T + 75, and the decoder result
        is decided 5 clocks after that clock, with ``frame_ok``, ``hdr_fail``,
        ``hdr_mismatch`` and the state change.
-   * - refined w_hat
+   * - w_hat of a found frame from its unique word
      - T is the header-tap word holding S + L - 1. The halves are taken in
        the clock of input word T + 54, and w_hat takes the refined value at
-       the end of the 13th clock after that clock.
+       the end of the 14th clock after that clock.
+   * - w_hat refined over unique word and header
+     - at the end of the 15th clock after the clock in which the header
+       result is decided
    * - frame record at the tag queue
      - 2 clocks after the decision
    * - chain start of a found frame
@@ -431,18 +435,21 @@ Header
 
 The header engine at the header tap is loaded with every decided frame,
 its start S and its coarse frequency w. When the unique word ends it takes
-the phase reference r = (C_0,re[21:6], C_0,im[21:6]) and the sum A of the
-offset-0 terms with kk < floor(L/2), truncated the same way. The second half
-is B = r - A, formed in 16-bit rails that wrap.
+the phase reference r = (C_0,re[21:6], C_0,im[21:6]), and at full precision
+(22-bit rails) the sum A of the offset-0 terms with kk < floor(L/2), the
+whole sum C_0 and the second half B = C_0 - A.
 
 The residual frequency follows from the phase step between the halves,
-which are about L/2 symbols apart. The cross product
-X = B * conj(A) is formed exactly (33-bit rails), rounded to 18-bit rails as
-(X + 2^14) >>> 15, and its angle a is taken by the CORDIC above. With a
-16-symbol unique word X is only about 64 after the shift, and a floor there
-would bias the estimate by about 4e-4 turn per symbol at 1 dB. With
-R(L) = floor((2^17 + floor(L/2)) / L), the residual in 2^-24 turn per
-symbol is
+which are about L/2 symbols apart. A and B are first brought to 16-bit rails
+by a common shift (normalization). With t the position of the highest bit
+that differs from the sign bit in any of the four rails (t = 0 when all are 0
+or -1), every rail v becomes v >>> (t - 14) when t > 14 and v << (14 - t)
+otherwise, kept to 16 bits, so the largest rail has its top magnitude bit at
+bit 14. The estimate therefore does not depend on the amplitude of the
+symbols. The cross product X = B * conj(A) of the normalized halves is formed
+exactly (33-bit rails), rounded to 18-bit rails as (X + 2^14) >>> 15, and its
+angle a is taken by the CORDIC above. With R(L) = floor((2^17 + floor(L/2)) /
+L), the residual in 2^-24 turn per symbol is
 
    u = (a * R(L)) >>> 8         for a frame found by the search
    u = (a * R(L)) >>> (8 + g)   for a flywheel frame whose check passed at the target
@@ -451,26 +458,20 @@ symbol is
 The gain index g is 1 for the first confirmed flywheel frame after a frame
 found by the search, and grows by one with each further confirmed flywheel
 frame up to 5. Frames with u forced to 0 leave it unchanged, and reset sets
-it to 5. In lock the weights of the measurements are therefore 1/2, 1/4,
-1/8, 1/16 and then 1/32 for every later frame, and a frame whose unique word
-was not confirmed leaves the estimate alone. After the refinement
+it to 5. The header of the frame is rotated by u (below). For a frame found
+by the search, w_hat also takes
 
    w_hat = w + ((u >>> 8) + u[7])
 
-which rounds half up, except when u is forced to 0. Without the rounding
-the small updates in lock would pull the estimate down by half a unit per
-frame on average.
+which rounds half up, so the frames placed before its header has decoded
+start from the unique-word estimate. The estimate of every other frame comes
+from its decoded header (see the refinement below).
 
-The per-frame measurement is noisy at low Es/N0 (its standard deviation is
-about 0.04 rad per symbol with a 16-symbol unique word at 1 dB, estimated
-from the phase noise of the two halves). The halving weights are not a
-running mean: the frame found by the search and the first flywheel frame
-keep about a third of the weight each, so w_hat is set mostly by the first
-frames after acquisition, and 1/32 then leaves about 0.13 times the noise of
-one measurement. The header is rotated by the same u, which combines w_hat
-with the frame's own measurement. A fixed weight of 1/4 would leave w_hat
-with about 0.38 times the noise of one measurement, which is about 1.5 rad at
-the end of a header behind a 16-symbol unique word.
+The unique-word measurement alone is noisy at low Es/N0 (its standard
+deviation is about 0.04 rad per symbol with a 16-symbol unique word at 1 dB,
+estimated from the phase noise of the two halves), which is about 4 rad at
+the end of the header. The weight 2^-g keeps its share of the header
+rotation small in lock, where w_hat carries the frequency.
 
 Header symbol m (m = 0 to 95, frame index k = L + m) gives the term
 h = (-j)^(k mod 2) * y'. The 4 terms of code bit j are summed exactly into
@@ -518,6 +519,49 @@ from a format that this release does not know, so it does not match. A decodable
 decodable one that does not match pulses ``hdr_mismatch``. Either drops the
 frame. Headers of frames dropped by a slip or by a failed acquisition make
 no event. ``last_header`` takes every decodable h.
+
+Refinement over unique word and header
+--------------------------------------
+
+Every frame whose header decodes, and whose u was not forced to 0, refines
+w_hat over its unique word and header together. The decoder returns the
+codeword c of the decoded h, which re-modulates the rotated code bits g'_j
+that the slicer used (they are kept for the last two headers). The block
+of L + 96 symbols is split into two halves near its middle at code bit
+J = floor((100 - L) / 8), and
+
+   P_1 = C_0 + 4 * sum over j < J of (1 - 2 c[j]) g'_j
+   P_2 =       4 * sum over j >= J of (1 - 2 c[j]) g'_j
+
+with exact sums (25-bit rails), where the factor 4 gives every header symbol
+the weight of a unique-word symbol. The halves are contiguous, so their
+centres are (L + 96) / 2 symbols apart whatever J is. P_1 and P_2 are
+normalized by a common shift as above, and the angle e of P_2 * conj(P_1) is
+taken in the same way as a. The code bits were rotated by u, so e measures
+the frequency left after w + u, and with Q(L) = floor((2^17 + floor((L +
+96) / 2)) / (L + 96)) the frame frequency less w is, in 2^-24 turn per symbol,
+
+   f = u + ((e * Q(L)) >>> 8)
+
+The update takes the weight of the frame's own unique-word step,
+
+   d = (f >>> (g + 7)) modulo 2^17
+   w_hat = w + (d >>> 1) + d[0]
+
+with g = 0 for a frame found by the search and the g used for u otherwise.
+A found frame therefore takes the measurement whole, and the weights in lock
+are 1/2, 1/4, 1/8, 1/16 and then 1/32 as for u. When a found frame's
+unique-word value reaches w_hat in the same clock, the found frame's value
+is taken. A header that is not decodable leaves w_hat alone. Headers arrive at least
+14 words apart, because a frame holds at least 113 symbols, and the
+refinement takes 13 clocks, so it holds the values of one frame at a time.
+
+The standard deviation of a two-half measurement over n symbols is about
+sqrt(8 / (n^3 Es/N0)) rad per symbol, so the block is (1 + 96 / L)^1.5 times
+more accurate than the unique-word halves, 18 times at L = 16 and 4 times at
+L = 64. At 1 dB with L = 16 this is about 2e-3 rad per symbol (estimated, not
+measured), and with the weight 1/32 the noise of w_hat moves the phase at the
+end of a header by about 0.03 rad.
 
 Tags and beats
 --------------
@@ -659,6 +703,9 @@ Implementation
      - frequency removal and the coherent sums at three offsets
    * - ``rdm_demap_sync_hdr``
      - residual frequency, header combining and slicing
+   * - ``rdm_demap_sync_refine``
+     - rotated code bits of the last two headers and the refinement over
+       unique word and decoded header
    * - ``rdm_demap_sync_atan``
      - 14-iteration CORDIC, two iterations per stage
    * - ``rdm_demap_golay``
@@ -719,18 +766,12 @@ Below the reset value false peaks grow fast for short unique words. At
 of the searched words with 16 symbols and in 1.8% with 24 symbols, so a
 search at 1 dB spends most of its time in the acquire state of false frames.
 
-The header engine truncates both halves to [21:6] before the cross product,
-so a weak unique word keeps only a few bits of each. A 16-symbol unique word
-at 1 dB with a rail amplitude of 2,048, near the level of the full chain,
-loses 90 of 480 headers (``dr9_uw16_long`` with ``+amp=2048``), against none
-at 8,192. Normalizing the halves by a common shift removes the dependence on
-the amplitude, but with the present gains it also lets the noisy 1 dB
-measurements move the estimate, and the top-level ``dr9_uw16`` run then loses
-one header in 40, so that change is not in this release. At 8,192 the
-per-frame measurement of a 16-symbol unique word at 1 dB is still too noisy
-for the lock gain of 1/32 now and then (``dr9_uw16_long_seed2`` loses 4 of
-480 headers), and an estimate over the decoded header, about ten times more
-accurate, is not built.
+The header of a frame is rotated by its own unique-word step u and by w_hat,
+which comes from the headers of earlier frames. A frame found by the search
+has no earlier header, so its header rests on the unique word alone (see
+above), and only frames in lock gain from the refinement over the header.
+A header that is not decodable leaves w_hat where it was, so a long fade in
+lock is followed by the estimate of the last decoded header.
 
 After a stop the active check frame of the old chain finishes its windows,
 and its result is skipped by count. If a frame of the new chain becomes
@@ -803,7 +844,8 @@ accept unique-word misses in up to 1 + F / 100 of the F frames at 1 dB, as
 allowed above, and require every frame to be placed, no slip, no header
 failure and no loss of lock. ``+amp=A`` sets the rail amplitude of a symbol
 (8,192 by default), and ``dr9_uw16_amp2048`` runs the 16-symbol case at
-2,048, near the level of the full chain at 1 dB.
+2,048, near the level of the full chain at 1 dB, and ``dr9_uw16_amp512`` at
+512.
 
 The ``false_peaks`` runs feed 30,000 words of QPSK data at Es/N0 1 dB without
 any frame, with the reset values of ``SYNC_THRESH`` and ``SYNC_CTRL``, and
@@ -817,9 +859,8 @@ A value of ``search_thresh`` can be tried with ``+search_thresh=HEX``.
 
    * - Run
      - Result
-   * - ``dv/unit/sync``, every line of ``runs`` (38 runs)
-     - all pass except ``dr9_uw16_amp2048`` (17 of 47 headers failed or
-       mismatched, a known failure)
+   * - ``dv/unit/sync``, every line of ``runs`` (39 runs)
+     - all pass, with no mismatch of w_hat, code bits or flywheel outputs
    * - ``dv/unit/sync`` ``false_peaks_uw16``, ``false_peaks_uw24``,
        ``false_peaks_uw64`` (1 dB, ``search_thresh`` 0xCC00)
      - 25 false peaks in 28,010 searched words (one in 1,120), none in 29,881
@@ -830,32 +871,48 @@ A value of ``search_thresh`` can be tried with ``+search_thresh=HEX``.
        (``dv/scripts/coverage.sh`` on ``dv/unit/sync`` alone)
      - all pass, 98.9% of lines and 97.3% of branches of the ``rtl/`` files
        it compiles, after the exclusion list
-   * - ``dv/unit/sync`` ``runs_long``: ``dr9_uw32_long``, ``dr9_uw64_long``
-     - pass
-   * - ``dv/unit/sync`` ``runs_long``: ``dr9_uw16_long`` (480 frames at 1 dB)
-     - pass, one unique-word miss, no header failure, no lost frame
+   * - ``dv/unit/sync`` ``runs_long``: ``dr9_uw16_long``, ``dr9_uw16_long_seed2``,
+       ``dr9_uw16_long_amp2048``, ``dr9_uw32_long``, ``dr9_uw64_long`` (480
+       frames at 1 dB each)
+     - pass, no header failure, no lost frame
    * - ``dv/top/telemetry`` ``acquire`` (6 dB, 200 ppm, 1% carrier offset)
      - pass, timing lock at 1,790 symbols, carrier lock at 17,634 symbols
        (requirement 20,000)
    * - ``dv/top/telemetry`` ``pullin_pos``, ``pullin_neg`` (2% carrier offset)
      - pass, carrier lock at 18,650 and 19,790 symbols
-   * - ``dv/top/telemetry`` ``qpsk_uw16``, ``dr9_uw16``
+   * - ``dv/top/telemetry`` ``qpsk``, ``qpsk_uw16``, ``frames_8psk``,
+       ``ctrl_random_3``
      - pass
+   * - ``dv/top/telemetry`` ``dr9_uw16`` (80,000 symbols at 1 dB)
+     - pass, 40 frames out, none lost or unmatched, no header failure, BER
+       0.152 dB from theory
    * - ``dv/top/telemetry`` ``reset``, ``qpsk``, ``backpressure``,
        ``qpsk_pilots``, ``dr9_uw32``, ``dr9_uw64``, ``frames_8psk``, ``dr7``,
        ``slip_8psk``, ``ctrl_rate_150m_k2``, ``ctrl_dropout``, ``ctrl_commit``,
        ``ctrl_reset``
      - pass
+   * - ``dv/top/telemetry`` ``dr9_uw16_long`` (10^6 symbols at 1 dB, long list)
+     - pass, 489 frames out, none lost or unmatched, no header failure, BER
+       0.177 dB from theory
+   * - ``dv/top/gateway`` ``dr9_uw16_long`` (10^6 symbols at 1 dB, long list)
+     - 489 frames out, none lost or unmatched, no header failure, fails on a
+       BER 0.212 dB from theory (limit 0.2 dB)
    * - ``dv/top/gateway`` ``acquire``
      - pass, timing lock at 7,211 symbols, carrier lock at 18,014 symbols
    * - ``dv/top/gateway`` ``pullin_pos``, ``pullin_neg``
      - pass, carrier lock at 20,170 symbols in both
-   * - ``dv/top/gateway`` ``dr9_uw16``
-     - 40 frames out, none lost, fails on a BER 0.217 dB from theory (limit
-       0.2 dB)
+   * - ``dv/top/gateway`` ``qpsk``, ``qpsk_uw16``, ``frames_8psk``,
+       ``ctrl_random_3``
+     - pass
+   * - ``dv/top/gateway`` ``dr9_uw16`` (80,000 symbols at 1 dB)
+     - pass, 40 frames out, none lost or unmatched, no header failure, BER
+       0.162 dB from theory
    * - ``dv/top/telemetry`` ``ctrl_random_2`` (long list)
      - fails, segment 2 (16-symbol unique word, 8PSK) delivers one frame that
        matches no transmitted frame, cause not found
 
 The top-level runs were made with ``RUN_ONLY`` on ``dv/scripts/run_unit.sh``.
+The coverage figures and the rows of ``acquire``, ``pullin_pos``,
+``pullin_neg``, the other telemetry runs and ``ctrl_random_2`` were measured
+before the refinement over the header was added and have not been repeated.
 No other top-level run is listed here.

@@ -75,6 +75,8 @@ typedef struct {
 typedef struct {
   int64_t seq, start;
   int uw_len, kind, u, r[2];
+  int refine, w, gear;
+  int64_t c0[2];
   int64_t g[24][2];
 } header_t;
 
@@ -87,7 +89,7 @@ typedef struct {
 enum { ACT_CHECK, ACT_HEADER, ACT_REFINE };
 
 typedef struct {
-  int type, extra, w_hat;
+  int type, extra, w_hat, low;
   int64_t due_word, due_clock;
   window_t r;
 } action_t;
@@ -204,6 +206,31 @@ static int cordic(int64_t x, int64_t y) {
     y = wrap_bits(y, 21);
   }
   return angle & 0xffff;
+}
+
+// common shift of four values that takes the largest magnitude bit to bit 14
+static int norm_top(const int64_t v[4]) {
+  uint64_t bits = 0;
+  for (int i = 0; i < 4; i++) bits |= (uint64_t)(v[i] < 0 ? ~v[i] : v[i]) & 0xffffffffull;
+  int top = 0;
+  for (int i = 0; i < 32; i++)
+    if ((bits >> i) & 1) top = i;
+  return top;
+}
+
+static int normalize(int64_t v, int top) {
+  return wrap16(top > 14 ? v >> (top - 14) : (int64_t)((uint64_t)v << (14 - top)));
+}
+
+// angle of b conj(a) after the common shift, rounded to 18-bit rails
+static int step_angle(const int64_t a[2], const int64_t b[2]) {
+  int64_t v[4] = {a[0], a[1], b[0], b[1]};
+  int top = norm_top(v);
+  int64_t n[4];
+  for (int i = 0; i < 4; i++) n[i] = normalize(v[i], top);
+  int64_t xr = n[2] * n[0] + n[3] * n[1];
+  int64_t xi = n[3] * n[0] - n[2] * n[1];
+  return wrap16(cordic((xr + (1 << 14)) >> 15, (xi + (1 << 14)) >> 15));
 }
 
 static int times_b(int x) {
@@ -346,6 +373,7 @@ static void schedule(sync_t *m, int type, int64_t due_word, int extra, const win
   a->due_clock = -1;
   a->extra = extra;
   a->w_hat = w_hat;
+  a->low = 0;
   a->r = *r;
 }
 
@@ -580,29 +608,31 @@ static void header_reference(sync_t *m, const window_t *r) {
   frame_t *f = frame_by_seq(m, r->seq);
   if (!h || !f) return;
   int ref[2] = {wrap16(r->c[1][0] >> 6), wrap16(r->c[1][1] >> 6)};
-  int a[2] = {wrap16(r->a[0] >> 6), wrap16(r->a[1] >> 6)};
-  int b[2] = {wrap16(ref[0] - a[0]), wrap16(ref[1] - a[1])};
-  int64_t xr = (int64_t)b[0] * a[0] + (int64_t)b[1] * a[1];
-  int64_t xi = (int64_t)b[1] * a[0] - (int64_t)b[0] * a[1];
-  int64_t x18r = (xr + (1 << 14)) >> 15, x18i = (xi + (1 << 14)) >> 15;
-  int angle = wrap16(cordic(x18r, x18i));
+  int64_t a[2] = {r->a[0], r->a[1]};
+  int64_t b[2] = {r->c[1][0] - r->a[0], r->c[1][1] - r->a[1]};
+  int angle = step_angle(a, b);
   int len = h->uw_len;
   int64_t recip = ((1 << 17) + len / 2) / len;
   int64_t u = 0;
+  h->gear = 0;
   if (f->kind == KIND_SEARCH) {
     u = ((int64_t)angle * recip) >> 8;
     m->gain_index = 1;
   } else if (f->kind == KIND_FLY) {
     u = ((int64_t)angle * recip) >> (8 + m->gain_index);
+    h->gear = m->gain_index;
     if (m->gain_index < 5) m->gain_index++;
   }
-  // w_hat takes the refined value 13 clocks after the halves are taken, 6 words on
+  // a found frame sets w_hat 14 clocks after the halves are taken, 6 words on
   int refined = (f->w + (int)((u >> 8) + ((u >> 7) & 1))) & 0xffff;
-  if (f->kind == KIND_SEARCH || f->kind == KIND_FLY)
-    schedule(m, ACT_REFINE, m->words + 6, 13, r, refined);
+  if (f->kind == KIND_SEARCH) schedule(m, ACT_REFINE, m->words + 6, 14, r, refined);
   h->u = (int)u;
   h->r[0] = ref[0];
   h->r[1] = ref[1];
+  h->refine = f->kind == KIND_SEARCH || f->kind == KIND_FLY;
+  h->w = f->w;
+  h->c0[0] = r->c[1][0];
+  h->c0[1] = r->c[1][1];
 }
 
 // frames placed after a failed acquisition are dropped
@@ -616,18 +646,51 @@ static void drop_after(sync_t *m, int64_t seq) {
   }
 }
 
+// code bit j rotated by the residual phase from the unique-word centre
+static void header_bit(const header_t *h, int j, int gr[2]) {
+  int g[2] = {wrap16(h->g[j][0] >> 2), wrap16(h->g[j][1] >> 2)};
+  int64_t d = h->uw_len / 2 + 4 * j + 2;
+  int psi = (int)((((int64_t)h->u * d) >> 8) & 0xffff);
+  rotate(g, psi, gr);
+}
+
 // slice, decode and decide one header
 static uint32_t header_slice(const header_t *h) {
   uint32_t code = 0;
-  int len = h->uw_len;
   for (int j = 0; j < 24; j++) {
-    int g[2] = {wrap16(h->g[j][0] >> 2), wrap16(h->g[j][1] >> 2)}, gr[2];
-    int64_t d = len / 2 + 4 * j + 2;
-    int psi = (int)((((int64_t)h->u * d) >> 8) & 0xffff);
-    rotate(g, psi, gr);
+    int gr[2];
+    header_bit(h, j, gr);
     if ((int64_t)gr[0] * h->r[0] + (int64_t)gr[1] * h->r[1] < 0) code |= 1u << j;
   }
   return code;
+}
+
+// frame frequency over unique word and decoded header, from two halves (L + 96) / 2 apart
+static void header_refine(sync_t *m, const header_t *h, uint32_t codeword) {
+  int len = h->uw_len, split = (100 - len) >> 3;
+  int64_t half[2][2] = {{h->c0[0], h->c0[1]}, {0, 0}}, sum[2][2] = {{0, 0}, {0, 0}};
+  for (int j = 0; j < 24; j++) {
+    int gr[2], sign = (codeword >> j) & 1 ? -1 : 1, k = j < split ? 0 : 1;
+    header_bit(h, j, gr);
+    sum[k][0] += sign * gr[0];
+    sum[k][1] += sign * gr[1];
+  }
+  for (int k = 0; k < 2; k++) {
+    half[k][0] += 4 * sum[k][0];
+    half[k][1] += 4 * sum[k][1];
+  }
+  int angle = step_angle(half[0], half[1]);
+  int64_t rate = (131072 + (len + 96) / 2) / (len + 96);
+  int64_t total = h->u + (((int64_t)angle * rate) >> 8);
+  int64_t d = wrap_bits(total >> (h->gear + 7), 17);
+  int w = (h->w + (int)(d >> 1) + (int)(d & 1)) & 0xffff;
+  // w_hat takes it 15 clocks after the decoder result, unless a found frame's value lands then
+  window_t none;
+  memset(&none, 0, sizeof(none));
+  schedule(m, ACT_REFINE, 0, 0, &none, w);
+  m->actions[m->nactions - 1].due_clock = m->clock + 15;
+  m->actions[m->nactions - 1].low = 1;
+  note(m, "header refine of frame at %lld angle %d w_hat %d\n", (long long)h->start, angle, w);
 }
 
 static void header_decide(sync_t *m, header_t *h) {
@@ -637,6 +700,7 @@ static void header_decide(sync_t *m, header_t *h) {
   note(m, "header of frame at %lld code %06x decoded %d info %03x\n", (long long)h->start, code, ok,
        info);
   if (ok) m->last_header = info;
+  if (ok && h->refine) header_refine(m, h, (uint32_t)info | ((uint32_t)times_b(info) << 12));
   if (!f) return;
   int match = ok && (info & 3) == f->cfg.modulation && ((info >> 2) & 1) == f->cfg.pilot_en &&
               ((info >> 3) & 31) == f->cfg.pilot_code && (info >> 8) == 0;
@@ -809,9 +873,11 @@ static header_t *take_header(sync_t *m, int64_t seq, header_t *out) {
 
 // decisions whose clock has come, in the order they were scheduled
 static void run_actions(sync_t *m, int at_end) {
+  for (int pass = at_end; pass >= 0; pass--) {
   for (int i = 0; i < m->nactions; i++) {
     action_t a = m->actions[i];
     if (a.due_clock < 0 || a.due_clock > m->clock || (a.type == ACT_REFINE) != at_end) continue;
+    if (at_end && a.low != pass) continue;
     memmove(&m->actions[i], &m->actions[i + 1], (size_t)(m->nactions - i - 1) * sizeof(action_t));
     m->nactions--;
     i--;
@@ -822,8 +888,9 @@ static void run_actions(sync_t *m, int at_end) {
       if (take_header(m, a.r.seq, &h)) header_decide(m, &h);
     } else {
       m->w_hat = a.w_hat;
-    note(m, "w_hat %d\n", a.w_hat);
+      note(m, "w_hat %d\n", a.w_hat);
     }
+  }
   }
 }
 
