@@ -881,15 +881,14 @@ A value of ``search_thresh`` can be tried with ``+search_thresh=HEX``.
    * - ``dv/top/telemetry`` ``pullin_pos``, ``pullin_neg`` (2% carrier offset)
      - pass, carrier lock at 18,650 and 19,790 symbols
    * - ``dv/top/telemetry`` ``qpsk``, ``qpsk_uw16``, ``frames_8psk``,
-       ``ctrl_random_3``
+       ``slip_8psk``, ``ctrl_dropout``, ``ctrl_commit``, ``ctrl_random_3``
      - pass
    * - ``dv/top/telemetry`` ``dr9_uw16`` (80,000 symbols at 1 dB)
      - pass, 40 frames out, none lost or unmatched, no header failure, BER
-       0.152 dB from theory
-   * - ``dv/top/telemetry`` ``reset``, ``qpsk``, ``backpressure``,
-       ``qpsk_pilots``, ``dr9_uw32``, ``dr9_uw64``, ``frames_8psk``, ``dr7``,
-       ``slip_8psk``, ``ctrl_rate_150m_k2``, ``ctrl_dropout``, ``ctrl_commit``,
-       ``ctrl_reset``
+       0.152 dB from theory (0.078 and 0.121 dB in ``dr9_uw32`` and
+       ``dr9_uw64``)
+   * - ``dv/top/telemetry`` ``reset``, ``backpressure``, ``qpsk_pilots``,
+       ``dr7``, ``ctrl_rate_150m_k2``, ``ctrl_reset``
      - pass
    * - ``dv/top/telemetry`` ``dr9_uw16_long`` (10^6 symbols at 1 dB, long list)
      - pass, 489 frames out, none lost or unmatched, no header failure, BER
@@ -902,17 +901,22 @@ A value of ``search_thresh`` can be tried with ``+search_thresh=HEX``.
    * - ``dv/top/gateway`` ``pullin_pos``, ``pullin_neg``
      - pass, carrier lock at 20,170 symbols in both
    * - ``dv/top/gateway`` ``qpsk``, ``qpsk_uw16``, ``frames_8psk``,
-       ``ctrl_random_3``
+       ``ctrl_dropout``, ``ctrl_commit``, ``ctrl_random_3``
      - pass
    * - ``dv/top/gateway`` ``dr9_uw16`` (80,000 symbols at 1 dB)
      - pass, 40 frames out, none lost or unmatched, no header failure, BER
-       0.162 dB from theory
+       0.162 dB from theory (0.092 and 0.117 dB in ``dr9_uw32`` and
+       ``dr9_uw64``)
    * - ``dv/top/telemetry`` ``ctrl_random_2`` (long list)
      - fails, segment 2 (16-symbol unique word, 8PSK) delivers one frame that
        matches no transmitted frame, cause not found
 
 The top-level runs were made with ``RUN_ONLY`` on ``dv/scripts/run_unit.sh``.
-The coverage figures and the rows of ``acquire``, ``pullin_pos``,
-``pullin_neg``, the other telemetry runs and ``ctrl_random_2`` were measured
-before the refinement over the header was added and have not been repeated.
-No other top-level run is listed here.
+The coverage figures and the rows of ``pullin_neg``, ``reset``,
+``backpressure``, ``qpsk_pilots``, ``dr7``, ``ctrl_rate_150m_k2``,
+``ctrl_reset`` and ``ctrl_random_2`` were measured before the refinement
+over the header was added and have not been repeated. The two
+``dr9_uw16_long`` runs were made before the refinement was moved from
+``rdm_demap_sync_hdr`` into its own module ``rdm_demap_sync_refine``. Both
+forms of the design match the same bit-exact model in every unit run. No
+other top-level run is listed here.
