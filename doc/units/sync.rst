@@ -916,7 +916,6 @@ The coverage figures and the rows of ``pullin_neg``, ``reset``,
 ``backpressure``, ``qpsk_pilots``, ``dr7``, ``ctrl_rate_150m_k2``,
 ``ctrl_reset`` and ``ctrl_random_2`` were measured before the refinement
 over the header was added and have not been repeated. The two
-``dr9_uw16_long`` runs were made before the refinement was moved from
-``rdm_demap_sync_hdr`` into its own module ``rdm_demap_sync_refine``. Both
-forms of the design match the same bit-exact model in every unit run. No
-other top-level run is listed here.
+``dr9_uw16_long`` runs were made by running the binary of the
+``RUN_ONLY`` build with the arguments of their ``runs_long`` line. No other
+top-level run is listed here.
