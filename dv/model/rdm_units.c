@@ -769,6 +769,8 @@ int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int hold_in, i
 }
 
 // compactor
+#define COMPACT_FLUSH_WORDS 320
+
 typedef struct {
   int valid;
   int pts[16][2];
@@ -859,10 +861,17 @@ int rdm_dpi_compact(int word_pts, int rst_n, int dropout_start, int valid, int c
       compact_word(word_pts, cp.fill >= 8 ? 8 : cp.fill, r);
     } else {
       compact_word(word_pts, 0, r);
-      if (++cp.zero_words >= 256) cp.flush_from = -1;
+      if (++cp.zero_words >= COMPACT_FLUSH_WORDS) cp.flush_from = -1;
     }
   }
   if (dropout_start) {
+    // an on-time point left pending by the last vector leaves with a zero mid-symbol point
+    if (!valid && cp.pending) {
+      memcpy(cp.buf_on[cp.fill], cp.pend_pt, sizeof(cp.pend_pt));
+      memset(cp.buf_mid[cp.fill], 0, sizeof(cp.buf_mid[0]));
+      cp.buf_freq[cp.fill] = cp.pend_freq;
+      cp.fill++;
+    }
     cp.pending = 0;
     cp.flush_from = t + 1;
     cp.zero_words = 0;
