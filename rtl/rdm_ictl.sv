@@ -119,6 +119,8 @@ module rdm_ictl
   logic parity_r;
   logic held_r;
   logic primed_r;
+  logic coast_r;
+  logic coasting;
   logic placing;
   logic empty;
   logic use_b;
@@ -140,10 +142,14 @@ module rdm_ictl
   assign placing = i_valid && held_r && !i_dropout.active;
   assign empty = !primed_r;
 
+  // Vectors discarded at a dropout and the empty placement after it still advance
+  // tau and the parity, so that the instant grid keeps its phase across them.
+  assign coasting = (i_dropout.active && held_r) || (placing && empty && coast_r);
+
   // The a multiples trail an applied switch by two clocks, so the placements in
   // those clocks take the b multiples, which already hold the new step.
   assign use_b = post_r[0] || post_r[1];
-  assign live = (switch_state_r == SW_LIVE) && i_switch;
+  assign live = (switch_state_r == SW_LIVE) && i_switch && primed_r && !i_dropout.active;
 
   always_comb begin
     for (int j = 0; j <= LANES; j++) begin
@@ -271,6 +277,128 @@ module rdm_ictl
     end
   end
 
+  // hold step, the placed step averaged over about 2^HOLD_SHIFT placements from the
+  // programmed step, so that the noise of the correction hardly reaches it
+  localparam int HOLD_SHIFT = 14;
+  localparam int HOLD_W = STEP_W + HOLD_SHIFT;
+
+  logic [HOLD_W-1:0] hold_r;
+  logic hold_ok_r;
+  logic [LANES:0][POS_W-1:0] hold_mult_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+      hold_ok_r <= 1'b0;
+    end else begin
+      if (placing && !empty && !apply) begin
+        hold_ok_r <= 1'b1;
+        if (hold_ok_r) begin
+          hold_r <= hold_r + HOLD_W'(mult_old[1]) - (hold_r >> HOLD_SHIFT);
+        end else begin
+          hold_r <= HOLD_W'(step_a) << HOLD_SHIFT;
+        end
+      end
+
+      // a new step starts a new average
+      if ((placing && apply) || (i_cfg.step != cfg_step_r)) hold_ok_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j <= LANES; j++) begin
+      hold_mult_r[j] <= POS_W'(hold_r >> HOLD_SHIFT) * POS_W'(unsigned'(j));
+    end
+  end
+
+  // vector period, lost time and rejoin after a dropout
+  localparam int SINCE_W = 6;
+  localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
+  localparam int HALF_LANES = LANES / 2;
+
+  logic [SINCE_W-1:0] since_r;
+  logic [  SINCE_W:0] interval;
+  logic [  SINCE_W:0] interval_r;
+  logic [  SINCE_W:0] period_r;
+  logic               period_ok_r;
+  logic               period_hit;
+  logic [  POS_W-1:0] period_inc;
+  logic [  POS_W-1:0] inc_r;
+  logic               overdue;
+  logic [  POS_W-1:0] lost_r;
+  logic [  POS_W-1:0] lost_sum;
+  logic [  POS_W-1:0] lost_next;
+  logic               rejoin;
+  logic [  TAU_W-1:0] rejoin_tau;
+  logic               rejoin_flip;
+
+  assign interval = {1'b0, since_r} + 1'b1;
+
+  // only a power-of-two interval seen twice in a row sets the period
+  always_comb begin
+    period_hit = 1'b0;
+    period_inc = '0;
+    for (int k = 0; k <= 5; k++) begin
+      if (interval == (SINCE_W + 1)'(unsigned'(1) << k)) begin
+        period_hit = interval == interval_r;
+        period_inc = (POS_W'(unsigned'(LANES)) << FRAC_W) >> k;
+      end
+    end
+  end
+
+  assign overdue  = !i_valid && period_ok_r && hold_ok_r && ({1'b0, since_r} >= period_r - 1'b1);
+  assign lost_sum = lost_r + inc_r;
+
+  // lost time is kept modulo two steps, which leaves tau and the parity unchanged
+  always_comb begin
+    lost_next = lost_sum;
+    for (int j = 1; j <= HALF_LANES; j++) begin
+      if (lost_sum >= hold_mult_r[2*j]) lost_next = lost_sum - hold_mult_r[2*j];
+    end
+  end
+
+  // The first vector after a dropout moves tau on by the time that the gap lost
+  // beyond the vector period, so the instant grid keeps its phase across the gap.
+  assign rejoin = i_valid && coast_r && !held_r && !i_dropout.active;
+
+  always_comb begin
+    logic signed [POS_W:0] moved;
+    rejoin_tau  = '0;
+    rejoin_flip = 1'b0;
+    for (int j = 3; j >= 0; j--) begin
+      moved = $signed({1'b0, POS_W'(tau_r) + hold_mult_r[j]}) - $signed({1'b0, lost_r});
+      if (!moved[POS_W]) begin
+        rejoin_tau  = moved[TAU_W-1:0];
+        rejoin_flip = j[0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_r     <= '0;
+      interval_r  <= '0;
+      period_r    <= '0;
+      period_ok_r <= 1'b0;
+      inc_r       <= '0;
+      lost_r      <= '0;
+    end else begin
+      if (i_valid) begin
+        since_r    <= '0;
+        interval_r <= interval;
+        lost_r     <= '0;
+        if (period_hit) begin
+          period_r    <= interval;
+          period_ok_r <= 1'b1;
+          inc_r       <= period_inc;
+        end
+      end else begin
+        if (since_r != SINCE_MAX) since_r <= since_r + 1'b1;
+        if (overdue) lost_r <= lost_next;
+      end
+    end
+  end
+
   // placement register
   logic clamp_used;
 
@@ -283,6 +411,7 @@ module rdm_ictl
       parity_r <= 1'b0;
       held_r <= 1'b0;
       primed_r <= 1'b0;
+      coast_r <= 1'b0;
       o_place_valid <= 1'b0;
       o_switch_done <= 1'b0;
       o_evt <= '0;
@@ -296,21 +425,28 @@ module rdm_ictl
       if (i_valid) held_r <= 1'b1;
       if (placing) begin
         primed_r <= 1'b1;
+        coast_r <= 1'b0;
         o_parity <= parity_r;
         o_strobe_cnt <= o_strobe_cnt + 32'(o_count);
         if (empty) begin
           o_count <= '0;
         end else begin
           o_count <= count;
-          tau_r <= tau_next;
-          parity_r <= parity_r ^ count[0];
         end
       end
+      if ((placing && !empty) || coasting) begin
+        tau_r <= tau_next;
+        parity_r <= parity_r ^ count[0];
+      end else if (rejoin) begin
+        tau_r <= rejoin_tau;
+        parity_r <= parity_r ^ rejoin_flip;
+      end
 
-      // dropout: the held vector and the window behind it are discarded
+      // dropout: the held vector is discarded and a vector arriving now is held
       if (i_dropout.active) begin
-        held_r   <= 1'b0;
+        held_r   <= i_valid;
         primed_r <= 1'b0;
+        coast_r  <= 1'b1;
       end
     end
   end
@@ -390,7 +526,14 @@ module rdm_ictl
   ));
 
   a_discard_in_dropout :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dropout.active |=> !held_r && empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dropout.active && !i_valid |=> !held_r && empty && coast_r);
+
+  a_rejoin_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin |-> !placing && !coasting);
+
+  a_coast_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) coasting |-> (count != 0) && !beyond[0]);
 
   a_withdrawn_not_applied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) withdraw |-> !(placing && apply));

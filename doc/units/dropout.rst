@@ -51,8 +51,10 @@ Unit                  Reaction
 ====================  ==============================================================
 ``rdm_ictl``          In every cycle with ``active`` high the held vector is
                       discarded and no vector is placed. The first vector after the
-                      gap is held, and the second places it with no instants, as
-                      after reset. tau, the parity and the counters continue.
+                      gap is held, and the second places it with no instants. The
+                      discarded vector, the time lost in the gap and the empty
+                      placement still advance tau and the parity, so the symbol
+                      timing carries over the gap.
 ``rdm_ted``           While ``active`` is high an update leaves the integrator
                       unchanged and sets the proportional value to 0, as with
                       ``hold``, and ``start`` sets the proportional value to 0 at
@@ -88,3 +90,11 @@ directly. The ``watchdog`` run of ``dv/unit/commit`` checks the watchdog
 itself in every cycle: no report before the first valid, gaps of N and N + 1
 clocks at limits 10 and 1, a long gap, limit 0, and a reset in the middle of
 a gap followed by a gap in the first clock after reset.
+
+At the top level the ``ctrl_dropout_sweep_*`` runs of the gateway build take
+one noiseless 16APSK segment at 2.4 Gbaud (unique word 64, 1,608 data symbols,
+no pilots) through one dropout of 1,055 to 1,070 clocks at symbol 1,589 of a
+frame, dropouts of 1,061 and 1,064 clocks at five other positions, one in
+32APSK and one at 600 Mbaud, with the unit models compared at every boundary.
+Every frame delivered after re-acquisition must match its transmitted frame
+with no bit error, or carry the abort flag.

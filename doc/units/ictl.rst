@@ -68,18 +68,66 @@ parity stay at their reset values. This keeps the interpolator from using a
 window whose previous-vector samples are undefined after reset. From the third
 vector on, every placement follows the recurrence below.
 
-A dropout does the same. In every cycle with ``i_dropout.active`` high no
-vector is placed, a vector that arrives is discarded, and the held vector is
-dropped. The first vector after the dropout is held, and the second places it
-with ``o_count`` = 0, because its window would reach into the samples before
-the gap. tau, the parity, the step state and the counters carry on
-unchanged, so the instants after the gap continue the numbering and the
-on-time/mid-symbol alternation. A rate switch not yet applied is dropped (see
-below).
+A dropout does much the same. In every cycle with ``i_dropout.active`` high no
+vector is placed and the held vector is discarded, and a vector that arrives
+in that cycle becomes the held vector. The first vector after the dropout is
+held, and the second places it with ``o_count`` = 0, because its window would
+reach into the samples before the gap. Unlike the placement after reset, the
+instant grid keeps its phase across the gap, because the samples of a dropout
+are lost while the symbol clock runs on:
+
+- the discarded vector and the empty placement each coast, so tau and the
+  parity move on as a placement by the recurrence below would move them (with
+  no rate switch), but no instant is output and ``o_strobe_cnt`` counts none,
+- the time that the gap lost beyond the vector period moves tau on when the
+  first vector after the dropout arrives (see Lost time below).
+
+tau, the parity, the step state and the counters otherwise carry on. A rate
+switch not yet applied is dropped (see below).
 
 ``o_strobe_cnt`` of a placement is the previous placement's ``o_strobe_cnt``
 plus its ``o_count``, and is 0 for vector 0. It wraps modulo 2^32, which is
 the only wrap in the unit.
+
+Lost time
+---------
+
+The time that a dropout lost is measured in clocks and converted with the
+vector period and a hold step.
+
+The controller counts the clocks since the last received vector (``since``,
+saturating at 63, 0 in the clock after a vector). The interval of a vector is
+``since + 1`` in its clock. A power-of-two interval from 1 to 32 that equals
+the interval of the previous vector becomes the vector period ``Pv``, and with
+it the increment ``u = L / Pv`` samples per clock. The decimator delivers a
+vector every 2^k clocks, so ``Pv`` is 2^k once two vectors have arrived.
+
+The hold step ``s_h`` is the placed step averaged over about 16,384
+placements, so that it holds the symbol rate that the loop has found with
+little of the noise of its correction. A register ``A`` (the average scaled by
+2^14) is loaded with ``2^14 H_a`` by the first placement with instants, where
+``H_a`` is the active step of that cycle, and every later such placement sets
+``A = A + s - floor(A / 2^14)``, where ``s`` is the step that the placement
+used. A placement that applies a rate switch, or a change of ``i_cfg.step``,
+empties the average, and the next placement with instants loads it again.
+``s_h = floor(A / 2^14)`` and its multiples ``j s_h`` are registered one clock
+after ``A``. A clock offset therefore takes some 16,384 vectors after lock or
+after a new step to reach ``s_h``.
+
+In every clock without a vector in which ``since >= Pv - 1`` (a clock beyond the
+period), with a period and an average known, the lost time ``R`` becomes
+``R + u`` less the largest multiple ``2 j s_h`` (``j`` = 1 to L/2) that does not
+exceed it. ``R`` is 0 in the clock after every vector. Because two steps hold
+two instants, reducing ``R`` by them changes neither tau nor the parity.
+
+At the edge that receives the first vector after a dropout (a vector while no
+vector is held, after a cycle with ``i_dropout.active`` high), tau becomes
+``tau + j s_h - R`` for the least ``j`` from 0 to 3 that makes it
+non-negative, and the parity flips if ``j`` is odd. A gap of G input clocks at
+decimation 2^k makes the vector interval across it ``G + 2^k``, so ``R`` is the
+lost time ``G L / 2^k`` modulo two hold steps. With a noiseless signal and no
+clock drift the instants after the gap fall where they would have fallen
+without it, to within the lost time times the relative error of ``s_h``.
 
 Step pipeline
 -------------
@@ -201,7 +249,9 @@ Reset and latency
 Register                               Reset value
 =====================================  =========================================
 tau, ``par``                           0
-held vector and primed flags           0
+held vector, primed and coast flags    0
+``since``, the intervals, the period   0, no period known, no average
+``R`` and ``A``
 ``o_place_valid``, ``o_switch_done``,  0
 ``o_evt``, ``o_count``
 ``o_strobe_cnt``                       0
@@ -229,8 +279,11 @@ mux levels), a three-operand carry-save level, one carry-propagate add of B + 34
 bits, the compare with L (the carry into bit B), the first-one detect over L
 candidates and the one-hot select of the next tau, about 2.4 ns at the slow
 ASAP7 corner. ``dist - j`` for every ``j`` is computed in parallel and picked
-by the same one-hot select. The clamp add and the multiples each take their
-own stage, and ``n(t) * c(t)`` (a 5-row array) with the W update fits one
+by the same one-hot select. The lost-time update (an add, L/2 compares with
+the even multiples of ``s_h`` and a subtract), the average and the rejoin
+select feed their own registers and tau's input multiplexer, outside the
+recurrence. The clamp add
+and the multiples each take their own stage, and ``n(t) * c(t)`` (a 5-row array) with the W update fits one
 clock.
 
 Testbench
@@ -261,7 +314,8 @@ Run                     Content
                         vector, at the first instant after the window wrap
                         and on a lane boundary (each counted and required)
 ``dropout``             random traffic with dropouts of 1 to 30 clocks and
-                        rate switches, at least 10 dropouts required
+                        rate switches, at least 10 dropouts, 10 coasted
+                        vectors and 5 rejoins with lost time required
 ``withdraw``            requests lowered before their instant, dropouts
                         under a raised request, and new requests one clock
                         after a fall, at least 20 withdrawals, 5

@@ -345,6 +345,12 @@ int rdm_dpi_mfilt_gain(void) { return (int)(((uint64_t)mf.acc >> 16) & 0xFFFF); 
 static struct {
   int held;
   int primed;
+  int coast;
+  int since, interval, period, period_ok;
+  uint64_t inc, lost;
+  uint64_t hold;
+  int hold_ok;
+  uint64_t hold_mult[MAX_LANES + 1];
   uint64_t tau;
   int par;
   int64_t s_reg[2];
@@ -380,6 +386,18 @@ static struct {
 } ic;
 
 enum { SW_IDLE, SW_LOADED, SW_COUNTING };
+
+#define ICTL_HOLD_SHIFT 14
+
+// tau and the parity over a vector whose instants are not placed
+static void ictl_coast(int lanes, int use_b) {
+  const int64_t *ma = use_b ? ic.m_reg[1] : ic.m_reg[0];
+  uint64_t limit = (uint64_t)lanes << 32;
+  int n = 1;
+  while (ic.tau + (uint64_t)ma[n] < limit) n++;
+  ic.tau = ic.tau + (uint64_t)ma[n] - limit;
+  ic.par ^= n & 1;
+}
 
 int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int valid,
                  const svBitVecVal *corr_v, int dropout, int sw, const svBitVecVal *sw_step_v,
@@ -441,9 +459,47 @@ int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int v
     ic.wsum += inc - old;
     ic.cycle++;
 
+    uint64_t hold_mult_next[MAX_LANES + 1];
+    for (int j = 0; j <= lanes; j++) hold_mult_next[j] = (ic.hold >> ICTL_HOLD_SHIFT) * (uint64_t)j;
+    int hold_ok_in = ic.hold_ok;
+
     uint32_t n_a = ic.strobe_cnt + (uint32_t)ic.count;
     int use_b = ic.use_b > 0;
     if (ic.use_b > 0) ic.use_b--;
+
+    // vector period, time lost beyond it modulo two steps, and the rejoin after a dropout
+    const int64_t *mo = use_b ? ic.m_reg[1] : ic.m_reg[0];
+    int interval = ic.since + 1;
+    int overdue = !valid && ic.period_ok && ic.hold_ok && ic.since >= ic.period - 1;
+    int rejoin = valid && ic.coast && !ic.held && !dropout;
+    uint64_t rejoin_tau = 0;
+    int rejoin_flip = 0;
+    for (int j = 3; j >= 0; j--) {
+      int64_t moved = (int64_t)(ic.tau + ic.hold_mult[j]) - (int64_t)ic.lost;
+      if (moved >= 0) {
+        rejoin_tau = (uint64_t)moved;
+        rejoin_flip = j & 1;
+      }
+    }
+    if (valid) {
+      for (int k = 0; k <= 5; k++)
+        if (interval == 1 << k && interval == ic.interval) {
+          ic.period = interval;
+          ic.period_ok = 1;
+          ic.inc = ((uint64_t)lanes << 32) >> k;
+        }
+      ic.interval = interval;
+      ic.since = 0;
+      ic.lost = 0;
+    } else {
+      if (ic.since < 63) ic.since++;
+      if (overdue) {
+        uint64_t sum = ic.lost + ic.inc;
+        ic.lost = sum;
+        for (int j = 1; j <= lanes / 2; j++)
+          if (sum >= ic.hold_mult[2 * j]) ic.lost = sum - ic.hold_mult[2 * j];
+      }
+    }
     int applied_now = 0;
 
     // placement registered at this edge
@@ -451,11 +507,18 @@ int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int v
     ic.switch_done = 0;
     int placed = 0, n = 0;
     if (dropout) {
-      ic.held = 0;
+      // the held vector is discarded, but its instants still advance tau and the parity
+      if (ic.held) ictl_coast(lanes, use_b);
+      ic.held = valid;
       ic.primed = 0;
+      ic.coast = 1;
     } else if (valid) {
       if (!ic.held) {
         ic.held = 1;
+        if (rejoin) {
+          ic.tau = rejoin_tau;
+          ic.par ^= rejoin_flip;
+        }
       } else if (!ic.primed) {
         // the held vector's window reaches into undefined or stale samples
         ic.primed = 1;
@@ -468,6 +531,8 @@ int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int v
         ic.clamp = 0;
         for (int j = 0; j < lanes; j++) ic.base[j] = ic.mu[j] = 0;
         placed = 1;
+        if (ic.coast) ictl_coast(lanes, use_b);
+        ic.coast = 0;
       } else {
         const int64_t *ma = use_b ? ic.m_reg[1] : ic.m_reg[0];
         int ka = use_b ? ic.km_reg[1] : ic.km_reg[0];
@@ -500,6 +565,12 @@ int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int v
         ic.tau = p[n] - limit;
         ic.par ^= n & 1;
         placed = 1;
+        if (!switched) {
+          uint64_t placed_step = (uint64_t)ma[1];
+          ic.hold = hold_ok_in ? ic.hold + placed_step - (ic.hold >> ICTL_HOLD_SHIFT)
+                               : h[0] << ICTL_HOLD_SHIFT;
+          ic.hold_ok = 1;
+        }
         if (switched) {
           ic.switch_done = 1;
           applied_now = 1;
@@ -529,6 +600,9 @@ int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int v
     } else if (step != ic.last_step) {
       ic.applied = 0;
     }
+    // a new step starts a new average
+    if (applied_now || step != ic.last_step) ic.hold_ok = 0;
+    memcpy(ic.hold_mult, hold_mult_next, sizeof(hold_mult_next));
   }
   ic.last_step = step;
   ic.last_switch = sw;

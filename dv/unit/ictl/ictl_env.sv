@@ -17,6 +17,7 @@ module ictl_env
   localparam longint STEP_LO = ONE;
   localparam longint STEP_HI = 5 * (ONE / 2);
   localparam int HIST = 16;
+  localparam int HOLD_SHIFT = 14;
   localparam longint H_12 = 64'd5153960755;
   localparam longint H_16 = 64'd6871947673;
 
@@ -93,6 +94,16 @@ module ictl_env
   bit held;
   bit placed_any;
   bit primed;
+  bit coast;
+  int since;
+  int interval_prev;
+  int period;
+  bit period_ok;
+  longint inc;
+  longint lost;
+  longint hold;
+  longint hold_d;
+  bit hold_ok;
   int drop_left;
   longint placed;
   bit override;
@@ -124,6 +135,8 @@ module ictl_env
   int n_switch_done;
   int n_gap;
   int n_dropout;
+  int n_coast;
+  int n_rejoin;
   int n_switch_last;
   int n_switch_lane;
   int n_withdrawn;
@@ -175,9 +188,59 @@ module ictl_env
     longint js;
     bit live;
     bit applied;
+    bit was_primed;
+    longint s_hold;
+    longint hold_cur;
     int n;
 
     placing   = h_valid[slot(e-1)] && held && !h_drop[slot(e-1)];
+    was_primed = primed;
+
+    // vector period and the time lost beyond it, kept modulo two steps
+    c = h_corr[slot(e-3)];
+    if ((apply_edge == e - 1 || apply_edge == e - 2) && apply_edge >= 0) begin
+      step_old = clamp_step(h_sw_step[slot(e-3)], c, clamp_a);
+    end else begin
+      step_old = clamp_step(h_step_a[slot(e-3)], c, clamp_a);
+    end
+    // the hold step registered in cycle e - 1 is the average of cycle e - 2
+    s_hold = hold_d >>> HOLD_SHIFT;
+    hold_cur = hold;
+    if (h_valid[slot(e-1)] && coast && !held && !h_drop[slot(e-1)]) begin
+      // the first vector after a dropout moves tau on by the lost time
+      for (int j = 3; j >= 0; j--) begin
+        if (tau + j * s_hold - lost >= 0) begin
+          x = tau + j * s_hold - lost;
+          n = j;
+        end
+      end
+      if (lost != 0) n_rejoin++;
+      tau = x;
+      par = par ^ n[0];
+    end
+    if (h_valid[slot(e-1)]) begin
+      for (int k = 0; k <= 5; k++) begin
+        if (since + 1 == (1 << k) && since + 1 == interval_prev) begin
+          period = since + 1;
+          period_ok = 1;
+          inc = (longint'(LANES) <<< 32) >>> k;
+        end
+      end
+      interval_prev = since + 1;
+      since = 0;
+      lost = 0;
+    end else begin
+      if (period_ok && hold_ok && since >= period - 1) begin
+        lost = lost + inc;
+        for (int j = LANES / 2; j >= 1; j--) begin
+          if (lost >= 2 * j * s_hold) begin
+            lost = lost - 2 * j * s_hold;
+            break;
+          end
+        end
+      end
+      if (since < 63) since++;
+    end
     exp_done  = 0;
     exp_clamp = 0;
     exp_count = 0;
@@ -247,6 +310,11 @@ module ictl_env
         end
         tau = x - LIMIT;
         par = par ^ exp_count[0];
+        if (!applied) begin
+          hold = hold_ok ? hold + step_old - (hold >>> HOLD_SHIFT)
+              : h_step_a[slot(e-1)] <<< HOLD_SHIFT;
+          hold_ok = 1;
+        end
       end
     end
 
@@ -292,14 +360,38 @@ module ictl_env
       primed = 1;
     end
 
-    // a dropout discards the held vector and the window behind it
+    // A vector discarded at a dropout, and the empty placement after one, place no
+    // instant but still advance tau and the parity with the step of the edge.
+    if ((h_drop[slot(e-1)] && held) || (placing && !was_primed && coast)) begin
+      c = h_corr[slot(e-3)];
+      if ((apply_edge == e - 1 || apply_edge == e - 2) && apply_edge >= 0) begin
+        step_old = clamp_step(h_sw_step[slot(e-3)], c, clamp_a);
+      end else begin
+        step_old = clamp_step(h_step_a[slot(e-3)], c, clamp_a);
+      end
+      x = tau;
+      n = 0;
+      while (x < LIMIT) begin
+        x = x + step_old;
+        n++;
+      end
+      tau = x - LIMIT;
+      par = par ^ n[0];
+      n_coast++;
+    end
+    if (placing) coast = 0;
+
+    // a dropout discards the held vector and holds a vector that arrives with it
     if (h_drop[slot(e-1)]) begin
-      held   = 0;
+      held   = h_valid[slot(e-1)];
       primed = 0;
+      coast  = 1;
     end
 
-    // active step register
+    // active step register, and a new step starts a new average
     if (h_cfg[slot(e-1)] != h_cfg[slot(e-2)] && apply_edge != e) override = 0;
+    if (h_cfg[slot(e-1)] != h_cfg[slot(e-2)] || apply_edge == e) hold_ok = 0;
+    hold_d = hold_cur;
   endtask
 
   // window sum of cycle e from the outputs and corrections of earlier cycles
@@ -526,6 +618,18 @@ module ictl_env
       held = 0;
       placed_any = 0;
       primed = 0;
+      coast = 0;
+      since = 0;
+      interval_prev = 0;
+      period = 0;
+      period_ok = 0;
+      inc = 0;
+      lost = 0;
+      hold = 0;
+      hold_d = 0;
+      hold_ok = 0;
+      n_coast = 0;
+      n_rejoin = 0;
       drop_left = 0;
       drop = '0;
       placed = 0;
@@ -568,7 +672,7 @@ module ictl_env
       end
       if (mode != "long") model_wsum_check();
       if (h_valid[slot(cyc-1)]) held = 1;
-      if (h_drop[slot(cyc-1)]) held = 0;
+      if (h_drop[slot(cyc-1)]) held = h_valid[slot(cyc-1)];
       drive(cyc);
       if (mode != "long") model_wsum_push();
       if (check_ref && cyc >= run_cycles) o_done = 1'b1;
@@ -596,12 +700,14 @@ module ictl_env
       if (mode == "random" && (n_clamp == 0 || n_switch_done == 0 || n_gap == 0))
         fail("random run missed clamps, switches or gaps");
       $display(
-          "ictl L=%0d switches at the last instant of a vector %0d, on a lane boundary %0d, dropouts %0d",
-          LANES, n_switch_last, n_switch_lane, n_dropout);
+          "ictl L=%0d switches at the last instant of a vector %0d, on a lane boundary %0d, dropouts %0d, vectors coasted %0d",
+          LANES, n_switch_last, n_switch_lane, n_dropout, n_coast);
+      $display("ictl L=%0d rejoins after a dropout with lost time %0d", LANES, n_rejoin);
       if (mode == "switch_edges" && (n_switch_last == 0 || n_switch_first == 0 || n_switch_lane == 0))
         fail("switch edge cases not reached");
-      if (mode == "dropout" && (n_dropout < 10 || n_switch_done == 0))
-        fail("dropout run missed dropouts or switches");
+      if (mode == "dropout" && (n_dropout < 10 || n_switch_done == 0 || n_coast < 10
+                                || n_rejoin < 5))
+        fail("dropout run missed dropouts, coasted vectors or switches");
       $display("ictl L=%0d switches withdrawn %0d, replaced at once %0d", LANES, n_withdrawn,
                n_replaced);
       if (mode == "withdraw" && (n_withdrawn < 20 || n_replaced < 5 || n_switch_done < 20
