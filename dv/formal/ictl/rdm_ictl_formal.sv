@@ -157,13 +157,29 @@ module rdm_ictl_formal
   logic [  LANES-1:0][BASE_W-1:0] ref_base_r;
   logic [  LANES-1:0][  MU_W-1:0] ref_mu_r;
 
+  // After a dropout the first vector moves the position on by the lost time, the least
+  // number of hold steps (0 to 3) that keeps it non-negative.
+  logic [NEXT_W-1:0] rejoin_next;
+
+  always_comb begin
+    logic signed [NEXT_W+1:0] moved;
+    rejoin_next = '0;
+    for (int j = 3; j >= 0; j--) begin
+      moved = $signed({2'b00, next_r}) + $signed({2'b00, NEXT_W'(u_dut.hold_mult_r[1]) * NEXT_W'(j)})
+          - $signed({2'b00, NEXT_W'(u_dut.lost_r)});
+      if (moved >= 0) rejoin_next = moved[NEXT_W-1:0];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_r      <= '0;
       ref_valid_r <= 1'b0;
     end else begin
       ref_valid_r <= placing;
-      if (placing) next_r <= next_end;
+      // a discarded or empty vector after a dropout coasts like a placement
+      if (placing || u_dut.coasting) next_r <= next_end;
+      else if (u_dut.rejoin) next_r <= rejoin_next;
     end
     if (placing) begin
       ref_count_r <= nco_count;
@@ -222,7 +238,7 @@ module rdm_ictl_formal
 
       // NCO position equal to tau, so every base point lies in the window
       assert (NEXT_W'(u_dut.tau_r) == next_r);
-      if (placing) assert (u_dut.count == nco_count);
+      if (placing || u_dut.coasting) assert (u_dut.count == nco_count);
       if (placing) assert (next_end < WINDOW);
       for (int j = 0; j < LANES; j++) begin
         if (placing && j < nco_count) assert (!u_dut.beyond[j]);
