@@ -58,6 +58,8 @@ module rdm_carrier
   logic        [WORD_IDX_W-1:0]          sof_at;
   logic                                  adv_valid;
   logic signed [   SLOPE_W-1:0]          adv_slope;
+  logic signed [ PHASE16_W-1:0]          adv_step;
+  logic                                  adv_near;
   logic                                  ff_slip;
 
   rdm_carrier_ff #(
@@ -91,6 +93,8 @@ module rdm_carrier
       .o_sof_at     (sof_at),
       .o_adv_valid  (adv_valid),
       .o_adv_slope  (adv_slope),
+      .o_adv_step   (adv_step),
+      .o_adv_near   (adv_near),
       .o_slip       (ff_slip)
   );
 
@@ -112,6 +116,8 @@ module rdm_carrier
       .i_sof_at       (sof_at),
       .i_adv_valid    (adv_valid),
       .i_adv_slope    (adv_slope),
+      .i_adv_step     (adv_step),
+      .i_adv_near     (adv_near),
       .o_freq         (o_fll_freq),
       .o_interp_en    (interp_en),
       .o_stat         (o_fll_stat),

@@ -35,6 +35,8 @@ module rdm_carrier_ff
     output logic          [WORD_IDX_W-1:0]          o_sof_at,
     output logic                                    o_adv_valid,
     output logic signed   [   SLOPE_W-1:0]          o_adv_slope,
+    output logic signed   [ PHASE16_W-1:0]          o_adv_step,
+    output logic                                    o_adv_near,
     output logic                                    o_slip
 );
 
@@ -129,6 +131,8 @@ module rdm_carrier_ff
       .o_zero_ref  (zero_ref),
       .o_adv_valid (o_adv_valid),
       .o_adv_slope (o_adv_slope),
+      .o_adv_step  (o_adv_step),
+      .o_adv_near  (o_adv_near),
       .o_slip      (o_slip),
       .o_slip_id   (slip_id)
   );

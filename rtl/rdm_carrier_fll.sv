@@ -18,6 +18,8 @@ module rdm_carrier_fll
     input  logic        [WORD_IDX_W-1:0]          i_sof_at,
     input  logic                                  i_adv_valid,
     input  logic signed [   SLOPE_W-1:0]          i_adv_slope,
+    input  logic signed [ PHASE16_W-1:0]          i_adv_step,
+    input  logic                                  i_adv_near,
     output logic signed [    FREQ_W-1:0]          o_freq,
     output logic                                  o_interp_en,
     output fll_stat_t                             o_stat,
@@ -68,14 +70,21 @@ module rdm_carrier_fll
   // steps and residuals
   logic signed [ PULL_W-1:0] pull_wide;
   logic signed [TRACK_W-1:0] track_wide;
+  logic signed [TRACK_W-1:0] near_wide;
+  logic signed [TRACK_W-1:0] far_wide;
   logic signed [TRACK_W-1:0] track_res_wide;
   logic signed [LIMIT_W-1:0] limit;
   logic signed [LIMIT_W-1:0] limit2;
   logic signed [LIMIT_W-1:0] limit4;
   logic signed [LIMIT_W-1:0] clip;
 
+  // The gain per update falls with the distance below the knee, so that pilots every 32 symbols
+  // keep the loop stable against its delay of more than 800 symbols.
+  assign near_wide      = (TRACK_W'(i_adv_step) <<< FLL_NEAR_SCALE) >>> i_cfg.track_shift;
+  assign far_wide       = (TRACK_W'(i_adv_slope) <<< FLL_TRACK_SCALE) >>> i_cfg.track_shift;
+
   assign pull_wide      = (PULL_W'(est) <<< FLL_PULL_SCALE) >>> i_cfg.pull_shift;
-  assign track_wide     = (TRACK_W'(i_adv_slope) <<< FLL_TRACK_SCALE) >>> i_cfg.track_shift;
+  assign track_wide     = i_adv_near ? near_wide : far_wide;
   assign track_res_wide = TRACK_W'(i_adv_slope >>> FLL_TRACK_RES_SHIFT);
   assign limit          = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit}));
   assign limit2         = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit, 1'b0}));

@@ -37,6 +37,9 @@ package rdm_carrier_pkg;
   localparam int FLL_EST_W = 20;
   localparam int FLL_PULL_SCALE = 13;
   localparam int FLL_TRACK_SCALE = 5;
+  // below this distance in half-symbols a tracking update scales with the distance
+  localparam int FLL_NEAR_LOG2 = 10;
+  localparam int FLL_NEAR_SCALE = FLL_TRACK_SCALE + 16 - FLL_NEAR_LOG2;
   localparam int FLL_TRACK_RES_SHIFT = 9;
   localparam int FLL_PULL_RUNS = 2;
   localparam int FLL_LEAVE_RUNS = 64;

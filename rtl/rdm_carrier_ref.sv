@@ -18,6 +18,8 @@ module rdm_carrier_ref
     output logic                           o_zero_ref,
     output logic                           o_adv_valid,
     output logic signed   [   SLOPE_W-1:0] o_adv_slope,
+    output logic signed   [ PHASE16_W-1:0] o_adv_step,
+    output logic                           o_adv_near,
     output logic                           o_slip,
     output logic          [FRAME_ID_W-1:0] o_slip_id
 );
@@ -285,6 +287,7 @@ module rdm_carrier_ref
   logic      [SLOPE_LAT-1:0] sl_step_ok_r;
   logic      [SLOPE_LAT-1:0] sl_uw_ok_r;
   logic      [PHASE16_W-1:0] sl_phase_r   [SLOPE_LAT];
+  logic      [PHASE16_W-1:0] sl_step_r    [SLOPE_LAT];
   ref_meta_t                 sl_meta_r    [SLOPE_LAT];
   logic      [SLOPE_LAT-1:0] sl_zero_r;
 
@@ -301,9 +304,11 @@ module rdm_carrier_ref
     sl_uw_ok_r    <= {sl_uw_ok_r[SLOPE_LAT-2:0], r2_uw_ok_r};
     sl_zero_r     <= {sl_zero_r[SLOPE_LAT-2:0], r2_zero_r};
     sl_phase_r[0] <= r2_phase_r;
+    sl_step_r[0]  <= r2_step_r[PHASE16_W-1:0];
     sl_meta_r[0]  <= r2_meta_r;
     for (int m = 1; m < SLOPE_LAT; m++) begin
       sl_phase_r[m] <= sl_phase_r[m-1];
+      sl_step_r[m]  <= sl_step_r[m-1];
       sl_meta_r[m]  <= sl_meta_r[m-1];
     end
   end
@@ -353,6 +358,8 @@ module rdm_carrier_ref
   logic signed [   SLOPE_W-1:0] f1_uw_slope_r;
   logic signed [   SLOPE_W-1:0] f1_dev_slope_r;
   logic signed [   SLOPE_W-1:0] f1_step_rem_r;
+  logic signed [ PHASE16_W-1:0] f1_step_r;
+  logic                         f1_near_r;
   logic signed [   SLOPE_W-1:0] uw_filt;
   logic                         f1_slip_r;
   logic        [FRAME_ID_W-1:0] f1_frame_id_r;
@@ -384,6 +391,8 @@ module rdm_carrier_ref
     f1_zero_r       <= sl_zero_r[SLOPE_LAT-1];
     f1_slip_r       <= over_r;
     f1_step_rem_r   <= step_slope;
+    f1_step_r       <= signed'(sl_step_r[SLOPE_LAT-1]);
+    f1_near_r       <= sl_meta_r[SLOPE_LAT-1].distance < POS_W'(1 << FLL_NEAR_LOG2);
     f1_step_slope_r <= step_slope + signed'(sl_meta_r[SLOPE_LAT-1].base_freq);
     f1_uw_slope_r   <= uw_slope + signed'(sl_meta_r[SLOPE_LAT-1].base_freq);
     f1_dev_slope_r  <= uw_dev_slope;
@@ -439,6 +448,8 @@ module rdm_carrier_ref
   // phase advance between linked references, except across a slip
   assign o_adv_valid = f1_valid_r && f1_step_ok_r && !f1_slip_r;
   assign o_adv_slope = f1_step_rem_r;
+  assign o_adv_step  = f1_step_r;
+  assign o_adv_near  = f1_near_r;
   assign o_slip      = f1_valid_r && f1_slip_r;
   assign o_slip_id   = f1_frame_id_r;
   assign o_zero_ref  = f1_valid_r && f1_zero_r;
@@ -701,11 +712,16 @@ module rdm_carrier_ref
     (meta_valid_r[CORDIC_LAT-1] && meta_r[CORDIC_LAT-1].uw) |->
       !uw_in_flight() && !(r1_valid_r && r1_meta_r.uw));
 
-  // the step sum cannot overflow between two unique words
+  // the step sum cannot overflow between two unique words, which are at most 64 steps apart
+  function automatic logic step_sum_fits();
+    logic signed [STEP_SUM_W:0] exact;
+    exact = (STEP_SUM_W + 1)'(step_sum_r) + (STEP_SUM_W + 1)'(step);
+    step_sum_fits = exact[STEP_SUM_W] == exact[STEP_SUM_W-1];
+  endfunction
+
   a_step_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (r1_valid_r && r1_meta_r.linked && !r1_meta_r.uw) |->
-      (step_sum_r[STEP_SUM_W-1] == step_sum_r[STEP_SUM_W-2]));
+    (r1_valid_r && r1_meta_r.linked) |-> step_sum_fits());
 `endif
 
 endmodule

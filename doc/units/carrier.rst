@@ -165,11 +165,13 @@ the derotator's per-sample units is folded into the two gain shifts, so
 software sets them from the samples per symbol ``sps`` after decimation. An
 update changes the per-symbol frequency by ``g`` times the estimate, with
 ``g = sps 2^(3 - pull_shift)`` in pull-in and ``g = sps 2^(4 - track_shift)``
-in tracking. The reset values (6 and 10) give ``g`` = 0.41 and 0.05 at
-``sps`` = 3.3. A pull-in gain near 0.8 (``pull_shift`` = 5 at that ``sps``)
-brings 2% of the symbol rate to the tracking stage in about four frames, and a
-tracking gain near 0.2 (``track_shift`` = 8) settles in a few tens of
-reference periods.
+in tracking. A tracking update from a reference fewer than 512 symbols after
+the previous one is scaled by ``L / 512`` for that distance ``L`` in symbols,
+so that dense pilots do not raise the gain per symbol (Loop delay). The reset
+values (6 and 10) give ``g`` = 0.41 and 0.05 at ``sps`` = 3.3. A pull-in gain
+near 0.8 (``pull_shift`` = 5 at that ``sps``) brings 2% of the symbol rate to
+the tracking stage in about four frames, and a tracking gain near 0.2
+(``track_shift`` = 8) settles in a few tens of reference periods.
 
 Known symbols
 ~~~~~~~~~~~~~
@@ -252,6 +254,11 @@ is valid (``g`` linked) gives one tracking estimate. ``s_g`` is in
 
 ``r_t = s_g >>> 9``.
 
+A reference fewer than 1,024 half-symbols after the previous one
+(``o_adv_near`` of the feedforward section) updates the loop with its step
+``d_g`` (Phase format and unwrapping, 16-bit signed in ``2^-16`` cycle, on
+``o_adv_step``) instead, which is ``s_g`` times the distance.
+
 Updates
 ~~~~~~~
 
@@ -260,7 +267,8 @@ tracking stage, update the frequency with the step
 
 ``delta_p = (r_p 2^13) >>> pull_shift``
 
-``delta_t = (s_g 2^5) >>> track_shift``
+``delta_t = (s_g 2^5) >>> track_shift``, or ``(d_g 2^11) >>> track_shift``
+for a reference fewer than 1,024 half-symbols after the previous one
 
 each exact before it saturates to 32 bits (``est_sat``, which legal estimates
 do not reach), and
@@ -269,6 +277,89 @@ do not reach), and
 
 Estimates are discarded, and ``F`` and the stage hold, while ``hold`` is set,
 while ``i_dropout.active`` is set, and while ``enable`` is clear.
+
+Loop delay
+~~~~~~~~~~
+
+A change of ``F`` reaches the words at the input of ``rdm_carrier`` through
+the derotator, the matched filter, the interpolator, the compactor and the
+frame synchronizer, whose output delay holds 100 words (800 symbols). The
+rest of that path takes about 42 clocks. A tracking update measures the
+phase step against the frequency of the word that ended the previous
+reference, ``L`` symbols before its own block ends, and it changes ``F``
+``REF_LAT`` + 2 = 30 clocks after that end. The loop delay, from a change of
+``F`` to the update that first measures it, is therefore about
+
+``T = 800 + L + 72 c`` symbols
+
+for ``c`` symbols per clock (6.67 in the gateway at 2.4 Gbaud, 1.67 in the
+telemetry build at 600 Mbaud). In the tracking stage the loop is of first
+order with the gain ``g_L = g min(1, L / 512)`` per update and a delay of
+``D = T / L`` updates, which is stable for ``g_L < 2 sin(pi / (4 D + 2))``.
+The gain per symbol is at most ``g / 512``, so the dense spacings, where the
+delay spans many updates, keep their margin. The following figures are for
+the gateway at 2.4 Gbaud with ``track_shift`` = 8 at ``sps`` = 2.4
+(``g`` = 0.15).
+
+.. list-table::
+   :header-rows: 1
+
+   * - pilot spacing ``P``
+     - ``L`` (symbols)
+     - ``D`` (updates)
+     - ``g_L``
+     - stability limit
+     - margin
+   * - 32
+     - 64
+     - 21.0
+     - 0.019
+     - 0.073
+     - 3.90
+   * - 64
+     - 96
+     - 14.3
+     - 0.028
+     - 0.106
+     - 3.76
+   * - 128
+     - 160
+     - 9.0
+     - 0.047
+     - 0.165
+     - 3.52
+   * - 256
+     - 288
+     - 5.4
+     - 0.084
+     - 0.263
+     - 3.12
+   * - 480
+     - 512
+     - 3.5
+     - 0.15
+     - 0.390
+     - 2.60
+   * - 1,024
+     - 1,056
+     - 2.2
+     - 0.15
+     - 0.571
+     - 3.81
+   * - none (unique word 32, N 2,048)
+     - 2,176
+     - 1.6
+     - 0.15
+     - 0.735
+     - 4.90
+
+A gain of 0.15 per update at every spacing, without the scaling, would be
+unstable at ``P`` = 32 and 64 in the gateway (limits 0.073 and 0.106), and at
+``P`` = 32 in the telemetry build (``D`` = 15.4, limit 0.099). The telemetry
+build has the larger margins, because its delay in symbols is shorter.
+The smallest margin lies at the spacing of 480, where the scaling ends, so
+software keeps ``g`` well below the limit there, 0.39 in the gateway at 2.4
+Gbaud and 0.47 in the telemetry build at 600 Mbaud.
 
 Stage switch
 ~~~~~~~~~~~~
@@ -492,11 +583,11 @@ Ports
      - out
      - per symbol ``z`` and flags
      - known symbols for the loop, one clock after the inputs
-   * - ``o_adv_valid``, ``o_adv_slope``
+   * - ``o_adv_valid``, ``o_adv_slope``, ``o_adv_step``
      - out
-     - 1 bit, 32-bit signed
-     - step slope ``s_g`` of every linked reference that is not a slip, in
-       the clock of its table write
+     - 1 bit, 32-bit signed, 16-bit signed
+     - step slope ``s_g`` and step ``d_g`` of every linked reference that is
+       not a slip, in the clock of its table write
    * - ``o_slip``
      - out
      - 1 bit
@@ -1091,8 +1182,9 @@ run says otherwise.
 The loop bench closes the frequency loop around the telemetry build of
 ``rdm_carrier_ff`` and ``rdm_carrier_fll``, wired as in ``rdm_carrier``. It
 applies ``o_fll_freq`` to its channel 40 clocks late, at ``sps`` 3.3 (the
-frequency per symbol is ``3.3 F 2^-32``), and puts the applied frequency on
-``i_freq``. ``i_lock_loss`` is low except for one clock in ``fll_lock_loss``.
+frequency per symbol is ``3.3 F 2^-32``), and a word reaches the feedforward
+section 100 words after that, as the frame synchronizer's output delay holds
+it. It puts the applied frequency on ``i_freq``. ``i_lock_loss`` is low except for one clock in ``fll_lock_loss``.
 A model of the stage rule follows the loop, and every clock the enable on the
 loop's output, ``fll_stat.interp_en``, ``fll_stat.tracking`` and
 ``stage_change`` must equal it. A bit-exact model of the pull-in estimator from this chapter
@@ -1118,54 +1210,54 @@ unique word 64, N 1,200 and P 256 unless stated.
      - limit mean, rms
    * - ``fll_pull_pos``
      - +2% of the symbol rate, headers decoded from frame 1
-     - 5,720
-     - 4.0e-7, 3.9e-6
+     - 6,920
+     - -4.3e-7, 1.9e-6
      - 2e-5, 4e-5
    * - ``fll_pull_neg``
      - -2%, 70% valid words
-     - 5,080
-     - -6.7e-7, 4.0e-6
+     - 6,600
+     - -1.7e-7, 2.0e-6
      - 2e-5, 4e-5
    * - ``fll_pull_6db``
      - +1%, 6 dB, N 2,000, P 1,024
-     - 8,024
-     - -4.4e-7, 2.0e-6
+     - 10,216
+     - 3.1e-7, 2.3e-6
      - 4e-5, 8e-5
    * - ``fll_uw_only``
      - +1.2%, headers never decoded, unique word 32, N 900, P 128,
        ``interp_limit`` 4,369
-     - 2,256
-     - 2.0e-6, 2.9e-5
+     - 4,280
+     - -4.4e-7, 2.3e-6
      - 4e-5, 8e-5
    * - ``fll_dropout``
      - -1.5%, ``i_dropout.active`` over the second half of frame 2 and the
        next unique word
-     - 6,632
-     - -4.0e-7, 4.5e-6
+     - 8,120
+     - 9.1e-7, 2.3e-6
      - 2e-5, 4e-5
    * - ``fll_rescale``
      - +1.8%, rescale by 2^-1 in frame 3
-     - 5,144 (first)
-     - -4.3e-7, 6.8e-6
+     - 11,096 (first)
+     - -1.9e-7, 1.8e-6
      - 2e-5, 4e-5
    * - ``fll_controls``
      - +1.6%, ``hold`` over frames 2 and 3, ``clear`` in the tracking stage
        (frame 8), ``enable`` low in frame 16, three switches to tracking
-     - 8,120 (first)
-     - -1.8e-6, 3.5e-6
+     - 10,184 (first)
+     - -7.2e-7, 2.0e-6
      - 2e-5, 4e-5
    * - ``fll_leave``
      - +1.2%, a carrier jump of +0.5% in frame 10 of the tracking stage, back
        to pull-in at the end of the first set of 64 estimates and to tracking
        again (three switches), 84 frames
      - 6,632 (first)
-     - 1.7e-7, 4.9e-6
+     - 2.4e-7, 2.4e-6
      - 2e-5, 4e-5
    * - ``fll_lock_loss``
      - -0.8%, ``i_lock_loss`` in frame 9 of the tracking stage, back to
        pull-in and to tracking again (three switches)
      - 6,008 (first)
-     - -3.8e-7, 5.5e-6
+     - -4.9e-7, 2.7e-6
      - 2e-5, 4e-5
    * - ``fll_noise_1db``
      - +2e-5, 1 dB, unique word 16, N 2,048, no pilots, 120 frames, the loop
@@ -1176,13 +1268,13 @@ unique word 64, N 1,200 and P 256 unless stated.
    * - ``fll_track_only``
      - +6e-5, ``track_only`` set from reset
      - 8
-     - 6.3e-7, 4.1e-6
+     - 4.3e-7, 1.7e-6
      - 2e-5, 4e-5
    * - ``fll_reset``
      - -1.7%, a reset in the tracking stage (frame 9) with words on the inputs,
        then a word in the first clock after it, and a new pull-in
-     - 5,144 (before the reset)
-     - 3.7e-7, 5.6e-6
+     - 6,632 (before the reset)
+     - -6.9e-6, 1.4e-5
      - 2e-5, 4e-5
    * - ``fll_saturate``
      - open loop at +2% with ``pull_shift`` 0 and no pilots, ``F`` runs into
@@ -1190,11 +1282,33 @@ unique word 64, N 1,200 and P 256 unless stated.
      - none
      - ``freq_sat`` seen, ``est_sat`` never
      -
+   * - ``fll_pilots_p32``
+     - +1%, unique word 32, N 2,048, P 32, ``interp_limit`` 8,192, with the
+       synchronizer's delay of 100 words
+     - 8,808
+     - -8.2e-7, 3.2e-6
+     - 2e-5, 4e-5
+   * - ``fll_uw_only_sync``
+     - as ``fll_uw_only`` with the synchronizer's delay of 100 words and
+       ``interp_limit`` 2,730 (fails, see below)
+     - 16,800
+     - -3.5e-5, 9.0e-5
+     - 4e-5, 8e-5
 
 In ``fll_pull_6db`` the loop pulls 1% of the symbol rate into the tracking
-stage within 8,024 symbols, inside the 20,000 symbols of the lock target, but
+stage within 10,216 symbols, inside the 20,000 symbols of the lock target, but
 this bench has no timing loop and no symbol-clock offset, so it does not
 measure that target.
+
+Every run except ``fll_pilots_p32`` and ``fll_uw_only_sync`` applies the
+steering after 40 clocks only, so they check the rules and not the loop delay
+of the chip. ``fll_pilots_p32`` failed with the gain of 0.2 per update at every
+spacing. ``fll_uw_only_sync`` fails: with frames of 157 words and the delay of
+100 words, the pull-in estimate of a frame partly measures words that were
+steered before the previous update, so the pull-in stage overshoots, and the
+tracking stage is reached at symbol 16,800 with a residual above its limits.
+A pull-in update that takes the frequency applied to the estimated run into
+account is not built.
 
 The wrapper runs drive two instances of ``rdm_carrier`` with the same
 stimulus: the gateway build (16 points per word, ``HAS_EQ`` 1), whose

@@ -125,6 +125,8 @@ module tb_carrier;
       .o_sof_at     (),
       .o_adv_valid  (),
       .o_adv_slope  (),
+      .o_adv_step   (),
+      .o_adv_near   (),
       .o_slip       (ff_slip[0])
   );
 
@@ -159,6 +161,8 @@ module tb_carrier;
       .o_sof_at     (),
       .o_adv_valid  (),
       .o_adv_slope  (),
+      .o_adv_step   (),
+      .o_adv_near   (),
       .o_slip       (ff_slip[1])
   );
 

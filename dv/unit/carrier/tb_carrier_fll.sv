@@ -111,6 +111,8 @@ module tb_carrier_fll;
   logic          [          2:0]       sof_at;
   logic                                adv_valid;
   logic signed   [         31:0]       adv_slope;
+  logic signed   [         15:0]       adv_step;
+  logic                                adv_near;
   logic signed   [   FREQ_W-1:0]       fll_freq;
   fll_stat_t                           fll_stat;
   fll_evt_t                            fll_evt;
@@ -146,7 +148,9 @@ module tb_carrier_fll;
       .o_sof_in_step(sof_in_step),
       .o_sof_at     (sof_at),
       .o_adv_valid  (adv_valid),
-      .o_adv_slope  (adv_slope)
+      .o_adv_slope  (adv_slope),
+      .o_adv_step   (adv_step),
+      .o_adv_near   (adv_near)
   );
 
   rdm_carrier_fll u_fll (
@@ -166,6 +170,8 @@ module tb_carrier_fll;
       .i_sof_at       (sof_at),
       .i_adv_valid    (adv_valid),
       .i_adv_slope    (adv_slope),
+      .i_adv_step     (adv_step),
+      .i_adv_near     (adv_near),
       .o_freq         (fll_freq),
       .o_interp_en    (interp_en),
       .o_stat         (fll_stat),
@@ -258,6 +264,8 @@ module tb_carrier_fll;
   real    noise_sigma;
   int     frames;
   int     valid_percent;
+  // words that the frame synchronizer holds before the carrier unit, 100 in the chip
+  int     sync_words;
   bit     closed_loop;
   int     decoded_from;
   int     dropout_frame;
@@ -470,8 +478,9 @@ module tb_carrier_fll;
     end
   endfunction
 
-  // steering applied to the channel, STEER_DELAY clocks late
+  // steering applied to the channel STEER_DELAY clocks late, and seen sync_words words later
   longint steer_hist[$];
+  longint word_steer[$];
   longint applied;
 
   always @(posedge i_clk) begin
@@ -575,7 +584,9 @@ module tb_carrier_fll;
             longint'($past(
                 fll_stat.freq
             )) + clamp(
-              (longint'($past(adv_slope, UPDATE_LAT)) <<< 5) >>> fll_cfg.track_shift, 32
+              $past(adv_near, UPDATE_LAT) ?
+                  (longint'($past(adv_step, UPDATE_LAT)) <<< 11) >>> fll_cfg.track_shift :
+                  (longint'($past(adv_slope, UPDATE_LAT)) <<< 5) >>> fll_cfg.track_shift, 32
             ),
             32
           );
@@ -777,6 +788,7 @@ module tb_carrier_fll;
     snr_db               = 12.0;
     frames               = 14;
     valid_percent        = 100;
+    sync_words           = 0;
     closed_loop          = 1'b1;
     decoded_from         = 1;
     dropout_frame        = -1;
@@ -892,6 +904,30 @@ module tb_carrier_fll;
         rescale_frame      = 6;
         rescale_by         = 7;
       end
+      "fll_pilots_p32": begin
+        // a tracking update every 64 symbols, against a loop delay of more than 800 symbols
+        frame_cfg[0]         = make_cfg(32, 2048, 1'b1, 0);
+        frame_cfg[1]         = frame_cfg[0];
+        freq0                = 0.01;
+        frames               = 10;
+        settle_frames        = 5;
+        fll_cfg.interp_limit = 16'd8192;
+        sync_words           = 100;
+      end
+      "fll_uw_only_sync": begin
+        // fll_uw_only with the delay of the synchronizer, so a pull-in estimate of a frame of
+        // 157 words partly measures words steered before the previous update
+        frame_cfg[0]         = make_cfg(32, 900, 1'b1, 3);
+        frame_cfg[1]         = frame_cfg[0];
+        freq0                = 0.012;
+        decoded_from         = 1000;
+        frames               = 30;
+        settle_frames        = 20;
+        fll_cfg.interp_limit = 16'd2730;
+        track_mean_limit     = 4.0e-5;
+        track_rms_limit      = 8.0e-5;
+        sync_words           = 100;
+      end
       "fll_pull_6db": begin
         frame_cfg[0]     = make_cfg(64, 2000, 1'b1, 31);
         frame_cfg[1]     = frame_cfg[0];
@@ -988,7 +1024,8 @@ module tb_carrier_fll;
           dropout.start <= 1'b0;
           @(posedge i_clk);
         end
-        applied = closed_loop && steer_hist.size() > 0 ? steer_hist[0] : 0;
+        word_steer.push_back(closed_loop && steer_hist.size() > 0 ? steer_hist[0] : 0);
+        applied = word_steer.size() > sync_words ? word_steer.pop_front() : 0;
         if (frame == jump_frame && !jumped) begin
           freq0  = freq0 + jump_by;
           jumped = 1'b1;
