@@ -259,6 +259,9 @@ module rdm_carrier_ff
   assign o1_slot[0] = o1_word_r.entry[SLOT_W-1:0];
   assign o1_slot[1] = o1_word_r.entry_hi[SLOT_W-1:0];
 
+  // A missing slope takes the word's applied frequency, so the remainder is taken as zero and the
+  // points keep the derotated phase of the anchor. A slope of zero would hold the carrier phase
+  // itself and turn the points by the whole applied frequency.
   always_comb begin
     for (int s = 0; s < WORD_SYMS; s++) begin
       logic upper;
@@ -269,10 +272,12 @@ module rdm_carrier_ff
       line_gain[s] = !i_cfg.amp_enable ? UNITY_GAIN : upper ? o1_entry[1].gain : o1_entry[0].gain;
       if (o1_word_r.line[s] == LINE_FWD) begin
         slope_ok = upper ? o1_entry[1].fwd_ok : o1_entry[0].fwd_ok;
-        line_slope[s] = !slope_ok ? '0 : upper ? unsigned'(o1_entry[1].fwd) : unsigned'(o1_entry[0].fwd);
+        line_slope[s] = !slope_ok ? o1_word_r.applied_freq
+                      : upper ? unsigned'(o1_entry[1].fwd) : unsigned'(o1_entry[0].fwd);
       end else begin
         slope_ok = upper ? o1_entry[1].back_ok : o1_entry[0].back_ok;
-        line_slope[s] = !slope_ok ? '0 : upper ? unsigned'(o1_entry[1].back) : unsigned'(o1_entry[0].back);
+        line_slope[s] = !slope_ok ? o1_word_r.applied_freq
+                      : upper ? unsigned'(o1_entry[1].back) : unsigned'(o1_entry[0].back);
       end
       line_miss[s] = !slope_ok && o1_word_r.tags[s].field == FLD_DATA;
     end

@@ -965,8 +965,13 @@ filtered unique-word slope. Pilot references are still formed and chained in a
 frame without interpolation, so they give loop estimates, but they take no
 number and no table entry (Reference blocks), because every symbol of that
 frame reads its unique word and a frame holds up to 63 pilot blocks. Header and reference symbols follow the line
-that ends at their own reference. When the chosen slope is not valid the slope
-0 is used, so the phase holds at the anchor. The ``ref_miss`` event is set on an
+that ends at their own reference. When the chosen slope is not valid, the
+applied frequency ``f_n`` of the symbol's own word is used as the slope, so the
+remainder is taken as zero and the derotated phase holds at the anchor while
+the derotator frequency stays constant. A slope of zero would instead hold the
+carrier phase itself and turn the points by the whole applied frequency, which
+after a dropout with a carrier offset of 0.5% of the symbol rate spoils the
+first frame. The ``ref_miss`` event is set on an
 output word that holds a ``FLD_DATA`` symbol for which this happened. It
 happens on the first frame without pilots after reset, after a ``FLD_NONE``
 gap or after a frame start out of step, and on a segment whose right-hand
@@ -1083,6 +1088,75 @@ step inside a reference block, or a Doppler ramp, leaves a small error of the
 block's anchor, which the next references absorb. ``i_step`` is sampled with
 each word, so after a rate change the words still in the line keep the applied
 phase that was formed with the old step.
+
+Dropout
+-------
+
+A dropout reaches the unit in three ways: ``i_dropout`` from the dropout
+watchdog, the flush words that the compactor pushes through the chain (zero
+points tagged ``FLD_NONE`` after the cut), and ``i_lock_loss`` when the frame
+synchronizer was in frame lock. The first frame after the gap is found by a
+search, so it is not in step. Each loop keeps the state that still describes
+the channel after the gap and drops the state that would join measurements
+from both sides of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop
+     - kept
+     - dropped or reset
+   * - frequency-locked loop
+     - ``F``, held while ``i_dropout.active`` is set
+     - the open pull-in run (discarded on ``start`` or ``active``), every
+       update while ``active`` is set, and the tracking stage, which
+       ``i_lock_loss`` ends with its counts, leave set and armed switch
+   * - feedforward reference chain
+     - the table entries, the applied phase, the positions and the words
+       in the delay line
+     - the link to the references before the gap, because the flush symbols
+       make the first reference after it unlinked, so it gives no step, step
+       slope, loop estimate or slip check, and the step sum ``U`` and the
+       unique-word chain restart
+   * - unique-word slope filter
+     - nothing in the usual case
+     - the filter, which the first unique word after the gap empties
+       because its frame is not in step, so its ``w_g`` is not valid
+   * - tracking section
+     - the frequency ``f``
+     - the phase, which holds while ``active`` is set and is replaced by
+       the first unique word after the gap, and the anchor, which
+       ``start`` clears so that this replacement counts no slip and the
+       decision-directed updates wait for it
+
+``F`` is kept because the carrier frequency moves little over a gap, so the
+pull-in stage starts near the answer. Its estimates still have to confirm
+the residual before pilot interpolation returns, because no reference after
+the gap can be compared with one before it. The frames after the gap are
+therefore extrapolated from their unique words. The first one has an empty
+slope filter, so its symbols take the applied frequency as slope (Line of each
+symbol) and follow the derotator. The second one loads the filter from the
+slope between the two unique words. The filter restarts at the first frame
+with interpolation, as after reset.
+
+A slip found at a pilot reference after the last unique word before the gap
+is still pending when the first unique word after it arrives. That unique word
+then leaves the filter as it was and takes the filtered slope from before the
+gap as its backward slope (Cycle slips), which follows the carrier as long as
+its frequency did not change during the gap.
+
+The flush separates the two sides with at least one ``FLD_NONE`` symbol
+unless the input returns in the clock after ``start`` and the next frame
+starts exactly at the cut. The first reference after the gap is then linked
+to the last one before it. It is still not chained, because its frame is not
+in step, and the loop is in pull-in, where tracking estimates change nothing,
+so only the last data symbols of the trimmed frame take its step.
+
+The tracking section keeps ``f`` because it is the residual frequency that
+the feedforward section leaves, which a short gap does not change while the
+frames on both sides are interpolated. The frames extrapolated after a gap
+can leave a different residual, which the loop then pulls in at its own
+bandwidth.
 
 Verification
 ------------

@@ -530,7 +530,8 @@ static void read_word(int64_t c, int64_t n, int word_pts) {
     } else {
       const ff_entry_t *e = &ff.table[(s->entry + FF_TABLE) % FF_TABLE];
       int valid = s->forward ? e->fwd_valid : e->back_valid;
-      int32_t sigma = valid ? (s->forward ? e->fwd : e->back) : 0;
+      // a missing slope takes the applied frequency, a remainder of zero
+      int32_t sigma = valid ? (s->forward ? e->fwd : e->back) : (int32_t)w->f_n;
       if (!valid && s->field == RDM_FLD_DATA) o->ref_miss = 1;
       int a = (int)((8 * n + j) & 0xFFFF);
       int t = signed16(2 * a - e->centre);

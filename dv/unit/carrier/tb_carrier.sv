@@ -728,7 +728,8 @@ module tb_carrier;
         $fatal(1, "model: symbol %0d has no reference", k);
       end
       ok = forward ? ref_fwd_ok[entry] : ref_back_ok[entry];
-      slope = ok ? (forward ? ref_fwd[entry] : ref_back[entry]) : 0.0;
+      slope = ok ? (forward ? ref_fwd[entry] : ref_back[entry]) :
+          real'(wrap_signed(word_fhalf[k/8], 32)) / 4294967296.0;
       t = 2.0 * k - ref_center[entry];
       last_theta = ref_phase[entry] + slope * t - real'(applied_at(2 * k)) / 4294967296.0;
       last_theta_mid = ref_phase[entry] + slope * (t + 1.0) -
@@ -1174,7 +1175,7 @@ module tb_carrier;
         forward = (sym_field[k] == FLD_DATA || sym_field[k] == FLD_DROP)
                   && frame_cfg[sym_bank[k]].pilot_en && !takes_uw_line(k);
         ok = forward ? ref_fwd_ok[entry] : ref_back_ok[entry];
-        sigma = ok ? (forward ? ref_fwd[entry] : ref_back[entry]) : 0;
+        sigma = ok ? (forward ? ref_fwd[entry] : ref_back[entry]) : word_fhalf[k/8];
         t = wrap_signed(2 * k - ref_center[entry], 16);
         ramp = (sigma * t + 32768 - applied_at(2 * k)) & 32'hffffffff;
         hold_theta = (ref_phase[entry] + (ramp >> 16)) & 16'hffff;
