@@ -434,8 +434,18 @@ active kind that updated ``F`` (``r_p`` in pull-in, ``r_t`` in tracking),
 saturated to 16 bits, and ``fll_stat.freq`` is ``F``.
 
 ``interp_limit`` must lie below a third of the wrap limit of the pilot
-interpolation, ``2^22 / (6 (P + 32))`` for pilot spacing ``P``, which is 661
-for ``P`` = 1,024 (the reset value 512 meets it) and 4,369 for ``P`` = 128.
+interpolation, ``2^22 / (6 D)`` for the longest distance ``D`` in symbols
+between two references of a frame. That is the distance from the unique word
+to the first pilot block across the header, ``D = uw_len / 2 + 112 + P`` for
+pilot spacing ``P``, which exceeds the ``P + 32`` between pilot blocks. The
+limit is 598 for ``P`` = 1,024 and a unique word of 64 symbols (the reset value
+512 meets it), 2,730 for ``P`` = 128 and a unique word of 32, and 3,971 for
+``P`` = 32 and a unique word of 64. A higher limit lets the loop enter the
+tracking stage with a larger residual. The slope filter then restarts with a
+unique-word slope taken while ``F`` still moved, and the slip check over the
+distance across the header can close frames as aborted, as seven frames of the
+gateway with ``P`` = 32, a unique word of 64, a carrier of 1% of the symbol
+rate and a limit of 8,192 show.
 With the unique word alone the estimate is too noisy to pass a limit set for
 ``P`` = 1,024, and it seldom arms the switch.
 
