@@ -35,6 +35,7 @@ module rdm_carrier_ref
   localparam logic [MAG_LEN_W-1:0] GAIN_SHIFT = MAG_LEN_W'(3'd3);
   localparam int UW_FILT_SHIFT = 3;
   localparam logic signed [7:0] AMP_SHIFT_BASE = 8'sd16;
+  localparam logic [POS_W-1:0] NEAR_DISTANCE = POS_W'(1) << FLL_NEAR_LOG2;
 
   // reference angle and magnitude
   logic signed [  MAG_W-1:0] vec_x;
@@ -392,7 +393,7 @@ module rdm_carrier_ref
     f1_slip_r       <= over_r;
     f1_step_rem_r   <= step_slope;
     f1_step_r       <= signed'(sl_step_r[SLOPE_LAT-1]);
-    f1_near_r       <= sl_meta_r[SLOPE_LAT-1].distance < POS_W'(1 << FLL_NEAR_LOG2);
+    f1_near_r       <= sl_meta_r[SLOPE_LAT-1].distance < NEAR_DISTANCE;
     f1_step_slope_r <= step_slope + signed'(sl_meta_r[SLOPE_LAT-1].base_freq);
     f1_uw_slope_r   <= uw_slope + signed'(sl_meta_r[SLOPE_LAT-1].base_freq);
     f1_dev_slope_r  <= uw_dev_slope;
