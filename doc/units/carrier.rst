@@ -1149,9 +1149,9 @@ symbol) and follow the derotator. The second one loads the filter from the
 slope between the two unique words. The filter restarts at the first frame
 with interpolation, as after reset.
 
-A slip found at a pilot reference after the last unique word before the gap
-is still pending when the first unique word after it arrives. That unique word
-then leaves the filter as it was and takes the filtered slope from before the
+When a slip was found at a pilot reference after the last unique word before
+the gap, it is still pending when the first unique word after the gap arrives.
+That unique word then leaves the filter as it was and takes the filtered slope from before the
 gap as its backward slope (Cycle slips), which follows the carrier as long as
 its frequency did not change during the gap.
 
@@ -1159,8 +1159,8 @@ The flush separates the two sides with at least one ``FLD_NONE`` symbol
 unless the input returns in the clock after ``start`` and the next frame
 starts exactly at the cut. The first reference after the gap is then linked
 to the last one before it. It is still not chained, because its frame is not
-in step, and the loop is in pull-in, where tracking estimates change nothing,
-so only the last data symbols of the trimmed frame take its step.
+in step, and the loop is in pull-in, where tracking estimates do not change
+``F``, so only the last data symbols of the trimmed frame take its step.
 
 The tracking section keeps ``f`` because it is the residual frequency that
 the feedforward section leaves, which a short gap does not change while the
