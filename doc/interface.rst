@@ -222,7 +222,7 @@ group's strobe at the clock that its chapter gives for that group.
 group      registers                                           active structure
 =========  ==================================================  =======================================
 front      ``FRONT_CTRL``, ``FRONT_DC``, ``FRONT_IQ``,         ``o_front_cfg``
-           ``FRONT_AGC``
+           ``FRONT_AGC``, ``FRONT_GEAR``
 decim      ``DECIM``                                           ``o_decim_cfg``
 derot      ``DEROT_FREQ``, ``DEROT_RAMP``, ``DEROT_CTRL``      ``o_derot_cfg``
 mfilt      ``MFILT_AGC_CTRL``, ``MFILT_AGC``,                  ``o_mfilt_cfg``
@@ -411,45 +411,49 @@ Every status register is RO. Its value is the unit's status input at the edge
 that ends the setup phase, so it has no reset value of its own. Unused bits read
 0. A signed field narrower than 32 bits is not sign-extended unless stated.
 
-======  ==================  =======  ==================================  =====================================
-offset  register            bits     field                               source
-======  ==================  =======  ==================================  =====================================
-0x0100  ``LOCK``            0        ``TIMING_LOCK``                     ``i_ted_stat.lock``
-0x0100  ``LOCK``            1        ``FRAME_LOCK``                      ``i_sync_stat.lock``
-0x0100  ``LOCK``            5:4      ``SYNC_STATE`` (0 search, 1         ``i_sync_stat.state``
-                                     acquire, 2 lock)
-0x0100  ``LOCK``            11:8     ``FRAME_ID``                        ``i_sync_stat.frame_id``
-0x0104  ``SYNC_HEADER``     11:0     ``LAST_HEADER``                     ``i_sync_stat.last_header``
-0x0108  ``FRONT_DC_EST``    15:0     ``DC_RE``                           ``i_front_stat.dc_re``
-0x0108  ``FRONT_DC_EST``    31:16    ``DC_IM``                           ``i_front_stat.dc_im``
-0x010C  ``FRONT_IQ_EST``    15:0     ``IQ_GAIN``                         ``i_front_stat.iq_gain``
-0x010C  ``FRONT_IQ_EST``    31:16    ``IQ_PHASE``                        ``i_front_stat.iq_phase``
-0x0110  ``FRONT_AGC_EST``   15:0     ``AGC_GAIN``                        ``i_front_stat.agc_gain``
-0x0114  ``DEROT_FREQ_EST``  31:0     ``FREQ``                            ``i_derot_stat.freq``
-0x0118  ``MFILT_GAIN_EST``  15:0     ``GAIN``                            ``i_mfilt_stat.gain``
-0x011C  ``TED_INTEG_LO``    31:0     ``INTEG[31:0]``                     ``i_ted_stat.integ``
-0x0120  ``TED_INTEG_HI``    31:0     ``INTEG[33:32]``, sign-extended     snapshot, see below
-0x0124  ``TED_METRIC``      15:0     ``METRIC``                          ``i_ted_stat.lock_metric``
-0x0128  ``CARRIER_EST``     15:0     ``PHASE``                           ``i_carrier_stat.phase``
-0x0128  ``CARRIER_EST``     31:16    ``AMP``                             ``i_carrier_stat.amp``
-0x012C  ``MER_SIG``         31:0     ``SIG``                             ``i_demap_stat.mer_sig``
-0x0130  ``MER_ERR``         31:0     ``ERR``                             ``i_demap_stat.mer_err``
-0x0134  ``NVAR_EST``        15:0     ``NVAR``                            ``i_demap_stat.nvar``
-0x0138  ``OBUF_LEVEL``      9:0      ``LLR_LEVEL``                       ``i_obuf_stat.level``
-0x0138  ``OBUF_LEVEL``      25:16    ``SOFT_LEVEL``                      ``i_soft_stat.level``
-0x013C  ``FLL_FREQ_EST``    31:0     ``FREQ``                            ``i_fll_stat.freq``
-0x0140  ``FLL_STATE``       0        ``TRACKING``                        ``i_fll_stat.tracking``
-0x0140  ``FLL_STATE``       1        ``INTERP_EN``                       ``i_fll_stat.interp_en``
-0x0140  ``FLL_STATE``       31:16    ``RESIDUAL``                        ``i_fll_stat.residual``
-0x0144  ``TRACK_EST``       15:0     ``PHASE``                           ``i_track_stat.phase``
-0x0144  ``TRACK_EST``       31:16    ``FREQ``                            ``i_track_stat.freq``
-0x0148  ``TRACK_UW_ERR``    15:0     ``UW_ERROR``                        ``i_track_stat.uw_error``
-0x014C  ``EQ_STATE``        0        ``DD``                              ``i_eq_stat.dd``
-0x014C  ``EQ_STATE``        1        ``ADAPTING``                        ``i_eq_stat.adapting``
-0x014C  ``EQ_STATE``        2        ``FROZEN``                          ``i_eq_stat.frozen``
-0x0150  ``EQ_TAP``          15:0     ``TAP_IM``                          ``i_eq_stat.tap.im``
-0x0150  ``EQ_TAP``          31:16    ``TAP_RE``                          ``i_eq_stat.tap.re``
-======  ==================  =======  ==================================  =====================================
+======  ====================  =======  ==================================  =====================================
+offset  register              bits     field                               source
+======  ====================  =======  ==================================  =====================================
+0x0100  ``LOCK``              0        ``TIMING_LOCK``                     ``i_ted_stat.lock``
+0x0100  ``LOCK``              1        ``FRAME_LOCK``                      ``i_sync_stat.lock``
+0x0100  ``LOCK``              5:4      ``SYNC_STATE`` (0 search, 1         ``i_sync_stat.state``
+                                       acquire, 2 lock)
+0x0100  ``LOCK``              11:8     ``FRAME_ID``                        ``i_sync_stat.frame_id``
+0x0104  ``SYNC_HEADER``       11:0     ``LAST_HEADER``                     ``i_sync_stat.last_header``
+0x0108  ``FRONT_DC_EST``      15:0     ``DC_RE``                           ``i_front_stat.dc_re``
+0x0108  ``FRONT_DC_EST``      31:16    ``DC_IM``                           ``i_front_stat.dc_im``
+0x010C  ``FRONT_IQ_EST``      15:0     ``IQ_GAIN``                         ``i_front_stat.iq_gain``
+0x010C  ``FRONT_IQ_EST``      31:16    ``IQ_PHASE``                        ``i_front_stat.iq_phase``
+0x0110  ``FRONT_AGC_EST``     15:0     ``AGC_GAIN``                        ``i_front_stat.agc_gain``
+0x0114  ``DEROT_FREQ_EST``    31:0     ``FREQ``                            ``i_derot_stat.freq``
+0x0118  ``MFILT_GAIN_EST``    15:0     ``GAIN``                            ``i_mfilt_stat.gain``
+0x011C  ``TED_INTEG_LO``      31:0     ``INTEG[31:0]``                     ``i_ted_stat.integ``
+0x0120  ``TED_INTEG_HI``      31:0     ``INTEG[33:32]``, sign-extended     snapshot, see below
+0x0124  ``TED_METRIC``        15:0     ``METRIC``                          ``i_ted_stat.lock_metric``
+0x0128  ``CARRIER_EST``       15:0     ``PHASE``                           ``i_carrier_stat.phase``
+0x0128  ``CARRIER_EST``       31:16    ``AMP``                             ``i_carrier_stat.amp``
+0x012C  ``MER_SIG``           31:0     ``SIG``                             ``i_demap_stat.mer_sig``
+0x0130  ``MER_ERR``           31:0     ``ERR``                             ``i_demap_stat.mer_err``
+0x0134  ``NVAR_EST``          15:0     ``NVAR``                            ``i_demap_stat.nvar``
+0x0138  ``OBUF_LEVEL``        9:0      ``LLR_LEVEL``                       ``i_obuf_stat.level``
+0x0138  ``OBUF_LEVEL``        25:16    ``SOFT_LEVEL``                      ``i_soft_stat.level``
+0x013C  ``FLL_FREQ_EST``      31:0     ``FREQ``                            ``i_fll_stat.freq``
+0x0140  ``FLL_STATE``         0        ``TRACKING``                        ``i_fll_stat.tracking``
+0x0140  ``FLL_STATE``         1        ``INTERP_EN``                       ``i_fll_stat.interp_en``
+0x0140  ``FLL_STATE``         31:16    ``RESIDUAL``                        ``i_fll_stat.residual``
+0x0144  ``TRACK_EST``         15:0     ``PHASE``                           ``i_track_stat.phase``
+0x0144  ``TRACK_EST``         31:16    ``FREQ``                            ``i_track_stat.freq``
+0x0148  ``TRACK_UW_ERR``      15:0     ``UW_ERROR``                        ``i_track_stat.uw_error``
+0x014C  ``EQ_STATE``          0        ``DD``                              ``i_eq_stat.dd``
+0x014C  ``EQ_STATE``          1        ``ADAPTING``                        ``i_eq_stat.adapting``
+0x014C  ``EQ_STATE``          2        ``FROZEN``                          ``i_eq_stat.frozen``
+0x0150  ``EQ_TAP``            15:0     ``TAP_IM``                          ``i_eq_stat.tap.im``
+0x0150  ``EQ_TAP``            31:16    ``TAP_RE``                          ``i_eq_stat.tap.re``
+0x0154  ``FRONT_GEAR_STATE``  3:0      ``DC_SHIFT``                        ``i_front_stat.dc_shift``
+0x0154  ``FRONT_GEAR_STATE``  7:4      ``IQ_SHIFT``                        ``i_front_stat.iq_shift``
+0x0154  ``FRONT_GEAR_STATE``  11:8     ``STEP``                            ``i_front_stat.gear_step``
+0x0154  ``FRONT_GEAR_STATE``  16       ``TRACKING``                        ``i_front_stat.gear_tracking``
+======  ====================  =======  ==================================  =====================================
 
 A read of ``TED_INTEG_LO`` also copies bits 33:32 of the integrator into a holding
 register, and ``TED_INTEG_HI`` returns the holding register, so reading LO then HI
@@ -468,10 +472,10 @@ offset  register         bits     field               reset
 ======  ===============  =======  ==================  ============
 0x0200  ``FRONT_CTRL``   0        ``dc_freeze``       0
 0x0200  ``FRONT_CTRL``   1        ``dc_override``     0
-0x0200  ``FRONT_CTRL``   7:4      ``dc_shift``        8
+0x0200  ``FRONT_CTRL``   7:4      ``dc_shift``        14
 0x0200  ``FRONT_CTRL``   8        ``iq_freeze``       0
 0x0200  ``FRONT_CTRL``   9        ``iq_override``     0
-0x0200  ``FRONT_CTRL``   15:12    ``iq_shift``        8
+0x0200  ``FRONT_CTRL``   15:12    ``iq_shift``        12
 0x0200  ``FRONT_CTRL``   16       ``agc_freeze``      0
 0x0200  ``FRONT_CTRL``   17       ``agc_override``    0
 0x0200  ``FRONT_CTRL``   23:20    ``agc_shift``       4
@@ -481,10 +485,16 @@ offset  register         bits     field               reset
 0x0208  ``FRONT_IQ``     31:16    ``iq_phase``        0
 0x020C  ``FRONT_AGC``    15:0     ``agc_gain``        0x1000
 0x020C  ``FRONT_AGC``    31:16    ``agc_target``      0x0800
+0x0210  ``FRONT_GEAR``   3:0      ``dc_acq_shift``    10
+0x0210  ``FRONT_GEAR``   7:4      ``iq_acq_shift``    10
+0x0210  ``FRONT_GEAR``   11:8     ``gear_dwell``      11 (gateway),
+                                                      13 (telemetry)
+0x0210  ``FRONT_GEAR``   16       ``gear_restart``    0
 ======  ===============  =======  ==================  ============
 
-Register reset values: ``FRONT_CTRL`` 0x00408080, ``FRONT_DC`` 0, ``FRONT_IQ`` 0,
-``FRONT_AGC`` 0x08001000.
+Register reset values: ``FRONT_CTRL`` 0x0040C0E0, ``FRONT_DC`` 0, ``FRONT_IQ`` 0,
+``FRONT_AGC`` 0x08001000, ``FRONT_GEAR`` 0x00000BAA in the gateway build and
+0x00000DAA in the telemetry build.
 
 Derotator
 ~~~~~~~~~

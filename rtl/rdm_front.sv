@@ -204,8 +204,42 @@ module rdm_front
     end
   end
 
+  // loop shifts and fade hold
+  logic       dc_stat_valid;
+  logic       agc_fade;
+  logic       loop_hold;
+  logic       dc_freeze;
+  logic       iq_freeze;
+  logic [3:0] gear_step;
+  logic [3:0] dc_shift;
+  logic [3:0] iq_shift;
+  logic       gear_tracking;
+  logic       gear_update;
+
+  // A fade seen by a running AGC also holds the DC and IQ loops, because the IQ statistics of a
+  // faded input measure the residual DC and not the imbalance.
+  assign loop_hold   = agc_fade && !i_cfg.agc_override && !i_cfg.agc_freeze;
+  assign dc_freeze   = i_cfg.dc_freeze || loop_hold;
+  assign iq_freeze   = i_cfg.iq_freeze || loop_hold;
+  assign gear_update = dc_stat_valid && !loop_hold;
+
+  rdm_front_gear u_gear (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_restart       (i_cfg.gear_restart),
+      .i_dwell         (i_cfg.gear_dwell),
+      .i_dc_acq_shift  (i_cfg.dc_acq_shift),
+      .i_dc_track_shift(i_cfg.dc_shift),
+      .i_iq_acq_shift  (i_cfg.iq_acq_shift),
+      .i_iq_track_shift(i_cfg.iq_shift),
+      .i_update        (gear_update),
+      .o_step          (gear_step),
+      .o_dc_shift      (dc_shift),
+      .o_iq_shift      (iq_shift),
+      .o_tracking      (gear_tracking)
+  );
+
   // dc loop
-  logic                        dc_stat_valid;
   logic                        dc_stat_valid_im;
   logic signed [DC_STAT_W-1:0] dc_stat_re;
   logic signed [DC_STAT_W-1:0] dc_stat_im;
@@ -242,9 +276,9 @@ module rdm_front
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_override(i_cfg.dc_override),
-      .i_freeze  (i_cfg.dc_freeze),
+      .i_freeze  (dc_freeze),
       .i_load    (i_cfg.dc_re),
-      .i_shift   (i_cfg.dc_shift),
+      .i_shift   (dc_shift),
       .i_valid   (dc_stat_valid),
       .i_stat    (dc_stat_re),
       .o_estimate(dc_re),
@@ -257,9 +291,9 @@ module rdm_front
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_override(i_cfg.dc_override),
-      .i_freeze  (i_cfg.dc_freeze),
+      .i_freeze  (dc_freeze),
       .i_load    (i_cfg.dc_im),
-      .i_shift   (i_cfg.dc_shift),
+      .i_shift   (dc_shift),
       .i_valid   (dc_stat_valid_im),
       .i_stat    (dc_stat_im),
       .o_estimate(dc_im),
@@ -304,9 +338,9 @@ module rdm_front
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_override(i_cfg.iq_override),
-      .i_freeze  (i_cfg.iq_freeze),
+      .i_freeze  (iq_freeze),
       .i_load    (i_cfg.iq_gain),
-      .i_shift   (i_cfg.iq_shift),
+      .i_shift   (iq_shift),
       .i_valid   (gain_stat_valid),
       .i_stat    (gain_stat),
       .o_estimate(iq_gain),
@@ -319,9 +353,9 @@ module rdm_front
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_override(i_cfg.iq_override),
-      .i_freeze  (i_cfg.iq_freeze),
+      .i_freeze  (iq_freeze),
       .i_load    (i_cfg.iq_phase),
-      .i_shift   (i_cfg.iq_shift),
+      .i_shift   (iq_shift),
       .i_valid   (phase_stat_valid),
       .i_stat    (phase_stat),
       .o_estimate(iq_phase),
@@ -330,10 +364,6 @@ module rdm_front
 
   // wideband agc
   logic agc_sat;
-  // unused here, the in-band loop's fade is the one that holds the timing loop
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic agc_fade;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   rdm_front_agc #(
       .LANES(LANES)
@@ -361,6 +391,10 @@ module rdm_front
   assign o_stat.iq_gain  = iq_gain;
   assign o_stat.iq_phase = iq_phase;
   assign o_stat.agc_gain = agc_gain;
+  assign o_stat.gear_step = gear_step;
+  assign o_stat.gear_tracking = gear_tracking;
+  assign o_stat.dc_shift = dc_shift;
+  assign o_stat.iq_shift = iq_shift;
 
   assign o_evt.dc_sat   = dc_count_r;
   assign o_evt.iq_sat   = iq_count_r;

@@ -136,6 +136,10 @@ package rdm_pkg;
     logic [3:0]              agc_shift;
     logic [EST_W-1:0]        agc_gain;
     logic [EST_W-1:0]        agc_target;
+    logic [3:0]              dc_acq_shift;
+    logic [3:0]              iq_acq_shift;
+    logic [3:0]              gear_dwell;
+    logic                    gear_restart;
   } front_cfg_t;
 
   typedef struct packed {
@@ -144,6 +148,10 @@ package rdm_pkg;
     logic signed [EST_W-1:0] iq_gain;
     logic signed [EST_W-1:0] iq_phase;
     logic [EST_W-1:0]        agc_gain;
+    logic [3:0]              gear_step;
+    logic                    gear_tracking;
+    logic [3:0]              dc_shift;
+    logic [3:0]              iq_shift;
   } front_stat_t;
 
   typedef struct packed {

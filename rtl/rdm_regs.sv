@@ -94,7 +94,7 @@ module rdm_regs
   assign o_pready = ready_r & i_rst_n & ~cap_wait_r;
 
   // shadow set and counters
-  localparam cfg_words_t CFG_RESET = cfg_reset_words(HAS_EQ);
+  localparam cfg_words_t CFG_RESET = cfg_reset_words(HAS_EQ, LANES);
 
   cfg_words_t                             cfg_r;
   logic       [  COUNTERS-1:0][CNT_W-1:0] cnt;
@@ -220,6 +220,14 @@ module rdm_regs
   assign stat_word[18] = {16'd0, i_track_stat.uw_error};
   assign stat_word[19] = {29'd0, i_eq_stat.frozen, i_eq_stat.adapting, i_eq_stat.dd};
   assign stat_word[20] = i_eq_stat.tap;
+  assign stat_word[S_FRONT_GEAR] = {
+    15'd0,
+    i_front_stat.gear_tracking,
+    4'd0,
+    i_front_stat.gear_step,
+    i_front_stat.iq_shift,
+    i_front_stat.dc_shift
+  };
 
   // read data
   word_t rdata;

@@ -25,21 +25,22 @@ package rdm_regs_pkg;
   localparam int R_FRONT_DC = 1;
   localparam int R_FRONT_IQ = 2;
   localparam int R_FRONT_AGC = 3;
-  localparam int R_DEROT_FREQ = 4;
-  localparam int R_DEROT_RAMP = 5;
-  localparam int R_DEROT_CTRL = 6;
-  localparam int R_ICTL_STEP_LO = 7;
-  localparam int R_ICTL_STEP_HI = 8;
-  localparam int R_DECIM = 9;
-  localparam int R_DROPOUT = 10;
-  localparam int R_TED_KP = 11;
-  localparam int R_TED_KI = 12;
-  localparam int R_TED_COMP = 13;
-  localparam int R_TED_CTRL = 14;
-  localparam int R_TED_LOCK = 15;
-  localparam int R_MFILT_AGC_CTRL = 16;
-  localparam int R_MFILT_AGC = 17;
-  localparam int R_MFILT_COEF = 18;
+  localparam int R_FRONT_GEAR = 4;
+  localparam int R_DEROT_FREQ = 5;
+  localparam int R_DEROT_RAMP = 6;
+  localparam int R_DEROT_CTRL = 7;
+  localparam int R_ICTL_STEP_LO = 8;
+  localparam int R_ICTL_STEP_HI = 9;
+  localparam int R_DECIM = 10;
+  localparam int R_DROPOUT = 11;
+  localparam int R_TED_KP = 12;
+  localparam int R_TED_KI = 13;
+  localparam int R_TED_COMP = 14;
+  localparam int R_TED_CTRL = 15;
+  localparam int R_TED_LOCK = 16;
+  localparam int R_MFILT_AGC_CTRL = 17;
+  localparam int R_MFILT_AGC = 18;
+  localparam int R_MFILT_COEF = 19;
   localparam int R_SYNC_THRESH = R_MFILT_COEF + MFILT_COEFS;
   localparam int R_SYNC_CTRL = R_SYNC_THRESH + 1;
   localparam int R_FRAME_UW_LO = R_SYNC_THRESH + 2;
@@ -65,7 +66,8 @@ package rdm_regs_pkg;
   // status words
   localparam int S_TED_INTEG_LO = 7;
   localparam int S_TED_INTEG_HI = 8;
-  localparam int STAT_WORDS = 21;
+  localparam int S_FRONT_GEAR = 21;
+  localparam int STAT_WORDS = 22;
 
   // counters in map order
   localparam int C_TED_LOCK_GAIN = 11;
@@ -116,6 +118,11 @@ package rdm_regs_pkg;
   localparam int CAP_LANE_W = $clog2(WORD_SYMS);
   localparam int CAP_INDEX_W = CAP_ROW_W + CAP_LANE_W;
 
+  // front-end loop gears, acquisition from shift 10 and tracking at 14 (dc) and 12 (iq)
+  localparam word_t FRONT_CTRL_RESET = 32'h0040_C0E0;
+  localparam word_t FRONT_GEAR_RESET_GW = 32'h0000_0BAA;
+  localparam word_t FRONT_GEAR_RESET_TM = 32'h0000_0DAA;
+
   // legal ranges
   localparam logic [STEP_W-1:0] STEP_MIN = 34'h1_0000_0000;
   localparam logic [STEP_W-1:0] STEP_MAX = 34'h2_8000_0000;
@@ -134,6 +141,7 @@ package rdm_regs_pkg;
       R_FRONT_DC: return 16'h0204;
       R_FRONT_IQ: return 16'h0208;
       R_FRONT_AGC: return 16'h020C;
+      R_FRONT_GEAR: return 16'h0210;
       R_DEROT_FREQ: return 16'h0220;
       R_DEROT_RAMP: return 16'h0224;
       R_DEROT_CTRL: return 16'h0228;
@@ -177,6 +185,7 @@ package rdm_regs_pkg;
     end
     case (index)
       R_FRONT_CTRL: return 32'h00F3_F3F3;
+      R_FRONT_GEAR: return 32'h0001_0FFF;
       R_DEROT_CTRL: return 32'h0000_0003;
       R_ICTL_STEP_HI: return 32'h0000_0003;
       R_DECIM: return 32'h0000_0007;
@@ -205,11 +214,14 @@ package rdm_regs_pkg;
   endfunction
 
   // The gateway resets amplitude normalization off because the equalizer sets the level
-  // itself and loses MER under an echo when both act.
-  function automatic word_t cfg_reset(input int index, input bit has_eq = GW_HAS_EQ);
+  // itself and loses MER under an echo when both act. The first gear step counts vectors, so
+  // the four-lane build starts it four times longer to give the same time in samples.
+  function automatic word_t cfg_reset(input int index, input bit has_eq = GW_HAS_EQ,
+                                      input int lanes = GW_LANES);
     case (index)
-      R_FRONT_CTRL: return 32'h0040_8080;
+      R_FRONT_CTRL: return FRONT_CTRL_RESET;
       R_FRONT_AGC: return 32'h0800_1000;
+      R_FRONT_GEAR: return lanes == GW_LANES ? FRONT_GEAR_RESET_GW : FRONT_GEAR_RESET_TM;
       R_ICTL_STEP_LO: return 32'h3333_3333;
       R_ICTL_STEP_HI: return 32'h0000_0001;
       R_DROPOUT: return 32'h0000_1000;
@@ -238,10 +250,10 @@ package rdm_regs_pkg;
     endcase
   endfunction
 
-  function automatic cfg_words_t cfg_reset_words(input bit has_eq);
+  function automatic cfg_words_t cfg_reset_words(input bit has_eq, input int lanes);
     cfg_words_t words;
     for (int i = 0; i < CFG_WORDS; i++) begin
-      words[i] = cfg_reset(i, has_eq);
+      words[i] = cfg_reset(i, has_eq, lanes);
     end
     return words;
   endfunction
@@ -264,6 +276,10 @@ package rdm_regs_pkg;
     cfg.iq_phase = $signed(w[R_FRONT_IQ][31:16]);
     cfg.agc_gain = w[R_FRONT_AGC][15:0];
     cfg.agc_target = w[R_FRONT_AGC][31:16];
+    cfg.dc_acq_shift = w[R_FRONT_GEAR][3:0];
+    cfg.iq_acq_shift = w[R_FRONT_GEAR][7:4];
+    cfg.gear_dwell = w[R_FRONT_GEAR][11:8];
+    cfg.gear_restart = w[R_FRONT_GEAR][16];
     return cfg;
   endfunction
 

@@ -14,6 +14,7 @@ rtl/rdm_regs_capture.sv
 rtl/rdm_regs.sv
 rtl/rdm_front_sum.sv
 rtl/rdm_front_acc.sv
+rtl/rdm_front_gear.sv
 rtl/rdm_front_agc.sv
 rtl/rdm_front.sv
 rtl/rdm_decim_stage.sv

@@ -7,7 +7,9 @@ at the full input rate. It takes at most one vector of L samples per clock,
 has no backpressure and has a fixed latency of 6 clocks. Each of the three
 corrections is driven by a slow loop whose accumulator is updated once per
 valid vector from a statistic summed over the L lanes. Each loop can be frozen
-or overridden by register.
+or overridden by register. A gear runs the DC and IQ loops at a fast shift
+after reset and steps them down to their tracking shifts, and a fade holds
+all three loops.
 
 Ports
 -----
@@ -84,11 +86,14 @@ seen, and the loaded value is held from the next cycle.
 ==========  ====================================  ===============================  =============  ===========
 Loop        Statistic over the L lanes            inc                              Range          K
 ==========  ====================================  ===============================  =============  ===========
-DC          ``S = sum(u)`` on each rail           ``floor(S 2^(8 - dc_shift))``    signed 32-bit  2 + log2 L
-IQ gain     ``S = sum(abs(v_i) - abs(v_q))``      ``floor(S 2^(8 - iq_shift))``    signed 32-bit  6 + log2 L
-IQ phase    ``S = sum(c)`` (c below)              ``floor(S 2^(8 - iq_shift))``    signed 32-bit  6 + log2 L
+DC          ``S = sum(u)`` on each rail           ``floor(S 2^(8 - s_dc))``        signed 32-bit  2 + log2 L
+IQ gain     ``S = sum(abs(v_i) - abs(v_q))``      ``floor(S 2^(8 - s_iq))``        signed 32-bit  6 + log2 L
+IQ phase    ``S = sum(c)`` (c below)              ``floor(S 2^(8 - s_iq))``        signed 32-bit  6 + log2 L
 AGC         ``E = L 2^7 T - sum(y_i^2 + y_q^2)``  ``floor(E 2^(-agc_shift))``      0 to 2^32-1    10 + log2 L
 ==========  ====================================  ===============================  =============  ===========
+
+s_dc and s_iq are the shifts of the current gear step (see below), read in the
+same cycle as the statistic.
 
 The IQ phase term of a sample is
 ``c = (v_i >= 0 ? -v_q : v_q) + (v_q >= 0 ? -v_i : v_i)``, formed at 18 bits.
@@ -106,6 +111,16 @@ through a fade would bring the signal back too hot by the depth of the fade
 is the whole gain range from unity, so a signal that the loop could bring to
 the target from unity gain is never held. The compare uses the same T as the
 statistic.
+
+The fade flag is a register that takes the compare result of each vector when
+its AGC update is due, in cycle c + 9 + log2 L for the vector presented in
+cycle c, and keeps it until the next vector's result. In every cycle in which
+the flag is set while ``agc_override`` and ``agc_freeze`` are both clear, the
+DC and IQ loops also skip rule 3, and the gear does not count. The IQ
+statistics of a faded input measure the residual DC and not the imbalance,
+and the DC estimates should come back from a fade as they went in. With the
+AGC overridden or frozen the target is no reference for the signal level, so
+the flag holds nothing.
 
 The DC loop runs one accumulator per rail (``dc_re`` on u_i, ``dc_im`` on
 u_q) with shared controls. The IQ statistics are taken on v, and the AGC
@@ -133,28 +148,87 @@ the mean absolute value of a rail of u, so at L = 16 and m = 9,000 (a tone
 of 900 LSB) a shift of 2 gives a time constant of about 230 vectors. The IQ
 phase loop has up to twice that gain, because both of its cross terms
 respond to an imbalance when the rails pass through zero often, as they do
-for a shaped signal. The
-IQ statistics are sign-based and noisy, so software should use the
-smallest shift only to acquire and a larger one to track.
+for a shaped signal. The IQ statistics are sign-based and noisy, so a small
+shift is used only to acquire and a larger one to track, which is what the
+gear does.
+
+A loop also takes up the signal's own content that falls inside its
+bandwidth. The DC loop at shift s is a notch about ``f_s 2^-(8 + s) / pi``
+wide at sample rate ``f_s``. It removes a fraction of about
+``pi f_s 2^-(9 + s) / R_s`` of the power of a signal at symbol rate ``R_s``,
+and its estimate wanders by the same amount. At the lowest symbol rate
+(``f_s / R_s`` = 153.6) that is -29 dB at shift 8, and the tracking shifts
+must be 14 (DC) and 12 (IQ) or more to keep both near -45 dB. The IQ loops
+wander less at equal shift because their gain is lower.
+
+Gear
+----
+
+The gear sets s_dc and s_iq from a step number n and a tracking flag, which
+are 0 after reset. While the flag is clear,
+
+- ``s_dc = min(dc_acq_shift + n, dc_shift)``
+- ``s_iq = min(iq_acq_shift + n, iq_shift)``
+
+and while it is set, s_dc is ``dc_shift`` and s_iq is ``iq_shift``, which are
+the tracking shifts. The gear counts the updates of the DC loop, that is the
+cycles in which a DC statistic is ready and the loops are not held by a fade,
+and step n ends with its ``2^(gear_dwell + n)``-th update. Every step lasts
+twice as long as the one before, as does the loop's time constant. A ladder
+of equal steps would leave the wander of an early step frozen into a slow
+loop, which would then take its own long time constant to remove it.
+
+The step number, the 30-bit count and the tracking flag change at most once
+per clock, by the first rule that applies:
+
+1. While ``gear_restart`` is set, all three are cleared.
+2. When the flag is clear, ``dc_acq_shift + n >= dc_shift`` and
+   ``iq_acq_shift + n >= iq_shift``, the flag is set.
+3. In a counted update while the flag is clear, a count of
+   ``2^(gear_dwell + n) - 1`` or more is cleared and n is incremented, and
+   any other count is incremented.
+4. Otherwise all three hold.
+
+n never passes 15, because an acquisition shift plus 15 reaches any tracking
+shift.
+
+Software restarts the gear with ``gear_restart`` when the converter or its DC
+offset changes, and the loops run at their acquisition shifts while the bit
+is set. The gear does not restart after a dropout or a fade, because the
+loops hold through both and the offset and imbalance belong to the converter,
+not to the signal. A shift field takes effect in the cycle in which it is
+seen. Once tracking, the gear stays there until a restart, so software can
+change the tracking shifts at any time and they act at once. Acquisition
+shifts at or above the tracking shifts make the gear track from the first
+clock after reset or restart.
+
+The reset values suit a converter with a small offset and imbalance, since
+the estimates start from zero. The gear then reaches tracking 30,720 vectors
+(85 us) after reset in the gateway build and 122,880 vectors (341 us) in the
+telemetry build, the same number of samples, and each step lasts an eighth of
+the DC loop's time constant at that step. Software that must acquire a large
+converter offset or imbalance sets smaller acquisition shifts (for example 6
+and 2) and a ``gear_dwell`` near the time constant of the first step, which is
+``2^(8 + dc_acq_shift) / L`` vectors for the DC loop.
 
 Register fields
 ---------------
 
 Software writes these fields through the register file. The reset values
-below give a running DC loop, running IQ loops from no correction and an
-AGC that starts at unity gain.
+below give DC and IQ loops that start from no correction at shift 10 and
+step down to their tracking shifts, and an AGC that starts at unity gain.
 
 ==================  =====  =====================================================  ======
 Field               Width  Meaning                                                Reset
 ==================  =====  =====================================================  ======
 ``dc_freeze``       1      hold both DC accumulators                              0
 ``dc_override``     1      load ``dc_re`` and ``dc_im`` into the accumulators     0
-``dc_shift``        4      DC loop gain shift                                     8
+``dc_shift``        4      DC loop tracking shift                                 14
 ``dc_re``           16 s   I-rail DC override, full scale 2^15                    0
 ``dc_im``           16 s   Q-rail DC override, full scale 2^15                    0
 ``iq_freeze``       1      hold both IQ accumulators                              0
 ``iq_override``     1      load ``iq_gain`` and ``iq_phase``                      0
-``iq_shift``        4      IQ loop gain shift                                     8
+``iq_shift``        4      IQ loop tracking shift                                 12
 ``iq_gain``         16 s   g override, fraction 2^-15                             0
 ``iq_phase``        16 s   p override, fraction 2^-15                             0
 ``agc_freeze``      1      hold the AGC accumulator                               0
@@ -162,26 +236,35 @@ Field               Width  Meaning                                              
 ``agc_shift``       4      AGC loop gain shift                                    4
 ``agc_gain``        16 u   AGC override gain, 4,096 is unity                      4,096
 ``agc_target``      16 u   wanted output power, units of 2^7 LSB^2                2,048
+``dc_acq_shift``    4      DC loop shift at gear step 0                           10
+``iq_acq_shift``    4      IQ loop shift at gear step 0                           10
+``gear_dwell``      4      gear step 0 lasts 2^gear_dwell DC updates              11, 13
+``gear_restart``    1      hold the gear at step 0                                0
 ==================  =====  =====================================================  ======
 
 Status and events
 -----------------
 
-=====================  ==========================================================  ======
-Field                  Meaning                                                     Reset
-=====================  ==========================================================  ======
-``o_stat.dc_re``       ``top`` of the I-rail DC accumulator (d of the I rail)      0
-``o_stat.dc_im``       ``top`` of the Q-rail DC accumulator (d of the Q rail)      0
-``o_stat.iq_gain``     ``top`` of the IQ gain accumulator (g)                      0
-``o_stat.iq_phase``    ``top`` of the IQ phase accumulator (p)                     0
-``o_stat.agc_gain``    ``top`` of the AGC accumulator (a)                          4,096
-``o_evt.dc_sat``       samples of a vector whose u clamped on either rail          0
-``o_evt.iq_sat``       samples of a vector whose v_q clamped                       0
-``o_evt.agc_sat``      samples of a vector whose y clamped on either rail          0
-``o_evt.loop_sat``     one-clock pulse, an accumulator clamped                     0
-=====================  ==========================================================  ======
+========================  ==========================================================  ======
+Field                     Meaning                                                     Reset
+========================  ==========================================================  ======
+``o_stat.dc_re``          ``top`` of the I-rail DC accumulator (d of the I rail)      0
+``o_stat.dc_im``          ``top`` of the Q-rail DC accumulator (d of the Q rail)      0
+``o_stat.iq_gain``        ``top`` of the IQ gain accumulator (g)                      0
+``o_stat.iq_phase``       ``top`` of the IQ phase accumulator (p)                     0
+``o_stat.agc_gain``       ``top`` of the AGC accumulator (a)                          4,096
+``o_stat.gear_step``      gear step n                                                 0
+``o_stat.gear_tracking``  the gear is tracking                                        0
+``o_stat.dc_shift``       s_dc in use                                                 10
+``o_stat.iq_shift``       s_iq in use                                                 10
+``o_evt.dc_sat``          samples of a vector whose u clamped on either rail          0
+``o_evt.iq_sat``          samples of a vector whose v_q clamped                       0
+``o_evt.agc_sat``         samples of a vector whose y clamped on either rail          0
+``o_evt.loop_sat``        one-clock pulse, an accumulator clamped                     0
+========================  ==========================================================  ======
 
-The status fields follow the accumulators with no delay. The accumulators
+The status fields follow the accumulators and the gear with no delay, and the
+shifts in use follow the shift fields in the same cycle. The accumulators
 reset to zero, except the AGC accumulator, which resets to 2^28 (unity
 gain). For the vector presented in cycle c, ``dc_sat`` is presented in cycle
 c + 2, ``iq_sat`` in cycle c + 5 and ``agc_sat`` in cycle c + 7, and the

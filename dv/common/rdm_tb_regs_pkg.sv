@@ -32,10 +32,12 @@ package rdm_tb_regs_pkg;
   localparam logic [15:0] REG_TRACK_UW_ERR = 16'h0148;
   localparam logic [15:0] REG_EQ_STATE = 16'h014C;
   localparam logic [15:0] REG_EQ_TAP = 16'h0150;
+  localparam logic [15:0] REG_FRONT_GEAR_STATE = 16'h0154;
 
   // configuration
   localparam logic [15:0] REG_FRONT_CTRL = 16'h0200;
   localparam logic [15:0] REG_FRONT_AGC = 16'h020C;
+  localparam logic [15:0] REG_FRONT_GEAR = 16'h0210;
   localparam logic [15:0] REG_DEROT_FREQ = 16'h0220;
   localparam logic [15:0] REG_ICTL_STEP_LO = 16'h0240;
   localparam logic [15:0] REG_ICTL_STEP_HI = 16'h0244;

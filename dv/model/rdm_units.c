@@ -35,11 +35,13 @@ static int64_t clamp64(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo :
 static int log2_lanes(int lanes) { return lanes == 16 ? 4 : lanes == 8 ? 3 : lanes == 4 ? 2 : 1; }
 
 // front end
-static const int front_widths[15] = {1, 1, 4, 16, 16, 1, 1, 4, 16, 16, 1, 1, 4, 16, 16};
+#define FRONT_FIELDS 19
+static const int front_widths[FRONT_FIELDS] = {1, 1, 4, 16, 16, 1, 1, 4, 16, 16,
+                                               1, 1, 4, 16, 16, 4, 4, 4, 1};
 enum {
   F_DC_FREEZE, F_DC_OVERRIDE, F_DC_SHIFT, F_DC_RE, F_DC_IM, F_IQ_FREEZE, F_IQ_OVERRIDE,
   F_IQ_SHIFT, F_IQ_GAIN, F_IQ_PHASE, F_AGC_FREEZE, F_AGC_OVERRIDE, F_AGC_SHIFT, F_AGC_GAIN,
-  F_AGC_TARGET
+  F_AGC_TARGET, F_DC_ACQ_SHIFT, F_IQ_ACQ_SHIFT, F_GEAR_DWELL, F_GEAR_RESTART
 };
 
 typedef struct {
@@ -55,6 +57,10 @@ static struct {
   int64_t gain;
   int64_t phase;
   int64_t agc;
+  int fade;
+  int gear_step;
+  int64_t gear_count;
+  int gear_tracking;
   front_rec_t rec[RING];
 } fe;
 
@@ -71,7 +77,7 @@ int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
     fe.cycle = t + 1;
     return 0;
   }
-#define CF(i, s) field(cfg, front_widths, 15, i, s)
+#define CF(i, s) field(cfg, front_widths, FRONT_FIELDS, i, s)
   front_rec_t *out = &fe.rec[(t - 6 + RING) % RING];
   int out_valid = t >= 6 && out->valid;
   if (out_valid) put_vec(out_vec, lanes, out->y);
@@ -102,26 +108,61 @@ int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
       for (int c = 0; c < 2; c++) r4->y[l][c] = (int)sat(floor_shift(a * r4->v[l][c] + (1 << 15), 16), 12);
   }
 
+  // fade flag of the agc, from the power of the vector whose update falls in this cycle
+  front_rec_t *ra = &fe.rec[(t - (9 + b) + RING) % RING];
+  int64_t target = (int64_t)lanes * 128 * CF(F_AGC_TARGET, 0), power = 0;
+  if (t >= 9 + b && ra->valid) {
+    for (int l = 0; l < lanes; l++)
+      power += (int64_t)ra->y[l][0] * ra->y[l][0] + (int64_t)ra->y[l][1] * ra->y[l][1];
+    fe.fade = power * 256 < target;
+  }
+  int hold = fe.fade && !CF(F_AGC_OVERRIDE, 0) && !CF(F_AGC_FREEZE, 0);
+
+  // gear: shifts of the current step, which ends after 2^(dwell + step) updates, and tracking
+  // kept until a restart
+  int dc_track = (int)CF(F_DC_SHIFT, 0), iq_track = (int)CF(F_IQ_SHIFT, 0);
+  int dc_sum = (int)CF(F_DC_ACQ_SHIFT, 0) + fe.gear_step;
+  int iq_sum = (int)CF(F_IQ_ACQ_SHIFT, 0) + fe.gear_step;
+  int dc_shift = fe.gear_tracking || dc_sum >= dc_track ? dc_track : dc_sum;
+  int iq_shift = fe.gear_tracking || iq_sum >= iq_track ? iq_track : iq_sum;
+  front_rec_t *rd = &fe.rec[(t - (1 + b) + RING) % RING];
+  int gear_step_next = fe.gear_step, gear_tracking_next = fe.gear_tracking;
+  int64_t gear_count_next = fe.gear_count;
+  if (CF(F_GEAR_RESTART, 0)) {
+    gear_step_next = 0;
+    gear_count_next = 0;
+    gear_tracking_next = 0;
+  } else if (!fe.gear_tracking && dc_sum >= dc_track && iq_sum >= iq_track) {
+    gear_tracking_next = 1;
+  } else if (t >= 1 + b && rd->valid && !hold && !fe.gear_tracking) {
+    int64_t last = ((int64_t)1 << (CF(F_GEAR_DWELL, 0) + fe.gear_step)) - 1;
+    if (fe.gear_count >= last) {
+      gear_step_next = fe.gear_step + 1;
+      gear_count_next = 0;
+    } else {
+      gear_count_next = fe.gear_count + 1;
+    }
+  }
+
   // loop accumulators for the next cycle
   int64_t dc_next[2] = {fe.dc[0], fe.dc[1]}, gain_next = fe.gain, phase_next = fe.phase,
           agc_next = fe.agc;
   int64_t lo32 = -((int64_t)1 << 31), hi32 = ((int64_t)1 << 31) - 1;
-  front_rec_t *rd = &fe.rec[(t - (1 + b) + RING) % RING];
   if (CF(F_DC_OVERRIDE, 0)) {
     dc_next[0] = CF(F_DC_RE, 1) * 65536;
     dc_next[1] = CF(F_DC_IM, 1) * 65536;
-  } else if (!CF(F_DC_FREEZE, 0) && t >= 1 + b && rd->valid) {
+  } else if (!CF(F_DC_FREEZE, 0) && !hold && t >= 1 + b && rd->valid) {
     for (int c = 0; c < 2; c++) {
       int64_t s = 0;
       for (int l = 0; l < lanes; l++) s += rd->u[l][c];
-      dc_next[c] = clamp64(fe.dc[c] + floor_shift(s, (int)CF(F_DC_SHIFT, 0) - 8), lo32, hi32);
+      dc_next[c] = clamp64(fe.dc[c] + floor_shift(s, dc_shift - 8), lo32, hi32);
     }
   }
   front_rec_t *ri = &fe.rec[(t - (5 + b) + RING) % RING];
   if (CF(F_IQ_OVERRIDE, 0)) {
     gain_next = CF(F_IQ_GAIN, 1) * 65536;
     phase_next = CF(F_IQ_PHASE, 1) * 65536;
-  } else if (!CF(F_IQ_FREEZE, 0) && t >= 5 + b && ri->valid) {
+  } else if (!CF(F_IQ_FREEZE, 0) && !hold && t >= 5 + b && ri->valid) {
     int64_t sg = 0, sp = 0;
     for (int l = 0; l < lanes; l++) {
       int vi = ri->v[l][0], vq = ri->v[l][1];
@@ -129,22 +170,20 @@ int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
       sp += vi >= 0 ? -vq : vq;
       sp += vq >= 0 ? -vi : vi;
     }
-    int shift = (int)CF(F_IQ_SHIFT, 0) - 8;
+    int shift = iq_shift - 8;
     gain_next = clamp64(fe.gain + floor_shift(sg, shift), lo32, hi32);
     phase_next = clamp64(fe.phase + floor_shift(sp, shift), lo32, hi32);
   }
-  front_rec_t *ra = &fe.rec[(t - (9 + b) + RING) % RING];
   if (CF(F_AGC_OVERRIDE, 0)) {
     agc_next = CF(F_AGC_GAIN, 0) * 65536;
-  } else if (!CF(F_AGC_FREEZE, 0) && t >= 9 + b && ra->valid) {
+  } else if (!CF(F_AGC_FREEZE, 0) && t >= 9 + b && ra->valid && !fe.fade) {
     // a vector more than 24 dB below the target is a fade and leaves the gain alone
-    int64_t target = (int64_t)lanes * 128 * CF(F_AGC_TARGET, 0), power = 0;
-    for (int l = 0; l < lanes; l++)
-      power += (int64_t)ra->y[l][0] * ra->y[l][0] + (int64_t)ra->y[l][1] * ra->y[l][1];
-    if (power * 256 >= target)
-      agc_next = clamp64(fe.agc + floor_shift(target - power, (int)CF(F_AGC_SHIFT, 0)), 0, 0xFFFFFFFFll);
+    agc_next = clamp64(fe.agc + floor_shift(target - power, (int)CF(F_AGC_SHIFT, 0)), 0, 0xFFFFFFFFll);
   }
 #undef CF
+  fe.gear_step = gear_step_next;
+  fe.gear_count = gear_count_next;
+  fe.gear_tracking = gear_tracking_next;
   fe.dc[0] = dc_next[0];
   fe.dc[1] = dc_next[1];
   fe.gain = gain_next;

@@ -145,6 +145,9 @@ package tb_frontend_pkg;
     int        dc_evt[longint];
     int        iq_evt[longint];
     int        agc_evt[longint];
+    int        gear_step;
+    longint    gear_count;
+    bit        gear_tracking;
 
     function new(int lanes);
       this.lanes = lanes;
@@ -170,6 +173,22 @@ package tb_frontend_pkg;
       dc_evt.delete();
       iq_evt.delete();
       agc_evt.delete();
+      gear_step = 0;
+      gear_count = 0;
+      gear_tracking = 1'b0;
+    endfunction
+
+    // loop shifts of the current gear step, each rising from its acquisition value by the step
+    // done is set when both shifts have reached their tracking values at this step
+    function void gear_shifts(front_cfg_t cfg, output int dc_shift, output int iq_shift,
+                              output bit done);
+      bit dc_done;
+      bit iq_done;
+      dc_done = int'(cfg.dc_acq_shift) + gear_step >= int'(cfg.dc_shift);
+      iq_done = int'(cfg.iq_acq_shift) + gear_step >= int'(cfg.iq_shift);
+      dc_shift = gear_tracking || dc_done ? int'(cfg.dc_shift) : int'(cfg.dc_acq_shift) + gear_step;
+      iq_shift = gear_tracking || iq_done ? int'(cfg.iq_shift) : int'(cfg.iq_acq_shift) + gear_step;
+      done = dc_done && iq_done;
     endfunction
 
     function int evt_at(ref int table_in[longint], input longint t);
@@ -179,6 +198,11 @@ package tb_frontend_pkg;
     // everything that happens in cycle t, after the outputs of cycle t were compared
     function void step(longint t, bit valid, cplx_t vec[MAX_LANES], front_cfg_t cfg);
       bit sat_any;
+      bit hold;
+      bit update;
+      bit done;
+      int dc_shift;
+      int iq_shift;
       if (valid) begin
         vec_item u;
         longint sum_re;
@@ -259,12 +283,35 @@ package tb_frontend_pkg;
         agc.add_output(t + 2, y);
       end
 
+      // gear and fade hold, from the state of this cycle
+      hold = agc.fade && !cfg.agc_override && !cfg.agc_freeze;
+      gear_shifts(cfg, dc_shift, iq_shift, done);
+      update  = dc_re.stat_at.exists(t) && !hold;
+
       // accumulators at the end of the cycle
       sat_any = 1'b0;
-      sat_any |= dc_re.end_cycle(t, cfg.dc_override, cfg.dc_freeze, cfg.dc_re, cfg.dc_shift);
-      sat_any |= dc_im.end_cycle(t, cfg.dc_override, cfg.dc_freeze, cfg.dc_im, cfg.dc_shift);
-      sat_any |= iq_gain.end_cycle(t, cfg.iq_override, cfg.iq_freeze, cfg.iq_gain, cfg.iq_shift);
-      sat_any |= iq_phase.end_cycle(t, cfg.iq_override, cfg.iq_freeze, cfg.iq_phase, cfg.iq_shift);
+      sat_any |= dc_re.end_cycle(t, cfg.dc_override, cfg.dc_freeze || hold, cfg.dc_re, dc_shift);
+      sat_any |= dc_im.end_cycle(t, cfg.dc_override, cfg.dc_freeze || hold, cfg.dc_im, dc_shift);
+      sat_any |= iq_gain.end_cycle(
+          t, cfg.iq_override, cfg.iq_freeze || hold, cfg.iq_gain, iq_shift
+      );
+      sat_any |= iq_phase.end_cycle(
+          t, cfg.iq_override, cfg.iq_freeze || hold, cfg.iq_phase, iq_shift
+      );
+      if (cfg.gear_restart) begin
+        gear_step = 0;
+        gear_count = 0;
+        gear_tracking = 1'b0;
+      end else if (!gear_tracking && done) begin
+        gear_tracking = 1'b1;
+      end else if (update && !gear_tracking) begin
+        if (gear_count >= (64'd1 << (int'(cfg.gear_dwell) + gear_step)) - 1) begin
+          gear_step++;
+          gear_count = 0;
+        end else begin
+          gear_count++;
+        end
+      end
       agc.end_cycle(t, cfg.agc_override, cfg.agc_freeze, cfg.agc_gain, cfg.agc_shift,
                     cfg.agc_target);
       loop_sat_now = sat_any | agc.sat_now;
@@ -345,7 +392,8 @@ package tb_frontend_pkg;
       freq_clamped = 0;
       ramp_clamped = 0;
       freq = 0;
-      if (valid) freq = clamp_signed(longint'(cfg.freq) + (ramp >>> 24) + longint'(fll), 32, freq_clamped);
+      if (valid)
+        freq = clamp_signed(longint'(cfg.freq) + (ramp >>> 24) + longint'(fll), 32, freq_clamped);
       if (cfg.ramp_clear) begin
         ramp = 0;
       end else if (rescale) begin

@@ -323,6 +323,26 @@ module tb_frontend_unit
     if (longint'(front_stat.iq_gain) != fm.iq_gain.estimate()) fail("front iq_gain status");
     if (longint'(front_stat.iq_phase) != fm.iq_phase.estimate()) fail("front iq_phase status");
     if (int'(front_stat.agc_gain) != fm.agc.gain()) fail("front agc_gain status");
+    begin
+      int dc_shift;
+      int iq_shift;
+      bit done;
+      fm.gear_shifts(front_cfg, dc_shift, iq_shift, done);
+      if (int'(front_stat.gear_step) != fm.gear_step
+          || int'(front_stat.dc_shift) != dc_shift || int'(front_stat.iq_shift) != iq_shift
+          || front_stat.gear_tracking !== fm.gear_tracking)
+        fail($sformatf(
+             "front gear step %0d shifts %0d %0d tracking %b, model %0d %0d %0d %b",
+             front_stat.gear_step,
+             front_stat.dc_shift,
+             front_stat.iq_shift,
+             front_stat.gear_tracking,
+             fm.gear_step,
+             dc_shift,
+             iq_shift,
+             fm.gear_tracking
+             ));
+    end
   endtask
 
   task automatic check_derot();
@@ -460,6 +480,8 @@ module tb_frontend_unit
     front_cfg = '0;
     front_cfg.dc_shift = 4'd8;
     front_cfg.iq_shift = 4'd8;
+    front_cfg.dc_acq_shift = 4'd8;
+    front_cfg.iq_acq_shift = 4'd8;
     front_cfg.agc_shift = 4'd4;
     front_cfg.agc_gain = 16'd4096;
     front_cfg.agc_target = 16'd2048;
@@ -645,6 +667,137 @@ module tb_frontend_unit
       expect_near("output I/Q power ratio", front_sum_im2 / front_sum_re2, 1.0, 0.01);
       expect_near("output I/Q correlation", front_sum_cross / front_sum_re2, 0.0, 0.01);
     end
+  endtask
+
+  // front end: the gear acquires at its fast shift and steps down to the tracking shift
+  task automatic std_dc(int count, output real mean, output real deviation);
+    real sum;
+    real sum_sq;
+    sum = 0.0;
+    sum_sq = 0.0;
+    for (int i = 0; i < count; i++) begin
+      wait_cycles(1);
+      sum += real'(front_stat.dc_re);
+      sum_sq += real'(front_stat.dc_re) * real'(front_stat.dc_re);
+    end
+    mean = sum / real'(count);
+    deviation = $sqrt(sum_sq / real'(count) - mean * mean);
+  endtask
+
+  task automatic test_front_gear();
+    int  acq;
+    int  track;
+    int  waited;
+    real mean_re;
+    real mean_im;
+    real mean;
+    real deviation;
+    set_defaults();
+    // one acquisition time constant of 64 vectors and a tracking one of 4,096 in both builds
+    acq = LANES == 16 ? 2 : 0;
+    track = LANES == 16 ? 8 : 6;
+    front_cfg.dc_acq_shift = 4'(acq);
+    front_cfg.dc_shift = 4'(track);
+    front_cfg.iq_acq_shift = 4'(acq);
+    front_cfg.iq_shift = 4'(track);
+    front_cfg.gear_dwell = 4'd6;
+    front_cfg.agc_override = 1'b1;
+    front_gen = GEN_DC_NOISE;
+    dc_i = 300;
+    dc_q = -200;
+    noise_amp = 50;
+    apply_reset();
+    wait_cycles(2);
+    if (int'(front_stat.dc_shift) != acq || front_stat.gear_step != 0 || front_stat.gear_tracking)
+      fail("gear not at its first step after reset");
+
+    // steps of 64, 128, ... 2,048 vectors reach tracking after 4,032 vectors
+    waited = 0;
+    while (!front_stat.gear_tracking && waited < 8000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (!front_stat.gear_tracking) fail("gear not tracking after 8,000 clocks");
+    if (int'(front_stat.dc_shift) != track || int'(front_stat.iq_shift) != track)
+      fail("tracking shifts not in use");
+    expect_near("clocks to tracking at 75% valid", real'(waited), 4032.0 / 0.75, 500.0);
+
+    // converged at the end of acquisition, where one tracking time constant would not have
+    average_dc(200, mean_re, mean_im);
+    expect_near("dc_re at the end of acquisition", mean_re, 16.0 * dc_i, 16.0);
+    expect_near("dc_im at the end of acquisition", mean_im, 16.0 * dc_q, 16.0);
+    std_dc(3000, mean, deviation);
+    expect_near("dc_re deviation while tracking", deviation, 0.0, 5.0);
+
+    // restart holds the first step, and the gear steps again once released
+    front_cfg.gear_restart = 1'b1;
+    wait_cycles(100);
+    if (int'(front_stat.dc_shift) != acq || front_stat.gear_step != 0 || front_stat.gear_tracking)
+      fail("gear restart not holding the first step");
+    std_dc(3000, mean, deviation);
+    if (deviation < 5.0) fail($sformatf("dc_re deviation %f at the acquisition shift", deviation));
+    front_cfg.gear_restart = 1'b0;
+    wait_cycles(200);
+    if (front_stat.gear_step != 1) fail("gear not at its second step 200 clocks after restart");
+  endtask
+
+  // front end: a fade seen by the running agc holds the dc and iq loops and the gear
+  task automatic test_front_fade_hold();
+    longint held      [4];
+    longint now       [4];
+    int     held_step;
+    int     moved;
+    set_defaults();
+    front_cfg.dc_shift = LANES == 16 ? 4'd4 : 4'd2;
+    front_cfg.iq_shift = LANES == 16 ? 4'd2 : 4'd1;
+    front_cfg.dc_acq_shift = 4'd0;
+    front_cfg.iq_acq_shift = 4'd0;
+    front_cfg.gear_dwell = 4'd8;
+    front_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
+    front_gen = GEN_DC_NOISE;
+    dc_i = 300;
+    dc_q = -200;
+    noise_amp = 1000;
+    apply_reset();
+    wait_cycles(3000);
+
+    // the offset stays and the signal drops 40 dB
+    noise_amp = 10;
+    wait_cycles(60);
+    held = '{
+        longint'(front_stat.dc_re),
+        longint'(front_stat.dc_im),
+        longint'(front_stat.iq_gain),
+        longint'(front_stat.iq_phase)
+    };
+    held_step = int'(front_stat.gear_step);
+    wait_cycles(2000);
+    now = '{
+        longint'(front_stat.dc_re),
+        longint'(front_stat.dc_im),
+        longint'(front_stat.iq_gain),
+        longint'(front_stat.iq_phase)
+    };
+    moved = 0;
+    foreach (now[i]) moved += int'(now[i] != held[i]);
+    if (moved != 0) fail("dc or iq estimate moved during a fade");
+    if (int'(front_stat.gear_step) != held_step) fail("gear stepped during a fade");
+
+    // an overridden agc does not hold the loops, so the same input moves them
+    front_cfg.agc_override = 1'b1;
+    wait_cycles(2000);
+    now = '{
+        longint'(front_stat.dc_re),
+        longint'(front_stat.dc_im),
+        longint'(front_stat.iq_gain),
+        longint'(front_stat.iq_phase)
+    };
+    moved = 0;
+    foreach (now[i]) moved += int'(now[i] != held[i]);
+    if (moved == 0) fail("dc and iq estimates held with the agc overridden");
+    front_cfg.agc_override = 1'b0;
+    noise_amp = 1000;
+    wait_cycles(500);
   endtask
 
   // front end: agc settles to the target
@@ -1046,6 +1199,8 @@ module tb_frontend_unit
       front_cfg.dc_freeze = ($urandom % 4) == 0;
       front_cfg.iq_freeze = ($urandom % 4) == 0;
       front_cfg.agc_freeze = ($urandom % 4) == 0;
+      front_cfg.gear_restart = ($urandom % 4) == 0;
+      front_cfg.gear_dwell = 4'($urandom % 4);
       derot_cfg = derot_cfg_t'({$urandom, $urandom, $urandom});
       derot_cfg.ramp_clear = ($urandom % 8) == 0;
       derot_fll = FREQ_W'($urandom);
@@ -1086,6 +1241,8 @@ module tb_frontend_unit
       "front_iq_qpsk": test_front_iq_qpsk();
       "front_agc": test_front_agc();
       "front_sat": test_front_sat();
+      "front_gear": test_front_gear();
+      "front_fade_hold": test_front_fade_hold();
       "derot_rotate": test_derot_rotate();
       "derot_ramp": test_derot_ramp();
       "derot_sat": test_derot_sat();
