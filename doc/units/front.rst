@@ -161,6 +161,13 @@ and its estimate wanders by the same amount. At the lowest symbol rate
 must be 14 (DC) and 12 (IQ) or more to keep both near -45 dB. The IQ loops
 wander less at equal shift because their gain is lower.
 
+The unique word and header repeat in every frame and do not average to zero.
+Their mean is a line at DC, and the mean of their IQ statistics depends on
+the carrier phase, so the loops settle with a small bias however slow they
+are. The bias falls as the share of data symbols in the frame grows. In a
+frame of 256 data symbols the fixed part is a third of the frame, and the bias
+costs several dB of noiseless MER.
+
 Gear
 ----
 
