@@ -167,7 +167,14 @@ tags travel with the words to the output buffer.
        of the decoded codeword for header symbol m), else 0
 
 Pilot, unique-word and header symbols of a dropped frame keep their own
-field, so the carrier recovery can still use them as references.
+field, so the carrier recovery can still use them as references. A pilot
+block that does not end before the last symbol of its frame is the
+exception, in accepted and dropped frames alike. This happens when the next
+frame starts early or a cut ends the frame inside the block. Its symbols are
+tagged as data (``FLD_DATA`` or ``FLD_DROP``, as the other data symbols of
+the frame), because the carrier recovery finds the end of a pilot block by
+counting its ``FLD_PILOT`` symbols, and a block of fewer than 32 would
+never end.
 
 Beats
 -----
