@@ -632,8 +632,14 @@ module rdm_demap_sync_frame_check;
       // Three unique words without signal or noise in lock, the input still valid. The
       // fade ends in the header of the third, before the search resumes, because a window
       // that holds a single product after silence passes the search.
-      "fade": begin
+      // Without pilots, QPSK and pilot code 0 the all-zero header information matches
+      // the configuration, so only the missing header energy can reject the silent frames.
+      "fade", "fade_plain": begin
         sc.fmt = '{uw_len: 32, data_len: 200, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
+        if (test == "fade_plain") begin
+          sc.fmt.pilot_en   = 1'b0;
+          sc.fmt.pilot_code = 0;
+        end
         sc.add_frames(12);
         sc.specs[4].quiet = frame_length(sc.fmt);
         sc.specs[5].quiet = frame_length(sc.fmt);

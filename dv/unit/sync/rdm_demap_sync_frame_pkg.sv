@@ -367,8 +367,8 @@ package rdm_demap_sync_frame_pkg;
 
     local function void header_outcome(frame_spec_t spec, output bit accepted);
       accepted = 1'b0;
-      // with a silent unique word the header slices to the all-zero codeword, information 0,
-      // which matches no format with pilots
+      // a silent header slices to the all-zero codeword, information 0, and is a mismatch
+      // also for the format it matches, because a header needs energy to pass
       if (spec.hdr_errors >= 4) begin
         counts.hdr_fail++;
       end else if (spec.hdr_mismatch != 0 || spec.quiet >= fmt.uw_len) begin
