@@ -154,6 +154,7 @@ task automatic ctl_test_rate();
   real baud;
   int stages, frames;
   real limit;
+  real mer, mer_bound;
   baud   = 2400.0;
   stages = 0;
   frames = 6;
@@ -167,7 +168,13 @@ task automatic ctl_test_rate();
   // the loop settles for 20 / B_L*T symbols before the measurement
   while (real'(ctl_ontime) < 20.0 / ctl_bnt) @(posedge clk);
   rdm_dpi_sb_clear();
+  rdm_dpi_mer_clear();
+  mer_on = 1'b1;
   ctl_measure_timing(frames, limit);
+  mer_on = 1'b0;
+  mer = report_mer("rate");
+  if ($value$plusargs("mer_bound=%f", mer_bound) && mer < mer_bound)
+    fail($sformatf("%.4g Mbaud: mer %.2f dB below %.2f dB", baud, mer, mer_bound));
   $display("%.4g Mbaud: %0d frames aborted at the port", baud, rdm_dpi_sb_get("aborted"));
   check_clean($sformatf("%.4g Mbaud", baud), frames - 1);
   begin
