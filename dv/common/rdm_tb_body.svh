@@ -549,6 +549,7 @@ typedef struct {
 } word_t;
 word_t sync_words[$];
 int sync_q;
+int sync_cut_end;
 int sync_len;
 int sync_data_seen;
 int sync_open;
@@ -616,6 +617,7 @@ always @(posedge clk) begin
           sync_q = 0;
           sync_id = tag.frame_id;
           sync_data_seen = 0;
+          sync_cut_end = -1;
         end
         if (!sync_open) begin
           b_sync_tags.compare(tag.field == FLD_NONE && !tag.eof, $sformatf(
@@ -630,6 +632,20 @@ always @(posedge clk) begin
           else sync_dropped++;
           first_data_word = 1'b1;
           first_lane = s;
+        end
+        // a pilot block that does not end before the frame's last symbol is tagged as data,
+        // so the frame must then end inside that block
+        if (want == FLD_PILOT && sync_data_seen != 0 && tag.field == sync_data_field) begin
+          int spacing;
+          spacing = 32 * (int'(f.pilot_code) + 1);
+          if (sync_cut_end < 0) begin
+            sync_cut_end = sync_q + spacing + 31
+                - ((sync_q - int'(f.uw_len) - HDR_SYMS) % (spacing + 32));
+          end
+          want = tag.field;
+        end
+        if (sync_cut_end >= 0 && (sync_q > sync_cut_end || tag.field == FLD_PILOT)) begin
+          want = FLD_NONE;
         end
         if (want == FLD_DATA) sync_data_seen++;
         // a frame cut short by the next start ends with eof on a data-type symbol, and a
@@ -1117,8 +1133,9 @@ task automatic program_carrier();
   track_shift = 4 + int'($ln(sps / 0.2) / $ln(2.0));
   void'($value$plusargs("pull_shift=%d", pull_shift));
   void'($value$plusargs("track_shift=%d", track_shift));
-  // three quarters of the limit 2^22 / (6 (P + 32)) that the pilot spacing allows
-  wrap = 4194304.0 / (6.0 * real'(32 * (pilot_code + 1) + 32));
+  // three quarters of the limit 2^22 / (6 D), D the distance from the unique word across the
+  // header to the first pilot block
+  wrap = 4194304.0 / (6.0 * real'(uw_len / 2 + 112 + 32 * (pilot_code + 1)));
   limit = pilot_en ? int'(0.75 * wrap) : 512;
   void'($value$plusargs("interp_limit=%d", limit));
   apb.write(REG_FLL_GAIN, {19'h0, 5'(track_shift), 3'h0, 5'(pull_shift)});
