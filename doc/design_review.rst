@@ -206,9 +206,10 @@ Findings
        over thousands of clocks.
      - target missed (MER after the fade)
      - Both AGCs hold on a vector more than 24 dB below their target, and the
-       timing integrator holds while the in-band loop reports a fade. The MER
-       loss that remains comes from the front end's DC and IQ loops at their
-       reset shifts and is listed in the README.
+       timing integrator holds while the in-band loop reports a fade. The
+       front end's DC and IQ loops hold through a fade too and step down to
+       slow tracking shifts after reset (R22). A loss after the fade remains
+       outside the front end and is listed in the README.
      - ``frontend/front_agc`` and ``frontend/mfilt_agc`` (gain held through a
        fade, fade reported, no fade 10 dB down) and the top-level ``fade``.
        No test checks the integrator hold on its own.
@@ -276,3 +277,79 @@ Findings
      - ``ctrl_dropout_dd7`` and ``ctrl_dropout_dd8`` of the gateway, which fail
        with ``+carrier_ctrl=20000003``, and ``ctrl_r1_sweep`` (R1 for every
        ``dd_shift`` from 5 to 15).
+   * - R16
+     - Pilot spacing 32 in the tracking stage of the FLL. Every reference
+       updates the frequency with the same gain, and about 21 updates pass
+       before a change reaches the references, so the loop oscillates and a
+       pilot-to-pilot phase step wraps.
+     - data corruption
+     - A reference closer than 512 symbols to the previous one scales its
+       update by its distance over 512. The carrier chapter gives the loop
+       delay and the margin at every spacing.
+     - ``carrier/fll_pilots_p32`` and the top-level ``qpsk_pilots_p32`` and
+       ``qpsk_pilots_p32_noiseless`` of both builds.
+   * - R17
+     - A dropout with a carrier offset. The first symbols after the gap belong
+       to a line without a slope and were rotated with slope 0, which turns
+       them by the whole derotator frequency.
+     - data corruption
+     - A symbol whose line has no slope takes the word's applied frequency as
+       its slope.
+     - ``ctrl_dropout_cfo`` of both builds.
+   * - R18
+     - A dropout of about a thousand clocks at 2.4 Gbaud. The timing
+       controller froze tau over the gap, so the instant grid came back up to
+       half a symbol off, and the first frame locked while the loop was still
+       pulling in carried bit errors without the abort flag.
+     - data corruption
+     - The controller advances tau over the discarded vectors and adds the
+       time the gap lost beyond the vector period, with a step averaged over
+       about 16,384 placements.
+     - ``ctrl_dropout_16apsk_errors`` and the ``ctrl_dropout_sweep_*`` runs of
+       the gateway, ``ictl/dropout``.
+   * - R19
+     - Pilot spacing 32 with the first data symbol off lane 0 gives 320 beats
+       for a frame of 2,048 data symbols, against the 257 on which the
+       output buffer's 256-beat stall budget rested. After a commit from
+       frames without pilots, a 256-beat stall then dropped such frames.
+     - frames lost
+     - The gateway buffers hold 384 rows (768 beats). The output buffer
+       chapter gives the arithmetic over every legal format.
+     - ``obuf/worst_gateway``, ``obuf/worst_gateway_2g4``,
+       ``obuf/worst_telemetry`` and the top-level ``ctrl_stall_*`` runs.
+   * - R20
+     - A search decision while frames of the previous chain wait in the
+       synchronizer's check engine. The waiting frame held back the new
+       chain's first check, and a skip counted for the old chain could take
+       the new frame's result. A silent check window passed, and the first
+       check after a search used the frequency from before it.
+     - frames lost, missed slips
+     - A stop drops the waiting frames and results. A check needs non-zero
+       energy. The search's frequency estimate replaces that of the frames
+       armed before it arrived.
+     - ``sync/stop_pending``, ``sync/stop_active``, ``sync/fade``,
+       ``sync/freq_1pct``, ``sync/dropout_short`` and the top-level
+       ``ctrl_acquire_fail_pending`` and ``ctrl_first_check_cfo1*``.
+   * - R21
+     - A 16-symbol unique word at 1 dB. The header engine refined the frame
+       frequency from the two unique-word halves, truncated at the chain's
+       symbol level, and lost about 3% of the headers. With frames a few
+       symbols long, the header reference kept per frame parity was
+       overwritten before the header's last code bits.
+     - frames lost
+     - The frequency is refined over unique word and decoded header, from
+       halves normalized to a common scale, and the reference is kept per
+       frame tag modulo 3.
+     - ``sync/dr9_uw16_amp2048``, ``sync/dr9_uw16_amp512``, ``sync/short``
+       and the ``dr9_uw16_long`` runs of both builds.
+   * - R22
+     - 37.5 Mbaud at decimation 32. The DC loop at its reset shift is a notch
+       that removes about 1e-3 of the signal's energy, and no programming
+       step raised the shift after acquisition.
+     - target missed
+     - An acquisition-then-tracking gear (``FRONT_GEAR``) steps the DC and IQ
+       loops from a fast shift to the tracking shifts of ``FRONT_CTRL`` after
+       reset or a restart.
+     - ``frontend/front_gear``, ``frontend/front_fade_hold`` and the noiseless
+       lowest-rate runs ``ctrl_rate_37m5_k5_*_noiseless`` (gateway) and
+       ``ctrl_rate_9m375_k5_*_noiseless`` (telemetry), bounded at 38 dB.
