@@ -201,6 +201,7 @@ module rdm_demap_sync
 
   logic                                check_unused_valid;
   logic        [CODE_W-1:0]            check_unused_code;
+  logic                                check_unused_live;
   logic                                check_unused_omega_valid;
   logic signed [      15:0]            check_unused_omega;
 
@@ -236,6 +237,7 @@ module rdm_demap_sync
       .o_chk_start  (check_used_start),
       .o_hdr_valid  (check_unused_valid),
       .o_hdr_code   (check_unused_code),
+      .o_hdr_live   (check_unused_live),
       .o_omega_valid(check_unused_omega_valid),
       .o_omega      (check_unused_omega)
   );
@@ -262,6 +264,8 @@ module rdm_demap_sync
   logic                                                    header_full;
   logic                                                    header_valid;
   logic                          [  CODE_W-1:0]            header_code;
+  logic                                                    header_live;
+  logic                                                    golay_live_r;
   logic                                                    header_unused_valid;
   logic                          [         2:0]            header_unused_pass;
   logic                          [         2:0][ACC_W-1:0] header_unused_mag;
@@ -299,6 +303,7 @@ module rdm_demap_sync
       .o_chk_start  (header_unused_start),
       .o_hdr_valid  (header_valid),
       .o_hdr_code   (header_code),
+      .o_hdr_live   (header_live),
       .o_omega_valid(refine_valid),
       .o_omega      (refine_omega)
   );
@@ -313,6 +318,15 @@ module rdm_demap_sync
       .o_code (golay_code),
       .o_ok   (golay_ok)
   );
+
+  // flag of the header in the decoder
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      golay_live_r <= 1'b0;
+    end else if (header_valid) begin
+      golay_live_r <= header_live;
+    end
+  end
 
   // dropout and commit cuts
   logic             cut;
@@ -477,6 +491,7 @@ module rdm_demap_sync
       .i_golay_info  (golay_info),
       .i_golay_code  (golay_code),
       .i_golay_ok    (golay_ok),
+      .i_golay_live  (golay_live_r),
       .i_head        (header_head),
       .i_head_valid  (header_head_valid),
       .i_head_cfg    (header_cfg),

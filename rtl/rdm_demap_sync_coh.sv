@@ -38,6 +38,7 @@ module rdm_demap_sync_coh
     output logic        [    POS_W-1:0]            o_chk_start,
     output logic                                   o_hdr_valid,
     output logic        [   CODE_W-1:0]            o_hdr_code,
+    output logic                                   o_hdr_live,
     output logic                                   o_omega_valid,
     output logic signed [         15:0]            o_omega
 );
@@ -507,12 +508,14 @@ module rdm_demap_sync_coh
         .i_dec_ok     (i_dec_ok),
         .o_hdr_valid  (o_hdr_valid),
         .o_hdr_code   (o_hdr_code),
+        .o_hdr_live   (o_hdr_live),
         .o_omega_valid(o_omega_valid),
         .o_omega      (o_omega)
     );
   end else begin : g_no_header
     assign o_hdr_valid   = 1'b0;
     assign o_hdr_code    = '0;
+    assign o_hdr_live    = 1'b0;
     assign o_omega_valid = 1'b0;
     assign o_omega       = '0;
   end

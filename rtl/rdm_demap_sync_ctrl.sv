@@ -17,6 +17,7 @@ module rdm_demap_sync_ctrl
     input  logic        [  HDR_BITS-1:0] i_golay_info,
     input  logic        [    CODE_W-1:0] i_golay_code,
     input  logic                         i_golay_ok,
+    input  logic                         i_golay_live,
     /* verilator lint_off UNUSEDSIGNAL */
     // the bank of the header frame selects i_head_cfg outside
     input  issue_t                       i_head,
@@ -87,7 +88,7 @@ module rdm_demap_sync_ctrl
   assign header_take = i_golay_valid && i_head_valid;
   assign header_match = i_golay_info[1:0] == 2'(i_head_cfg.modulation)
       && i_golay_info[2] == i_head_cfg.pilot_en && i_golay_info[7:3] == i_head_cfg.pilot_code
-      && i_golay_info[HDR_BITS-1:8] == '0;
+      && i_golay_info[HDR_BITS-1:8] == '0 && i_golay_live;
   assign header_ok = i_golay_ok && header_match;
   assign miss_limit = (i_miss_limit == '0) ? 4'd1 : i_miss_limit;
 

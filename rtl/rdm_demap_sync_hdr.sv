@@ -29,6 +29,7 @@ module rdm_demap_sync_hdr
     input  logic                       i_dec_ok,
     output logic                       o_hdr_valid,
     output logic        [  CODE_W-1:0] o_hdr_code,
+    output logic                       o_hdr_live,
     output logic                       o_omega_valid,
     output logic signed [        15:0] o_omega
 );
@@ -384,10 +385,11 @@ module rdm_demap_sync_hdr
   end
 
   // code bits completed in this word, at most two
-  rail_t                    chain_re[WORD_SYMS+3];
-  rail_t                    chain_im[WORD_SYMS+3];
-  logic signed [HSUM_W-1:0] group_re[  WORD_SYMS];
-  logic signed [HSUM_W-1:0] group_im[  WORD_SYMS];
+  rail_t                       chain_re   [WORD_SYMS+3];
+  rail_t                       chain_im   [WORD_SYMS+3];
+  logic signed [   HSUM_W-1:0] group_re   [  WORD_SYMS];
+  logic signed [   HSUM_W-1:0] group_im   [  WORD_SYMS];
+  logic        [WORD_SYMS-1:0] group_live;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -403,12 +405,19 @@ module rdm_demap_sync_hdr
           + (HSUM_W'(chain_re[e+2]) + HSUM_W'(chain_re[e+3]));
       group_im[e] = (HSUM_W'(chain_im[e]) + HSUM_W'(chain_im[e+1]))
           + (HSUM_W'(chain_im[e+2]) + HSUM_W'(chain_im[e+3]));
+      group_live[e] = 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        if (chain_re[e+i] != '0 || chain_im[e+i] != '0) begin
+          group_live[e] = 1'b1;
+        end
+      end
     end
   end
 
   logic signed [MULT_W-1:0] bit_re6_r    [2];
   logic signed [MULT_W-1:0] bit_im6_r    [2];
   logic        [       1:0] bit_valid6_r;
+  logic        [       1:0] bit_live6_r;
   logic        [SLOT_W-1:0] bit_slot6_r  [2];
   logic        [DIST_W-1:0] bit_span6_r  [2];
 
@@ -427,6 +436,7 @@ module rdm_demap_sync_hdr
       for (int b = 0; b < 2; b++) begin
         bit_re6_r[b]   <= '0;
         bit_im6_r[b]   <= '0;
+        bit_live6_r[b] <= 1'b0;
         bit_slot6_r[b] <= '0;
         bit_span6_r[b] <= '0;
       end
@@ -434,6 +444,7 @@ module rdm_demap_sync_hdr
         if (done5_r[e]) begin
           bit_re6_r[e/4]   <= $signed(group_re[e][HSUM_W-1:HSUM_W-MULT_W]);
           bit_im6_r[e/4]   <= $signed(group_im[e][HSUM_W-1:HSUM_W-MULT_W]);
+          bit_live6_r[e/4] <= group_live[e];
           bit_slot6_r[e/4] <= slot5_r[e];
           bit_span6_r[e/4] <= DIST_W'(hdr_len_r[UW_LEN_W-1:1]) + {slot5_r[e], 2'b10};
         end
@@ -444,6 +455,7 @@ module rdm_demap_sync_hdr
   // hold the code bits until the residual frequency is known
   typedef struct packed {
     logic                     valid;
+    logic                     live;
     logic [1:0]               tag;
     logic [SLOT_W-1:0]        slot;
     logic [DIST_W-1:0]        span;
@@ -461,6 +473,7 @@ module rdm_demap_sync_hdr
   for (genvar b = 0; b < 2; b++) begin : g_bit_in
     assign bits_in[b] = '{
             valid: bit_valid6_r[b],
+            live: bit_live6_r[b],
             tag: i_ref_end ? tag_next : tag_r,
             slot: bit_slot6_r[b],
             span: bit_span6_r[b],
@@ -565,6 +578,7 @@ module rdm_demap_sync_hdr
     end else if (i_en) begin
       for (int b = 0; b < 2; b++) begin
         bit4_r[b].valid <= bit3_r[b].valid;
+        bit4_r[b].live  <= bit3_r[b].live;
         bit4_r[b].tag   <= bit3_r[b].tag;
         bit4_r[b].slot  <= bit3_r[b].slot;
         bit4_r[b].span  <= bit3_r[b].span;
@@ -578,6 +592,7 @@ module rdm_demap_sync_hdr
   logic signed [2*MULT_W-1:0] proj_re5_r   [2];
   logic signed [2*MULT_W-1:0] proj_im5_r   [2];
   logic        [         1:0] bit_valid5_r;
+  logic        [         1:0] bit_live5_r;
   logic        [  SLOT_W-1:0] bit_slot5_r  [2];
 
   always_ff @(posedge i_clk) begin
@@ -588,6 +603,7 @@ module rdm_demap_sync_hdr
         proj_re5_r[b]   <= bit4_r[b].re * ref_re_r[bit4_r[b].tag];
         proj_im5_r[b]   <= bit4_r[b].im * ref_im_r[bit4_r[b].tag];
         bit_valid5_r[b] <= bit4_r[b].valid;
+        bit_live5_r[b]  <= bit4_r[b].live;
         bit_slot5_r[b]  <= bit4_r[b].slot;
       end
     end
@@ -595,6 +611,7 @@ module rdm_demap_sync_hdr
 
   logic [       1:0] hard6_r;
   logic [       1:0] bit_valid6b_r;
+  logic [       1:0] bit_live6b_r;
   logic [SLOT_W-1:0] bit_slot6b_r  [2];
 
   always_ff @(posedge i_clk) begin
@@ -607,6 +624,7 @@ module rdm_demap_sync_hdr
         hard6_r[b] <= sum[2*MULT_W];
       end
       bit_valid6b_r <= bit_valid5_r;
+      bit_live6b_r  <= bit_live5_r;
       bit_slot6b_r  <= bit_slot5_r;
     end
   end
@@ -614,6 +632,27 @@ module rdm_demap_sync_hdr
   // codeword assembly
   logic [CODE_W-1:0] code_r;
   logic              last_r;
+  logic              live_r;
+  logic              live_nxt;
+
+  // A header with every symbol zero slices to the all-zero codeword, which
+  // decodes. The flag marks a header with any non-zero symbol.
+  always_comb begin
+    live_nxt = live_r;
+    for (int b = 0; b < 2; b++) begin
+      if (bit_valid6b_r[b]) begin
+        live_nxt = (bit_slot6b_r[b] != '0 && live_nxt) || bit_live6b_r[b];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else if (i_en) begin
+      live_r <= live_nxt;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -640,6 +679,7 @@ module rdm_demap_sync_hdr
   end
 
   assign o_hdr_code = code_r;
+  assign o_hdr_live = live_r;
 
   // refinement over unique word and decoded header
   logic               block_valid;

@@ -529,14 +529,17 @@ Otherwise the header is not decodable. Every pattern of up to 3 errors is
 corrected, and every pattern of 4 errors is reported as not decodable. The
 decoder has a fixed latency of 4 clocks and accepts one codeword per clock.
 
-The decoded h = c_lo is compared with the configuration of the frame's
-bank (modulation with h[1:0], pilot_en with h[2], pilot_code with h[7:3]),
-and its spare bits h[11:8] must be zero. A header with a spare bit set comes
-from a format that this release does not know, so it does not match. A decodable header that matches accepts the frame and pulses
-``frame_ok``. A header that is not decodable pulses ``hdr_fail``, and a
-decodable one that does not match pulses ``hdr_mismatch``. Either drops the
-frame. Headers of frames dropped by a slip or by a failed acquisition make
-no event. ``last_header`` takes every decodable h.
+The decoded h = c_lo is compared with the configuration of the frame's bank
+(modulation with h[1:0], pilot_en with h[2], pilot_code with h[7:3]), and
+its spare bits h[11:8] must be zero. A header with a spare bit set comes
+from a format that this release does not know, so it does not match. A
+header whose 96 symbols are all zero does not match either, because it
+slices to the all-zero codeword, which decodes. A decodable header that
+matches accepts the frame and pulses ``frame_ok``. A header that is not
+decodable pulses ``hdr_fail``, and a decodable one that does not match
+pulses ``hdr_mismatch``. Either drops the frame. Headers of frames dropped
+by a slip or by a failed acquisition make no event. ``last_header`` takes
+every decodable h.
 
 Refinement over unique word and header
 --------------------------------------

@@ -75,7 +75,7 @@ typedef struct {
 typedef struct {
   int64_t seq, start;
   int uw_len, kind, u, r[2];
-  int refine, w, gear;
+  int refine, w, gear, live;
   int64_t c0[2];
   int64_t g[24][2];
 } header_t;
@@ -505,6 +505,7 @@ static int engine_word(sync_t *m, engine_t *g, int64_t wk, int is_header, window
         int64_t k = h->uw_len + q;
         h->g[q / 4][0] += (k & 1) ? y[1] : y[0];
         h->g[q / 4][1] += (k & 1) ? -y[0] : y[1];
+        if (y[0] || y[1]) h->live = 1;
         if (q == 95) {
           window_t w;
           memset(&w, 0, sizeof(w));
@@ -704,7 +705,7 @@ static void header_decide(sync_t *m, header_t *h) {
   if (ok && h->refine) header_refine(m, h, (uint32_t)info | ((uint32_t)times_b(info) << 12));
   if (!f) return;
   int match = ok && (info & 3) == f->cfg.modulation && ((info >> 2) & 1) == f->cfg.pilot_en &&
-              ((info >> 3) & 31) == f->cfg.pilot_code && (info >> 8) == 0;
+              ((info >> 3) & 31) == f->cfg.pilot_code && (info >> 8) == 0 && h->live;
   if (!f->mute) {
     event(m, match ? RDM_SYNC_FRAME_OK : ok ? RDM_SYNC_HDR_MISMATCH : RDM_SYNC_HDR_FAIL);
     f->status = match ? HDR_ACCEPTED : HDR_DROPPED;
