@@ -353,3 +353,12 @@ Findings
      - ``frontend/front_gear``, ``frontend/front_fade_hold`` and the noiseless
        lowest-rate runs ``ctrl_rate_37m5_k5_*_noiseless`` (gateway) and
        ``ctrl_rate_9m375_k5_*_noiseless`` (telemetry), bounded at 38 dB.
+   * - R23
+     - A fade with valid high in lock, QPSK without pilots and pilot code 0.
+       A silent header slices to the all-zero codeword, whose information
+       matches that configuration, so a silent frame placed by the flywheel
+       was accepted as good.
+     - data corruption
+     - A header matches only if one of its 96 symbols is non-zero, a flag
+       carried with each code bit through the header engine's hold.
+     - ``sync/fade_plain``.
