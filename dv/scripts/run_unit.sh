@@ -3,9 +3,11 @@
 # usage: run_unit.sh DIR BUILD_DIR [long]
 # The runs are those of DIR/runs and the other runs_* lists beside it, or with "long" those of
 # DIR/runs_long and the runs_long_* lists. RUN_ONLY, an extended regular expression, keeps the
-# runs whose whole name it matches. RUN_FIRST moves the runs it matches to the front, and
+# runs whose whole name it matches. RUN_SHORT_FIRST names a times file of an earlier build
+# ("run seconds" per line) and orders the runs by it, shortest first and unknown runs last.
+# RUN_FIRST then moves the runs it matches to the front, and
 # RUN_STOP=1 runs one at a time and stops at the first failure. The verdict is also written
-# to BUILD_DIR/status.
+# to BUILD_DIR/status and the seconds of each run to BUILD_DIR/times.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 dir=$(cd "$1" && pwd)
@@ -27,6 +29,13 @@ if [ -n "${RUN_ONLY:-}" ]; then
     exit 1
   fi
 fi
+if [ -n "${RUN_SHORT_FIRST:-}" ] && [ -f "$RUN_SHORT_FIRST" ]; then
+  awk 'NR == FNR { seconds[$1] = $2; next }
+    /^[[:space:]]*(#|$)/ { next }
+    { print (($1 in seconds) ? seconds[$1] : 1e9), FNR, $0 }' "$RUN_SHORT_FIRST" "$runs" |
+    sort -k1,1g -k2,2n | cut -d' ' -f3- >"$runs.short"
+  mv "$runs.short" "$runs"
+fi
 if [ -n "${RUN_FIRST:-}" ]; then
   awk -v re="^(${RUN_FIRST})\$" '$1 ~ re { print; next } { rest[n++] = $0 } END { for (i = 0; i < n; i++) print rest[i] }' \
     "$runs" >"$runs.first"
@@ -47,16 +56,18 @@ if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
-# Unit benches are compiled file by file and without the DFG optimizer, whose temporaries are
-# renumbered by a one-line change, so that a mutant rebuilds only the files it touches.
-# Their runs are short, so the slower model does not matter; top-level benches keep both.
+# Unit benches are compiled file by file, in small files and functions, and without the DFG
+# optimizer, whose temporaries are renumbered by a one-line change, so that a mutant recompiles
+# only the few small files around the line it changes. Their runs are short, so the slower model
+# does not matter; top-level benches keep the defaults.
 flags=()
 case "$dir" in
-  "$root"/dv/unit/*) flags=(--output-groups 0 -fno-dfg) ;;
+  "$root"/dv/unit/*) flags=(--output-groups 0 --output-split 2000 --output-split-cfuncs 2000 -fno-dfg) ;;
 esac
 
 # paths are given relative to the tree, so that the model is the same in every copy of it
 mkdir -p "$out"
+build_start=$(date +%s)
 if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique "${flags[@]}" \
     -CFLAGS "-O1" --Mdir "$out/obj" -o "tb_$name" \
@@ -68,14 +79,17 @@ if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-s
   echo fail >"$out/status"
   exit 1
 fi
+build_seconds=$(($(date +%s) - build_start))
 
 # runs go RUN_JOBS at a time, each writing its exit code beside its log
 run_one() {
-  local run=$1
+  local run=$1 start
   shift
+  start=$(date +%s%N)
   (cd "$root" && timeout "${RUN_TIMEOUT:-900}" "$out/obj/tb_$name" +verilator+rand+reset+2 +verilator+seed+7 "$@") \
     >"$out/$run.log" 2>&1
   echo $? >"$out/$run.rc"
+  echo $((($(date +%s%N) - start) / 1000000)) >"$out/$run.ms"
 }
 
 # 1 passed, 0 failed, 2 known failure, 3 passed but listed as a known failure
@@ -99,7 +113,7 @@ while read -r run args; do
     esac
   fi
   order+=("$run")
-  rm -f "$out/$run.rc"
+  rm -f "$out/$run.rc" "$out/$run.ms"
   while [ "$(jobs -rp | wc -l)" -ge "${RUN_JOBS:-1}" ]; do wait -n; done
   # shellcheck disable=SC2086
   run_one "$run" $args &
@@ -109,21 +123,26 @@ wait
 pass=0
 fail=0
 xfail=0
+echo "$name: built in $build_seconds s"
+: >"$out/times"
 for run in "${order[@]}"; do
   log="$out/$run.log"
   rc=$(cat "$out/$run.rc" 2>/dev/null || echo 255)
+  ms=$(cat "$out/$run.ms" 2>/dev/null || echo 0)
+  seconds=$(printf '%d.%d' $((ms / 1000)) $((ms % 1000 / 100)))
+  echo "$run $seconds" >>"$out/times"
   case $(verdict "$run") in
     3)
-      echo "XPASS $name/$run (listed as a known failure; remove it from the list)"
+      echo "XPASS $name/$run ($seconds s, listed as a known failure; remove it from the list)"
       fail=$((fail + 1)) ;;
     1)
-      echo "PASS  $name/$run"
+      echo "PASS  $name/$run ($seconds s)"
       pass=$((pass + 1)) ;;
     2)
-      echo "KNOWN $name/$run (rc $rc, listed in the known-issues list)"
+      echo "KNOWN $name/$run ($seconds s, rc $rc, listed in the known-issues list)"
       xfail=$((xfail + 1)) ;;
     *)
-      echo "FAIL  $name/$run (rc $rc, log $log)"
+      echo "FAIL  $name/$run ($seconds s, rc $rc, log $log)"
       tail -n 15 "$log"
       fail=$((fail + 1)) ;;
   esac
