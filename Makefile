@@ -101,15 +101,27 @@ pnr-gls:
 	vvp -n $(BUILD)/gls/commit.vvp >$(BUILD)/gls/commit.log
 	@tail -n 2 $(BUILD)/gls/commit.log
 
-.PHONY: coverage formal formal-long
+.PHONY: coverage formal formal-slow formal-long $(FORMAL_TARGETS)
 
 # line and branch coverage of the CI runs of every bench, merged over both builds
 coverage:
 	@dv/scripts/coverage.sh $(BUILD)/coverage
 
-# SymbiYosys proofs at small sizes, and the same properties in Verilator
-formal:
-	@dv/formal/run.sh $(BUILD)/formal
+# SymbiYosys proofs at small sizes, and the same properties in Verilator. Each task is its own
+# job, the slowest first, so that make -j runs them side by side.
+FORMAL_SLOW := obuf/obuf.bmc obuf/obuf.pads obuf/obuf.progress ictl/ictl.wsum4 ictl/ictl.lanes4
+FORMAL_ALL := $(shell dv/formal/run.sh --list)
+FORMAL_ITEMS := $(foreach item,$(FORMAL_SLOW),$(filter $(item),$(FORMAL_ALL))) $(filter-out $(FORMAL_SLOW),$(FORMAL_ALL))
+FORMAL_TARGETS := $(addprefix formal-task-,$(subst /,--,$(FORMAL_ITEMS)))
+
+formal: $(FORMAL_TARGETS)
+	@dv/formal/run.sh --skipped
+
+# the slow proofs alone, which CI starts first
+formal-slow: $(addprefix formal-task-,$(subst /,--,$(filter $(FORMAL_ALL),$(FORMAL_SLOW))))
+
+$(FORMAL_TARGETS): formal-task-%:
+	@dv/formal/run.sh $(BUILD)/formal $(subst --,/,$*)
 
 # the proofs at the gateway size that take too long for CI
 formal-long:
