@@ -3,8 +3,9 @@
 # usage: run.sh BUILD_DIR [UNIT_BUILD_DIR]
 # A mutant runs only when its bench passes without it. The verdict of that bench is taken from
 # UNIT_BUILD_DIR/<bench>/status when it is newer than every file of rtl/ and dv/, and is
-# measured here otherwise. The runs named in the table go first, and the first failing run
-# kills the mutant; a survivor has passed every run of its bench.
+# measured here otherwise. The runs named in the table go first and the others follow shortest
+# first, by their times in that bench run. The first failing run kills the mutant; a survivor has
+# passed every run of its bench.
 # A survivor listed in equivalent.tsv passes only when eqy proves the mutated module
 # equivalent to the original.
 set -u
@@ -44,6 +45,7 @@ for test in $benches; do
   if [ -n "$units" ] && [ -f "$status" ] && [ -z "$(find "$root/rtl" "$root/dv" -type f -newer "$status" -not -path '*/__pycache__/*' -print -quit)" ]; then
     mkdir -p "$out/base/$name"
     cp "$status" "$out/base/$name/status"
+    [ -f "$units/$name/times" ] && cp "$units/$name/times" "$out/base/$name/times"
     # the bench time orders the mutants, longest first
     echo $(($(stat -c %Y "$status") - $(stat -c %Y "$units/$name/runs.all" 2>/dev/null || stat -c %Y "$status"))) \
       >"$out/base/$name/seconds"
@@ -115,7 +117,7 @@ run_one() {
   LINE="$line" NEW="$new" perl -i -pe 'if ($. == $ENV{LINE}) { s/^(\s*).*$/$1$ENV{NEW}/ }' "$copy/$file"
   # the build keeps the depth of the original tree below its root, so the cache paths match
   local verdict=0
-  RUN_FIRST="$first" RUN_STOP=1 VERILATOR_JOBS=1 RUN_TIMEOUT=600 \
+  RUN_SHORT_FIRST="$out/base/$name/times" RUN_FIRST="$first" RUN_STOP=1 VERILATOR_JOBS=1 RUN_TIMEOUT=600 \
     "$copy/dv/scripts/run_unit.sh" "$copy/$test" "$copy/build/unit/$name" >"$copy/run.log" 2>&1 || verdict=1
   # a survivor listed as equivalent must be proved so by eqy against the unchanged module
   local proof=""
