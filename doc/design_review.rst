@@ -313,8 +313,10 @@ Findings
        output buffer's 256-beat stall budget rested. After a commit from
        frames without pilots, a 256-beat stall then dropped such frames.
      - frames lost
-     - The gateway buffers hold 384 rows (768 beats). The output buffer
-       chapter gives the arithmetic over every legal format.
+     - Not fixed. The output buffer chapter gives the arithmetic over every
+       legal format: the gateway needs 289 rows. At 384 rows a frame cut by a
+       dropout left as a partial frame without the abort flag, so the gateway
+       keeps 256 rows and the case is in the README's known issues.
      - ``obuf/worst_gateway``, ``obuf/worst_gateway_2g4``,
        ``obuf/worst_telemetry`` and the top-level ``ctrl_stall_*`` runs.
    * - R20

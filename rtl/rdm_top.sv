@@ -600,7 +600,7 @@ module rdm_top
       .o_layout   (llr_layout)
   );
 
-  // the gateway beat rate needs more rows
+  // buffer rows per build
   localparam int OBUF_ROWS = LANES == GW_LANES ? GW_OBUF_ROWS : TM_OBUF_ROWS;
 
   rdm_obuf #(

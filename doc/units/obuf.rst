@@ -3,8 +3,8 @@ Output buffer
 
 The output buffer (``rdm_obuf``) sits between the demapper, which cannot be
 stalled, and an AXI4-Stream master port whose ``tready`` may stay low for
-hundreds of beats. It stores beats in a one-port RAM (768 in the gateway build,
-512 in the telemetry build) and admits or drops whole frames, so a frame leaves
+hundreds of beats. It stores beats in a one-port RAM (512 in each
+build) and admits or drops whole frames, so a frame leaves
 either complete or not at all. The gateway build has one instance for the LLR
 stream (``DATA_W`` 240). The telemetry build adds a second instance for the
 soft-symbol stream (``DATA_W`` 256), which sees the same beats and applies the
@@ -18,7 +18,7 @@ Port              Direction  Use
 ================  =========  ======================================================
 ``DATA_W``        parameter  payload width, at most 256
 ``DROPOUT_WAIT``  parameter  clocks of dropout before an open frame is closed, 1024
-``ROWS``          parameter  RAM rows of two beat slots, ``GW_OBUF_ROWS`` (384)
+``ROWS``          parameter  RAM rows of two beat slots, ``GW_OBUF_ROWS`` (256)
                              in the gateway, ``TM_OBUF_ROWS`` (256) in the
                              telemetry build, smaller only for formal proofs
 ``i_dropout``     in         ``dropout_t`` from the dropout watchdog
@@ -117,15 +117,17 @@ largest frame                          160              160
 total                                  289              193
 =====================================  ===============  ================
 
-The gateway needs 289 rows and has 384, and the telemetry build needs 193 and
-keeps 256. A buffer of 256 rows, enough for frames of 257 beats, drops the
-320-beat frame at the gateway rate (the 256-row instance of the unit testbench
+The telemetry build needs 193 rows and has 256. The gateway needs 289 rows and
+has 256, so it drops the 320-beat frame at the gateway rate (the 256-row instance of the unit testbench
 drops 15 of 60 frames in run ``worst_gateway`` and 29 of 60 in
-``worst_gateway_2g4``, where the stalls come more often). In the unit testbench the level at that first beat reaches 248 beats at one beat per
+``worst_gateway_2g4``, where the stalls come more often). A buffer of 384 rows holds the frame, but
+at that size a frame cut by a dropout at the end of its data left the gateway
+as a partial frame without the abort flag (top-level ``ctrl_dropout``), so the
+gateway keeps 256 rows until that is found. With 384 rows the level at that first beat reaches 248 beats at one beat per
 clock, 204 beats at 0.834 and 52 beats at 0.25, and with the new frame reserved
 the level reaches 568, 524 and 372 beats.
 
-The gateway's 384 rows are four ``fakeram7_256x256`` macros, two stacked for
+A gateway buffer of 384 rows would be four ``fakeram7_256x256`` macros, two stacked for
 depth and two side by side for the 494-bit row, so the upper pair is half used.
 A depth of 512 would use the same macros but gives a level of 1,024 beats,
 which does not fit the 10-bit level field of ``OBUF_LEVEL``. The telemetry
