@@ -69,7 +69,9 @@ These are built and exercised by the tests named in `doc/test_plan.rst`. Where
 a top-level run of a feature fails, it is in the known-issues list below.
 
 - Front end: DC removal, IQ gain and phase correction and wideband AGC, each with
-  freeze and override, every saturation counted.
+  freeze and override, every saturation counted, and a gear that steps the DC
+  and IQ loops from fast acquisition shifts to slow tracking shifts, with the
+  loops held through a fade.
 - Decimator: five bypassable polyphase halfband stages sized for their own rates,
   a gearbox back to L-sample vectors, counted saturations, flush on a change of
   decimation.
@@ -82,12 +84,15 @@ a top-level run of a feature fails, it is in the known-issues list below.
   switch at an instant inside a vector, 8-tap cubic Farrow interpolators
   evaluated by Horner's rule with one multiply per stage, Gardner detector with
   errors carried across vectors, PI loop filter with a delay compensator and a
-  moving sum on the proportional path, bounded window sum, lock detector.
+  moving sum on the proportional path, bounded window sum, lock detector, and
+  the symbol timing carried across a dropout by the time the gap lost.
 - Word compaction to 8-symbol words, T/2 pairs in the gateway, flagged flush words
   after a dropout.
 - Frame synchronizer: differential unique-word search at 8 offsets per word,
   flywheel lock with coherent checks and a miss limit, slip detection, Golay
-  (24,12) header decoding with the spare bits checked, header and check words
+  (24,12) header decoding with the spare bits checked and silent headers
+  rejected, frame frequency refined over unique word and decoded header,
+  header and check words
   rotated by the frame frequency minus each word's applied derotator frequency,
   header symbols passed on as known symbols, per-symbol tags and beat counts,
   cuts on a dropout.
@@ -135,21 +140,33 @@ one `make -j` so that the mutants and proofs overlap the top-level runs.
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net | CI |
 | `make test` | the C model's self-check and the SciPy filter check (`test-model`), every unit testbench, and the `runs` and `runs_ctrl` lists of the top-level testbenches of both builds | CI |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies) whose unit bench passes its own tests, the run named in the row first; a survivor has passed every run of its bench, and one listed in `dv/mutants/equivalent.tsv` passes only when eqy proves it equivalent | CI |
-| `make formal` | SymbiYosys on `rdm_ictl`, `rdm_ted`, `rdm_obuf`, `rdm_compact` and `rdm_commit` at small sizes, then the same properties as concurrent assertions in Verilator | CI |
+| `make formal` | SymbiYosys on `rdm_ictl`, `rdm_ted`, `rdm_obuf`, `rdm_compact` and `rdm_commit` at small sizes, and the same properties as concurrent assertions in Verilator; every task is its own make job, so `make -j` runs them side by side, and `make formal-slow` is the output buffer and `rdm_ictl` proofs alone | CI |
 | `make formal-long` | the proofs too slow for CI: `rdm_ictl` placement and window sum at 16 lanes, and the commit in lock | outside CI |
 | `make coverage` | line and branch coverage of `rtl/*.sv` and the bins of the covergroups in `dv/coverage` over the CI runs of every testbench, with the exclusions of `dv/coverage/exclusions.tsv` (about 40 CPU minutes) | outside CI |
-| `make test-long` | the `runs_long` and `runs_long_*` lists: the 10^9-sample strobe count, the 10^8-sample window-sum bound, the 1e-4 loop-bandwidth runs, the BER sweep, the long timing, acquisition and DR9 runs, ring-ratio ends, DR7 at 32APSK, equalizer convergence at the other modulation, further rates, commits and random seeds, DR10 at 37.5 Mbaud | outside CI |
+| `make test-long` | the `runs_long` and `runs_long_*` lists: the 10^9-sample strobe count, the 10^8-sample window-sum bound, the 1e-4 loop-bandwidth runs, the BER sweep, the gateway `timing` run and the long timing runs, the long acquisition and DR9 runs, ring-ratio ends, DR7 at 32APSK, equalizer convergence at the other modulation, `impair_ramp_reg` and `impair_ramp_fll` of both builds, the telemetry all-pass runs beside the stated limit, further rates, commits, dropout sweeps, first checks and random seeds, DR10 at 37.5 Mbaud | outside CI |
 | `make synth` | OpenROAD-flow synthesis (slang front end, `-noabc`, ASAP7 with the fakeram macros) and OpenSTA at the slow corner on data pins, one SDC at 360 MHz: `synth-gateway` unit by unit (the largest units as parts, `rdm_demap_sync` with only its correlator and coherent check blackboxed), `synth-telemetry` whole; `synth-whole-gateway` is the one-run flow | outside CI |
 | `make pnr` | the OpenROAD flow through routing (`PNR_ROUTE`) or detailed placement (`PNR_PLACE`) for the telemetry build whole and the gateway unit by unit, setup at WC and hold at BC read into one table by `syn/pnr_summary.py`, then the routed `rdm_commit` in Icarus from X (`pnr-gls`) | outside CI |
 | `make test-<unit>` | one unit testbench, for example `make test-ictl` | by hand |
 
 The test command is `make test`. A run passes when it exits 0 and prints
-`TEST PASSED`. Runs listed in `dv/known_failures.txt` are known failures: they are
+`TEST PASSED`. Every PASS, FAIL or KNOWN line gives the run's wall time, and a
+bench first prints its build time; both are kept in `times` in the bench's
+build folder. Runs listed in `dv/known_failures.txt` are known failures: they are
 reported but do not fail the target, and each one is in the known-issues list
 below. Top-level runs go three at a time (`TOP_JOBS`). `RUN_ONLY`, a regular
 expression over run names, keeps part of a list (for example
-`RUN_ONLY='acquire|pullin_.*' make test-top-gateway`). The time of a dry run of
-`.ci/run` is given at the end of the known-issues list.
+`RUN_ONLY='acquire|pullin_.*' make test-top-gateway`). `.ci/run` starts the
+slow proofs first, then the unit benches that the mutants wait for, and prints
+its total time, which the known-issues list gives.
+
+CI runs every unit run and, at the top level, the `runs` and `runs_ctrl` lists
+of both builds. These hold every run that covers a row of the design review,
+the short cases kept after fixes, the random seeds `ctrl_random_1` to `_4` of
+each build, the impairment runs `impair_dc_iq`, `impair_ramp_stress` and
+`impair_all` of both builds, and the noiseless QPSK runs at the lowest symbol
+rate of each build. Longer measurements, the sweeps around a fixed case, the
+second sign or length of a new check, and the 8PSK runs at the lowest rate are
+in the long lists.
 
 ## Repository
 
@@ -175,32 +192,35 @@ final tree of this release; the others say when they were measured.
 
 | figure | target | measured | make target (run) |
 |---|---|---|---|
-| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 40.67 dB | `make test` (`gateway/eq_mer`) |
-| RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry), 0.359% of T (gateway) | `make test` (`timing`) |
-| same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.375% (1.2 Gbaud, decimation 2), 0.347% (600 Mbaud), 0.334% (150 Mbaud, decimation 4) | `make test` (`ctrl_rate_*`) |
-| uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.005 and 0.035 dB (telemetry), 0.022 and 0.034 dB (gateway) | `make test` (`ber_short`) |
+| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 43.50 dB | `make test` (`gateway/eq_mer`) |
+| RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry, this release), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
+| same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.377% (1.2 Gbaud, decimation 2), 0.347% (600 Mbaud), 0.334% (150 Mbaud, decimation 4), 0.181% (37.5 Mbaud, decimation 32, noiseless), 0.265% (9.375 Mbaud, decimation 32, noiseless) | `make test` (`ctrl_rate_*`) |
+| uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.014 and 0.032 dB (telemetry), 0.026 and 0.029 dB (gateway) | `make test` (`ber_short`) |
 | uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | worst point 1 dB: 0.125 dB (telemetry), 0.147 dB (gateway); the sweep was measured during integration, and the 1 dB point again on the final tree, where no frame was lost or unmatched | `make test-long` (`ber_sweep`, `dr9_long`) |
-| uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.153, 0.078 and 0.123 dB (telemetry); 0.162, 0.093 and 0.117 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
+| uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.154, 0.085 and 0.125 dB (telemetry); 0.163, 0.096 and 0.112 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
 | same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.109 dB (telemetry), 0.115 dB (gateway), 489 frames each | `make test-long` (`dr9_uw64_long`) |
+| same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.177 dB (telemetry); 0.212 dB (gateway, a miss), 489 frames each, none lost or unmatched | `make test-long` (`dr9_uw16_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 19,790 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
-| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.35 dB (gateway), 43.70 dB (telemetry); with the ramp and an all-pass channel of 0.3 as well 39.93 dB (gateway, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`) |
-| same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | 40.43, 40.43, 40.15 dB (gateway); 43.58, 43.62, 44.09 dB (telemetry, measured on the tree before the last synchronizer and carrier changes) | `make test` (`impair_ramp_reg`, `impair_ramp_fll`, `impair_ramp_stress`) |
-| DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 42.07 dB | `make test` (`gateway/dr12`) |
-| equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 43.54 dB and 33.91 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
-| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.05, 45.98, 48.71 dB (telemetry); 40.40, 44.51, 46.97 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
+| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.35 dB (gateway), 43.68 dB (telemetry); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.93 dB (gateway) and 39.40 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
+| same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 40.17 dB (gateway), 44.09 dB (telemetry); the 10 kHz/s runs 40.49 and 40.49 dB (gateway, this release, measured outside the CI lists), 43.58 and 43.62 dB (telemetry, previous release) | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
+| noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 43.05 dB (gateway, 37.5 Mbaud) and 42.52 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
+| noiseless MER before and after a fade of 3,000 clocks with valid high | none stated (the run's bound is 1 dB) | 50.05 and 48.08 dB (gateway, a miss), 50.75 and 52.54 dB (telemetry) | `make test` (`fade`) |
+| DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 44.97 dB | `make test` (`gateway/dr12`) |
+| equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 46.13 dB and 34.26 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
+| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.60, 48.58, 55.18 dB (telemetry); 40.98, 46.23, 50.71 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
 | measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7% (this release); gateway at sps 4.8 +13% and worst alignment -19% (gateway, delay 0.2 samples) measured on the previous release, the sum form bit-exact since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
 | false search peaks on QPSK data without frames at Es/N0 1 dB, reset `search_thresh` (0xCC00), unique word of 16, 24 and 64 symbols | rare (the runs allow one in 500 searched words) | one in 1,120 searched words, none in 29,881, none in 29,881 | `make test` (`sync/false_peaks_uw16`, `_uw24`, `_uw64`) |
 | rms timing error and measured B_L*T with the per-clock average detector form (`TED_CTRL.average`, not the reset form), 20 dB | at most 1% of T, within 20% | telemetry rms 1.02%, 0.90%, 1.00% of T at 0, 100, 200 ppm, B_L*T +25%, +9%, +26% at 1e-2, 1e-3, 1e-4; gateway rms 0.35%, 0.30%, 0.32% of T, B_L*T -12%, +5%, +8% | `make test-loop` and `make test-long` (`*_avg`, table in `doc/units/ted.rst`) |
 | strobe count over 10^9 samples against samples / 2H | within one symbol | 0.32 symbols (not rerun on this release) | `make test-long` (`ictl/strobe_count_1e9`) |
 | decimator alias rejection and passband ripple, 1 to 5 stages, both builds | at least 60 dB | 71.6 to 80.7 dB, ripple 0.0021 to 0.0056 dB | `make test-decim` (`tones`) |
-| output stall of 256 beats at the highest beat rate, gateway 32APSK and telemetry soft stream 8PSK | no drop | no drop; longer stalls drop whole frames, counted equal to the frames missing | `make test` (`ctrl_stall_32apsk`, `ctrl_stall_soft_8psk`) |
+| output stall of 256 beats at the highest beat rate, gateway 32APSK and telemetry soft stream 8PSK | no drop | no drop with the stalls of `ctrl_stall_32apsk` and `ctrl_stall_soft_8psk` and with the 320-beat format alone (`ctrl_stall_worst_*`); a stall that ends as a frame reaches the buffer drops it in the gateway (`ctrl_stall_end_32apsk`, `obuf/worst_gateway`, a miss, see the known issues), not in the telemetry build; longer stalls drop whole frames, counted equal to the frames missing | `make test` (`ctrl_stall_*`, `obuf/worst_*`) |
 | capture of 4,096 final symbols armed at once and at a frame start | equal to the model's symbols | equal, one wait state per read, PSLVERR while filling | `make test` (`ctrl_capture`) |
 | line and branch coverage of `rtl/*.sv`, CI runs of every bench | 90% each | 99.3% lines (5,326 of 5,365), 96.8% branches (1,564 of 1,616), every CI run passing or listed; measured before the cover points were added | `make coverage` |
 | line, branch and bin coverage, unit CI runs, with the cover points | 90% each, every bin hit or listed | 99.1% lines (5,374 of 5,422), 96.2% branches (1,588 of 1,650), 195 of 234 bins hit, 7 excluded and 39 listed as missed; the top-level runs are not in it, so the target is not met | `make coverage` (`coverage.sh` on the unit benches) |
-| formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records; commit progress bounded to 30 clocks | `make formal` |
+| formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records, and at 3 rows, where the row pointers wrap short of a power of two, to 14 clocks; commit progress bounded to 30 clocks | `make formal` |
 | formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; commit in lock bounded to 14 clocks (a run to 20 clocks stopped after 25 minutes), which reaches the target search, the bank flip and the arming of the target but not the switch; `rdm_ictl` placement at 16 lanes stopped undecided after 16 minutes | `make formal-long` |
-| mutants | every one killed, at most two waived | 107 of 124 killed, M03 and M18 waived, M51 proved equivalent by eqy, 14 survivors listed in the known issues | `make mutants` |
+| mutants | every one killed, at most two waived | 108 of 124 killed (M84, whose line changed in this release, run alone on its new line), M03 and M18 waived, M51 proved equivalent by eqy, 13 survivors listed in the known issues | `make mutants` |
 
 ### Synthesis
 
@@ -316,245 +336,195 @@ Each line is a feature not built yet, a failing run, a missed target or a
 weakness found by a test or by reading, with its reason. Failing runs are listed
 in `dv/known_failures.txt` so that they are reported without failing CI.
 
-Not built yet:
+Not built or not run:
+- CI time: a dry run of `.ci/run` on a clean clone with an empty HOME and
+  compiler cache took 1,423 s on eight cores and 10,233 s of processor time, so
+  on two cores it needs about 85 minutes, above the 40-minute limit. It failed
+  on runs that were then fixed or listed (the output buffer's row count, the
+  known-failure list and one mutant row that followed its line), and the final
+  tree was checked by running those parts again, not by a second whole run. A
+  run pinned to two cores (`taskset -c 0,1`) was stopped from outside after
+  38 minutes, having passed the slow proofs in 11 minutes and every unit bench
+  in 20. The unit benches are now compiled in small files so that a mutant
+  recompiles less, the proofs run side by side and the longest top-level runs
+  are in the long lists, but the mutants (about 27 minutes on two cores), the
+  unit builds and the top-level builds still exceed the limit.
 - `make pnr` is not complete, so the target fails. Of the gateway units it
-  names, only those in the layout table were run, for lack of time on a shared
-  machine. The telemetry build whole was started, but its synthesis was stopped
-  during Yosys's technology mapping (flow step 1_2_yosys, 3.9 GB at that point,
-  9 minutes of processor time) and never reached a cell count, placement or
-  routing. The top-level test on a synthesized netlist was not run, and the
-  gate-level check from X covers `rdm_commit` only.
-- `make synth` was not run as one command on this release. The units of the
-  synthesis table marked with a tree were run one at a time through
-  `syn/synth.sh`, and the others keep figures from earlier trees, so later
-  changes are untimed, among them the stage-5 product of `rdm_ted` and the
-  reference changes of `rdm_carrier_ff`. The telemetry build was not
-  synthesized whole.
-- The synchronizer's frequency estimate, its sliced header code bits and its
-  outputs to the commit sequencer are compared with its model and reported, but a
-  mismatch there does not fail a run yet. They matched in every run of both
-  top-level lists before the last rebase. In `dv/unit/sync` `short` (and the
-  `reset_state_*` runs, which use it) the last two code bits of one header differ
-  from the model (RTL 0x28e004, model 0xe8e004 at clock 252), where the data field
-  is so short that the next frame becomes active in the header engine during that
-  header. The decoded header, the tags and the events still match.
-
-- The long runs were not repeated on the final tree of this release: the BER
-  sweep at 1 to 8 dB with 10^6 symbols per point, the 10^9-sample strobe count,
-  the 1e-4 loop bandwidths, DR10 at 37.5 Mbaud, the ring-ratio ends and the
-  long acquisition run (`make test-long`). Their rows in the measured table say
-  which tree they come from. The DR9 long runs were rerun during this release.
-
-Failing runs and missed targets:
-- `make coverage` was measured on the unit benches only, the synchronizer
-  bench with the `cfg_reset` argument that its tree lacked added by hand. The
-  top-level benches had not finished their build, so the top-level bins
-  (decimation, commit kinds, frame formats of the other modulations) have no
-  figure yet.
-- The dropout-per-field bins cannot see a dropout in the unique word, header
-  or pilots, because they read the field at the synchronizer output, where the
-  symbols between the cut and the flush carry no field. They need the frame
-  position at the cut.
-- Cover bins that need a new stimulus: a lone mid-symbol instant in lane 3 of
-  a 4-lane vector, `tready` low for 16 to 255 and for 257 to 1,023 clocks at
-  the output buffer bench, a slip in the acquire state, and pilots with unique
-  words of 17 to 31 and 33 to 63 symbols in the synchronizer bench.
-- `gateway/fade` (design review R2 at the top level): frames after a fade with
-  valid high are clean, but the MER after it is 41.58 dB against 46.78 dB
-  before it. Both AGCs now hold through a fade and the timing integrator holds
-  while the in-band loop reports one, so the signal no longer returns hot and
-  the integrator's kick fell from about 2.8e6 to 5.5e4 (units of 2^-32 samples
-  per step). The remaining loss is in the front end's DC and IQ loops at their
-  reset shift of 8, whose estimates wander with the signal's own content (DC by
-  about 2 LSB). With the DC and IQ estimates forced to zero, in a probe of the
-  same run that is not in the tree, it gives 49.7 dB before and 49.2 dB after
-  the fade. A tracking gear for those loops is not built.
-- The per-clock average detector form (`TED_CTRL.average`) misses the targets
-  in the telemetry build: rms timing error 1.02% and 1.00% of T at 0 and
-  200 ppm (`loop/jit_tm_0ppm_avg`, `loop/jit_tm_200ppm_avg`) and measured
-  B_L*T +25% at 1e-2 and +26% at 1e-4 (`loop/bl_tm_20db_avg`,
-  `loop/bl_tm_1e4_avg`). The reset value therefore selects
-  the sum form, which meets both; `doc/units/ted.rst` gives both forms'
-  figures.
-- `telemetry/dr9_uw16_long`, `gateway/dr9_uw16_long`: with a 16-symbol unique
-  word at 1 dB over 10^6 symbols no frame is delivered that matches no
-  transmitted frame, but 16 and 8 of 489 frames are lost, all by
-  header failures or mismatches in the synchronizer (the FLL now stays in
-  tracking). The synchronizer refines its frame frequency from the two halves
-  of the unique word, which at this length and amplitude leaves too much phase
-  error across the 96-symbol header. The gateway run also measures a BER loss
-  of 0.210 dB against 0.2 dB (telemetry 0.175 dB), while the
-  80,000-symbol `dr9_uw16` runs meet the target (0.162 and 0.153 dB). The rest
-  of the loss with a 16-symbol unique word comes from anchoring each frame's
-  phase, in the feedforward and the tracking sections, on 16 known symbols;
-  using the decoded header as well would cut that noise by a factor of about
-  2.6, and was not done.
-- `sync/dr9_uw16_amp2048`: the synchronizer's header engine truncates the
-  unique-word halves before its frequency cross product, so a 16-symbol unique
-  word at 1 dB and the chain's symbol level (rails near 2,000) gives a noisy
-  estimate, and 17 of 47 headers fail or mismatch (none at rails of 8,192).
-  A common normalization of the halves removes the amplitude dependence, but
-  with the present lock gains `telemetry/dr9_uw16` then loses one header in
-  40, so it is not in this release.
-- Gateway `ctrl_random_8` (and the short-frame dropout case of the random
-  test): after a dropout a frame left pending in the synchronizer's check
-  engine holds back the first check of the new chain, and
-  `a_check_loaded_in_time` fires. Dropping the waiting frames on a stop would
-  fix it; not done in this release.
-- `sync/dr9_uw16_long_seed2`: the same 480 frames at 1 dB as
-  `sync/dr9_uw16_long` with another noise seed lose 4 headers. With a
-  16-symbol unique word the per-frame frequency measurement at 1 dB is too
-  noisy for the lock gain of 1/32, and an estimate over the decoded header,
-  which would be about ten times more accurate, is not built.
-- `gateway/qpsk_pilots_p32`, `telemetry/qpsk_pilots_p32`: with 32 data symbols
-  between pilot blocks, QPSK at 20 dB, the gateway delivers a frame that matches
-  no transmitted frame and 768 bit errors in 3 frames. With 64 symbols
-  (`qpsk_pilots_p64`) the gateway passes since the reference table stopped
-  numbering the pilots of frames in pull-in. Cause not found; the telemetry runs
-  were not rerun on this tree.
-- `gateway/ctrl_dropout_16apsk_errors`: noiseless 16APSK at 2.4 Gbaud with one
-  dropout. The second frame accepted after re-acquisition carries 47 bit errors,
-  and later frames are clean. Every unit boundary agrees with its bit-exact
-  model and the equalizer in DD mode gives the same errors, so the specified
-  behaviour after a dropout allows them. The errors follow the carrier phase
-  jump over the gap (on an earlier tree of this release a dropout of 1,061 or
-  1,062 clocks gave them, one of 900, 1,063 or 1,200 clocks none), but not the
-  carrier loop gains, the slip
-  limit or the FLL shifts, and breaking the feedforward reference chain on the
-  dropout, tried outside this tree, leaves them unchanged. With the unit models
-  on, the compactor boundary differs from its model at the dropout cycles.
-  Cause not found.
-- `telemetry/ctrl_dropout_short_frame`: with a data field of 2 symbols, a
-  dropout is followed by 14 frames that match no transmitted frame and 2 with a
-  wrong structure (an earlier draw of the same case stopped on
-  `a_check_loaded_in_time`, see `ctrl_random_8` below). Cause not found.
-- `telemetry/impair_all`: with the DC offset, the IQ imbalance, -200 ppm, a
-  10 kHz/s ramp and a first-order all-pass channel (coefficient 0.3) the
-  noiseless 8PSK MER after lock is 32.4 dB against 38 dB. The telemetry build has
-  no equalizer, so the all-pass channel's intersymbol interference stays; the same
-  run without the all-pass passes at 43.6 dB (`impair_dc_iq`). The specification
-  states no group-delay limit for this build.
-- Random seeds that fail: `gateway/ctrl_random_1`, `_2`, `_4` and
-  `telemetry/ctrl_random_1`, `_2`, `_4` (CI), and `gateway/ctrl_random_6` to
-  `_9`, `_11` to `_13`, `_15`, `_16` and `_18` to `_20` (long lists). The causes
-  seen are the issues above: APSK and 8PSK frames with bit errors or matching no
-  transmitted frame after a dropout or a step commit in lock (as
-  `ctrl_dropout_16apsk_errors`, not analysed seed by seed), pilot spacing 64
-  (`_1` of both builds), no frame lock with a 16-symbol unique word
-  (`gateway/ctrl_random_9`, `_19`), `a_check_loaded_in_time`
-  (`gateway/ctrl_random_8`), 2-symbol data fields after a dropout delivering
-  unmatched frames (`_4` of both builds), fewer frames than the bench allows
-  for at 37.5 and 47.4 Mbaud with decimation 32 (`gateway/ctrl_random_7`, `_11`,
-  not analysed), and a
-  port check failure after a long stall in `gateway/ctrl_random_15` (not
-  analysed). `ctrl_random_3` passes in both builds and `gateway/ctrl_random_5`,
-  `_10` and `_17` pass. The long seeds were measured on the tree before the last
-  synchronizer and carrier changes of this release. `gateway/ctrl_random_14` and
-  `_21` to `_24` and every telemetry long seed (`_5` to `_24`) were not run to
-  the end.
-- Synthesis: `rdm_demap_sync` has three failing paths on the measured RTL:
-  -572 ps port to port in `rdm_demap_sync_tag`, -414 ps in
-  `rdm_demap_sync_fly` (both measured with 833 ps taken at each unit port, not
-  yet timed in place), and -65 ps through the frame-length divider of its own
-  logic, which takes quasi-static configuration and has no timing exception.
-  The search pick (-1,907 ps) is now registered but not re-synthesized.
-- The area savings of the area table (narrower matched-filter coefficients,
-  CORDIC iterations paired per register stage, and narrower, shared correlator
-  trees) are not made.
-
-Weaknesses found by tests or by reading:
-- The synchronizer's coherent unique-word check passes a silent window: with
-  G and E both zero, G[21:6] * 2^16 >= check_thresh * E[21:6] holds, so checks
-  during a fade with valid high count no miss. The search has a non-zero energy
-  condition, the check has none. Found by reading the specification while
-  writing its model; not tested.
-- After a stop of the synchronizer's flywheel the old chain's active check
-  frame is skipped by count; a new frame that becomes active before its
-  windows end (frames near the minimum length only) would take its place, and
-  the skip would eat the new frame's check result. Found by reading, no test.
-- The first prediction armed after a search decision is checked with the
-  frequency estimate from before that search (the CORDIC has not finished),
-  so with a large carrier offset it counts a unique-word miss.
-- The feedforward reference chain links the first reference after a dropout to
-  the last one before it, and the tracking loop keeps its frequency state across
-  the gap. The FLL no longer takes the tracking estimate that spans the gap,
-  because the cut of a dropout ends frame lock and sends it to pull-in.
-- The DC loop at its reset shift (8) is a notch about 14 kHz wide at
-  5.76 GS/s. By arithmetic, not by a run, it takes about 1e-3 of the energy of
-  a 37.5 Mbaud signal, which would hold the noiseless MER there near 29 dB,
-  below the 45 dB budget (the 38 dB target is stated at 2.4 Gbaud only).
-  Software must raise `dc_shift` and `iq_shift` after acquisition, as the front
-  end chapter says for the IQ loops; the top-level benches do not.
-- The front end's blind IQ estimates settle off zero with no imbalance when the
-  carrier phase is static: every frame repeats the same unique word and header,
-  whose shaped waveform is not 90-degree symmetric, so the loops settle where
-  the data offsets it (about 0.8% in gain and 0.4 degrees in phase in a
-  noiseless 32APSK top-level run with short frames and no imbalance). A carrier
-  offset turns the phase and averages it out.
-- Both AGCs take a vector more than 24 dB below the target as a fade and hold,
-  so a signal arriving that far below the target at the present gain is not
-  acquired until software overrides the gain. A vector is judged alone, so a
-  level well below the target but above the rule can have single vectors taken
-  as fades, which only slows the loop.
-- The matched filter's multipliers take 16-bit coefficients, while the sets the
-  filter design script gives for roll-off 0.05 to 0.35 and sps 2.4 to 4.8 need
-  10 to 15 bits by tap index. Narrowing them by index would save about 29% of
-  the coefficient bits of the largest unit; it needs a register rule for values
-  outside the range and is not done.
-- A silent window used to pass the unique-word search (P = E = 0), which during
-  a fade started a false frame about every 92 clocks whose references drove the
-  FLL far off; the search now requires a non-zero energy, and the carrier
-  section rejects references of zero magnitude (`CNT_CARRIER_ZERO_REF`).
-- The output buffer is proved only at 4 rows and to bounded depths (16, 14 and
-  22 clocks). The commit in lock is proved outside CI to 14 clocks only, which
-  does not reach the switch, so its `ted`, `other` and `done` rules are checked
-  only in simulation; an induction did not close. The `rdm_ictl` placement
-  proof at 16 lanes did not finish in 16 minutes.
-- At the specified Doppler rate of 10 kHz/s the derotator frequency moves by less
-  than one LSB over an impairment run, so `impair_ramp_reg` and
-  `impair_ramp_fll` cannot fail from the ramp itself; `impair_ramp_stress`
-  checks the ramp arithmetic with a ramp far beyond the specified rate.
-- The front end's IQ estimates settle about 0.8% in gain and 0.4 degrees in phase
-  away from the exact correction, also with no imbalance (32APSK, roll-off 0.10).
-  The MER after the impairment runs is still 40.4 dB (gateway).
-- After a dropout the random test checks a step commit in lock for its completion
-  only, because the probe numbers strobes and synchronizer symbols from reset
-  and a dropout discards symbols between the two. APSK segments commit their
-  own step again instead of a changed one.
-- With pilot spacing 32 and the first data symbol off lane 0, a frame of 2,048
-  data symbols has 320 beats, not the 257 on which the output buffer chapter
-  bases its 256-beat stall budget. That case has no stall test.
-- At a 0.05 roll-off the chain's noiseless MER (40.4 to 41.0 dB) is below the
-  45 dB fixed-point budget, though above the 38 dB target. Not analysed.
-- The FLL with the unique word alone (headers not decoded) cannot reach its
-  tracking stage at pilot spacing 1,024 at 6 dB; the estimate is too noisy.
-- The mutant draw classifies lines by pattern, so control and data shares are not
-  exactly half each. Rows whose lines were reformatted or moved to a split file
-  follow them; M04, M13, M22, M26 and M44 left the table because their lines are
-  gone, and M51 to M54 were drawn in their place. M111 and M112 left it because
-  they do not build.
-- Mutants M55 to M132 were drawn over the units whose RTL did not change in this
-  release: the demapper, decimator, interpolator, compactor, commit sequencer,
-  dropout watchdog, equalizer, RAM wrapper, capture, and the synchronizer and
-  carrier parts (correlator, controller, output, search, arctangent, delay,
-  frequency, Golay decoder, CORDIC, reciprocal, slope, tag start, tag sum, FLL
-  estimator, tracking parts). Fourteen survive their benches and are listed in
+  names, only the three in the layout table were run. The telemetry build whole
+  was started twice; the second run, alone on the machine but for the
+  simulations of this release, was still in Yosys's technology mapping
+  (flow step 1_2_yosys, ABC one module at a time) after more than two hours,
+  at 7.3 GB, when this release was made, so it has no cell count. The top-level test on a synthesized netlist was
+  not run, and the gate-level check from X covers `rdm_commit` only.
+- `make synth` was not run as one command on this release, and the units
+  changed in it are not re-synthesized: `rdm_ictl` (the time lost over a
+  dropout and the hold step), the synchronizer's check, header and refinement
+  parts, `rdm_carrier_fll` and the feedforward slope after a dropout,
+  `rdm_front` (the loop gear), `rdm_obuf` (row pointers that wrap at any row
+  count) and the stage-5 product of `rdm_ted`. In `rdm_ictl` the lost-time
+  update adds, compares with eight multiples and subtracts in one clock, which
+  may not meet the clock.
+- The long runs were not repeated on the final tree: the BER sweep at 1 to 8 dB
+  with 10^6 symbols per point, the 10^9-sample strobe count, the 1e-4 loop
+  bandwidths, DR10 at 37.5 Mbaud, the ring-ratio ends, the long acquisition run
+  and the long random seeds (`make test-long`). The rows of the measured table
+  say which tree they come from. Only `dr9_uw16_long` of both builds was rerun.
+- `make coverage` was measured on the unit benches only (99.1% lines, 96.2%
+  branches, 195 of 234 bins), before this release's changes. The top-level bins
+  have no figure. The dropout-per-field bins cannot see a dropout in the unique
+  word, header or pilots, because they read the field at the synchronizer
+  output. Bins that need a new stimulus: a lone mid-symbol instant in lane 3 of
+  a 4-lane vector, a slip in the acquire state, and pilots with unique words of
+  17 to 31 and 33 to 63 symbols in the synchronizer bench.
+- Mutants: 13 rows survive their benches and are listed in
   `dv/known_failures.txt`: M59 (demapper metric), M63 and M64 (commit
   sequencer), M74 and M75 (RAM wrapper width padding and simulation-model
-  scramble constant), M87, M90, M92 and M99 (synchronizer output count, search
-  cut block, search pick and frequency part), M103, M115, M121, M122 and M131
+  scramble constant), M87, M90 and M92 (synchronizer output count, search
+  cut block and search pick), M103, M115, M121, M122 and M131
   (carrier CORDIC quadrant at zero, tag start age, FLL estimator accumulator
   width and block flag, tracking unique-word valid in reset). None has a new
-  test or an eqy proof yet. The units changed in this release (front end,
-  matched filter, derotator, `rdm_ictl`, `rdm_ted`, output buffer, registers,
-  `rdm_top`, and the synchronizer and carrier parts that changed) have no new
-  rows, and several small parts gave fewer than four candidate lines, so the
-  rule of one row per 200 lines and at least four per unit is not met.
-- slang 11.0 on this machine has no `--strict-driver-checking`, so slang lint runs
-  without it.
-- CI: a dry run of `.ci/run` on a clean clone of this release, with an empty
-  HOME and compiler cache, passed in 1,781 s, above the 600 s aim and the
-  15-minute limit set for it. The unit and top-level runs and the mutants were
-  done after about 22 minutes. `make formal` runs its proofs one after another,
-  and the output buffer's pad proof and the `rdm_ictl` proofs at 4 lanes take
-  most of the rest.
+  test or an eqy proof. The units changed in the last two releases have no new
+  rows, so the rule of one row per 200 lines and at least four per unit is not
+  met. M31's line moved with the header engine, and the runner applies it to
+  the nearest matching line.
+- The area savings of the area table (narrower matched-filter coefficients,
+  CORDIC iterations paired per register stage, narrower shared correlator
+  trees) are not made. The gateway output buffers take four 256 x 256 macros
+  each for 384 rows, so half of two macros is unused.
+
+Failing runs and missed targets:
+- `gateway/fade` (design review R9 at the top level): frames after a fade with
+  valid high are clean, but the MER after it is 47.72 dB against 50.05 dB
+  before it (the run's bound is 1 dB). The front end's loops now hold through
+  the fade, and with the DC, IQ and AGC loops overridden the run still gives
+  49.67 and 47.57 dB, so the remaining loss is outside the front end. Cause
+  not found.
+- `gateway/dr9_uw16_long`: with a 16-symbol unique word at 1 dB over 10^6
+  symbols all 489 frames are delivered, none lost or unmatched and no header
+  failure, but the BER is 0.212 dB from theory against 0.2 dB (telemetry
+  passes at 0.177 dB). The rest of the loss comes from anchoring each frame's
+  phase, in the feedforward and tracking sections, on 16 known symbols.
+  Anchoring on the unique word and decoded header would cut that noise by about
+  2.6 and lengthen the feedforward delay line by about 12 words. Not built.
+- Output buffer at the frame with the most beats (design review R19): with pilot
+  spacing 32 and the first data symbol off lane 0 a frame of 2,048 data
+  symbols has 320 beats, and after a run of frames without pilots at the
+  highest beat rate a 256-beat stall ending at its first beat needs 289 rows.
+  The gateway keeps 256 rows, so that frame is dropped whole and counted
+  (`obuf/worst_gateway`, `obuf/worst_gateway_2g4`, and the top-level `gateway/ctrl_stall_end_32apsk`, where even
+  257-beat frames need more than 256 rows at that stall). A buffer of
+  384 rows holds it in the unit testbench, but at that size the top-level
+  `ctrl_dropout` runs of the gateway delivered a frame cut by a dropout at the
+  end of its data as a partial frame of 2,001 data symbols without the abort
+  flag. That defect of the buffer at a row count other than a power of two is
+  not found, so it is not in this release.
+- Frames of 2 data symbols (the minimum): `telemetry/ctrl_dropout_short_frame`,
+  `telemetry/ctrl_short_frame_no_dropout`, `gateway/ctrl_dropout_short_frame`,
+  `*/ctrl_dropout_short_qpsk`, `gateway/ctrl_short_frame_commit` and segment 0
+  of `ctrl_random_4` in both builds deliver frames with bit errors or that
+  match no transmitted frame, with or without a dropout (telemetry from about
+  the 55th frame). The synchronizer agrees with its model at its boundary. The
+  cause is after the synchronizer and is not found.
+- `*/ctrl_random_dropout_commit`: QPSK with pilots every 64 symbols, a dropout,
+  a step commit in lock and a second dropout. The commit hits its instant, and
+  frames after the dropouts carry bit errors or match no transmitted frame (on
+  the tree before the dropout timing and carrier fixes; not rerun since).
+- `gateway/qpsk_pilots_p32_uw64_cfo`: pilot spacing 32, unique word 64, 1% of
+  the symbol rate. Three frames are closed as aborted by the slip check,
+  because the top-level bench sets `interp_limit` from the pilot spacing alone
+  (8,192 here), above the carrier chapter's rule over the distance across the
+  header (3,971). With that limit the case passes
+  (`qpsk_pilots_p32_uw64_cfo_limit`). The bench keeps its rule because every
+  lock figure was measured with it; with the chapter's rule applied to every
+  run, `telemetry/ctrl_dropout_cfo` delivered two frames matching no
+  transmitted frame after a dropout in the unique word, and the telemetry case
+  above delivered 10 frames of 12. Not analysed.
+- `carrier/fll_uw_only_sync`: with the synchronizer's 100-word delay and frames
+  of 157 words a pull-in estimate partly measures words steered before the
+  previous update, so the pull-in stage overshoots and the tracking residual
+  (rms 9.0e-5 of the symbol rate) exceeds its limit of 8e-5.
+- The per-clock average detector form (`TED_CTRL.average`) misses the targets in
+  the telemetry build: rms timing error 1.02% and 1.00% of T at 0 and 200 ppm
+  (`loop/jit_tm_0ppm_avg`, `loop/jit_tm_200ppm_avg`) and measured B_L*T +25% at
+  1e-2 and +26% at 1e-4 (`loop/bl_tm_20db_avg`, `loop/bl_tm_1e4_avg`). The
+  reset value therefore selects the sum form, which meets both.
+- `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
+  telemetry build's stated limit of 0.05 (interface specification), and the
+  noiseless 8PSK MER is 32.4 dB against 38 dB. `impair_all` runs at the limit.
+- Random seeds that fail: `gateway/ctrl_random_2`, `_4` and
+  `telemetry/ctrl_random_4` (CI), and `gateway/ctrl_random_6` to `_9`, `_11` to
+  `_13`, `_15`, `_16` and `_18` to `_20` (long lists). The causes seen are the short frames
+  above, APSK frames with a few bit errors after a long dropout (the timing
+  carried across the gap, see the weaknesses), no frame lock with a 16-symbol
+  unique word (`gateway/ctrl_random_9`, `_19`) and fewer frames than the bench
+  allows for at decimation 32 (`gateway/ctrl_random_7`, `_11`, not analysed).
+  `gateway/ctrl_random_15` no longer fails its port check after a long stall
+  (the bench check matched a frame refused at the buffer), and fails on APSK
+  bit errors after dropouts and commits. The long seeds were measured on
+  earlier trees; `gateway/ctrl_random_14`, `_21` to `_24` and the telemetry
+  long seeds were not run to the end.
+
+Weaknesses found by tests or by reading:
+- After a dropout the timing controller moves tau on by the time the gap lost,
+  with a step averaged over about 16,384 placements. A clock offset reaches that
+  average only about 16,384 vectors after lock or a step change, and over gaps
+  of a few thousand clocks its error still moves the timing enough for 32APSK
+  (`gateway/ctrl_random_2`, segment 1, one bit error in one frame after a
+  dropout of 2,606 clocks at 1,491 Mbaud). No frame is held back while the
+  timing loop converges after a gap.
+- Frames shorter than about 300 symbols that still wait for their check at a
+  dropout are dropped whole and counted in `cut`.
+- A search window that follows exact silence and holds one differential
+  product passes, so a fade with valid high that ends during a search starts a
+  false frame, and the frames until its header fails are lost.
+- `sync/freq_step` fails when the synchronizer bench is built with
+  Verilator's `-fno-inline` and passes with inlining, which points to an
+  evaluation-order race in the bench or the RTL. Not analysed.
+- The FLL's pull-in estimate does not allow for the frequency applied during
+  the run it measures (`carrier/fll_uw_only_sync`). A probe with a pure
+  distance-weighted tracking gain showed the armed stage switch accepting a
+  tracking estimate measured against a frequency from before a `clear`. The
+  committed rule does not show it, and it has no test. The FLL with the unique
+  word alone (headers not decoded) cannot reach its tracking stage at pilot
+  spacing 1,024 at 6 dB.
+- The feedforward reference chain links the first reference after a dropout
+  to the last one before it only when the input returns in the clock after the
+  dropout starts and the next frame starts exactly at the cut. The tracking
+  loop keeps its frequency across a gap, and the carrier chapter states what
+  each loop keeps.
+- The front end's gear does not restart after a dropout (software restarts it
+  with `FRONT_GEAR.restart`). With frames of 256 data symbols the repeated
+  unique word and header bias the DC and IQ loops, and the gateway at
+  37.5 Mbaud gives 37.24 dB. The blind IQ estimates settle about 0.8% in gain
+  and 0.4 degrees in phase off the exact correction with no imbalance when the
+  carrier phase is static, for the same reason.
+- Both AGCs take a vector more than 24 dB below the target as a fade and hold,
+  so a signal arriving that far below the target at the present gain is not
+  acquired until software overrides the gain.
+- The matched filter's multipliers take 16-bit coefficients, while the designed
+  sets need 10 to 15 bits by tap index. At a 0.05 roll-off the chain's noiseless
+  MER (40.4 to 41.0 dB) is below the 45 dB fixed-point budget, though above the
+  38 dB target. Not analysed.
+- The output buffer is proved only at 3 and 4 rows and to bounded depths. The
+  commit in lock is proved outside CI to 14 clocks only, which does not reach
+  the switch. The `rdm_ictl` placement proof at 16 lanes did not finish in 16
+  minutes.
+- At the specified Doppler rate of 10 kHz/s the derotator frequency moves by
+  less than one LSB over an impairment run, so `impair_ramp_reg` and
+  `impair_ramp_fll` cannot fail from the ramp itself; `impair_ramp_stress`
+  checks the ramp arithmetic with a far larger ramp.
+- The random test checks a step commit in lock to the instant, also after a
+  dropout, but APSK segments commit their own step again instead of a changed
+  one. With frames of 2 data symbols its scoreboard can match a later
+  transmitted frame with the same bits, so one damaged frame can count as
+  several unmatched ones. An aborted frame cut at the final input stop of a
+  segment was seen with 94 beats and 676 symbols for a data field of 668, after
+  the segment's checks, so no run fails on it. Not analysed.
+- The carrier loop bench drives one word per clock, above the chip's top rate,
+  and the 42-clock FLL pipeline figure of the carrier chapter was measured in
+  the telemetry build only.
+- The mutant draw classifies lines by pattern, so control and data shares are
+  not exactly half each. Rows whose lines moved follow them; M04, M13, M22,
+  M26, M44, M111 and M112 left the table (line gone or no build).
+- slang 11.0 on this machine has no `--strict-driver-checking`, so slang lint
+  runs without it.
