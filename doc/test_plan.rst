@@ -33,8 +33,9 @@ testbench          checks
 ``decim``          bit-exact output for 0 to 5 stages in both builds, valid patterns, flush,
                    reset, saturation, passband ripple and alias rejection with tones
 ``frontend``       DC, IQ and AGC loops, freeze and override, both gains held through a
-                   fade and the fade reported, derotation, ramp and its
-                   rescale, matched filter impulse response, saturation counts
+                   fade and the fade reported, the DC and IQ gear and its hold through a
+                   fade, derotation, ramp and its rescale, matched filter impulse
+                   response, saturation counts
 ``sync``           Golay decoding, search, lock, misses, loss of lock, slips, header failure
                    and mismatch, unique words of 16 to 64 symbols, pilots, noise, header
                    tags, dropouts in the unique word, header, data and pilots, cuts, bank
@@ -65,6 +66,7 @@ testbench          checks
                    random, noise-variance override and saturation, MER windows, a bank per
                    symbol (DR7), reset
 ``obuf``           random and long ``tready`` stalls, a 256-beat stall without a drop,
+                   stalls that end at the first beat of the frame with the most beats,
                    admission and whole-frame drops, abort, a stale open frame, dropout
                    completion, the abort marker, R1, reset, AXI4-Stream stability
 ``regs``           reset values and access types against the software header, PSLVERR cases
@@ -426,6 +428,11 @@ arithmetic) are written from the unit chapters.
      - A closed frame with ``tready`` high waits at most 5 clocks for a handshake.
      - bounded, 22 clocks
      - as above
+   * - rdm_obuf
+     - ROWS 3, so that the row pointers wrap short of a power of two
+     - The same as the first row.
+     - bounded, 14 clocks
+     - ``tb_obuf_formal``, three-row environment
    * - rdm_compact
      - 4 and 16 lanes
      - At most 7 symbols are held, held plus new symbols are at most 16, the flush count stays below ``FLUSH_WORDS``, flush flags come only with ``o_valid``, and a flush clock without a full word empties the buffer.
