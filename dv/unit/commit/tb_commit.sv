@@ -229,6 +229,42 @@ module tb_commit;
     end
   end
 
+  // upstream thresholds of the commit chapter, checked at every group strobe
+  bit watch_upstream;
+  int upstream_seen;
+
+  function automatic longint threshold(input int latency, input int stages);
+    return (longint'(latency) * LANES) >> stages;
+  endfunction
+
+  always @(posedge clk) begin
+    #0.2;
+    if (rst_n && watch_upstream && (apply.front || apply.derot || apply.mfilt) && !switch_done) begin
+      longint strobes;
+      longint samples;
+      int k;
+      k = int'(decim_active.stages);
+      strobes = 2 * (longint'(switch_strobe) / 2) - placed;
+      samples = (strobes * longint'(step_active)) >>> 32;
+      if (apply.mfilt) begin
+        check(samples <= threshold(10 + 1, k),
+              $sformatf("mfilt applied %0d samples before the switch", samples));
+        upstream_seen++;
+      end
+      if (apply.derot) begin
+        check(samples <= threshold(10 + 11 + 1, k),
+              $sformatf("derot applied %0d samples before the switch", samples));
+        upstream_seen++;
+      end
+      if (apply.front) begin
+        check(samples <= threshold(10 + 11 + 6 + 1 + 1 + 6 * k, k),
+              $sformatf("front applied %0d samples before the switch", samples));
+        check(apply.decim, "decim group not applied with the front group");
+        upstream_seen++;
+      end
+    end
+  end
+
   // expected target of a request in clock t, from the rule of the chapter
   function automatic longint expected_target(longint placed_now, longint next_now);
     longint p;
@@ -351,6 +387,8 @@ module tb_commit;
     plant = 1'b0;
     plant_left = 0;
     rewrite_step = 1'b0;
+    watch_upstream = 1'b0;
+    upstream_seen = 0;
     if (!$value$plusargs("test=%s", test)) test = "unlocked";
     reset_all();
     repeat (3) @(negedge clk);
@@ -499,6 +537,18 @@ module tb_commit;
         check(watch == '0, "watchdog outputs after reset");
         low_run(10, 1'b0, 1'b1);
         low_run(5, 1'b1, 1'b1);
+      end
+      "upstream_thresholds": begin
+        // every upstream group switches by its own threshold, at no decimation and at two stages
+        lock = 1'b1;
+        watch_upstream = 1'b1;
+        repeat (200) @(negedge clk);
+        locked_commit(100, target);
+        repeat (50) @(negedge clk);
+        decim.stages = 3'd2;
+        decim_active.stages = 3'd2;
+        locked_commit(200, target);
+        check(upstream_seen == 6, $sformatf("%0d upstream strobes checked, expected 6", upstream_seen));
       end
       default: $fatal(1, "unknown test %s", test);
     endcase
