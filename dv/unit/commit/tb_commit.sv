@@ -550,6 +550,29 @@ module tb_commit;
         locked_commit(200, target);
         check(upstream_seen == 6, $sformatf("%0d upstream strobes checked, expected 6", upstream_seen));
       end
+      "reset_hold": begin
+        // reset held with a request and a decimation change at the input: every output stays at rest
+        lock = 1'b1;
+        repeat (200) @(negedge clk);
+        pulse_req();
+        repeat (5) @(negedge clk);
+        rst_n = 1'b0;
+        decim.stages = 3'd1;
+        req = 1'b1;
+        repeat (6) begin
+          @(negedge clk);
+          check(apply == '0 && !ictl_switch && !decim_flush && !rescale && !sync_cut,
+                "group strobes during reset");
+          check(!ted_hold && !arm_hold && stat == '0, "status during reset");
+        end
+        req = 1'b0;
+        decim.stages = 3'd0;
+        rst_n = 1'b1;
+        check(apply == '0 && !ictl_switch && !decim_flush && !rescale && !sync_cut,
+              "group strobes in the first clock after reset");
+        check(!ted_hold && !arm_hold && stat == '0, "status in the first clock after reset");
+        locked_commit(100, target);
+      end
       default: $fatal(1, "unknown test %s", test);
     endcase
     repeat (5) @(negedge clk);
