@@ -29,6 +29,10 @@ module tb_track;
   int                          settle = 2;
   real                         mer_min = 40.0;
   int                          reset_frame = -1;
+  int                          reset_uw_frame = -1;
+  int                          reset_uw_count = 1;
+  int                          reset_clocks = 2;
+  int                          uw_lost = 0;
   int                          dropout_frame = -1;
   int                          seed = 1;
   int                          verbose = 0;
@@ -582,6 +586,15 @@ module tb_track;
     end
   end
 
+  // the word that holds the last symbol of a unique word
+  function automatic bit ends_uw(tx_word_t w);
+    for (int s = 0; s < WORD_SYMS - 1; s++) begin
+      if (w.sym[s].tag.field == FLD_UW && w.sym[s+1].tag.field == FLD_HDR) return 1'b1;
+    end
+    return w.sym[WORD_SYMS-1].tag.field == FLD_UW && words.size() != 0
+        && words[0].sym[0].tag.field == FLD_HDR;
+  endfunction
+
   function automatic void check_word();
     tx_word_t w;
     if (expect_q.size() == 0) $fatal(1, "word out with none expected");
@@ -634,6 +647,9 @@ module tb_track;
     void'($value$plusargs("settle=%d", settle));
     void'($value$plusargs("mer_min=%f", mer_min));
     void'($value$plusargs("reset_frame=%d", reset_frame));
+    void'($value$plusargs("reset_uw_frame=%d", reset_uw_frame));
+    void'($value$plusargs("reset_uw_count=%d", reset_uw_count));
+    void'($value$plusargs("reset_clocks=%d", reset_clocks));
     void'($value$plusargs("dropout_frame=%d", dropout_frame));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("verbose=%d", verbose));
@@ -719,6 +735,24 @@ module tb_track;
       in_beats = w.beats;
       expect_q.push_back(w);
       sent++;
+
+      // Reset k clocks after the last word of the unique word of frame reset_uw_frame + k,
+      // so that resets meet the unique-word sum at each of its stages. The sum and its
+      // decision are lost with the frames in flight.
+      if (ends_uw(w) && int'(w.sym[0].frame) >= reset_uw_frame
+          && int'(w.sym[0].frame) < reset_uw_frame + reset_uw_count) begin
+        repeat (int'(w.sym[0].frame) - reset_uw_frame + 1) begin
+          @(negedge clk);
+          in_valid = 1'b0;
+          in_tags  = '0;
+        end
+        rst_n = 1'b0;
+        foreach (expect_q[i]) lost_frame[expect_q[i].sym[WORD_SYMS-1].frame] = 1;
+        expect_q.delete();
+        uw_lost++;
+        repeat (reset_clocks) @(negedge clk);
+        rst_n = 1'b1;
+      end
     end
     @(negedge clk);
     in_valid = 1'b0;
@@ -752,7 +786,7 @@ module tb_track;
       $fatal(1, "%0d slips, expected none", slips);
     end
     if (slices_checked == 0) $fatal(1, "no slicer decision checked");
-    if (uw_checked != frames_total) begin
+    if (uw_checked != frames_total - uw_lost) begin
       $fatal(1, "%0d unique-word decisions checked for %0d frames", uw_checked, frames_total);
     end
     if (phase_tol >= 0 && phase_checked < frames_total - 2) begin
