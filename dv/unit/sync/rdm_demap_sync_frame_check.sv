@@ -343,6 +343,8 @@ module rdm_demap_sync_frame_check;
     return 1'b0;
   endfunction
   int flush_words;
+  // real symbols at the low end of the first flush word, as a flushed partial word has them
+  int partial_real = 0;
   int resumed_sof;
   int resumed_data;
 
@@ -357,7 +359,7 @@ module rdm_demap_sync_frame_check;
         // after the flush, a bank flip placed by symbol number starts exactly at its frame
         if (flip_sym >= 0 && out_words > cut_word + flush_words) begin
           int t;
-          t = WORD_SYMS * nonflush(out_words) + s;
+          t = WORD_SYMS * nonflush(out_words) + s + partial_real;
           if (gw_tags[s].field != FLD_NONE && gw_tags[s].bank != (t >= flip_sym)) begin
             if (errors < 20) $display("symbol %0d after the cut: bank %0b", t, gw_tags[s].bank);
             errors++;
@@ -409,21 +411,32 @@ module rdm_demap_sync_frame_check;
     return (w - flush_words > cut_word + 1) ? w - flush_words : cut_word + 1;
   endfunction
 
+  // the real symbols of the first flush word come before every word after it
+  function automatic int partial_before(int w);
+    return (cut_word >= 0 && w > cut_word + 1) ? partial_real : 0;
+  endfunction
+
+  function automatic logic [WORD_SYMS-1:0] flush_flags(int w);
+    if (cut_word < 0 || w <= cut_word || w > cut_word + flush_words) return '0;
+    return (w == cut_word + 1) ? '1 << partial_real : '1;
+  endfunction
+
   int sym_errors;
 
   // symbol numbers, flush flags and predicted starts of the current word
   task automatic check_numbers();
     if (checking && rst_n && gw_valid) begin
-      if (gw_out_sym !== 32'(WORD_SYMS * nonflush(out_words)) || tm_out_sym !== gw_out_sym) begin
+      if (gw_out_sym !== 32'(WORD_SYMS * nonflush(out_words) + partial_before(out_words))
+          || tm_out_sym !== gw_out_sym) begin
         if (sym_errors < 5) begin
           $display("word %0d: out symbol %0d (telemetry %0d), expected %0d", out_words,
-                   gw_out_sym, tm_out_sym, WORD_SYMS * nonflush(out_words));
+                   gw_out_sym, tm_out_sym,
+                   WORD_SYMS * nonflush(out_words) + partial_before(out_words));
         end
         sym_errors++;
         errors++;
       end
-      if (gw_out_flush !== ((cut_word >= 0 && out_words > cut_word && out_words <= cut_word
-          + flush_words) ? '1 : '0) || tm_out_flush !== gw_out_flush) begin
+      if (gw_out_flush !== flush_flags(out_words) || tm_out_flush !== gw_out_flush) begin
         if (sym_errors < 5) $display("word %0d: flush flags %b", out_words, gw_out_flush);
         sym_errors++;
         errors++;
@@ -434,10 +447,14 @@ module rdm_demap_sync_frame_check;
       found = 1'b0;
       foreach (sc.placed[f]) begin
         if (gw_next_sym == 32'(sc.placed[f].start)) found = 1'b1;
+        if (sc.placed[f].start >= WORD_SYMS * (cut_word + 1)
+            && gw_next_sym == 32'(sc.placed[f].start + partial_real)) begin
+          found = 1'b1;
+        end
       end
       // the flywheel runs on past the last frame of the stream
       if (int'(gw_next_sym) > sc.placed[$].start
-          && (int'(gw_next_sym) - sc.placed[$].start) % frame_length(sc.fmt) == 0) begin
+          && (int'(gw_next_sym) - sc.placed[$].start - partial_real) % frame_length(sc.fmt) == 0) begin
         found = 1'b1;
       end
       if (!found || tm_next_sym !== gw_next_sym) begin
@@ -728,6 +745,11 @@ module rdm_demap_sync_frame_check;
         sc.fmt = '{uw_len: 32, data_len: 300, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
         sc.add_frames(12);
       end
+      // the dropout of dropout_data with a partial first flush word
+      "dropout_partial": begin
+        sc.fmt = '{uw_len: 32, data_len: 300, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
+        sc.add_frames(12);
+      end
       default: $fatal(1, "unknown frame test %s", test);
     endcase
     void'($value$plusargs("noise_seed=%d", seed));
@@ -819,7 +841,7 @@ module rdm_demap_sync_frame_check;
       sent.push_back(word);
       in_freq  <= FREQ_W'(w);
       in_valid <= 1'b1;
-      in_flush <= (w > last && w <= last + zeros) ? '1 : '0;
+      in_flush <= (w > last && w <= last + zeros) ? ((w == last + 1) ? '1 << partial_real : '1) : '0;
       if (is_dropout) begin
         dropout.start  <= w == last;
         dropout.active <= w >= last && w < last + 4;
@@ -1065,6 +1087,7 @@ module rdm_demap_sync_frame_check;
       endcase
       cut_word = at / WORD_SYMS;
       flush_words = (test.substr(0, 3) == "cut_") ? 0 : 120;
+      if (test == "dropout_partial") partial_real = 3;
       expect_cut(WORD_SYMS * (cut_word + 1));
       drive_cut(words, cut_word, flush_words, test.substr(0, 7) == "dropout_", gaps);
       repeat (20) @(posedge clk);
