@@ -1740,6 +1740,20 @@ module tb_carrier;
         frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
         check_frames = '{1, 2};
       end
+      "ref_axis": begin
+        // A quarter turn, no offset and no noise, so every reference lies on the imaginary
+        // axis. The outputs are checked against the bit-exact model only, because the phase
+        // error limits scale with the noise.
+        frame_cfg[0]  = make_cfg(32, 700, 1'b1, 3);
+        frame_cfg[1]  = frame_cfg[0];
+        phase0        = 0.25;
+        freq          = 0.0;
+        noise_sigma   = 0.0;
+        valid_percent = 60;
+        for (int f = 0; f < 4; f++)
+        frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
+        check_frames.delete();
+      end
       "dr12": begin
         frame_cfg[0] = make_cfg(64, 2047, 1'b1, 31);
         frame_cfg[1] = frame_cfg[0];
