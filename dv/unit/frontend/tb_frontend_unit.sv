@@ -37,6 +37,42 @@ module tb_frontend_unit
       .o_evt  (front_evt)
   );
 
+  // loop accumulator alone, for its limits
+  localparam int ACC_STAT_W = 20;
+
+  logic                         acc_override;
+  logic                         acc_freeze;
+  logic signed [     EST_W-1:0] acc_load;
+  logic        [           3:0] acc_shift;
+  logic                         acc_valid;
+  logic signed [ACC_STAT_W-1:0] acc_stat;
+  logic signed [     EST_W-1:0] acc_estimate;
+  logic                         acc_sat;
+
+  initial begin
+    acc_override = 1'b0;
+    acc_freeze   = 1'b0;
+    acc_load     = '0;
+    acc_shift    = 4'd8;
+    acc_valid    = 1'b0;
+    acc_stat     = '0;
+  end
+
+  rdm_front_acc #(
+      .STAT_W(ACC_STAT_W)
+  ) u_acc (
+      .i_clk     (i_clk),
+      .i_rst_n   (rst_n),
+      .i_override(acc_override),
+      .i_freeze  (acc_freeze),
+      .i_load    (acc_load),
+      .i_shift   (acc_shift),
+      .i_valid   (acc_valid),
+      .i_stat    (acc_stat),
+      .o_estimate(acc_estimate),
+      .o_sat     (acc_sat)
+  );
+
   // derotator
   derot_cfg_t               derot_cfg;
   logic signed [FREQ_W-1:0] derot_fll;
@@ -888,6 +924,49 @@ module tb_frontend_unit
              front_sat_seen[0], front_sat_seen[1], front_sat_seen[2], front_sat_seen[3]);
   endtask
 
+  // one accumulator step, with the estimate and the saturation flag it must give
+  task automatic acc_step(input int stat, input bit want_sat, input int want_estimate,
+                          input string what);
+    @(negedge i_clk);
+    acc_valid = 1'b1;
+    acc_stat  = ACC_STAT_W'(stat);
+    @(negedge i_clk);
+    acc_valid = 1'b0;
+    if (acc_sat !== want_sat || int'(acc_estimate) != want_estimate) begin
+      fail($sformatf("accumulator, %s: estimate %0d saturation %0b, expected %0d and %0b", what,
+                     acc_estimate, acc_sat, want_estimate, want_sat));
+    end
+  endtask
+
+  task automatic acc_load_top(input logic signed [EST_W-1:0] top);
+    @(negedge i_clk);
+    acc_override = 1'b1;
+    acc_load     = top;
+    @(negedge i_clk);
+    acc_override = 1'b0;
+  endtask
+
+  // A sum that reaches a limit of the 32-bit accumulator exactly is kept and is no saturation.
+  // One step beyond it is clamped and counted.
+  task automatic test_front_acc_limits();
+    set_defaults();
+    apply_reset();
+    acc_shift = 4'd8;
+    acc_load_top(16'sh7fff);
+    acc_step(65534, 1'b0, 32767, "one below the upper limit");
+    acc_step(1, 1'b0, 32767, "at the upper limit");
+    acc_step(0, 1'b0, 32767, "held at the upper limit");
+    acc_step(1, 1'b1, 32767, "one beyond the upper limit");
+    acc_step(-65536, 1'b0, 32766, "back inside");
+    acc_load_top(-16'sh8000);
+    acc_step(0, 1'b0, -32768, "at the lower limit");
+    acc_step(-1, 1'b1, -32768, "one beyond the lower limit");
+    acc_step(1, 1'b0, -32768, "one above the lower limit");
+    acc_step(-1, 1'b0, -32768, "back at the lower limit");
+    acc_shift = 4'd12;
+    acc_step(-16, 1'b1, -32768, "beyond the lower limit at a shift of 12");
+  endtask
+
   // derotator against a real-valued rotation of a constant
   task automatic check_rotation(longint freq_first, longint ramp_step);
     longint base;
@@ -1251,6 +1330,7 @@ module tb_frontend_unit
       "mfilt_agc": test_mfilt_agc();
       "mfilt_sat": test_mfilt_sat();
       "random": test_random(400);
+      "front_acc_limits": test_front_acc_limits();
       default: fail($sformatf("unknown test %s", name));
     endcase
     // drain the pipelines so that every pending model value is compared
