@@ -1,0 +1,16 @@
+[gold]
+read_slang -D SYNTHESIS gold/rtl/rdm_pkg.sv gold/rtl/rdm_eq_pkg.sv gold/rtl/rdm_regs_pkg.sv gold/rtl/rdm_demap_apsk_pkg.sv gold/rtl/rdm_carrier_track_pkg.sv gold/rtl/rdm_decim_coef_pkg.sv gold/rtl/rdm_demap_sync_pkg.sv gold/rtl/rdm_carrier_pkg.sv gold/rtl/rdm_derot_table_pkg.sv gold/rtl/rdm_interp_coef_pkg.sv gold/rtl/rdm_demap_recip_pkg.sv gold/rtl/rdm_carrier_cordic.sv gold/rtl/rdm_carrier_fll_est.sv --top rdm_carrier_fll_est
+prep -top rdm_carrier_fll_est
+
+[gate]
+read_slang -D SYNTHESIS gate/rtl/rdm_pkg.sv gate/rtl/rdm_eq_pkg.sv gate/rtl/rdm_regs_pkg.sv gate/rtl/rdm_demap_apsk_pkg.sv gate/rtl/rdm_carrier_track_pkg.sv gate/rtl/rdm_decim_coef_pkg.sv gate/rtl/rdm_demap_sync_pkg.sv gate/rtl/rdm_carrier_pkg.sv gate/rtl/rdm_derot_table_pkg.sv gate/rtl/rdm_interp_coef_pkg.sv gate/rtl/rdm_demap_recip_pkg.sv gate/rtl/rdm_carrier_cordic.sv gate/rtl/rdm_carrier_fll_est.sv --top rdm_carrier_fll_est
+prep -top rdm_carrier_fll_est
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy sby]
+use sby
+depth 4
+engine smtbmc bitwuzla
