@@ -1,3 +1,4 @@
+# gold/ and gate/ are links to the tree and to its mutated copy
 [gold]
 read_slang -D SYNTHESIS gold/rtl/rdm_pkg.sv gold/rtl/rdm_eq_pkg.sv gold/rtl/rdm_regs_pkg.sv gold/rtl/rdm_demap_apsk_pkg.sv gold/rtl/rdm_carrier_track_pkg.sv gold/rtl/rdm_decim_coef_pkg.sv gold/rtl/rdm_demap_sync_pkg.sv gold/rtl/rdm_carrier_pkg.sv gold/rtl/rdm_derot_table_pkg.sv gold/rtl/rdm_interp_coef_pkg.sv gold/rtl/rdm_demap_recip_pkg.sv gold/rtl/rdm_carrier_cordic.sv gold/rtl/rdm_carrier_fll_est.sv --top rdm_carrier_fll_est
 prep -top rdm_carrier_fll_est
