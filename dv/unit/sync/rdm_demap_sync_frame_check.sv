@@ -745,8 +745,9 @@ module rdm_demap_sync_frame_check;
         sc.fmt = '{uw_len: 32, data_len: 300, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
         sc.add_frames(12);
       end
-      // the dropout of dropout_data with a partial first flush word
-      "dropout_partial": begin
+      // the dropout of dropout_data with a partial first flush word, and a cut without
+      // flush words right after a unique word
+      "dropout_partial", "cut_uw": begin
         sc.fmt = '{uw_len: 32, data_len: 300, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
         sc.add_frames(12);
       end
@@ -1078,6 +1079,8 @@ module rdm_demap_sync_frame_check;
       start5 = sc.placed[5].start;
       case (test)
         "dropout_uw": at = start5 + 10;
+        // the correlator still holds the whole unique word of frame 5 when the cut comes
+        "cut_uw": at = start5 + sc.fmt.uw_len + 4;
         // late enough that the first acquisition has locked
         "dropout_short": at = sc.placed[10].start + 60;
         "dropout_hdr": at = start5 + sc.fmt.uw_len + 40;
@@ -1103,7 +1106,7 @@ module rdm_demap_sync_frame_check;
         errors++;
       end
       if (test != "dropout_uw" && test != "dropout_hdr" && test != "dropout_short"
-          && cut_frame_mode != 1) begin
+          && test != "cut_uw" && cut_frame_mode != 1) begin
         $display("the frame at the cut was not placed");
         errors++;
       end
