@@ -929,6 +929,10 @@ module rdm_demap_sync_frame_check;
     return $rtoi(value);
   endfunction
 
+  // At a low search threshold several candidates of a word pass, and only the model's
+  // choice among them is checked, not the rate of peaks.
+  bit low_threshold = 1'b0;
+
   task automatic false_peaks(input int uw_len, output int result);
     lcg                  rng;
     real                 sigma;
@@ -992,11 +996,16 @@ module rdm_demap_sync_frame_check;
     $display("false peaks: unique word %0d, search_thresh 0x%04h, %0d peaks in %0d searched words (%.2e per word)",
              uw_len, thresh[15:0], peak_found, peak_searched,
              real'(peak_found) / real'(peak_searched));
-    if (peak_searched < PEAK_WORDS / 2) begin
+    if (low_threshold) begin
+      if (peak_found < 20) begin
+        $display("only %0d search hits at the low threshold", peak_found);
+        errors++;
+      end
+    end else if (peak_searched < PEAK_WORDS / 2) begin
       $display("only %0d of %0d words were searched", peak_searched, PEAK_WORDS);
       errors++;
     end
-    if (peak_found * PEAK_SPACING > peak_searched) begin
+    if (!low_threshold && peak_found * PEAK_SPACING > peak_searched) begin
       $display("more than one false peak in %0d searched words", PEAK_SPACING);
       errors++;
     end
@@ -1007,6 +1016,11 @@ module rdm_demap_sync_frame_check;
   task automatic run(input string test, output int result);
     lcg gaps;
     int words;
+    if (test == "search_low") begin
+      low_threshold = 1'b1;
+      false_peaks(16, result);
+      return;
+    end
     if (test.substr(0, 11) == "false_peaks_") begin
       false_peaks(test.substr(14, test.len() - 1).atoi(), result);
       return;
