@@ -282,9 +282,30 @@ ASAP7 corner. ``dist - j`` for every ``j`` is computed in parallel and picked
 by the same one-hot select. The lost-time update (an add, L/2 compares with
 the even multiples of ``s_h`` and a subtract), the average and the rejoin
 select feed their own registers and tau's input multiplexer, outside the
-recurrence. The clamp add
-and the multiples each take their own stage, and ``n(t) * c(t)`` (a 5-row array) with the W update fits one
-clock.
+recurrence. The clamp add and the multiples each take their own stage, and
+``n(t) * c(t)`` (a 5-row array) with the W update fits one clock.
+
+The gateway instance (16 lanes) was synthesized alone on tree 358bfcb with
+``syn/synth.sh gateway OUT rdm_ictl`` and timed at the slow corner before
+placement, with 833 ps of the cycle given to each port. The slacks of its
+register groups are below.
+
+=================================================  ==========
+Endpoint                                           Slack, ps
+=================================================  ==========
+any register, from a port (``i_switch`` to the     +80
+active step through the placement)
+any register, from a register (``dist_r`` to the   +806
+active step)
+lost time ``R`` (``lost_r``)                       +1,291
+tau (``tau_r``)                                    +193
+switch distance (``dist_r``)                       +99
+average ``A`` (``hold_r``)                         +84
+=================================================  ==========
+
+The lost-time update therefore needs no extra stage. The paths with the least
+slack start at ``i_switch``, which the commit sequencer drives from a
+register.
 
 Testbench
 ---------
