@@ -305,7 +305,12 @@ average ``A`` (``hold_r``)                         +84
 
 The lost-time update therefore needs no extra stage. The paths with the least
 slack start at ``i_switch``, which the commit sequencer drives from a
-register.
+register. After detailed placement (``syn/pnr.sh``, tree 43e9a0b) the same
+port path, through the withdrawal and the live decode to ``o_mu``, fails setup
+at the slow corner by 214 ps with the 833 ps port budget. Registering
+``i_switch`` before the withdrawal would mend it, but that moves the drop of a
+request by one clock, which the commit sequencer, the model and the proofs
+must then follow. It is not done.
 
 Testbench
 ---------
