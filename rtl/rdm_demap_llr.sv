@@ -78,9 +78,13 @@ module rdm_demap_llr
   end
 
   // stage 7: divide by 2^e and bound, every bounded value saturates later
-  logic signed [  PRE_W-1:0] pre_r   [WORD_SYMS][LLR_PER_SYM];
-  logic        [RECIP_W-1:0] recip_r;
-  logic signed [DELTA_W-1:0] shifted [WORD_SYMS][LLR_PER_SYM];
+  logic signed [    PRE_W-1:0]                  pre_r        [WORD_SYMS][LLR_PER_SYM];
+  logic        [  RECIP_W-1:0]                  recip_r;
+  logic signed [  DELTA_W-1:0]                  shifted      [WORD_SYMS][LLR_PER_SYM];
+
+  // a positive difference below 2^e shifts to zero, so its sign is kept beside it for stage 9
+  logic        [WORD_SYMS-1:0][LLR_PER_SYM-1:0] small_pos_r7;
+  logic        [WORD_SYMS-1:0][LLR_PER_SYM-1:0] small_pos_r8;
 
   always_comb begin
     for (int s = 0; s < WORD_SYMS; s++) begin
@@ -100,6 +104,7 @@ module rdm_demap_llr
         end else begin
           pre_r[s][b] <= PRE_W'(shifted[s][b]);
         end
+        small_pos_r7[s][b] <= shifted[s][b] == '0 && delta[s][b] != '0;
       end
     end
     recip_r <= i_recip;
@@ -114,15 +119,20 @@ module rdm_demap_llr
         prod_r[s][b] <= PROD_W'(pre_r[s][b]) * PROD_W'($signed({1'b0, recip_r}));
       end
     end
+    small_pos_r8 <= small_pos_r7;
   end
 
   // stage 9: round half up and clamp to plus or minus 31
   logic signed [PROD_W-ROUND_BITS-1:0] rounded[WORD_SYMS][LLR_PER_SYM];
 
+  // A difference that rounds to zero leaves as one LSB of its own sign. Zero stays the erasure
+  // that pads cut frames, and the hard decision of a received symbol is kept.
   always_comb begin
     for (int s = 0; s < WORD_SYMS; s++) begin
       for (int b = 0; b < LLR_PER_SYM; b++) begin
         rounded[s][b] = (PROD_W - ROUND_BITS)'((prod_r[s][b] + HALF) >>> ROUND_BITS);
+        if (rounded[s][b] == '0 && prod_r[s][b] < 0) rounded[s][b] = -1;
+        if (rounded[s][b] == '0 && (prod_r[s][b] > 0 || small_pos_r8[s][b])) rounded[s][b] = 1;
       end
     end
   end

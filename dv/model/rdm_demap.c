@@ -175,6 +175,8 @@ static int llr_of(int64_t d, int v, int *sat) {
     (*sat)++;
     return -31;
   }
+  // zero is kept for an exact tie, the other differences keep their sign
+  if (q == 0 && d != 0) q = d > 0 ? 1 : -1;
   return (int)q;
 }
 

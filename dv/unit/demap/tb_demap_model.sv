@@ -308,6 +308,7 @@ package tb_demap_model_pkg;
         sat = 1;
       end
       check_scale(d, v, int'(q), sat);
+      if (q == 0 && d != 0) q = d > 0 ? 1 : -1;
       return int'(q);
     endfunction
 
