@@ -8,6 +8,7 @@
 
 #define LINE 32
 #define SLOTS 64
+#define DECISIONS 4
 
 static const int64_t atan_table[14] = {32768, 19344, 10221, 5188, 2604, 1303, 652,
                                        326,   163,   81,    41,   20,   10,   5};
@@ -99,13 +100,20 @@ static struct {
   int64_t upd_t[SLOTS];
   int64_t upd_e[SLOTS];
   int upd_n[SLOTS];
-  int64_t dec_t;
-  int dec_d;
+  // decisions in flight, more than one while words arrive faster than one unique word per
+  // decision latency (a flush after a dropout)
+  struct {
+    int64_t t;
+    int d;
+    int j_uw;
+    int epoch;
+    int abort_slot, abort_lane;
+  } dec[DECISIONS];
   int64_t apply_t;
   int apply_d;
   int apply_slip;
-  int dec_epoch;
-  int dec_abort_slot, dec_abort_lane;
+  int apply_epoch;
+  int apply_abort_slot, apply_abort_lane;
   int uw_epoch;
   int uw_abort_slot, uw_abort_lane;
   int pending_slip_evt;
@@ -118,8 +126,8 @@ static struct {
 
 void rdm_track_reset(void) {
   memset(&tr, 0, sizeof(tr));
-  tr.last_eof_slot = tr.abort_slot = tr.dec_abort_slot = tr.uw_abort_slot = -1;
-  tr.dec_t = -1;
+  tr.last_eof_slot = tr.abort_slot = tr.apply_abort_slot = tr.uw_abort_slot = -1;
+  for (int i = 0; i < DECISIONS; i++) tr.dec[i].t = -1;
   tr.apply_t = -1;
   for (int i = 0; i < SLOTS; i++) tr.upd_t[i] = tr.out_t[i] = -1;
 }
@@ -215,11 +223,15 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
     tr.upd_n[u] = n;
     tr.upd_e[u] = n ? (p * inv_table[n]) >> 16 : 0;
     if (uw_last) {
-      tr.dec_t = t + 15;
-      tr.dec_d = vector_angle(tr.zr, tr.zi);
-      tr.dec_epoch = tr.uw_epoch;
-      tr.dec_abort_slot = tr.uw_abort_slot;
-      tr.dec_abort_lane = tr.uw_abort_lane;
+      int i = 0;
+      while (i < DECISIONS - 1 && tr.dec[i].t >= 0) i++;
+      if (tr.dec[i].t >= 0) fprintf(stderr, "rdm_track: more than %d decisions in flight\n", DECISIONS);
+      tr.dec[i].t = t + 15;
+      tr.dec[i].d = vector_angle(tr.zr, tr.zi);
+      tr.dec[i].j_uw = tr.j_uw;
+      tr.dec[i].epoch = tr.uw_epoch;
+      tr.dec[i].abort_slot = tr.uw_abort_slot;
+      tr.dec[i].abort_lane = tr.uw_abort_lane;
     }
 
     // the word 32 before this one leaves the line when this one enters it, 3 clocks on
@@ -285,17 +297,21 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
   if (tr.apply_t == t) {
     tr.apply_t = -1;
     int d = tr.apply_d;
-    if (tr.apply_slip && tr.dec_abort_slot >= 0 && tr.words[tr.dec_abort_slot].active)
-      tr.words[tr.dec_abort_slot].abort_lane = tr.dec_abort_lane;
+    if (tr.apply_slip && tr.apply_abort_slot >= 0 && tr.words[tr.apply_abort_slot].active)
+      tr.words[tr.apply_abort_slot].abort_lane = tr.apply_abort_lane;
     d_theta += (int64_t)d * 65536;
     tr.j = (tr.j + d) & 0xFFFF;
-    tr.c[tr.dec_epoch] = (tr.c[tr.dec_epoch] + d) & 0xFFFF;
+    tr.c[tr.apply_epoch] = (tr.c[tr.apply_epoch] + d) & 0xFFFF;
   }
-  if (tr.dec_t == t) {
-    tr.dec_t = -1;
-    int d = (int)(int16_t)(uint16_t)((tr.dec_d - 8192 - (tr.j - tr.j_uw)) & 0xFFFF);
+  for (int i = 0; i < DECISIONS; i++) {
+    if (tr.dec[i].t != t) continue;
+    tr.dec[i].t = -1;
+    int d = (int)(int16_t)(uint16_t)((tr.dec[i].d - 8192 - (tr.j - tr.dec[i].j_uw)) & 0xFFFF);
     tr.uw_error = d;
     if (!frozen && in->enable) {
+      tr.apply_epoch = tr.dec[i].epoch;
+      tr.apply_abort_slot = tr.dec[i].abort_slot;
+      tr.apply_abort_lane = tr.dec[i].abort_lane;
       tr.apply_slip = tr.anchored && (d > in->slip_limit || -d > in->slip_limit);
       tr.pending_slip_evt = tr.apply_slip;
       tr.anchored = 1;
