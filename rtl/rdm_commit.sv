@@ -35,6 +35,7 @@ module rdm_commit
     input  logic                          i_place_valid,
     input  logic          [         31:0] i_strobe_cnt,
     input  logic          [  COUNT_W-1:0] i_count,
+    input  logic                          i_parity,
     input  logic                          i_switch_done,
     output commit_apply_t                 o_apply,
     output logic                          o_ictl_switch,
@@ -91,6 +92,25 @@ module rdm_commit
   // out of lock or with a new decimation every group applies at once
   assign immediate = !i_sync_lock || decim_change;
 
+  // on-time strobe of symbol s
+  // A dropout can leave an on-time instant without its mid-symbol partner or coast an odd
+  // number of instants, so the on-time strobe of symbol s is 2s plus a skew that moves by
+  // one at each such break in the alternation of the placed instants.
+  logic        next_parity_r;
+  logic [31:0] skew_r;
+  logic [31:0] target_strobe_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_parity_r <= 1'b0;
+      skew_r        <= '0;
+    end else if (i_place_valid && i_count != '0) begin
+      next_parity_r <= i_parity ^ i_count[0];
+      if (i_parity && !next_parity_r) skew_r <= skew_r + 32'd1;
+      if (!i_parity && next_parity_r) skew_r <= skew_r - 32'd1;
+    end
+  end
+
   // strobes placed so far and the target search
   logic [31:0] placed;
   logic [31:0] threshold_r;
@@ -100,7 +120,7 @@ module rdm_commit
   logic find_done;
 
   assign placed = i_strobe_cnt + 32'(i_count);
-  assign too_close = $signed({target_r[30:0], 1'b0} - threshold_r) < 0;
+  assign too_close = $signed({target_r[30:0], 1'b0} + skew_r - threshold_r) < 0;
   assign armed_past = $signed(target_r - i_next_sym) < 0;
   assign find_done = (state_r == ST_FIND) && i_next_sym_valid && !armed_past && !too_close
       && !(i_arm && i_arm_sym == target_r);
@@ -122,7 +142,7 @@ module rdm_commit
   logic [THRESH_W-1:0] derot_at;
   logic [THRESH_W-1:0] front_at;
 
-  assign left_strobes = $signed({target_r[30:0], 1'b0} - placed);
+  assign left_strobes = $signed(target_strobe_r - placed);
   assign remain = left_strobes[31] ? '0
       : (|left_strobes[31:REM_W]) ? {REM_W{1'b1}} : left_strobes[REM_W-1:0];
   assign stages = i_decim_active.stages;
@@ -138,7 +158,8 @@ module rdm_commit
   assign product = (REM_W + STEP_W)'(remain_r) * (REM_W + STEP_W)'(i_step_active);
 
   always_ff @(posedge i_clk) begin
-    remain_r  <= remain;
+    target_strobe_r <= {target_r[30:0], 1'b0} + skew_r;
+    remain_r <= remain;
     samples_r <= SAMPLE_W'(product >> FRAC_W);
   end
 
@@ -277,7 +298,7 @@ module rdm_commit
             state_r <= ST_IDLE;
           end else if (find_done) begin
             o_ictl_switch   <= 1'b1;
-            o_switch_strobe <= {target_r[30:0], 1'b0};
+            o_switch_strobe <= {target_r[30:0], 1'b0} + skew_r;
             left_r          <= '1;
             bank_from_r     <= i_bank;
             state_r         <= ST_FLIGHT;

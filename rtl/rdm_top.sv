@@ -440,6 +440,7 @@ module rdm_top
       .i_place_valid   (place_valid),
       .i_strobe_cnt    (place_strobe_cnt),
       .i_count         (place_count),
+      .i_parity        (place_parity),
       .i_switch_done   (switch_done),
       .o_apply         (commit_apply),
       .o_ictl_switch   (commit_switch),

@@ -51,6 +51,7 @@ module rdm_gls_commit_tb;
       .i_place_valid   (1'b0),
       .i_strobe_cnt    ('0),
       .i_count         (COUNT_W'(0)),
+      .i_parity        (1'b0),
       .i_switch_done   (1'b0),
       .o_apply         (apply),
       .o_ictl_switch   (ictl_switch),

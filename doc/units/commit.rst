@@ -55,6 +55,7 @@ Port                     Direction  Use
 ``i_place_valid``        in         ``rdm_ictl`` ``o_place_valid``
 ``i_strobe_cnt``         in         ``rdm_ictl`` ``o_strobe_cnt``
 ``i_count``              in         ``rdm_ictl`` ``o_count``
+``i_parity``             in         ``rdm_ictl`` ``o_parity``
 ``i_switch_done``        in         ``rdm_ictl`` ``o_switch_done``
 ``o_apply``              out        ``commit_apply_t``, one-clock strobes
 ``o_ictl_switch``        out        to ``rdm_ictl`` ``i_switch`` (level)
@@ -81,15 +82,25 @@ Symbols and strobes
 -------------------
 
 ``rdm_ictl`` numbers its instants (strobes) from 0 after reset, and instant
-0 is on-time, so on-time instants have even numbers. ``rdm_compact`` pairs
-each on-time instant with the mid-symbol instant after it, and
-``rdm_demap_sync`` numbers the symbols of its input words from 0 after reset
-(``o_next_sym``, ``o_arm_sym`` and ``o_out_sym`` are such numbers, 32 bits,
-modulo 2^32). The on-time instant of symbol s is therefore strobe 2s. The
-relation holds across a dropout, because the compactor flags its padding and
-zero words, which have no strobes, and the synchronizer leaves flagged symbols
-out of its symbol numbers, while an on-time point left without its mid-symbol
-point at the dropout still becomes a symbol.
+0 is on-time. ``rdm_compact`` pairs each on-time instant with the mid-symbol
+instant after it, and ``rdm_demap_sync`` numbers the symbols of its input words
+from 0 after reset (``o_next_sym``, ``o_arm_sym`` and ``o_out_sym`` are such
+numbers, 32 bits, modulo 2^32). The compactor flags its padding and zero words,
+which have no strobes, and the synchronizer leaves flagged symbols out of its
+symbol numbers, so every on-time instant is one symbol. While the placed
+instants alternate, the on-time instant of symbol s is therefore strobe 2s.
+
+A dropout can break the alternation. An on-time point left without its
+mid-symbol point at the dropout still becomes a symbol, a mid-symbol point that
+leads the first vector after it has no partner and becomes none, and
+``rdm_ictl`` moves the parity on across the gap without counting the instants
+that it coasts. The unit therefore keeps the kind of the instant that follows
+the last placement with instants, and a skew K (32 bits, modulo 2^32, 0 after
+reset). A placement with instants whose first instant is mid-symbol
+(``i_parity`` = 1) where an on-time instant was due adds 1 to K, and one whose
+first instant is on-time where a mid-symbol instant was due subtracts 1. The
+on-time strobe of symbol s is 2s + K. A break can only come with a dropout,
+which ends a commit in flight, so K is constant while a target is placed.
 
 Request and status
 ------------------
@@ -145,7 +156,7 @@ Commit in lock
 Target. With F = ``i_frame_len`` and P0 = ``i_next_sym`` in clock t, the
 target is the least symbol number P = P0 + j F, j >= 0, with
 
-- 2P - (``i_strobe_cnt`` + ``i_count`` in clock t) >= LEAD, where
+- 2P + K - (``i_strobe_cnt`` + ``i_count`` in clock t) >= LEAD, where
   LEAD = (FRONT_LAT + DECIM_BASE_LAT + 5 DECIM_STAGE_LAT + DEROT_LAT +
   MFILT_LAT + 5) * LANES strobes (1008 in the gateway build, 252 in the
   telemetry build),
@@ -161,15 +172,15 @@ arms it, one or more frames ahead. A request made less than the lead before a
 frame start therefore takes effect at a later frame start, never partly.
 
 Step. In the clock after the target is found, ``o_ictl_switch`` rises with
-``o_switch_strobe`` = 2P, and stays high until ``i_switch_done``.
+``o_switch_strobe`` = 2P + K, and stays high until ``i_switch_done``.
 ``o_switch_step`` is the step latched when the commit started. ``rdm_ictl``
-places instant 2P with the old step and every later step with the new one
+places instant 2P + K with the old step and every later step with the new one
 (see its chapter). The ``ted`` group applies in the clock after
 ``i_switch_done`` and ``rdm_regs`` loads ``o_switch_step``, so the active step
 equals the switched step even when ``ICTL_STEP_LO`` or ``ICTL_STEP_HI`` was
 written after the request, and no instant is lost or repeated.
 
-Upstream. In every clock c the unit registers r = 2P - (``i_strobe_cnt`` +
+Upstream. In every clock c the unit registers r = 2P + K - (``i_strobe_cnt`` +
 ``i_count``), limited to 0 to 2^20 - 1, and in clock c + 1 it registers the
 samples left, S = floor(r * ``i_step_active`` / 2^32), which the thresholds
 compare in clock c + 2. The extra clock of the r register is counted in the
@@ -262,6 +273,9 @@ Run               Content
                   which must be placed by the rule with no cut, with 3 output
                   words of 4 symbols before the target and 4 flush symbols
                   planted at the output that must not apply ``other``
+``skew``          breaks of the on-time and mid-symbol alternation of K = +1,
+                  then -1, then +2, each between two commits in lock, which
+                  must switch at strobe 2P + K
 ``reset_mid``     reset with a commit in flight, then a commit in lock
 ``watchdog``      ``rdm_dropout``, see its chapter
 ================  ==============================================================

@@ -28,6 +28,7 @@ module rdm_commit_formal
     input logic                       i_place_valid,
     input logic       [         31:0] i_strobe_cnt,
     input logic       [  COUNT_W-1:0] i_count,
+    input logic                       i_parity,
     input logic                       i_switch_done
 );
 
@@ -68,6 +69,7 @@ module rdm_commit_formal
       .i_place_valid   (i_place_valid),
       .i_strobe_cnt    (i_strobe_cnt),
       .i_count         (i_count),
+      .i_parity        (i_parity),
       .i_switch_done   (i_switch_done),
       .o_apply         (apply),
       .o_ictl_switch   (ictl_switch),
@@ -238,6 +240,13 @@ module rdm_commit_formal
     if (init_r) assume (!i_rst_n);
   end
 
+  // The alternation of on-time and mid-symbol instants breaks only at a dropout, which ends
+  // a commit, so breaks are left free while no commit is being placed.
+  always_comb begin
+    if (i_place_valid && i_count != '0 && 3'(u_dut.state_r) != 3'd0)
+      assume (i_parity == u_dut.next_parity_r);
+  end
+
 `ifdef FORMAL_LOCKED
   always_comb begin
     assume (i_sync_lock);
@@ -290,7 +299,7 @@ module rdm_commit_formal
       end
       if (3'(u_dut.state_r) == FLIGHT && placing_target) assert (gap_r >= 0);
       if (3'(u_dut.state_r) == 3'd1) begin
-        assert ($signed({u_dut.target_r[30:0], 1'b0} - u_dut.threshold_r)
+        assert ($signed({u_dut.target_r[30:0], 1'b0} + u_dut.skew_r - u_dut.threshold_r)
                 < $signed(32'(i_frame_len) << 2) || gap_r <= 0);
       end
 
@@ -300,11 +309,11 @@ module rdm_commit_formal
         assert (start_placed_r <= placed);
       end
       if (3'(u_dut.state_r) == FLIGHT) begin
-        assert ($signed({u_dut.target_r[30:0], 1'b0} - u_dut.threshold_r) >= 0);
-        assert (switch_strobe == {u_dut.target_r[30:0], 1'b0});
+        assert ($signed({u_dut.target_r[30:0], 1'b0} + u_dut.skew_r - u_dut.threshold_r) >= 0);
+        assert (switch_strobe == {u_dut.target_r[30:0], 1'b0} + u_dut.skew_r);
       end
       if (ictl_switch && !switch_r) begin
-        assert (switch_strobe == {u_dut.target_r[30:0], 1'b0});
+        assert (switch_strobe == {u_dut.target_r[30:0], 1'b0} + u_dut.skew_r);
         assert ($signed(switch_strobe - start_placed_r - LEAD) >= 0);
         assert ($signed(u_dut.target_r - i_next_sym) >= 0);
       end
@@ -388,7 +397,7 @@ module rdm_commit_formal
   a_lock_switch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ictl_switch && !switch_r && clean_r |-> switch_strobe == {u_dut.target_r[30:0], 1'b0}
-        && $signed(switch_strobe - start_placed_r - LEAD) >= 0);
+        + u_dut.skew_r && $signed(switch_strobe - start_placed_r - LEAD) >= 0);
 
   a_lock_ted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

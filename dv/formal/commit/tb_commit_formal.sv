@@ -23,6 +23,7 @@ module tb_commit_formal;
   logic                       place_valid;
   logic       [         31:0] strobe_cnt;
   logic       [  COUNT_W-1:0] count;
+  logic                       parity;
   logic                       switch_done;
 
   always #1 clk = ~clk;
@@ -49,6 +50,7 @@ module tb_commit_formal;
       .i_place_valid   (place_valid),
       .i_strobe_cnt    (strobe_cnt),
       .i_count         (count),
+      .i_parity        (parity),
       .i_switch_done   (switch_done)
   );
 
@@ -73,6 +75,8 @@ module tb_commit_formal;
     count = COUNT_W'(pick(0, LANES));
     strobe_cnt = strobe_cnt + 32'(count);
     place_valid = pick(0, 3) != 0;
+    // the alternation breaks only while no commit is placed, as the proof assumes
+    parity = u_props.u_dut.state_r == 0 ? strobe_cnt[0] : u_props.u_dut.next_parity_r;
     next_sym_valid = 1'b1;
     next_sym = strobe_cnt / 2 + 32'd600;
     arm = pick(0, 99) == 0 && !u_props.arm_hold;
@@ -108,6 +112,7 @@ module tb_commit_formal;
     place_valid = 1'b0;
     strobe_cnt = '0;
     count = '0;
+    parity = 1'b0;
     switch_done = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

@@ -42,6 +42,7 @@ module tb_commit;
   logic ictl_switch;
   logic [STEP_W-1:0] switch_step;
   logic [31:0] switch_strobe;
+  logic parity;
   logic decim_flush;
   logic rescale;
   logic signed [3:0] rescale_shift;
@@ -75,6 +76,7 @@ module tb_commit;
       .i_place_valid   (place_valid),
       .i_strobe_cnt    (strobe_cnt),
       .i_count         (count),
+      .i_parity        (parity),
       .i_switch_done   (switch_done),
       .o_apply         (apply),
       .o_ictl_switch   (ictl_switch),
@@ -148,6 +150,9 @@ module tb_commit;
   bit frame_bank[longint];
   int bank_delay;
 
+  // on-time strobe of symbol s is 2s + skew, as after dropouts that break the alternation
+  longint skew;
+
   localparam longint FIRST = 1000;
 
   // Flush words planted at the output just before the target: the word holds the
@@ -160,7 +165,7 @@ module tb_commit;
   longint other_sym;
 
   function automatic longint sync_input();
-    return placed / 2 - SYNC_LAG;
+    return (placed - skew) / 2 - SYNC_LAG;
   endfunction
 
   always @(negedge clk) begin
@@ -174,6 +179,8 @@ module tb_commit;
       place_valid = 1'b0;
       strobe_cnt = '0;
       count = '0;
+      parity = 1'b0;
+      skew = 0;
       switch_done = 1'b0;
       arm = 1'b0;
       arm_sym = '0;
@@ -202,6 +209,7 @@ module tb_commit;
       phase++;
       strobe_cnt = 32'(placed);
       count = COUNT_W'(n);
+      parity = 1'(placed - skew);
       place_valid = 1'b1;
       switch_done = switch_pending && switch_at >= placed && switch_at < placed + n;
       if (switch_done) switch_pending = 0;
@@ -220,7 +228,7 @@ module tb_commit;
       out_valid = 1'b1;
       out_sym = 32'(sync_input() - OUT_LAG);
       out_flush = '0;
-      if (plant && ictl_switch) plant_target = longint'(switch_strobe) / 2;
+      if (plant && ictl_switch) plant_target = (longint'(switch_strobe) - skew) / 2;
       if (plant && plant_left > 0 && sync_input() - OUT_LAG + WORD_SYMS > plant_target) begin
         out_sym = 32'(plant_target - 4);
         out_flush = 8'hf0;
@@ -233,9 +241,19 @@ module tb_commit;
   function automatic longint expected_target(longint placed_now, longint next_now);
     longint p;
     p = next_now;
-    while (2 * p - placed_now < LEAD) p += FRAME;
+    while (2 * p + skew - placed_now < LEAD) p += FRAME;
     return p;
   endfunction
+
+  // A lost mid-symbol instant moves the skew down and is seen as an on-time instant where a
+  // mid-symbol one was due, so each step waits for a placement that starts with the right kind.
+  task automatic shift_skew(int delta);
+    repeat (delta < 0 ? -delta : delta) begin
+      do @(posedge clk); while (1'(placed - skew) != (delta < 0));
+      skew += delta < 0 ? -1 : 1;
+    end
+    repeat (50) @(negedge clk);
+  endtask
 
   task automatic pulse_req();
     @(negedge clk);
@@ -261,9 +279,9 @@ module tb_commit;
     forever begin
       @(negedge clk);
       #0.1;
-      if (2 * longint'(next_sym) - (placed) == LEAD + at_lead) break;
-      if (2 * longint'(next_sym) - (placed) < LEAD + at_lead
-          && 2 * longint'(next_sym) - (placed) > LEAD + at_lead - 28) break;
+      if (2 * longint'(next_sym) + skew - placed == LEAD + at_lead) break;
+      if (2 * longint'(next_sym) + skew - placed < LEAD + at_lead
+          && 2 * longint'(next_sym) + skew - placed > LEAD + at_lead - 28) break;
     end
     req = 1'b1;
     placed_req = longint'(strobe_cnt) + longint'(count);
@@ -290,9 +308,9 @@ module tb_commit;
         fired[2] = cycles;
         step_ted = switch_step;
       end
-      if (apply.front) left_at[6] = 2 * (longint'(switch_strobe) / 2) - placed;
-      if (apply.derot) left_at[4] = 2 * (longint'(switch_strobe) / 2) - placed;
-      if (apply.mfilt) left_at[3] = 2 * (longint'(switch_strobe) / 2) - placed;
+      if (apply.front) left_at[6] = longint'(switch_strobe) - placed;
+      if (apply.derot) left_at[4] = longint'(switch_strobe) - placed;
+      if (apply.mfilt) left_at[3] = longint'(switch_strobe) - placed;
       if (apply.bank) fired[1] = cycles;
       if (apply.other) begin
         fired[0] = cycles;
@@ -305,11 +323,11 @@ module tb_commit;
     end
     check(stat.done, "commit in lock never finished");
     check(seen == '1, $sformatf("groups applied %b", seen));
-    target = longint'(switch_strobe) / 2;
+    target = (longint'(switch_strobe) - skew) / 2;
     if (target != want && target != want + FRAME) begin
       check(0, $sformatf("target %0d, expected %0d", target, want));
     end
-    check(longint'(switch_strobe) == 2 * target, "switch strobe is not the on-time strobe");
+    check(longint'(switch_strobe) == 2 * target + skew, "switch strobe is not the on-time strobe");
     check(fired[6] <= fired[4] && fired[4] <= fired[3] && fired[3] <= fired[2],
           $sformatf("upstream order front %0d derot %0d mfilt %0d ted %0d", fired[6], fired[4],
                     fired[3], fired[2]));
@@ -466,6 +484,17 @@ module tb_commit;
         check(other_flush == '0 && other_sym + WORD_SYMS > target,
               $sformatf("other applied at output symbol %0d flags %b, target %0d", other_sym,
                         other_flush, target));
+      end
+      "skew": begin
+        // breaks of the on/mid alternation, one per placement, between commits in lock
+        lock = 1'b1;
+        repeat (200) @(negedge clk);
+        shift_skew(1);
+        locked_commit(100, target);
+        shift_skew(-2);
+        locked_commit(60, target);
+        shift_skew(3);
+        locked_commit(140, target);
       end
       "reset_mid": begin
         lock = 1'b1;
