@@ -106,7 +106,8 @@ difference.
 A 32-bit symbol number starts at 0 after reset and adds, on every input word,
 the number of its symbols whose ``i_flush`` bit is 0. Flush symbols have no
 instant in ``rdm_ictl``, so symbol number s is the symbol of on-time instant
-2s, also after a dropout. The commit sequencer sees every start as a symbol
+s, counted from 0 after reset, also after a dropout. The commit chapter gives
+the strobe number of that instant. The commit sequencer sees every start as a symbol
 number: ``o_next_sym`` and ``o_arm_sym`` extend a 16-bit position p to
 sym + (p - pos), with the difference read as signed, where sym and pos are the
 counters for the next input word. Predicted starts lie ahead of the input,
