@@ -220,6 +220,15 @@ the two numbers from the first symbol that the compactor delivers, so the commit
 is checked to the instant after dropouts as well. APSK segments commit their own
 step again and check only the completion.
 
+After an output stall longer than the buffer can absorb, the next two frames must
+reach the port within two frame periods and 5,000 clocks of the end of the stall.
+Every frame dropped whole at the buffer meanwhile adds one frame to wait for and one
+frame period of room, because the frames behind it arrive a frame later. At
+decimation 32 a frame period is 3,000 to 22,000 clocks and a drawn stall lasts up to
+three of them. ``ctrl_random_stall_47m4`` (segment 0 of ``ctrl_random_11``) and
+``ctrl_random_stall_drop_37m5`` (segment 1 of ``ctrl_random_7`` in QPSK) keep
+the two cases, a stall of 2.6 frame periods and a frame dropped late in a stall.
+
 The runs keep ``CARRIER_CTRL`` at its reset value, so ``amp_enable`` is 0 in
 the gateway, where the equalizer sets the gain, and 1 in the telemetry build.
 

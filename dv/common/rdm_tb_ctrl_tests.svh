@@ -141,6 +141,32 @@ task automatic ctl_frames(int frames, real lock_symbols);
   end
 endtask
 
+// frames at the port after a stall beyond the buffer, counted from the end of the stall
+// Each frame dropped whole at the buffer adds a frame to wait for, with one frame of room,
+// because the frames behind it reach the port a frame later.
+task automatic ctl_frames_after_stall(int frames);
+  longint target, limit;
+  int drops;
+  target = llr_sink.frames + frames;
+  limit = longint'(frames) * ctl_frame_clocks + 5000;
+  drops = 0;
+  while (llr_sink.frames < target && limit > 0) begin
+    @(posedge clk);
+    if (u_dut.u_top.u_obuf.o_evt.frame_drop) begin
+      target++;
+      limit += ctl_frame_clocks;
+      drops++;
+    end
+    if (llr_sink.stall_left == 0) limit--;
+  end
+  if (llr_sink.frames < target) begin
+    logic [31:0] lock;
+    apb.read(REG_LOCK, lock);
+    fail($sformatf("%0d frames expected at the LLR port after the stall (%0d dropped at the buffer), %0d seen, LOCK 0x%08h",
+                   frames + drops, drops, llr_sink.frames - (target - frames - drops), lock));
+  end
+endtask
+
 task automatic ctl_irq_check(int bit_index, bit expected, string what);
   logic [31:0] status;
   apb.read(REG_IRQ_STATUS, status);
@@ -1155,7 +1181,7 @@ task automatic ctl_test_random();
         value = ctl_draw(300, 3 * int'(ctl_frame_clocks));
         $display("cycle %0d: event %0d, stall of %0d clocks", cycle, e, value);
         llr_sink.stall(value);
-        ctl_frames(2, 0.0);
+        ctl_frames_after_stall(2);
       end else if (kind == 2) begin
         real t;
         int pos;
