@@ -162,66 +162,9 @@ module rdm_cov_sync
     x_format: cross cp_modulation, cp_pilots, cp_uw;
   endgroup
 
-  // Flush symbols follow a dropout through the delay line, so the field of the last
-  // symbol before the first flush symbol is the field that the dropout hit.
-  logic   flushing_r;
-  field_e last_field_r;
-  logic   gap_start;
-  field_e gap_field;
-
-  always_comb begin
-    logic   seen;
-    field_e field;
-    seen = flushing_r;
-    field = last_field_r;
-    gap_start = 1'b0;
-    gap_field = last_field_r;
-    for (int s = 0; s < WORD_SYMS; s++) begin
-      if (i_flush[s] && !seen) begin
-        gap_start = 1'b1;
-        gap_field = field;
-        seen = 1'b1;
-      end
-      if (!i_flush[s]) field = i_tags[s].field;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flushing_r   <= 1'b0;
-      last_field_r <= FLD_NONE;
-    end else if (i_valid) begin
-      flushing_r <= i_flush[WORD_SYMS-1];
-      for (int s = 0; s < WORD_SYMS; s++) begin
-        if (!i_flush[s]) last_field_r <= i_tags[s].field;
-      end
-    end
-  end
-
-  logic   gap_r;
-  field_e gap_field_r;
-
-  always_ff @(posedge i_clk) begin
-    gap_r       <= i_rst_n && i_valid && gap_start;
-    gap_field_r <= gap_field;
-  end
-
-  covergroup cg_dropout @(negedge i_clk);
-    option.per_instance = 0;
-    cp_field: coverpoint gap_field_r iff (gap_r) {
-      bins none = {FLD_NONE};
-      bins uw = {FLD_UW};
-      bins header = {FLD_HDR};
-      bins data = {FLD_DATA};
-      bins pilot = {FLD_PILOT};
-      bins dropped = {FLD_DROP};
-    }
-  endgroup
-
   cg_transition transition_cov = new;
   cg_event      event_cov = new;
   cg_format     format_cov = new;
-  cg_dropout    dropout_cov = new;
 
   always @(negedge i_clk) begin
     if (evt_r.uw_miss) event_cov.sample(EVT_UW_MISS, evt_state_r);

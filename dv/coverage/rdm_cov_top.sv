@@ -3,6 +3,8 @@ module rdm_cov_top
 (
     input logic                       i_clk,
     input logic                       i_rst_n,
+    input logic                       i_smp_valid,
+    input dropout_t                   i_dropout,
     input decim_cfg_t                 i_decim,
     input decim_cfg_t                 i_shadow_decim,
     input logic                       i_commit_req,
@@ -12,6 +14,14 @@ module rdm_cov_top
     input sym_tag_t   [WORD_SYMS-1:0] i_sync_tags,
     input logic       [WORD_SYMS-1:0] i_sync_flush
 );
+
+  // transmitted frame, position and field of the symbol peaking at channel sample t
+  import "DPI-C" function int rdm_ctrl_symbol_info(
+    input real t,
+    output longint frame,
+    output int position,
+    output int field
+  );
 
   typedef enum int {
     KIND_UNLOCKED = 0,
@@ -77,14 +87,50 @@ module rdm_cov_top
     x_kind_field: cross cp_kind, cp_field;
   endgroup
 
-  cg_decim  decim_cov = new;
-  cg_commit commit_cov = new;
+  // Field of the transmitted frame that a dropout hits, read from the channel model. The
+  // synchronizer removes or retags the frame at a cut, so its output cannot show the field.
+  // The sample count is read at the falling edge after each valid vector, when the model has
+  // produced exactly that vector, so it is the index of the first sample not received.
+  covergroup cg_dropout with function sample (int field);
+    option.per_instance = 0;
+    cp_field: coverpoint field {
+      bins uw = {FLD_UW};
+      bins header = {FLD_HDR};
+      bins data = {FLD_DATA};
+      bins pilot = {FLD_PILOT};
+    }
+  endgroup
+
+  cg_decim   decim_cov = new;
+  cg_commit  commit_cov = new;
+  cg_dropout dropout_cov = new;
+
+  longint next_sample;
+  logic   dropout_start_r;
+
+  always_ff @(posedge i_clk) begin
+    dropout_start_r <= i_rst_n && i_dropout.start;
+  end
+
+  always @(negedge i_clk) begin
+    if (i_rst_n && i_smp_valid) next_sample = rdm_tb_pkg::rdm_dpi_samples();
+    if (dropout_start_r) begin
+      longint frame;
+      int     position;
+      int     field;
+      if (rdm_ctrl_symbol_info(real'(next_sample), frame, position, field) != 0) begin
+        dropout_cov.sample(field);
+      end
+    end
+  end
 
 endmodule
 
 bind rdm_top rdm_cov_top u_cov_top (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
+    .i_smp_valid   (i_smp_valid),
+    .i_dropout     (dropout),
     .i_decim       (decim_cfg),
     .i_shadow_decim(shadow_decim),
     .i_commit_req  (commit_req),
