@@ -544,6 +544,17 @@ module rdm_demap_sync_frame_check;
         sc.phase = 0.7;
         sc.add_frames(6);
       end
+      // pilots with unique words between the power-of-two lengths
+      "uw24_pilots": begin
+        sc.fmt   = '{uw_len: 24, data_len: 300, pilot_en: 1'b1, pilot_code: 0, modulation: 0};
+        sc.phase = 1.2;
+        sc.add_frames(8);
+      end
+      "uw48_pilots": begin
+        sc.fmt   = '{uw_len: 48, data_len: 700, pilot_en: 1'b1, pilot_code: 2, modulation: 0};
+        sc.phase = -0.4;
+        sc.add_frames(6);
+      end
       "short": begin
         sc.fmt = '{uw_len: 16, data_len: 1, pilot_en: 1'b1, pilot_code: 0, modulation: 0};
         sc.add_frames(30);
@@ -573,6 +584,16 @@ module rdm_demap_sync_frame_check;
         sc.add_frames(12);
         sc.specs[3].slip = -1;
         sc.specs[7].slip = 1;
+      end
+      // The frame after the found one slips while the found frame's header is still
+      // outstanding, so the slip is decided in the acquire state.
+      "slip_acquire": begin
+        int data_len;
+        data_len = 40;
+        void'($value$plusargs("data_len=%d", data_len));
+        sc.fmt = '{uw_len: 32, data_len: data_len, pilot_en: 1'b0, pilot_code: 0, modulation: 0};
+        sc.add_frames(16);
+        sc.specs[1].slip = 1;
       end
       "pilots_p1024": begin
         sc.fmt = '{uw_len: 32, data_len: 2048, pilot_en: 1'b1, pilot_code: 31, modulation: 0};
