@@ -105,7 +105,7 @@ pnr-gls:
 
 # line and branch coverage of the CI runs of every bench, merged over both builds
 coverage:
-	@dv/scripts/coverage.sh $(BUILD)/coverage
+	@TOP_JOBS=$(TOP_JOBS) dv/scripts/coverage.sh $(BUILD)/coverage
 
 # SymbiYosys proofs at small sizes, and the same properties in Verilator. Each task is its own
 # job, the slowest first, so that make -j runs them side by side.

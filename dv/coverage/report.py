@@ -7,8 +7,11 @@ Lines are the DA records that verilator_coverage writes into the lcov file. Bran
 v_branch points of the database (if, else, case items and the arms of ?:), counted once per
 source position whatever the number of instances or builds that hold them. Bins are the
 covergroup bins of the files under dv/coverage, merged by file and bin name over every
-instance and build. Exit status 1 when the line or branch total is below the target or
-when a bin that no exclusion lists was not hit.
+instance and build. The bins that the covergroups declare are read from their sources, with
+array bins sized for the gateway build, and every one of them must be in the database. Exit
+status 1 when the line or branch total is below the target, when a declared bin is not in
+the database or a bin in the database is not declared, or when a bin that no exclusion lists
+was not hit.
 """
 import collections
 import fnmatch
@@ -79,6 +82,55 @@ def excluded_lines(rules):
     return result
 
 
+def package_constants():
+    """Integer localparams of the RTL packages, for the bounds of array bins."""
+    values = {}
+    for name in ("rtl/rdm_pkg.sv", "rtl/rdm_regs_pkg.sv"):
+        with open(name, encoding="utf-8") as handle:
+            for match in re.finditer(r"localparam\s+int\s+(\w+)\s*=\s*([^;]+);", handle.read()):
+                try:
+                    values[match.group(1)] = int(eval(match.group(2), {}, dict(values)))
+                except Exception:
+                    pass
+    values["LANES"] = values["GW_LANES"]
+    return values
+
+
+def declared_bins(path, constants):
+    """Bin labels (group.point.bin) that the covergroups of one file declare."""
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    labels = set()
+    for group in re.finditer(r"^\s*covergroup\s+(\w+).*?endgroup", text, re.S | re.M):
+        name, body = group.group(1), group.group(0)
+        points = {}
+        for point in re.finditer(r"(\w+)\s*:\s*coverpoint\b[^{;]*\{(.*?)\n\s*\}", body, re.S):
+            bins = []
+            for item in re.finditer(r"bins\s+(\w+)(\[\])?\s*=\s*\{(.*?)\};", point.group(2), re.S):
+                if not item.group(2):
+                    bins.append(item.group(1))
+                    continue
+                bounds = re.fullmatch(r"\s*\[\s*(.+?)\s*:\s*(.+?)\s*\]\s*", item.group(3))
+                if not bounds:
+                    sys.exit(f"{path}: array bin {item.group(1)} without a plain range")
+                low, high = (int(eval(b.replace("/", "//"), {}, constants)) for b in bounds.groups())
+                bins += [f"{item.group(1)}[{v}]" for v in range(low, high + 1)]
+            if not bins:
+                sys.exit(f"{path}: coverpoint {point.group(1)} of {name} declares no bins")
+            points[point.group(1)] = bins
+            labels.update(f"{name}.{point.group(1)}.{b}" for b in bins)
+        for cross in re.finditer(r"(\w+)\s*:\s*cross\s+([\w\s,]+);", body):
+            combos = [""]
+            for member in (m.strip() for m in cross.group(2).split(",")):
+                if member not in points:
+                    sys.exit(f"{path}: cross {cross.group(1)} of {name} names no coverpoint {member}")
+                combos = [f"{c}_x_{b}" if c else b for c in combos for b in points[member]]
+            labels.update(f"{name}.{cross.group(1)}.{c}" for c in combos)
+        if not points:
+            sys.exit(f"{path}: covergroup {name} declares no coverpoint")
+    return labels
+
+
 def load_points(path):
     points = collections.defaultdict(int)
     record = re.compile(r"^C '(.*)' (\d+)$")
@@ -125,6 +177,18 @@ def main():
     bin_skip = bin_rules(rules)
     lines = load_lines(info)
     points = load_points(dat)
+    constants = package_constants()
+    declared = {}
+    for name in sorted(glob.glob("dv/coverage/rdm_cov_*.sv")):
+        declared[name] = declared_bins(name, constants)
+    present = collections.defaultdict(set)
+    for (kind, name, _number, _column, label, *_), _count in points.items():
+        if kind == "v_covergroup":
+            present[name].add(label)
+    unread = [f"bin not in the database: {name} {label}" for name in declared
+              for label in sorted(declared[name] - present[name])]
+    unread += [f"bin in the database but not declared: {name} {label}" for name in present
+               for label in sorted(present[name] - declared.get(name, set()))]
 
     table = collections.defaultdict(lambda: [0, 0, 0, 0])
     for name, counts in lines.items():
@@ -194,6 +258,8 @@ def main():
     for rule in bin_skip:
         if rule[4] == 0:
             print(f"exclusion matches no bin: {rule[0]} {rule[1]} /{rule[2].pattern}/")
+    for text in unread:
+        print(text)
     for text in wrong:
         print(text)
     for text in missed:
@@ -202,7 +268,7 @@ def main():
         print(f"missed {text}")
     unused = [rule for rule in bin_skip if rule[4] == 0]
     ok = (line_pct >= target and branch_pct >= target and total[1] > 0 and not open_bins
-          and bins[1] > 0 and not unused and not wrong)
+          and bins[1] > 0 and not unused and not wrong and not unread)
     print("coverage target met" if ok else "coverage target not met")
     return 0 if ok else 1
 
