@@ -250,18 +250,21 @@ seeds, the DR10 bandwidth at 37.5 Mbaud, and the 10^9-sample strobe count and
 Coverage
 --------
 
-``make coverage`` (``dv/scripts/coverage.sh``, outside CI because it takes about 40
-CPU minutes) builds every unit testbench and both top-level testbenches with Verilator line
-and user coverage, runs the lists that CI runs (``runs`` and ``runs_*``, not ``runs_long``),
-merges the databases with ``verilator_coverage`` and reports line and branch coverage of
-``rtl/*.sv`` and the covergroup bins, per file and in total. Branches are the if, else, case
-and ``?:`` arms, each counted once per source position over every instance and both builds.
+``make coverage`` (``dv/scripts/coverage.sh``, outside CI) builds every unit testbench and
+both top-level testbenches with Verilator line and user coverage, runs the lists that CI runs
+(``runs`` and ``runs_*``, not ``runs_long``), merges the databases with ``verilator_coverage``
+and reports line and branch coverage of ``rtl/*.sv`` and the covergroup bins, per file and in
+total. The two top-level benches go one after the other, ``TOP_JOBS`` runs at a time, beside
+the unit benches. Given benches as arguments, the script builds and runs only those and
+merges the results that the other benches left in the same folder, naming the tree that each
+was measured on. Branches are the if, else, case and ``?:`` arms, each counted once per
+source position over every instance and both builds.
 Line coverage is taken on the design files only. Expression coverage is not collected.
 
 The target is 90% of the lines and 90% of the branches, and every bin hit or listed with its
-reason. It is not met when a run fails, when a passing run leaves no database, when a run
-listed as a known failure passes, when a bin exclusion matches no bin, or when an excluded
-bin is hit. A listed known failure adds nothing to the figures.
+reason. It is not met when a bench does not build or has no result, when a run fails, when a
+passing run leaves no database, when a run listed as a known failure passes, when a bin
+exclusion matches no bin, or when an excluded bin is hit. A listed known failure adds nothing to the figures.
 
 Cover points
 ~~~~~~~~~~~~
@@ -300,6 +303,11 @@ from the merged database.
      - Commit kind at the request (out of lock, decimation change in lock, in lock) crossed
        with the field of the last symbol that left the synchronizer (none, unique word,
        header, data, pilot).
+   * - ``rdm_cov_top.sv``
+     - ``cg_dropout``
+     - Field of the transmitted frame (unique word, header, data, pilot) that holds the first
+       sample lost in a dropout. It is read from the channel model at the dropout start,
+       because the synchronizer removes or retags the frame that a cut trims.
    * - ``rdm_cov_sync.sv``
      - ``cg_transition``
      - Synchronizer state before and after each change (search, acquire, lock).
@@ -311,10 +319,6 @@ from the merged database.
      - ``cg_format``
      - Modulation crossed with pilots on and off and with the unique-word length (16, 17 to
        31, 32, 33 to 63, 64) of every frame start that leaves the synchronizer.
-   * - ``rdm_cov_sync.sv``
-     - ``cg_dropout``
-     - Field of the last symbol before the first flush symbol of a dropout, at the
-       synchronizer output.
    * - ``rdm_cov_obuf.sv``
      - ``cg_obuf``
      - Level band (empty, up to a quarter, a half and three quarters of the 512 beats, below
@@ -335,6 +339,11 @@ from the merged database.
 Bins that cannot be hit are taken out of the total by a ``bin`` row of
 ``dv/coverage/exclusions.tsv``, with the reason. Bins that can be hit but that the CI runs miss
 are listed by a ``missed`` row, which keeps them in the total and counts them as missed.
+
+The report reads the bins that each covergroup declares from its source, with array bins
+sized for the gateway build, and the target is not met when one of them is not in the merged
+database (a bench did not build or run, or a bind module was not compiled in) or when the
+database holds a bin that no source declares.
 
 Results
 ~~~~~~~
