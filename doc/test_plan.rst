@@ -348,29 +348,44 @@ database holds a bin that no source declares.
 Results
 ~~~~~~~
 
-The figures below come from ``coverage.sh`` on the unit testbenches of this release, with
-the covergroups in. The synchronizer bench did not build on that tree (two calls of
-``cfg_reset`` lacked their second argument, which has a default since), so its runs were
-measured on a copy of the tree with the argument added to those two calls, and merged. The top-level benches had not
-finished their build when the figures were taken, so ``rdm_cov_top.sv`` and every top-level
-run are not in them, and the target is not met.
+The unit figures come from ``make coverage`` on this release, every CI run of every unit
+bench. The coverage build of the gateway top-level bench took 103 minutes on a machine
+shared with other builds, so ``make coverage`` did not reach the top-level runs in the time
+available and failed on the missing results. The top-level benches were therefore built with
+the script's options and their CI runs run one by one with the same arguments, and the
+databases were merged with the unit databases through ``verilator_coverage`` and
+``report.py``. Every CI run of the telemetry bench that is not a known failure passed (48),
+and 57 of the 58 of the gateway bench passed (``ctrl_rate_37m5_k5_qpsk_noiseless`` had not
+finished and is not in the figures).
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 34 22 22 22
 
    * - Measured over
      - Lines
      - Branches
      - Bins hit
    * - unit CI runs
-     - 99.1% (5,374 of 5,422)
-     - 96.2% (1,588 of 1,650)
-     - 195 of 234, 7 excluded, 39 listed as missed
+     - 98.9% (5,750 of 5,812)
+     - 96.4% (1,697 of 1,760)
+     - 199 of 225 present, 10 excluded (the top-level bins are not in these benches)
+   * - top-level CI runs, both builds
+     - 98.1% (5,701 of 5,811)
+     - 95.5% (1,681 of 1,760)
+     - 198 of 258, 10 excluded
+   * - all CI runs merged
+     - 99.0% (5,763 of 5,823)
+     - 96.7% (1,707 of 1,766)
+     - 233 of 258, 10 excluded, 25 listed as missed
 
-Of the 39 bins listed as missed, 29 are frame formats of the other modulations, which only
-the top-level runs send, and 4 are dropout fields that the covergroup cannot see at the
-synchronizer output. The others need a new stimulus. Each reason is in the exclusion file.
+The 25 missed bins are 13 frame formats (10 in 16APSK or 32APSK and 3 in 8PSK) that no CI run
+sends, 10 commit kinds crossed with a field that no CI request fell on, and decimations of 8
+and 16, which only the long lists lock at. Each reason is in the exclusion file. The target is
+not met. Beside the missed bins, ``x_kind_state.lock_loss_x_acquire``, excluded as
+unreachable, was hit once in every gateway top-level run and never in the telemetry runs or
+the synchronizer bench. The cause (a sample before the first reset, or a state change that
+the synchronizer chapter does not allow) was not analysed.
 
 The line and branch exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its
 reason: property declarations, constant functions evaluated at elaboration, and default arms
