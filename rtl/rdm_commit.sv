@@ -98,7 +98,6 @@ module rdm_commit
   // one at each such break in the alternation of the placed instants.
   logic        next_parity_r;
   logic [31:0] skew_r;
-  logic [31:0] target_strobe_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -142,7 +141,7 @@ module rdm_commit
   logic [THRESH_W-1:0] derot_at;
   logic [THRESH_W-1:0] front_at;
 
-  assign left_strobes = $signed(target_strobe_r - placed);
+  assign left_strobes = $signed({target_r[30:0], 1'b0} + skew_r - placed);
   assign remain = left_strobes[31] ? '0
       : (|left_strobes[31:REM_W]) ? {REM_W{1'b1}} : left_strobes[REM_W-1:0];
   assign stages = i_decim_active.stages;
@@ -158,8 +157,7 @@ module rdm_commit
   assign product = (REM_W + STEP_W)'(remain_r) * (REM_W + STEP_W)'(i_step_active);
 
   always_ff @(posedge i_clk) begin
-    target_strobe_r <= {target_r[30:0], 1'b0} + skew_r;
-    remain_r <= remain;
+    remain_r  <= remain;
     samples_r <= SAMPLE_W'(product >> FRAC_W);
   end
 
