@@ -195,11 +195,11 @@ final tree of this release; the others say when they were measured.
 | noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 43.50 dB | `make test` (`gateway/eq_mer`) |
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry, this release), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
 | same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.377% (1.2 Gbaud, decimation 2), 0.347% (600 Mbaud), 0.334% (150 Mbaud, decimation 4), 0.181% (37.5 Mbaud, decimation 32, noiseless), 0.265% (9.375 Mbaud, decimation 32, noiseless) | `make test` (`ctrl_rate_*`) |
-| uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.014 and 0.032 dB (telemetry), 0.026 and 0.029 dB (gateway) | `make test` (`ber_short`) |
-| uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | worst point 1 dB: 0.125 dB (telemetry), 0.147 dB (gateway); the sweep was measured during integration, and the 1 dB point again on the final tree, where no frame was lost or unmatched | `make test-long` (`ber_sweep`, `dr9_long`) |
-| uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.154, 0.085 and 0.125 dB (telemetry); 0.163, 0.096 and 0.112 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
-| same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.109 dB (telemetry), 0.115 dB (gateway), 489 frames each | `make test-long` (`dr9_uw64_long`) |
-| same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.177 dB (telemetry); 0.212 dB (gateway, a miss), 489 frames each, none lost or unmatched | `make test-long` (`dr9_uw16_long`) |
+| uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.054 and 0.041 dB (telemetry), -0.020 and 0.027 dB (gateway) | `make test` (`ber_short`) |
+| uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | worst point 1 dB: 0.125 dB (telemetry), 0.147 dB (gateway); the sweep was measured on an earlier release, before an LLR that rounds to zero kept its sign, and was not repeated | `make test-long` (`ber_sweep`, `dr9_long`) |
+| uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.050 and 0.100 dB (telemetry); 0.135, 0.075 and 0.116 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
+| same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.109 dB (telemetry), 0.115 dB (gateway), 489 frames each, measured before an LLR that rounds to zero kept its sign | `make test-long` (`dr9_uw64_long`) |
+| same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.177 dB (telemetry); 0.212 dB (gateway, a miss), 489 frames each, none lost or unmatched, measured before an LLR that rounds to zero kept its sign | `make test-long` (`dr9_uw16_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 19,790 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
 | noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.35 dB (gateway), 43.68 dB (telemetry); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.93 dB (gateway) and 39.40 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
@@ -216,8 +216,9 @@ final tree of this release; the others say when they were measured.
 | decimator alias rejection and passband ripple, 1 to 5 stages, both builds | at least 60 dB | 71.6 to 80.7 dB, ripple 0.0021 to 0.0056 dB | `make test-decim` (`tones`) |
 | output stall of 256 beats at the highest beat rate, gateway 32APSK and telemetry soft stream 8PSK | no drop | no drop with the stalls of `ctrl_stall_32apsk` and `ctrl_stall_soft_8psk` and with the 320-beat format alone (`ctrl_stall_worst_*`); a stall that ends as a frame reaches the buffer drops it in the gateway (`ctrl_stall_end_32apsk`, `obuf/worst_gateway`, a miss, see the known issues), not in the telemetry build; longer stalls drop whole frames, counted equal to the frames missing | `make test` (`ctrl_stall_*`, `obuf/worst_*`) |
 | capture of 4,096 final symbols armed at once and at a frame start | equal to the model's symbols | equal, one wait state per read, PSLVERR while filling | `make test` (`ctrl_capture`) |
-| line and branch coverage of `rtl/*.sv`, CI runs of every bench | 90% each | 99.3% lines (5,326 of 5,365), 96.8% branches (1,564 of 1,616), every CI run passing or listed; measured before the cover points were added | `make coverage` |
-| line, branch and bin coverage, unit CI runs, with the cover points | 90% each, every bin hit or listed | 99.1% lines (5,374 of 5,422), 96.2% branches (1,588 of 1,650), 195 of 234 bins hit, 7 excluded and 39 listed as missed; the top-level runs are not in it, so the target is not met | `make coverage` (`coverage.sh` on the unit benches) |
+| line, branch and bin coverage, unit CI runs | 90% each, every bin hit or listed | 98.9% lines (5,750 of 5,812), 96.4% branches (1,697 of 1,760), 199 of 225 bins present hit, 10 excluded | `make coverage` (unit benches) |
+| line, branch and bin coverage, top-level CI runs of both builds | 90% each, every bin hit or listed | 98.1% lines (5,701 of 5,811), 95.5% branches (1,681 of 1,760), 198 of 258 bins hit, 10 excluded; 105 of the 106 runs that are not known failures (`gateway/ctrl_rate_37m5_k5_qpsk_noiseless` did not finish) | benches built with the options of `dv/scripts/coverage.sh`, runs one by one |
+| line, branch and bin coverage, all CI runs merged | 90% each, every bin hit or listed | 99.0% lines (5,763 of 5,823), 96.7% branches (1,707 of 1,766), 233 of 258 bins hit, 10 excluded, 25 listed as missed; one excluded bin is hit in every gateway top-level run, so the target is not met | `verilator_coverage` and `dv/coverage/report.py` on the merged databases |
 | formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records, and at 3 rows, where the row pointers wrap short of a power of two, to 14 clocks; commit progress bounded to 30 clocks | `make formal` |
 | formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; commit in lock bounded to 14 clocks (a run to 20 clocks stopped after 25 minutes), which reaches the target search, the bank flip and the arming of the target but not the switch; `rdm_ictl` placement at 16 lanes stopped undecided after 16 minutes | `make formal-long` |
 | mutants | every one killed, at most two waived | 108 of 124 killed (M84, whose line changed in this release, run alone on its new line), M03 and M18 waived, M51 proved equivalent by eqy, 13 survivors listed in the known issues | `make mutants` |
@@ -251,31 +252,38 @@ are not in them.
 | `rdm_carrier_ff` | 67286ad, before the later reference changes | 451,451 | 73,734 | 6 | +857 | input tags to the tag stage (`u_tag/s1_z_re_r`) |
 | `rdm_carrier_track`, its two rotators blackboxed | 3de1df8 | 298,556 | 36,509 | 0 | +244 | configuration to the phase accumulator (`theta_r`) |
 | `rdm_demap_sync_corr` | earlier | 343,025 | 38,732 | 0 | +917 | |
-| `rdm_demap_sync_coh` (with `rdm_demap_sync_hdr`) | earlier | 200,083 | 23,393 | 0 | +876 | |
+| `rdm_demap_sync_coh` (with `rdm_demap_sync_hdr`) | 358bfcb | 224,043 | 26,983 | 0 | +431 | port `i_dec_code` to `u_hdr/u_refine/group1_im_r` |
 | `rdm_decim` | earlier | 190,631 | 23,571 | 0 | +1,296 | |
-| `rdm_front` | earlier | 160,239 | 20,393 | 0 | +864 | |
+| `rdm_front` | 358bfcb | 269,496 | 30,350 | 0 | +727 | port to port, `i_cfg` to `o_stat`; +840 inside, to `u_dc_acc_im/acc_r` |
+| `rdm_mfilt` shared logic, lanes blackboxed | 358bfcb | 153,812 | 17,249 | 0 | +1,100 | configuration to the in-band gain accumulator `u_agc/acc_r` |
+| `rdm_carrier` own logic, its three parts blackboxed | 358bfcb | 3 | 0.3 | 0 | no timed path | wiring and three gates |
 | `rdm_derot` | earlier | 158,227 | 20,399 | 0 | +376 | |
-| `rdm_ted` | earlier | 133,905 | 16,632 | 0 | +294 | configuration to the loop-filter output |
+| `rdm_ted` | 358bfcb | 139,892 | 17,453 | 0 | +266 | configuration to `o_corr`; stage 5 `psum5_r` +1,210 and `err5_r` +1,505 |
 | `rdm_carrier_track_rot` | earlier | 111,423 | 12,153 | 0 | +999 | |
 | `rdm_demap` | earlier | 109,297 | 13,338 | 0 | +1,024 | |
-| `rdm_demap_sync`, all parts but the two above in place | 3de1df8 | 69,074 | 25,424 | 11 | +207 | port to port, frame configuration to `o_arm`; +343 inside, dropout to the tag unit's cut |
+| `rdm_demap_sync`, all parts but the two above in place | 358bfcb | 68,535 | 25,348 | 11 | +238 | port to port, frame configuration to `o_arm`; +335 inside, `i_dropout` to `u_out/u_tag/o_cut` |
 | `rdm_eq_error` | 3de1df8 | 357,805 | 42,708 | 0 | +295 | phasor to the rotation stage (`rot_c_r`) |
 | `rdm_eq` own logic, with its control and phasor, four parts blackboxed | 3de1df8 | 8,342 | 1,482 | 0 | +1,262 | track phase to the phasor |
 | `rdm_eq_uw` | 3de1df8 | 36,998 | 4,515 | 0 | +1,373 | frame configuration to the unique-word selection |
-| `rdm_carrier_fll` | earlier | 53,246 | 6,119 | 0 | +1,364 | |
-| `rdm_ictl` | earlier | 33,043 | 3,793 | 0 | +411 | |
+| `rdm_carrier_fll` | 358bfcb | 53,662 | 6,168 | 0 | +1,165 | configuration to `leave_sum_r` |
+| `rdm_ictl` | 358bfcb | 39,106 | 4,442 | 0 | +80 | port `i_switch` to `active_step_r` through the placement; +806 register to register (`dist_r` to `active_step_r`); lost-time update `lost_r` +1,291 |
 | `rdm_regs`, with capture | earlier | 30,467 | 9,631 | 2 | +1,034 | PENABLE to PSLVERR |
 | `rdm_compact` | earlier | 14,686 | 1,855 | 0 | +1,507 | |
-| `rdm_obuf` (LLR width, `syn/synth.sh gateway OUT rdm_obuf DATA_W=240`) | after the zero-beat layout change | 16,744 | 7,814 | 2 | +576 | port `i_info` to the layout position register |
+| `rdm_obuf` (LLR width, `syn/synth.sh gateway OUT rdm_obuf DATA_W=240`) | 358bfcb, 256 rows in one bank | 16,484 | 7,787 | 2 | +541 | port `i_info` to `walk_r` |
+| `rdm_obuf_layout` | 358bfcb | 1,923 | 284 | 0 | +772 | port to port, `i_frame_id` to `o_layout`; +1,305 inside, `i_tags` to `table_r` |
 | `rdm_commit` | earlier | 10,407 | 1,115 | 0 | +106 | |
 | `rdm_dropout` | earlier | 252 | 33 | 0 | +1,625 | |
 
 With its two rotators at the earlier figure, `rdm_carrier_track` comes to about
-521,400 cells and 60,800 um2. `rdm_eq` has no total: its filter and update parts
-were not synthesized on this release. `rdm_carrier` own logic,
-`rdm_mfilt` shared logic, `rdm_obuf_layout` and the telemetry build whole were
-not run either.
-Every unit run on this release meets timing at the slow corner.
+521,400 cells and 60,800 um2. `rdm_eq` has no total, because its filter and
+update parts were not synthesized on this release, and `rdm_carrier_ff` was not
+rerun. `rdm_demap_sync_corr` was started on 358bfcb and had not left Yosys when
+this release was made. The telemetry build whole was not run. `rdm_front` grew
+from 160,239 cells (earlier) to 269,496, mostly in its own logic and the AGC
+rather than the loop gear (581 cells). After 358bfcb the output buffer took its
+second RAM bank and the commit sequencer its skew, and neither was
+re-synthesized. Every unit run meets timing at the slow corner before
+placement.
 
 ### Area
 
@@ -313,17 +321,34 @@ platform's cell models (`syn/rdm_gls_commit_tb.sv`), and every output must be
 known from the first clock after reset on.
 
 Each row below is one run of `syn/pnr.sh` as `make pnr` calls it. The RTL of
-these three units is the same on the final tree as in the tree of each run.
+`rdm_dropout`, `rdm_demap_sync_search`, `rdm_compact` and `rdm_ictl` is the same
+on the final tree as in the tree of its run. `rdm_commit` took a skew of its
+target after its run, so its row is of the earlier RTL.
 
 | block | tree | stage reached | cells | area um2 | utilization | setup WNS at WC ps | setup TNS at WC ps | hold WNS at BC ps | router DRC | run time min | peak memory GB |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `rdm_dropout` | 2c5d469 | routed | 355 | 37 | 0.46 | +1,579.8 | 0 | +4.7 | 0 | 9.3 | 1.15 |
 | `rdm_commit` | 67286ad | routed | 10,777 | 1,103 | 0.44 | +505.8 | 0 | +2.4 | 0 | 113.8 | 2.92 |
 | `rdm_demap_sync_search` | 3de1df8 | routed | 3,584 | 335 | 0.54 | +189.0 | 0 | +0.3 | 0 | 30.1 | 1.59 |
+| `rdm_compact` | 358bfcb | detailed placement, clock tree step stopped | 13,560 | 1,717 | 0.41 | +832.8 | 0 | -24.4 | not reached | 17.8 | 0.62 |
+| `rdm_ictl` | 358bfcb | detailed placement, global routing stopped | 44,038 | 4,779 | 0.43 | -213.6 | -70,999 | -25.3 | not reached | over 41 | 1.15 |
 | telemetry build whole | 2c5d469 | synthesis, stopped in technology mapping | not reached | | | | | | | 9 (processor) | 3.9 |
 
 Cells, area and utilization are those of the flow's final report, and peak
 memory is that of its largest step. The other rows of `PNR_ROUTE` and `PNR_PLACE` were not run.
+
+Both runs of this release fail. In `rdm_compact` the clock tree step found 766
+endpoints that miss hold by about 150 ps, and the repair stopped at the flow's
+buffer limit after 2,755 hold buffers. In `rdm_ictl` hold repair left -120 ps at
+`switch_target_r`, and setup fails by 214 ps after placement on the path from
+the port `i_switch` through the request withdrawal and the live decode to `o_mu`,
+about 50 cells deep, which met the clock by 80 ps before placement. Registering
+`i_switch` would mend it and delay the withdrawal of a request by one clock in
+the commit sequencer, the model, the unit bench and the proofs; that is not
+done. The hold failures come from the SDC: the minimum input delay of 20 ps is
+taken against an ideal clock, while after clock tree synthesis the capturing
+registers see 150 to 330 ps of insertion delay, so every port that feeds a
+register directly misses hold. The SDC is not changed in this release.
 
 The routed `rdm_commit` leaves reset with every output known in the Icarus
 check from X (`make pnr-gls`, `TEST PASSED`). Run times are those of a machine
