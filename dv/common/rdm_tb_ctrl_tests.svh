@@ -316,7 +316,9 @@ task automatic ctl_test_dropout();
         || rdm_dpi_sb_get("bit_errors") != 0)
       fail($sformatf("dropout in %s: a frame after it is spliced, damaged or partial", list[i]));
     if (rdm_dpi_sb_get("frames") < 3) fail($sformatf("no re-acquisition after the dropout in %s", list[i]));
-    rdm_dpi_sb_cut();
+    // Restart the count without dropping the beats already taken. A frame may be on its way
+    // through the port here, and a cut would score its rest as a partial frame.
+    rdm_dpi_sb_restart();
   end
   ctl_r1();
 endtask
