@@ -27,6 +27,7 @@ module tb_obuf;
   int                       dropout_rate = 0;
   int                       marker_rate = 0;
   int                       early_rate = 0;
+  int                       late_cut_rate = 0;
   bit                       expect_no_pad = 0;
   int                       reset_period = 0;
   int                       max_cycles = 2000000;
@@ -140,6 +141,11 @@ module tb_obuf;
   int early_at = -1;
   bit early_active = 0;
   bit final_dropout = 0;
+
+  // a frame cut at the end of its data: the dropout starts while its beats still arrive, and
+  // its aborted end marker takes the place of beat late_at
+  int late_at = -1;
+  int late_cuts = 0;
 
   function automatic logic [TDATA_W-1:0] random_data();
     logic [TDATA_W-1:0] v;
@@ -258,6 +264,13 @@ module tb_obuf;
     if (early_rate > 0 && int'($urandom % 1000) < early_rate && cut_at < 0) begin
       early_at = pick(beat_n > 8 ? beat_n - 8 : 0, beat_n - 1);
     end
+    late_at = -1;
+    if (late_cut_rate > 0 && int'($urandom % 1000) < late_cut_rate && cut_at < 0
+        && early_at < 0 && beat_n > 1) begin
+      late_at = pick(beat_n > 8 ? beat_n - 8 : 1, beat_n - 1);
+      early_at = late_at > 24 ? late_at - pick(1, 24) : 0;
+      cut_at = late_at + 1;
+    end
   endtask
 
   // the input stops in the frame; the watchdog reports it some clocks later
@@ -353,6 +366,12 @@ module tb_obuf;
     in_info.count = SYM_CNT_W'(frame_counts[beat_k]);
     in_info.frame_id = FRAME_ID_W'(frame_id);
     in_info.aborted = abort_rate > 0 && int'($urandom % 1000) < abort_rate;
+    if (beat_k == late_at) begin
+      late_cuts++;
+      in_info.last = 1'b1;
+      in_info.aborted = 1'b1;
+      in_info.count = ($urandom % 2) ? SYM_CNT_W'(WORD_SYMS) : SYM_CNT_W'(pick(0, 8));
+    end
     if (beat_k == early_at) begin
       dropouts++;
       dropout.start = 1'b1;
@@ -364,7 +383,7 @@ module tb_obuf;
     beat_k++;
     place_stall();
     if (beat_k == beat_n || beat_k == cut_at) begin
-      if (beat_k == cut_at && truncate_rate == 0) start_dropout();
+      if (beat_k == cut_at && truncate_rate == 0 && late_at < 0) start_dropout();
       if (early_active) begin
         early_active = 1'b0;
         dropout_left = pick(DROPOUT_WAIT + 8, 3 * DROPOUT_WAIT);
@@ -418,6 +437,7 @@ module tb_obuf;
   end
 
   task automatic check_totals();
+    if (late_cut_rate > 0 && late_cuts == 0) $fatal(1, "no frame was cut at the end of its data");
     if (stall_lead >= 0) begin
       $display("stalls placed %0d, ending at a first beat %0d, highest level there %0d beats",
                stalls_placed, stalls_hit, 2 * hit_level_max);
@@ -433,6 +453,7 @@ module tb_obuf;
                model[d].dropped, model[d].frames_out, model[d].frames_aborted,
                model[d].frames_padded, model[d].beats_out, resets, dropouts, markers);
       $display("%s: highest level %0d beats", model[d].name, 2 * model[d].max_used);
+      if (late_cut_rate > 0) $display("%s: frames cut at the end of their data %0d", model[d].name, late_cuts);
       if ((expect_no_drop || (no_drop_gateway && d == 0)) && model[d].dropped != 0)
         $fatal(1, "%s: frames dropped", model[d].name);
       if (expect_drop && model[d].dropped == 0) $fatal(1, "%s: no frame dropped", model[d].name);
@@ -444,7 +465,8 @@ module tb_obuf;
         $fatal(1, "%s: %0d frames padded after %0d dropouts late in whole frames", model[d].name,
                model[d].frames_padded, dropouts);
       end
-      if ((truncate_rate > 0 || dropout_rate > 0) && model[d].frames_padded == 0) begin
+      if ((truncate_rate > 0 || dropout_rate > 0 || late_cut_rate > 0)
+          && model[d].frames_padded == 0) begin
         $fatal(1, "%s: no frame was completed with zero beats", model[d].name);
       end
     end
@@ -464,6 +486,7 @@ module tb_obuf;
     void'($value$plusargs("dropout=%d", dropout_rate));
     void'($value$plusargs("marker=%d", marker_rate));
     void'($value$plusargs("early=%d", early_rate));
+    void'($value$plusargs("late_cut=%d", late_cut_rate));
     expect_no_pad = $test$plusargs("expect_no_pad");
     void'($value$plusargs("reset_period=%d", reset_period));
     void'($value$plusargs("max_cycles=%d", max_cycles));
