@@ -313,12 +313,17 @@ Findings
        output buffer's 256-beat stall budget rested. After a commit from
        frames without pilots, a 256-beat stall then dropped such frames.
      - frames lost
-     - Not fixed. The output buffer chapter gives the arithmetic over every
-       legal format: the gateway needs 289 rows. At 384 rows a frame cut by a
-       dropout left as a partial frame without the abort flag, so the gateway
-       keeps 256 rows and the case is in the README's known issues.
+     - The output buffer chapter gives the arithmetic over every legal
+       format: the gateway needs 289 rows and the telemetry build 193. The
+       gateway buffers have 320 rows, a 256-row and a 64-row RAM bank, and the
+       telemetry buffers keep 256 rows. The partial frame once seen with a
+       larger gateway buffer came from the dropout test, which dropped the
+       beats of the frame then leaving the port at the end of each case. The
+       buffer had sent that frame whole.
      - ``obuf/worst_gateway``, ``obuf/worst_gateway_2g4``,
-       ``obuf/worst_telemetry`` and the top-level ``ctrl_stall_*`` runs.
+       ``obuf/worst_telemetry``, ``obuf/cut_data_end``,
+       ``obuf/cut_data_end_backlog``, the top-level ``ctrl_stall_*`` and
+       ``ctrl_dropout`` runs, and the ``obuf`` proofs on two banks.
    * - R20
      - A search decision while frames of the previous chain wait in the
        synchronizer's check engine. The waiting frame held back the new

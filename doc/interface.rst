@@ -124,8 +124,8 @@ because a pilot block is 32 symbols long. A segment of n symbols fills
 inner ones 8 and the last ``(a + n - 1) mod 8 + 1``. A frame cut at a word
 boundary in its data therefore still carries exactly N symbols.
 
-Each stream has its own output buffer of two-beat rows, 256 rows (512 beats) in
-both builds. A
+Each stream has its own output buffer of two-beat rows, 320 rows (640 beats) in
+``rdm_gateway`` and 256 rows (512 beats) in ``rdm_telemetry``. A
 frame of B beats, by the rule above, is admitted at its first data beat when the
 rows reserved by earlier frames that have not yet left, plus ``ceil(B / 2)``, do
 not exceed the buffer's rows. Otherwise the whole frame is dropped, none of its
@@ -143,8 +143,8 @@ worst case for a stall is a run of frames without pilots at the highest beat
 rate, followed after a commit by a 320-beat frame whose first data beat arrives
 in the last clock of the stall. With a stall of 256 clocks that starts with the
 buffer drained to its own pipeline, the frame needs at most 289 rows in the
-gateway and 193 in the telemetry build. The telemetry buffers admit it. The
-gateway's 256 rows do not, so there that frame is dropped whole and counted. The output buffer chapter gives the arithmetic. With a single
+gateway and 193 in the telemetry build, and the buffers of both builds admit
+it. The output buffer chapter gives the arithmetic. With a single
 format the worst case is pilot spacing 32 and 2,048 data symbols, where every
 frame whose first data symbol is off lane 0 has 320 beats (every other frame with
 a unique word of 36 symbols). A longer stall, or stalls closer together than the

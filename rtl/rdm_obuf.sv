@@ -3,7 +3,8 @@ module rdm_obuf
 #(
     parameter int DATA_W = TDATA_W,
     parameter int DROPOUT_WAIT = 1024,
-    parameter int ROWS = GW_OBUF_ROWS
+    parameter int ROWS = GW_OBUF_ROWS,
+    parameter int BANK_ROWS = 256
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -304,17 +305,78 @@ module rdm_obuf
   assign ram_en = wq_pop | rd_issue;
   assign ram_addr = wq_pop ? wq_addr_r[0] : rd_ptr_r;
 
-  rdm_ram_1p #(
-      .DEPTH(ROWS),
-      .WIDTH(RAM_W)
-  ) u_ram (
-      .i_clk  (i_clk),
-      .i_en   (ram_en),
-      .i_we   (wq_pop),
-      .i_addr (ram_addr),
-      .i_wdata(wq_row_r[0]),
-      .o_rdata(ram_rdata)
-  );
+  // Rows past BANK_ROWS go to a second, shallower RAM, so that a depth such as 320 takes
+  // one 256-row and one 64-row macro instead of two 256-row ones.
+  if (ROWS > BANK_ROWS) begin : g_banks
+    localparam int HIGH_ROWS = ROWS - BANK_ROWS;
+    localparam int BANK_AW = $clog2(BANK_ROWS);
+
+    // the RAM wrapper takes at least two rows, which only the proofs' one-row bank needs
+    localparam int HIGH_DEPTH = HIGH_ROWS < 2 ? 2 : HIGH_ROWS;
+    localparam int HIGH_AW = $clog2(HIGH_DEPTH);
+    localparam logic [ROW_AW-2:0] HIGH_LIMIT = (ROW_AW - 1)'(HIGH_ROWS);
+
+    logic             high;
+    logic             high_r;
+    logic [RAM_W-1:0] low_rdata;
+    logic [RAM_W-1:0] high_rdata;
+
+    assign high = ram_addr[ROW_AW-1];
+
+    always_ff @(posedge i_clk) begin
+      if (ram_en && !wq_pop) begin
+        high_r <= high;
+      end
+    end
+
+    rdm_ram_1p #(
+        .DEPTH(BANK_ROWS),
+        .WIDTH(RAM_W)
+    ) u_ram_low (
+        .i_clk  (i_clk),
+        .i_en   (ram_en & ~high),
+        .i_we   (wq_pop),
+        .i_addr (ram_addr[BANK_AW-1:0]),
+        .i_wdata(wq_row_r[0]),
+        .o_rdata(low_rdata)
+    );
+
+    rdm_ram_1p #(
+        .DEPTH(HIGH_DEPTH),
+        .WIDTH(RAM_W)
+    ) u_ram_high (
+        .i_clk  (i_clk),
+        .i_en   (ram_en & high),
+        .i_we   (wq_pop),
+        .i_addr (ram_addr[HIGH_AW-1:0]),
+        .i_wdata(wq_row_r[0]),
+        .o_rdata(high_rdata)
+    );
+
+    assign ram_rdata = high_r ? high_rdata : low_rdata;
+
+    if (2 ** BANK_AW != BANK_ROWS || ROWS > 2 * BANK_ROWS) begin : g_bank_check
+      $error("rdm_obuf: BANK_ROWS must be a power of two and ROWS within two banks");
+    end
+
+`ifndef SYNTHESIS
+    a_high_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_en && high |-> ram_addr[ROW_AW-2:0] < HIGH_LIMIT);
+`endif
+  end else begin : g_bank
+    rdm_ram_1p #(
+        .DEPTH(ROWS),
+        .WIDTH(RAM_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (ram_en),
+        .i_we   (wq_pop),
+        .i_addr (ram_addr),
+        .i_wdata(wq_row_r[0]),
+        .o_rdata(ram_rdata)
+    );
+  end
 
   // output queue of rows
   row_t  [    QROWS-1:0] q_row_r;

@@ -10,7 +10,7 @@ package rdm_pkg;
   localparam bit TM_HAS_APSK = 1'b0;
   localparam bit GW_HAS_SOFT = 1'b0;
   localparam bit TM_HAS_SOFT = 1'b1;
-  localparam int GW_OBUF_ROWS = 256;
+  localparam int GW_OBUF_ROWS = 320;
   localparam int TM_OBUF_ROWS = 256;
   /* verilator lint_on UNUSEDPARAM */
 

@@ -3,8 +3,8 @@ Output buffer
 
 The output buffer (``rdm_obuf``) sits between the demapper, which cannot be
 stalled, and an AXI4-Stream master port whose ``tready`` may stay low for
-hundreds of beats. It stores beats in a one-port RAM (512 in each
-build) and admits or drops whole frames, so a frame leaves
+hundreds of beats. It stores beats in one-port RAM (640 beats in the gateway
+build, 512 in the telemetry build) and admits or drops whole frames, so a frame leaves
 either complete or not at all. The gateway build has one instance for the LLR
 stream (``DATA_W`` 240). The telemetry build adds a second instance for the
 soft-symbol stream (``DATA_W`` 256), which sees the same beats and applies the
@@ -18,9 +18,11 @@ Port              Direction  Use
 ================  =========  ======================================================
 ``DATA_W``        parameter  payload width, at most 256
 ``DROPOUT_WAIT``  parameter  clocks of dropout before an open frame is closed, 1024
-``ROWS``          parameter  RAM rows of two beat slots, ``GW_OBUF_ROWS`` (256)
+``ROWS``          parameter  RAM rows of two beat slots, ``GW_OBUF_ROWS`` (320)
                              in the gateway, ``TM_OBUF_ROWS`` (256) in the
                              telemetry build, smaller only for formal proofs
+``BANK_ROWS``     parameter  rows of the first RAM bank, 256 (a power of two),
+                             smaller only for formal proofs
 ``i_dropout``     in         ``dropout_t`` from the dropout watchdog
 ``i_valid``       in         beat valid, at most one beat per clock, no backpressure
 ``i_data``        in         beat payload
@@ -40,7 +42,17 @@ Port              Direction  Use
 Storage
 -------
 
-The RAM (``rdm_ram_1p``) has ``ROWS`` rows of two slots. A slot holds either a beat,
+The RAM has ``ROWS`` rows of two slots. Up to ``BANK_ROWS`` rows it is one
+``rdm_ram_1p``. Above that the rows from ``BANK_ROWS`` up are a second
+``rdm_ram_1p`` of ``ROWS - BANK_ROWS`` rows, selected by the top bit of the row
+address, and the bank of a read is registered with it to select the read data.
+``ROWS`` must then be at most ``2 * BANK_ROWS``. The gateway's 320 rows are two
+``fakeram7_256x256`` and two ``fakeram7_64x256`` macros, two of each side by side
+for the 494-bit row. A single RAM of 320 rows would take four
+``fakeram7_256x256`` macros, because the wrapper stacks macros of one depth.
+The telemetry buffers have 256 rows in two ``fakeram7_256x256`` macros each.
+
+A slot holds either a beat,
 with its payload, ``count``, ``last`` and ``aborted``, or a pad record, which
 stands for a run of zero beats that completes a frame cut short (see below).
 Rows are written whole, because the RAM has no write mask, so the unit gathers
@@ -118,25 +130,20 @@ total                                  289              193
 =====================================  ===============  ================
 
 The telemetry build needs 193 rows and has 256. The gateway needs 289 rows and
-has 256, so it drops the 320-beat frame at the gateway rate (the 256-row instance of the unit testbench
-drops 15 of 60 frames in run ``worst_gateway`` and 29 of 60 in
-``worst_gateway_2g4``, where the stalls come more often). A buffer of 384 rows holds the frame, but
-at that size a frame cut by a dropout at the end of its data left the gateway
-as a partial frame without the abort flag (top-level ``ctrl_dropout``), so the
-gateway keeps 256 rows until that is found. With 384 rows the level at that first beat reaches 248 beats at one beat per
-clock, 204 beats at 0.834 and 52 beats at 0.25, and with the new frame reserved
-the level reaches 568, 524 and 372 beats.
+has 320, the smallest depth above 289 that the macros give without a second
+256-row pair. In the unit testbench the level at that first beat reaches 248
+beats at one beat per clock, 204 beats at 0.834 and 52 beats at 0.25, and with
+the new frame reserved it reaches 568, 524 and 372 beats, so no frame is
+dropped. The 256-row instance of the same runs drops 15 of 60 frames in
+``worst_gateway`` and 29 of 60 in ``worst_gateway_2g4``, where the stalls come
+more often.
 
-A gateway buffer of 384 rows would be four ``fakeram7_256x256`` macros, two stacked for
-depth and two side by side for the 494-bit row, so the upper pair is half used.
-A depth of 512 would use the same macros but gives a level of 1,024 beats,
-which does not fit the 10-bit level field of ``OBUF_LEVEL``. The telemetry
-buffers keep two macros each. Packing the data symbols of a frame into full
-words would hold the 320-beat frame in 256 slots and keep 256 rows, but it
-needs a symbol funnel shifter at each side of the RAM to pack and to restore the
-word-aligned beats of the interface, and the pad records would have to follow
-the layout in symbols. The larger RAM keeps the beat format and the logic as
-they are.
+A depth of 512 rows would give a level of 1,024 beats, which does not fit the
+10-bit level field of ``OBUF_LEVEL``. Packing the data symbols of a frame into
+full words would hold the 320-beat frame in 256 slots, but it needs a symbol
+funnel shifter at each side of the RAM to pack and to restore the word-aligned
+beats of the interface, and the pad records would have to follow the layout in
+symbols. The second bank keeps the beat format and the logic as they are.
 
 A stall drains at one beat per clock less the input beat rate, so the budget
 holds when the stall starts with no more than the queues above in the buffer.
@@ -204,7 +211,19 @@ has left:
 The runs ``stale``, ``dropout``, ``dropout_marker`` and ``dropout_after_whole``
 of ``make test-obuf`` check these rules against a transaction model, the last
 one with the dropout starting while the final beats of a whole frame are still
-arriving, which must leave that frame whole. The testbench draws every frame
+arriving, which must leave that frame whole.
+
+A frame cut at the end of its data follows the same rules. The dropout starts
+while the frame's beats are still arriving, because the chain still holds them,
+and the synchronizer's aborted end marker then takes the place of one of the
+frame's last beats. With more than one beat left, or with a count of zero, the
+marker becomes a pad record for the beats left, and otherwise it is the frame's
+last beat with the abort flag. Either way the frame leaves with exactly its
+reserved beat count and the abort flag on its last beat. The runs
+``cut_data_end`` (random backpressure) and ``cut_data_end_backlog`` (full-rate
+input, 256-clock stalls and frames of up to 320 beats) check this, with the
+marker in one of the last eight beats and the dropout starting up to 24 beats
+before it. The testbench draws every frame
 from a random layout (lane, length and pilot spacing) of the drawn beat count,
 so the model checks the count of every zero beat against the layout.
 

@@ -3,6 +3,7 @@ module rdm_obuf_formal
 #(
     parameter int DROPOUT_WAIT = 4,
     parameter int ROWS = 4,
+    parameter int BANK_ROWS = 256,
     parameter int STALL_BOUND = 6,
     parameter bit PADS = 1'b0
 ) (
@@ -39,7 +40,8 @@ module rdm_obuf_formal
   rdm_obuf #(
       .DATA_W      (DATA_W),
       .DROPOUT_WAIT(DROPOUT_WAIT),
-      .ROWS        (ROWS)
+      .ROWS        (ROWS),
+      .BANK_ROWS   (BANK_ROWS)
   ) u_dut (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),

@@ -14,8 +14,13 @@ module tb_obuf_formal;
   endfunction
 
   // mode 0 sends whole frames only, mode 1 adds cut markers, stale frames and dropouts, and
-  // mode 2 repeats mode 1 on three rows, where the row pointers wrap short of a power of two
-  for (genvar m = 0; m < 3; m++) begin : g_mode
+  // mode 2 repeats mode 1 on three rows, where the row pointers wrap short of a power of two;
+  // modes 3 and 4 repeat it on two RAM banks of 2 and 1 rows and of 4 and 2 rows
+  localparam int MODES = 5;
+  localparam int ROWS_OF[MODES] = '{4, 4, 3, 3, 6};
+  localparam int BANK_ROWS_OF[MODES] = '{256, 256, 256, 2, 4};
+
+  for (genvar m = 0; m < MODES; m++) begin : g_mode
     logic       valid;
     beat_info_t info;
     dropout_t   dropout;
@@ -28,8 +33,9 @@ module tb_obuf_formal;
     int         max_level = 0;
 
     rdm_obuf_formal #(
-        .PADS(m != 0),
-        .ROWS(m == 2 ? 3 : 4)
+        .PADS     (m != 0),
+        .ROWS     (ROWS_OF[m]),
+        .BANK_ROWS(BANK_ROWS_OF[m])
     ) u_props (
         .i_clk    (clk),
         .i_rst_n  (rst_n),
@@ -136,8 +142,13 @@ module tb_obuf_formal;
              g_mode[1].drops);
     $display("three rows: out %0d, pad beats %0d, drops %0d", g_mode[2].frames_out,
              g_mode[2].pad_beats, g_mode[2].drops);
+    $display("banks of 2 and 1 rows: out %0d, pad beats %0d, drops %0d", g_mode[3].frames_out,
+             g_mode[3].pad_beats, g_mode[3].drops);
+    $display("banks of 4 and 2 rows: out %0d, pad beats %0d, drops %0d", g_mode[4].frames_out,
+             g_mode[4].pad_beats, g_mode[4].drops);
     if (g_mode[0].frames_out == 0 || g_mode[0].drops == 0 || g_mode[1].pad_beats == 0
-        || g_mode[2].frames_out == 0 || g_mode[2].pad_beats == 0) begin
+        || g_mode[2].frames_out == 0 || g_mode[2].pad_beats == 0 || g_mode[3].frames_out == 0
+        || g_mode[3].pad_beats == 0 || g_mode[4].frames_out == 0 || g_mode[4].pad_beats == 0) begin
       $fatal(1, "stimulus too weak");
     end
     $display("TEST PASSED");
