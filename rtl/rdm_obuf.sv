@@ -358,12 +358,6 @@ module rdm_obuf
     if (2 ** BANK_AW != BANK_ROWS || ROWS > 2 * BANK_ROWS) begin : g_bank_check
       $error("rdm_obuf: BANK_ROWS must be a power of two and ROWS within two banks");
     end
-
-`ifndef SYNTHESIS
-    a_high_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ram_en && high |-> ram_addr[ROW_AW-2:0] < HIGH_LIMIT);
-`endif
   end else begin : g_bank
     rdm_ram_1p #(
         .DEPTH(ROWS),
@@ -587,6 +581,13 @@ module rdm_obuf
 
   a_tlast_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_wait < TLAST_BOUND);
+
+  // the second bank is addressed only below its own depth
+  if (ROWS > BANK_ROWS) begin : g_bank_checks
+    a_high_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_en && g_banks.high |-> ram_addr[ROW_AW-2:0] < g_banks.HIGH_LIMIT);
+  end
 `endif
 
 endmodule
