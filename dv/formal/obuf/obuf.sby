@@ -10,7 +10,7 @@ mode bmc
 bmc: depth 16
 pads: depth 14
 wrap: depth 14
-banks: depth 12
+banks: depth 14
 progress: depth 22
 
 [engines]
