@@ -56,13 +56,22 @@ if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
-# Unit benches are compiled file by file, in small files and functions, and without the DFG
-# optimizer, whose temporaries are renumbered by a one-line change, so that a mutant recompiles
-# only the few small files around the line it changes. Their runs are short, so the slower model
-# does not matter; top-level benches keep the defaults.
+# Unit benches are built without the DFG optimizer, whose temporaries are renumbered by a
+# one-line change. A bench with more than four rows in the mutant table is compiled in small files
+# and functions, so that a mutant recompiles only the few files around its line. The others are
+# compiled in four large files, because every small file loads the whole precompiled header
+# (about half a second each), which made them up to three times slower to build. Their runs are
+# short, so the slower model does not matter; top-level benches keep the defaults.
 flags=()
 case "$dir" in
-  "$root"/dv/unit/*) flags=(--output-groups 0 --output-split 2000 --output-split-cfuncs 2000 -fno-dfg) ;;
+  "$root"/dv/unit/*)
+    rows=$(awk -F'\t' -v bench="dv/unit/$(basename "$dir")" '$1 ~ /^M/ && $9 == bench' \
+      "$root/dv/mutants/mutants.tsv" 2>/dev/null | wc -l)
+    if [ "$rows" -gt 4 ]; then
+      flags=(--output-groups 0 --output-split 2000 --output-split-cfuncs 2000 -fno-dfg)
+    else
+      flags=(--output-groups 4 -fno-dfg)
+    fi ;;
 esac
 
 # paths are given relative to the tree, so that the model is the same in every copy of it
