@@ -109,7 +109,7 @@ coverage:
 
 # SymbiYosys proofs at small sizes, and the same properties in Verilator. Each task is its own
 # job, the slowest first, so that make -j runs them side by side.
-FORMAL_SLOW := obuf/obuf.wrap obuf/obuf.pads obuf/obuf.bmc obuf/obuf.progress ictl/ictl.wsum4 ictl/ictl.lanes4
+FORMAL_SLOW := obuf/obuf.banks obuf/obuf.wrap obuf/obuf.pads obuf/obuf.bmc obuf/obuf.progress ictl/ictl.wsum4 ictl/ictl.lanes4
 FORMAL_ALL := $(shell dv/formal/run.sh --list)
 FORMAL_ITEMS := $(foreach item,$(FORMAL_SLOW),$(filter $(item),$(FORMAL_ALL))) $(filter-out $(FORMAL_SLOW),$(FORMAL_ALL))
 FORMAL_TARGETS := $(addprefix formal-task-,$(subst /,--,$(FORMAL_ITEMS)))

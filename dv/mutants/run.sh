@@ -60,7 +60,16 @@ fi
 
 # eqy over the packages of the build and the one mutated module
 prove_equivalent() {
-  local file=$1 copy=$2 module pkgs gold gate
+  local file=$1 copy=$2 id=$3 module pkgs gold gate
+  # a row with a script of its own is proved by it, against links to the two trees
+  if [ -f "$root/dv/mutants/eqy/$id.eqy" ]; then
+    mkdir -p "$copy/eqy"
+    ln -s "$root" "$copy/eqy/gold"
+    ln -s "$copy" "$copy/eqy/gate"
+    cp "$root/dv/mutants/eqy/$id.eqy" "$copy/eqy/proof.eqy"
+    (cd "$copy/eqy" && eqy -f proof.eqy) && [ -f "$copy/eqy/proof/PASS" ]
+    return
+  fi
   module=$(basename "$file" .sv)
   pkgs=$(grep '_pkg\.sv$' "$root/rtl/gateway.f" | tr '\n' ' ')
   gold="$(for p in $pkgs; do printf '%s ' "$root/$p"; done)$root/$file"
@@ -123,7 +132,7 @@ run_one() {
   local proof=""
   if [ $verdict -eq 0 ] && [ -f "$equivalent" ] && cut -f1 "$equivalent" | grep -qx "$id"; then
     proof=fail
-    if prove_equivalent "$file" "$copy" >"$copy/eqy.log" 2>&1; then proof=pass; fi
+    if prove_equivalent "$file" "$copy" "$id" >"$copy/eqy.log" 2>&1; then proof=pass; fi
   fi
   # only the logs of the copy are kept, so the copies never fill the disk
   rm -rf "$copy/rtl" "$copy/dv" "$copy/sw" "$copy/build" "$copy/eqy"
