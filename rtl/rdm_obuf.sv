@@ -324,7 +324,9 @@ module rdm_obuf
     assign high = ram_addr[ROW_AW-1];
 
     always_ff @(posedge i_clk) begin
-      if (ram_en && !wq_pop) begin
+      if (!i_rst_n) begin
+        high_r <= 1'b0;
+      end else if (ram_en && !wq_pop) begin
         high_r <= high;
       end
     end

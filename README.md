@@ -112,8 +112,10 @@ a top-level run of a feature fails, it is in the known-issues list below.
   from the clock after the select.
 - Demapper: max-log LLRs for QPSK, 8PSK, 16APSK and 32APSK with programmed ring
   ratios, a modulation per symbol from its bank, noise-variance scaling from the
-  MER estimator with counted saturation.
-- Output buffer of 512 beats (a parameter) with whole-frame admission, whole-frame drops, the
+  MER estimator with counted saturation; an LLR that rounds to zero keeps the
+  sign of its metric difference, so only an exact tie gives 0.
+- Output buffer of 640 beats in the gateway build (a 256-row and a 64-row RAM
+  bank) and 512 in the telemetry build, with whole-frame admission, whole-frame drops, the
   abort flag, completion of cut frames with zero beats that carry the symbol
   counts of the frame layout, and AXI4-Stream backpressure; the same buffer
   serves the telemetry soft-symbol stream.
@@ -156,8 +158,12 @@ reported but do not fail the target, and each one is in the known-issues list
 below. Top-level runs go three at a time (`TOP_JOBS`). `RUN_ONLY`, a regular
 expression over run names, keeps part of a list (for example
 `RUN_ONLY='acquire|pullin_.*' make test-top-gateway`). `.ci/run` starts the
-slow proofs first, then the unit benches that the mutants wait for, and prints
-its total time, which the known-issues list gives.
+slow proofs first, the two-bank output buffer proof before the others, and
+prints its total time, which the known-issues list gives. Make reaches the
+mutants only after the later goals have started, so they run at the end. A unit
+bench with more than four rows in the mutant table is compiled in small files,
+so that a mutant recompiles only the files around its line, and the other
+benches in four large files, which build faster.
 
 CI runs every unit run and, at the top level, the `runs` and `runs_ctrl` lists
 of both builds. These hold every run that covers a row of the design review,
@@ -214,14 +220,14 @@ final tree of this release; the others say when they were measured.
 | rms timing error and measured B_L*T with the per-clock average detector form (`TED_CTRL.average`, not the reset form), 20 dB | at most 1% of T, within 20% | telemetry rms 1.02%, 0.90%, 1.00% of T at 0, 100, 200 ppm, B_L*T +25%, +9%, +26% at 1e-2, 1e-3, 1e-4; gateway rms 0.35%, 0.30%, 0.32% of T, B_L*T -12%, +5%, +8% | `make test-loop` and `make test-long` (`*_avg`, table in `doc/units/ted.rst`) |
 | strobe count over 10^9 samples against samples / 2H | within one symbol | 0.32 symbols (not rerun on this release) | `make test-long` (`ictl/strobe_count_1e9`) |
 | decimator alias rejection and passband ripple, 1 to 5 stages, both builds | at least 60 dB | 71.6 to 80.7 dB, ripple 0.0021 to 0.0056 dB | `make test-decim` (`tones`) |
-| output stall of 256 beats at the highest beat rate, gateway 32APSK and telemetry soft stream 8PSK | no drop | no drop with the stalls of `ctrl_stall_32apsk` and `ctrl_stall_soft_8psk` and with the 320-beat format alone (`ctrl_stall_worst_*`); a stall that ends as a frame reaches the buffer drops it in the gateway (`ctrl_stall_end_32apsk`, `obuf/worst_gateway`, a miss, see the known issues), not in the telemetry build; longer stalls drop whole frames, counted equal to the frames missing | `make test` (`ctrl_stall_*`, `obuf/worst_*`) |
+| output stall of 256 beats at the highest beat rate, gateway 32APSK and telemetry soft stream 8PSK | no drop | no drop in `ctrl_stall_32apsk`, `ctrl_stall_soft_8psk`, `ctrl_stall_worst_32apsk` (25 frames of 320 beats), `ctrl_stall_p64_*` and the stalls that end as a frame reaches the buffer (`ctrl_stall_end_32apsk`, 28 frames of 257 beats, and `ctrl_stall_end_8psk`); in the unit testbench, with every stall ending at the first beat of a 320-beat frame, the level at that beat is 248 and 204 beats, and 568 and 524 of 640 with the frame reserved (`obuf/worst_gateway`, `_2g4`), telemetry 52 and 372 of 512 (`obuf/worst_telemetry`); longer stalls drop whole frames, counted equal to the frames missing | `make test` (`ctrl_stall_*`, `obuf/worst_*`) |
 | capture of 4,096 final symbols armed at once and at a frame start | equal to the model's symbols | equal, one wait state per read, PSLVERR while filling | `make test` (`ctrl_capture`) |
 | line, branch and bin coverage, unit CI runs | 90% each, every bin hit or listed | 98.9% lines (5,750 of 5,812), 96.4% branches (1,697 of 1,760), 199 of 225 bins present hit, 10 excluded | `make coverage` (unit benches) |
 | line, branch and bin coverage, top-level CI runs of both builds | 90% each, every bin hit or listed | 98.1% lines (5,701 of 5,811), 95.5% branches (1,681 of 1,760), 198 of 258 bins hit, 10 excluded; 105 of the 106 runs that are not known failures (`gateway/ctrl_rate_37m5_k5_qpsk_noiseless` did not finish) | benches built with the options of `dv/scripts/coverage.sh`, runs one by one |
 | line, branch and bin coverage, all CI runs merged | 90% each, every bin hit or listed | 99.0% lines (5,763 of 5,823), 96.7% branches (1,707 of 1,766), 233 of 258 bins hit, 10 excluded, 25 listed as missed; one excluded bin is hit in every gateway top-level run, so the target is not met | `verilator_coverage` and `dv/coverage/report.py` on the merged databases |
-| formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records, and at 3 rows, where the row pointers wrap short of a power of two, to 14 clocks; commit progress bounded to 30 clocks | `make formal` |
+| formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records, at 3 rows, where the row pointers wrap short of a power of two, to 14 clocks, and at 3 rows split 2 and 1 over two RAM banks to 14 clocks; commit progress bounded to 30 clocks | `make formal` |
 | formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; commit in lock bounded to 14 clocks (a run to 20 clocks stopped after 25 minutes), which reaches the target search, the bank flip and the arming of the target but not the switch; `rdm_ictl` placement at 16 lanes stopped undecided after 16 minutes | `make formal-long` |
-| mutants | every one killed, at most two waived | 108 of 124 killed (M84, whose line changed in this release, run alone on its new line), M03 and M18 waived, M51 proved equivalent by eqy, 13 survivors listed in the known issues | `make mutants` |
+| mutants | every one killed, at most two waived | of 140 rows, 132 killed or proved equivalent (M51 by the runner's eqy proof, M74, M115 and M121 by their own eqy scripts), M03 and M18 waived, 3 survivors listed in the known issues; the 16 rows drawn in this release and the rows of former survivors were run alone, and the whole table in the CI dry run | `make mutants` |
 
 ### Synthesis
 
@@ -362,60 +368,66 @@ weakness found by a test or by reading, with its reason. Failing runs are listed
 in `dv/known_failures.txt` so that they are reported without failing CI.
 
 Not built or not run:
-- CI time: a dry run of `.ci/run` on a clean clone with an empty HOME and
-  compiler cache took 1,423 s on eight cores and 10,233 s of processor time, so
-  on two cores it needs about 85 minutes, above the 40-minute limit. It failed
-  on runs that were then fixed or listed (the output buffer's row count, the
-  known-failure list and one mutant row that followed its line), and the final
-  tree was checked by running those parts again, not by a second whole run. A
-  run pinned to two cores (`taskset -c 0,1`) was stopped from outside after
-  38 minutes, having passed the slow proofs in 11 minutes and every unit bench
-  in 20. The unit benches are now compiled in small files so that a mutant
-  recompiles less, the proofs run side by side and the longest top-level runs
-  are in the long lists, but the mutants (about 27 minutes on two cores), the
-  unit builds and the top-level builds still exceed the limit.
+- CI time on two cores: `.ci/run` pinned to two cores (`taskset -c 0,1`) on a
+  clean clone with an empty HOME and compiler cache needs about 88 minutes,
+  above the 40-minute limit. That run was stopped in its last mutant row after
+  85 minutes without a failure, so it has no verdict. Its processor time was
+  2,989 s for the mutants (about 30 s a row, and a whole bench rebuild when a
+  mutant changes the generated class layout), 1,758 s for the unit builds,
+  1,375 s for the proofs (the output buffer alone 1,187 s), 1,245 s for the
+  top-level runs, 840 s for the top-level builds and 208 s for elaboration.
+  This release adds 16 mutant rows, three eqy proofs of listed rows, the
+  two-bank output buffer proof and a few unit and top-level runs. Lower C++
+  optimization of the benches saved nothing (the cost is in the precompiled
+  header and in Verilator's conversion), and the other proof engines were no
+  faster. No run, proof or mutant was moved out of CI to save time. Building
+  every mutant of a bench into one copy of the tree, selected at run time, is
+  the change left to make. CI_EIGHT_CORES
 - `make pnr` is not complete, so the target fails. Of the gateway units it
-  names, only the three in the layout table were run. The telemetry build whole
-  was started twice; the second run, alone on the machine but for the
-  simulations of this release, was still in Yosys's technology mapping
-  (flow step 1_2_yosys, ABC one module at a time) after more than two hours,
-  at 7.3 GB, when this release was made, so it has no cell count. The top-level test on a synthesized netlist was
-  not run, and the gate-level check from X covers `rdm_commit` only.
-- `make synth` was not run as one command on this release, and the units
-  changed in it are not re-synthesized: `rdm_ictl` (the time lost over a
-  dropout and the hold step), the synchronizer's check, header and refinement
-  parts, `rdm_carrier_fll` and the feedforward slope after a dropout,
-  `rdm_front` (the loop gear), `rdm_obuf` (row pointers that wrap at any row
-  count) and the stage-5 product of `rdm_ted`. In `rdm_ictl` the lost-time
-  update adds, compares with eight multiples and subtracts in one clock, which
-  may not meet the clock.
+  names, five have a row in the layout table, and `rdm_compact` and `rdm_ictl`,
+  run on this release, fail hold at their ports and `rdm_ictl` also setup (see
+  Layout). The telemetry build whole was started twice; the second run was
+  still in Yosys's technology mapping after more than two hours, at 7.3 GB, so
+  it has no cell count. The top-level test on a synthesized netlist was not
+  run, and the gate-level check from X covers `rdm_commit` only.
+- `make synth` was not run as one command on this release. Not synthesized on
+  the final RTL: `rdm_eq_filter` and `rdm_eq_update` (never), `rdm_carrier_ff`,
+  `rdm_demap_sync_corr` (started, not finished), `rdm_demap` with the LLR
+  that keeps its sign, `rdm_commit` with the skew of its target (an extra add
+  in the strobes left and the too-close compare), `rdm_obuf` with its second
+  bank (17,650 cells, 10,917 um2, 4 macros and +527 ps on a tree before its
+  final assertion move, outside the table) and the telemetry build whole.
 - The long runs were not repeated on the final tree: the BER sweep at 1 to 8 dB
   with 10^6 symbols per point, the 10^9-sample strobe count, the 1e-4 loop
   bandwidths, DR10 at 37.5 Mbaud, the ring-ratio ends, the long acquisition run
-  and the long random seeds (`make test-long`). The rows of the measured table
-  say which tree they come from. Only `dr9_uw16_long` of both builds was rerun.
-- `make coverage` was measured on the unit benches only (99.1% lines, 96.2%
-  branches, 195 of 234 bins), before this release's changes. The top-level bins
-  have no figure. The dropout-per-field bins cannot see a dropout in the unique
-  word, header or pilots, because they read the field at the synchronizer
-  output. Bins that need a new stimulus: a lone mid-symbol instant in lane 3 of
-  a 4-lane vector, a slip in the acquire state, and pilots with unique words of
-  17 to 31 and 33 to 63 symbols in the synchronizer bench.
-- Mutants: 13 rows survive their benches and are listed in
-  `dv/known_failures.txt`: M59 (demapper metric), M63 and M64 (commit
-  sequencer), M74 and M75 (RAM wrapper width padding and simulation-model
-  scramble constant), M87, M90 and M92 (synchronizer output count, search
-  cut block and search pick), M103, M115, M121, M122 and M131
-  (carrier CORDIC quadrant at zero, tag start age, FLL estimator accumulator
-  width and block flag, tracking unique-word valid in reset). None has a new
-  test or an eqy proof. The units changed in the last two releases have no new
-  rows, so the rule of one row per 200 lines and at least four per unit is not
-  met. M31's line moved with the header engine, and the runner applies it to
-  the nearest matching line.
+  and the `dr9_*_long` runs (`make test-long`). The rows of the measured table
+  say which tree they come from. Of the long random seeds, gateway `_5` to `_9`,
+  `_11` to `_13`, `_15`, `_16`, `_18` to `_20` and telemetry `_5` to `_7` were
+  run on trees of this release, and gateway `_10`, `_14`, `_17`, `_21` to `_24`
+  and telemetry `_8` to `_24` were not run.
+- `make coverage` did not complete with the top-level benches: the gateway
+  coverage build took 103 minutes on a shared machine, so the top-level CI runs
+  were run one by one with the script's options and merged with the unit
+  results (99.0% lines, 96.7% branches, 233 of 258 bins hit, 10 excluded, 25
+  listed as missed). The missed bins are 13 frame formats that no CI run sends
+  (10 of them 16APSK or 32APSK, 3 in 8PSK), 10 commit kinds crossed with a
+  field that no request fell on (a request timed to the field is needed), and
+  decimations of 8 and 16, which only the long lists lock at. LOCKLOSS_COV
+- Mutants: M59 (demapper metric), M75 (RAM simulation-model scramble constant)
+  and M122 (FLL estimator block flag in reset) survive and are listed in
+  `dv/known_failures.txt`. M59 behaves the same in operation, because every
+  QPSK point of its set is the same point, but its eqy proof did not succeed.
+  M122 differs only on the estimate port while its valid is low, and M75 gives
+  another full-period scramble sequence that no test written from the
+  wrapper's description can tell apart. M74, M115 and M121 are proved
+  equivalent by their own scripts in `dv/mutants/eqy`. Every unit has at least
+  four rows and one per 200 lines of its RTL; `rdm_top`, the two build wrappers
+  and the common package have none. The unit chapters do not list the new unit
+  runs that kill the former survivors. M31's line moved with the header engine,
+  and the runner applies it to the nearest matching line.
 - The area savings of the area table (narrower matched-filter coefficients,
   CORDIC iterations paired per register stage, narrower shared correlator
-  trees) are not made. The gateway output buffers take four 256 x 256 macros
-  each for 384 rows, so half of two macros is unused.
+  trees) are not made.
 
 Failing runs and missed targets:
 - `gateway/fade` (design review R9 at the top level): frames after a fade with
@@ -427,33 +439,16 @@ Failing runs and missed targets:
 - `gateway/dr9_uw16_long`: with a 16-symbol unique word at 1 dB over 10^6
   symbols all 489 frames are delivered, none lost or unmatched and no header
   failure, but the BER is 0.212 dB from theory against 0.2 dB (telemetry
-  passes at 0.177 dB). The rest of the loss comes from anchoring each frame's
-  phase, in the feedforward and tracking sections, on 16 known symbols.
-  Anchoring on the unique word and decoded header would cut that noise by about
-  2.6 and lengthen the feedforward delay line by about 12 words. Not built.
-- Output buffer at the frame with the most beats (design review R19): with pilot
-  spacing 32 and the first data symbol off lane 0 a frame of 2,048 data
-  symbols has 320 beats, and after a run of frames without pilots at the
-  highest beat rate a 256-beat stall ending at its first beat needs 289 rows.
-  The gateway keeps 256 rows, so that frame is dropped whole and counted
-  (`obuf/worst_gateway`, `obuf/worst_gateway_2g4`, and the top-level `gateway/ctrl_stall_end_32apsk`, where even
-  257-beat frames need more than 256 rows at that stall). A buffer of
-  384 rows holds it in the unit testbench, but at that size the top-level
-  `ctrl_dropout` runs of the gateway delivered a frame cut by a dropout at the
-  end of its data as a partial frame of 2,001 data symbols without the abort
-  flag. That defect of the buffer at a row count other than a power of two is
-  not found, so it is not in this release.
-- Frames of 2 data symbols (the minimum): `telemetry/ctrl_dropout_short_frame`,
-  `telemetry/ctrl_short_frame_no_dropout`, `gateway/ctrl_dropout_short_frame`,
-  `*/ctrl_dropout_short_qpsk`, `gateway/ctrl_short_frame_commit` and segment 0
-  of `ctrl_random_4` in both builds deliver frames with bit errors or that
-  match no transmitted frame, with or without a dropout (telemetry from about
-  the 55th frame). The synchronizer agrees with its model at its boundary. The
-  cause is after the synchronizer and is not found.
-- `*/ctrl_random_dropout_commit`: QPSK with pilots every 64 symbols, a dropout,
-  a step commit in lock and a second dropout. The commit hits its instant, and
-  frames after the dropouts carry bit errors or match no transmitted frame (on
-  the tree before the dropout timing and carrier fixes; not rerun since).
+  passes at 0.177 dB), measured before an LLR that rounds to zero kept its
+  sign. The rest of the loss comes from anchoring each frame's phase, in the
+  feedforward and tracking sections, on 16 known symbols. Anchoring on the
+  unique word and decoded header would cut that noise by about 2.6 and
+  lengthen the feedforward delay line by about 12 words. Not built.
+- `telemetry/ctrl_stall_worst_8psk` (unique word 17, pilot spacing 32, 8PSK at
+  600 Mbaud): every stall check passes (no drop, 30 frames of 320 beats), but
+  only 2 of 4 frames reach the port before the stalls, with 40 frames cut short
+  by the next frame start at the synchronizer. The cause is in acquisition, not
+  in the output buffer, and is not analysed.
 - `gateway/qpsk_pilots_p32_uw64_cfo`: pilot spacing 32, unique word 64, 1% of
   the symbol rate. Three frames are closed as aborted by the slip check,
   because the top-level bench sets `interp_limit` from the pilot spacing alone
@@ -476,27 +471,18 @@ Failing runs and missed targets:
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.4 dB against 38 dB. `impair_all` runs at the limit.
-- Random seeds that fail: `gateway/ctrl_random_2`, `_4` and
-  `telemetry/ctrl_random_4` (CI), and `gateway/ctrl_random_6` to `_9`, `_11` to
-  `_13`, `_15`, `_16` and `_18` to `_20` (long lists). The causes seen are the short frames
-  above, APSK frames with a few bit errors after a long dropout (the timing
-  carried across the gap, see the weaknesses), no frame lock with a 16-symbol
-  unique word (`gateway/ctrl_random_9`, `_19`) and fewer frames than the bench
-  allows for at decimation 32 (`gateway/ctrl_random_7`, `_11`, not analysed).
-  `gateway/ctrl_random_15` no longer fails its port check after a long stall
-  (the bench check matched a frame refused at the buffer), and fails on APSK
-  bit errors after dropouts and commits. The long seeds were measured on
-  earlier trees; `gateway/ctrl_random_14`, `_21` to `_24` and the telemetry
-  long seeds were not run to the end.
+SEEDS_BULLET
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
   with a step averaged over about 16,384 placements. A clock offset reaches that
   average only about 16,384 vectors after lock or a step change, and over gaps
-  of a few thousand clocks its error still moves the timing enough for 32APSK
-  (`gateway/ctrl_random_2`, segment 1, one bit error in one frame after a
-  dropout of 2,606 clocks at 1,491 Mbaud). No frame is held back while the
-  timing loop converges after a gap.
+  of a few thousand clocks its error can move the timing enough for 32APSK. No
+  frame is held back while the timing loop converges after a gap.
+- Until the first MER window ends, the demapper scales its LLRs for the noise
+  variance of 0 dB. With frames of 2 data symbols and the reset window
+  (`mer_win` 10) that lasts 512 frames, and 8PSK LLRs at 20 dB are then 1 to 5
+  LSB.
 - Frames shorter than about 300 symbols that still wait for their check at a
   dropout are dropped whole and counted in `cut`.
 - A search window that follows exact silence and holds one differential
@@ -505,6 +491,10 @@ Weaknesses found by tests or by reading:
 - `sync/freq_step` fails when the synchronizer bench is built with
   Verilator's `-fno-inline` and passes with inlining, which points to an
   evaluation-order race in the bench or the RTL. Not analysed.
+- The first-check runs at plus and minus 1% carrier offset
+  (`ctrl_first_check_cfo1*`) check only the synchronizer's first check. They
+  end before carrier lock, and the frames they wait for match no transmitted
+  frame.
 - The FLL's pull-in estimate does not allow for the frequency applied during
   the run it measures (`carrier/fll_uw_only_sync`). A probe with a pure
   distance-weighted tracking gain showed the armed stage switch accepting a
@@ -530,9 +520,10 @@ Weaknesses found by tests or by reading:
   sets need 10 to 15 bits by tap index. At a 0.05 roll-off the chain's noiseless
   MER (40.4 to 41.0 dB) is below the 45 dB fixed-point budget, though above the
   38 dB target. Not analysed.
-- The output buffer is proved only at 3 and 4 rows and to bounded depths. The
-  commit in lock is proved outside CI to 14 clocks only, which does not reach
-  the switch. The `rdm_ictl` placement proof at 16 lanes did not finish in 16
+- The output buffer is proved only at 3 and 4 rows (3 rows also split 2 and 1
+  over two RAM banks) and to bounded depths. The commit in lock is proved
+  outside CI to 14 clocks only, which does not reach the switch, and was not
+  rerun after the commit sequencer took the skew of its target. The `rdm_ictl` placement proof at 16 lanes did not finish in 16
   minutes.
 - At the specified Doppler rate of 10 kHz/s the derotator frequency moves by
   less than one LSB over an impairment run, so `impair_ramp_reg` and
