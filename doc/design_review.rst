@@ -369,3 +369,26 @@ Findings
      - A header matches only if one of its 96 symbols is non-zero, a flag
        carried with each code bit through the header engine's hold.
      - ``sync/fade_plain``.
+   * - R24
+     - A step commit in lock after a dropout. The timing controller moves the
+       instant parity across the gap without counting the instants it coasts,
+       and an on-time point without its mid-symbol partner still becomes a
+       symbol, so the on-time strobe of symbol s can be 2s plus or minus one.
+       The commit sequencer aimed at strobe 2s and switched one instant off
+       the frame start.
+     - wrong timing
+     - The commit sequencer takes the parity of each placement, keeps the
+       skew that breaks of the on/mid alternation add, and aims at 2s plus
+       that skew, computed in the clock that reads the target.
+     - ``commit/skew``, ``commit/upstream_thresholds``,
+       ``ctrl_random_dropout_commit`` of both builds.
+   * - R25
+     - 8PSK at 20 dB with frames of 2 data symbols before the first MER
+       window ends. The noise variance is that of 0 dB, and a metric
+       difference below half an LSB rounded to an LLR of 0, the erasure that
+       pads cut frames, so the hard decision of a clean symbol was lost.
+     - data corruption
+     - An LLR that rounds to zero keeps the sign of its metric difference;
+       only an exact tie gives 0.
+     - ``demap/llr_sign_kept``, ``telemetry/ctrl_short_frame_no_dropout`` and
+       the short-frame runs of both builds.
