@@ -330,7 +330,7 @@ from the merged database.
        31, 32, 33 to 63, 64) of every frame start that leaves the synchronizer.
    * - ``rdm_cov_obuf.sv``
      - ``cg_obuf``
-     - Level band (empty, up to a quarter, a half and three quarters of the 512 beats, below
+     - Level band (empty, up to a quarter, a half and three quarters of the buffer's beats, below
        full, full), length of each run of ``tready`` low (1, 2 to 15, 16 to 255, exactly 256,
        257 to 1,023, 1,024 or more), frame drop and abort, and the level band at a drop.
    * - ``rdm_cov_regs.sv``
@@ -466,6 +466,11 @@ arithmetic) are written from the unit chapters.
      - The same as the first row.
      - bounded, 14 clocks
      - ``tb_obuf_formal``, three-row environment
+   * - rdm_obuf
+     - ROWS 3 over two RAM banks of 2 and 1 rows
+     - The same as the first row, with the second bank addressed only below its depth.
+     - bounded, 14 clocks
+     - ``tb_obuf_formal``, two-bank environments
    * - rdm_compact
      - 4 and 16 lanes
      - At most 7 symbols are held, held plus new symbols are at most 16, the flush count stays below ``FLUSH_WORDS``, flush flags come only with ``o_valid``, and a flush clock without a full word empties the buffer.
