@@ -174,8 +174,9 @@ run                     checks
                         (up to 2 in CI, up to 32 in the long runs), unique word of 16, 32, 36,
                         48 or 64 symbols, data length, pilots and their spacing, roll-off 0.05
                         to 0.35, APSK ring ratios, then output stalls, dropouts and step
-                        commits in lock; every frame delivered matches a transmitted one with
-                        no bit error (APSK without noise, after 10 frames);
+                        commits in lock; every frame delivered matches a transmitted one
+                        with no bit error beyond the channel's symbol errors (APSK without
+                        noise, after 10 frames);
                         ``ctrl_random_dropout_commit`` pins a dropout, a step commit in
                         lock and a second dropout (QPSK)
 ``ctrl_dropout_*``      one segment with one dropout, reduced from a random seed: frames after
@@ -211,7 +212,8 @@ search threshold at its reset value.
 
 A random segment draws only from its own generator, seeded by the run seed and the
 segment number, so ``+segment`` replays one segment alone and a plusarg of the same
-name pins any draw (``+trace`` prints the event pulses at the register file).
+name pins any draw (``+trace`` prints the event pulses at the register file, and
+``+frame_log`` every frame at the port with the frames lost so far).
 Every frame that leaves with the abort flag must carry the beat counts of a whole
 frame of the run's format at one lane alignment, with zero beats after the cut.
 The probe that checks a step commit in lock numbers on-time strobes and
@@ -219,6 +221,17 @@ synchronizer symbols from reset. After a dropout it takes the distance between
 the two numbers from the first symbol that the compactor delivers, so the commit
 is checked to the instant after dropouts as well. APSK segments commit their own
 step again and check only the completion.
+
+The channel model also decides every data symbol as an ideal receiver would, from
+the transmitted point and the noise projected on that symbol's own pulse at the
+true instant and phase. A symbol that this decision gets wrong is a channel symbol
+error. A delivered frame may differ from its transmitted frame only in the bits
+of such symbols, and every bit error is logged with its frame, its symbol and the
+ideal decision. At 20 dB the 8PSK symbol error rate of an ideal receiver is
+about 6e-8, and segment 3 of ``ctrl_random_6`` (seed 101) meets one such error,
+on channel symbol 15318, in both builds (``ctrl_random_8psk_channel_error``). The
+fade, the all-pass and the echo of the channel are not undone by the ideal
+decision, which uses the fade gain only.
 
 After an output stall longer than the buffer can absorb, the next two frames must
 reach the port within two frame periods and 5,000 clocks of the end of the stall.

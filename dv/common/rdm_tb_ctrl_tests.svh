@@ -1056,10 +1056,10 @@ always @(posedge clk) begin
     longint errors, unmatched;
     errors = rdm_dpi_sb_get("bit_errors");
     unmatched = rdm_dpi_sb_get("unmatched");
-    if (errors != ctl_log_errors || unmatched != ctl_log_unmatched)
-      $display("cycle %0d: frame %0d at the port, %0d bit errors, %0d unmatched, input at symbol %.0f",
+    if (errors != ctl_log_errors || unmatched != ctl_log_unmatched || $test$plusargs("frame_log"))
+      $display("cycle %0d: frame %0d at the port, %0d bit errors, %0d unmatched, %0d lost, input at symbol %.0f",
                cycle, llr_sink.frames, errors - ctl_log_errors, unmatched - ctl_log_unmatched,
-               rdm_dpi_symbols_at(real'(rdm_dpi_samples())));
+               rdm_dpi_sb_get("lost"), rdm_dpi_symbols_at(real'(rdm_dpi_samples())));
     ctl_log_mark();
   end
 end
@@ -1224,13 +1224,15 @@ task automatic ctl_test_random();
     repeat (2) @(posedge clk);
     ctl_frame_log = 1'b0;
     read_counter(CNT_OBUF_FRAME_DROP, drops_after);
-    $display("segment %0d: %0d frames clean (%0d after the last dropout), %0d aborted (%0d off the frame layout), %0d dropped at the buffer, %0d unmatched, %0d structure errors, %0d bit errors",
+    $display("segment %0d: %0d frames clean (%0d after the last dropout), %0d aborted (%0d off the frame layout), %0d dropped at the buffer, %0d unmatched, %0d structure errors, %0d bit errors (%0d on symbols that an ideal receiver also decides wrongly)",
              g, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("frames") - clean_at_event,
              rdm_dpi_sb_get("aborted"), rdm_dpi_sb_get("abort_layout_errors"), drops_after - drops_before,
              rdm_dpi_sb_get("unmatched"), rdm_dpi_sb_get("structure_errors"),
-             rdm_dpi_sb_get("bit_errors"));
+             rdm_dpi_sb_get("bit_errors"), rdm_dpi_sb_get("channel_bit_errors"));
+    // A bit is allowed to differ only on a symbol that the noise of the channel alone takes
+    // across a decision boundary at the true instant, as the model's ideal receiver decides it.
     if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0
-        || rdm_dpi_sb_get("bit_errors") != 0)
+        || rdm_dpi_sb_get("bit_errors") != rdm_dpi_sb_get("channel_bit_errors"))
       fail($sformatf("segment %0d: damaged, spliced or partial frame", g));
     if (rdm_dpi_sb_get("abort_layout_errors") != 0)
       fail($sformatf("segment %0d: aborted frame whose beats do not follow the frame layout", g));

@@ -37,6 +37,10 @@ static int64_t frame_symbol;
 static rdm_cpx_t ring[SYM_RING];
 static rdm_cpx_t allpass_x;
 static rdm_cpx_t allpass_y;
+static rdm_cpx_t noise_acc[SYM_RING];
+static double pulse_energy[SYM_RING];
+static int64_t decided_symbol;
+static int64_t chan_symbol_errors;
 
 double rdm_rrc(double u, double a) {
   double eps = 1e-9;
@@ -65,6 +69,7 @@ static void start_frame(void) {
   rdm_frame_build(&frame_cfg, &data_rng, f);
   f->number = tx_count;
   f->first_symbol = next_symbol;
+  memset(f->chan_err, 0, sizeof(f->chan_err));
   tx_count++;
   frame_symbol = 0;
 }
@@ -99,6 +104,10 @@ void rdm_chan_init(const rdm_chan_cfg_t *cfg, const rdm_frame_cfg_t *fcfg) {
   saturations = 0;
   memset(&allpass_x, 0, sizeof(allpass_x));
   memset(&allpass_y, 0, sizeof(allpass_y));
+  memset(noise_acc, 0, sizeof(noise_acc));
+  memset(pulse_energy, 0, sizeof(pulse_energy));
+  decided_symbol = 0;
+  chan_symbol_errors = 0;
 
   fade_gain = 1.0;
   step_frame = -1;
@@ -169,6 +178,55 @@ static rdm_cpx_t shaped(double center) {
   return x;
 }
 
+// The noise is projected on the pulse of every symbol, so an ideal receiver with the true
+// instant, phase and gain decides each symbol, and a symbol it gets wrong is a channel error.
+static void decide_symbol(int64_t k) {
+  int slot = (int)(k % SYM_RING);
+  rdm_tx_frame_t *f = NULL;
+  for (int64_t n = tx_count - 1; n >= 0 && n > tx_count - RDM_TX_FRAMES; n--) {
+    rdm_tx_frame_t *g = &tx_frames[n % RDM_TX_FRAMES];
+    if (k >= g->first_symbol) {
+      if (k - g->first_symbol < g->length) f = g;
+      break;
+    }
+  }
+  if (f && pulse_energy[slot] > 0.0) {
+    int pos = (int)(k - f->first_symbol);
+    rdm_cpx_t s = f->sym[pos];
+    rdm_cpx_t y = {s.re + noise_acc[slot].re / pulse_energy[slot],
+                   s.im + noise_acc[slot].im / pulse_energy[slot]};
+    double own = (y.re - s.re) * (y.re - s.re) + (y.im - s.im) * (y.im - s.im);
+    int wrong = 0;
+    if (f->field[pos] == RDM_FLD_DATA) {
+      for (int label = 0; label < (1 << rdm_mod_bits(f->modulation)); label++) {
+        rdm_cpx_t p = rdm_mod_point(f->modulation, label, frame_cfg.ring1, frame_cfg.ring2);
+        double d = (y.re - p.re) * (y.re - p.re) + (y.im - p.im) * (y.im - p.im);
+        if (d < own - 1e-12) wrong = 1;
+      }
+    }
+    f->chan_err[pos] = (uint8_t)wrong;
+    chan_symbol_errors += wrong;
+  }
+  noise_acc[slot].re = noise_acc[slot].im = 0.0;
+  pulse_energy[slot] = 0.0;
+}
+
+int64_t rdm_chan_symbol_errors(void) { return chan_symbol_errors; }
+
+static void project_noise(double center, rdm_cpx_t w, double c, double s) {
+  int64_t k_lo = (int64_t)ceil(center - PULSE_HALF);
+  int64_t k_hi = (int64_t)floor(center + PULSE_HALF);
+  while (decided_symbol < k_lo && decided_symbol < next_symbol) decide_symbol(decided_symbol++);
+  if (k_lo < decided_symbol) k_lo = decided_symbol;
+  for (int64_t k = k_lo; k <= k_hi; k++) {
+    double g = pulse_at(center - (double)k) * fade_gain;
+    int slot = (int)(k % SYM_RING);
+    noise_acc[slot].re += g * (w.re * c + w.im * s);
+    noise_acc[slot].im += g * (w.im * c - w.re * s);
+    pulse_energy[slot] += g * g;
+  }
+}
+
 void rdm_chan_next(rdm_cpx_t *clean, int *re, int *im) {
   double t = (double)sample_index;
   double center = (t - chan.delay) / period;
@@ -202,8 +260,14 @@ void rdm_chan_next(rdm_cpx_t *clean, int *re, int *im) {
   if (clean) *clean = r;
 
   // awgn
-  r.re += noise_sigma * rdm_rng_gauss(&noise_rng);
-  r.im += noise_sigma * rdm_rng_gauss(&noise_rng);
+  rdm_cpx_t w;
+  w.re = noise_sigma * rdm_rng_gauss(&noise_rng);
+  w.im = noise_sigma * rdm_rng_gauss(&noise_rng);
+  r.re += w.re;
+  r.im += w.im;
+
+  // noise seen by an ideal receiver, back in the frame of the symbols
+  if (noise_sigma > 0.0) project_noise(center, w, c, s);
 
   // iq gain and phase imbalance on the q rail, then the converter's dc offset
   double g = pow(10.0, chan.iq_gain_db / 20.0);

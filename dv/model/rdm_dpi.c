@@ -28,6 +28,7 @@ typedef struct {
   int64_t structure_errors;
   int64_t unmatched;
   int64_t abort_layout_errors;
+  int64_t channel_bit_errors;
   int64_t last_number;
 } sb_stats_t;
 
@@ -396,6 +397,25 @@ static void sb_frame_done(int aborted) {
       sb_frames_mod[match->modulation & 3]++;
       sb.bits += nb * sb_symbols;
       sb.bit_errors += best_errors;
+
+      // each damaged symbol, and whether an ideal receiver got it wrong as well
+      int data = 0;
+      for (int pos = 0; pos < match->length && data < sb_symbols; pos++) {
+        if (match->field[pos] != RDM_FLD_DATA) continue;
+        int e = 0;
+        for (int b = 0; b < nb; b++) e += (sb_llr[data][b] <= 0) != (match->bits[nb * data + b] != 0);
+        if (e && match->chan_err[pos]) sb.channel_bit_errors += e;
+        if (e && sb_verbose) {
+          fprintf(stderr,
+                  "scoreboard: frame %lld data symbol %d (channel symbol %lld), %d bit errors, %s by an ideal receiver, llrs",
+                  (long long)best, data, (long long)(match->first_symbol + pos), e,
+                  match->chan_err[pos] ? "also wrong" : "right");
+          for (int b = 0; b < nb; b++)
+            fprintf(stderr, " %d(%d)", sb_llr[data][b], match->bits[nb * data + b]);
+          fprintf(stderr, "\n");
+        }
+        data++;
+      }
       for (int i = 0; i < sb_symbols; i++)
         for (int b = 0; b < nb; b++) sb.zero_llrs += sb_llr[i][b] == 0;
     }
@@ -448,6 +468,7 @@ long long rdm_dpi_sb_get(const char *key) {
   if (!strcmp(key, "lost")) return sb.lost;
   if (!strcmp(key, "bits")) return sb.bits;
   if (!strcmp(key, "bit_errors")) return sb.bit_errors;
+  if (!strcmp(key, "channel_bit_errors")) return sb.channel_bit_errors;
   if (!strcmp(key, "zero_llrs")) return sb.zero_llrs;
   if (!strcmp(key, "structure_errors")) return sb.structure_errors;
   if (!strcmp(key, "unmatched")) return sb.unmatched;

@@ -66,6 +66,8 @@ typedef struct {
   uint8_t field[RDM_FRAME_MAX];
   rdm_cpx_t sym[RDM_FRAME_MAX];
   uint8_t bits[RDM_BITS_MAX * RDM_DATA_MAX];
+  // 1 where an ideal matched filter at the true instant decides another point from the noise
+  uint8_t chan_err[RDM_FRAME_MAX];
 } rdm_tx_frame_t;
 
 uint32_t rdm_golay_encode(int info);
@@ -117,6 +119,7 @@ const rdm_tx_frame_t *rdm_chan_tx_frame(int64_t number);
 int64_t rdm_chan_tx_frames(void);
 double rdm_rrc(double u, double rolloff);
 int rdm_chan_symbol_info(int64_t k, int *field, int *bit0, int *bit1);
+int64_t rdm_chan_symbol_errors(void);
 double rdm_chan_carrier_phase(double t);
 void rdm_chan_phase_step(int64_t frame, int position, double radians);
 int rdm_chan_phase_step_done(void);
