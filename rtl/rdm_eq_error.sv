@@ -28,6 +28,8 @@ module rdm_eq_error
   localparam int U_W = SYM_W + 2;
   localparam int BACK_W = U_W + SYM_W + 1;
   localparam int SAT_CNT_W = $clog2(4 * WORD_SYMS + 1);
+  // unique-word, header and pilot symbols have unit modulus whatever the data constellation
+  localparam logic [15:0] UNIT_RADIUS = 16'd4096;
 
   typedef logic [SQ_W-1:0] sq_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -50,16 +52,19 @@ module rdm_eq_error
 
   // adapting symbols and slicer modulation
   logic [WORD_SYMS-1:0] mask;
+  logic [WORD_SYMS-1:0] data;
   mod_e [WORD_SYMS-1:0] mods;
 
   always_comb begin
     for (int s = 0; s < WORD_SYMS; s++) begin
       mask[s] = i_tags[s].field inside {FLD_UW, FLD_HDR, FLD_PILOT, FLD_DATA};
+      data[s] = i_tags[s].field == FLD_DATA;
       mods[s] = i_tags[s].field == FLD_DATA ? i_frame_cfg[i_tags[s].bank].modulation : MOD_QPSK;
     end
   end
 
   logic [WORD_SYMS-1:0] mask_r[STAGES];
+  logic [WORD_SYMS-1:0] data_r[2];
   mod_e [WORD_SYMS-1:0] mods_r[3];
 
   always_ff @(posedge i_clk) begin
@@ -67,19 +72,29 @@ module rdm_eq_error
     for (int i = 1; i < STAGES; i++) begin
       mask_r[i] <= mask_r[i-1];
     end
+    data_r[0] <= data;
+    data_r[1] <= data_r[0];
     mods_r[0] <= mods;
     mods_r[1] <= mods_r[0];
     mods_r[2] <= mods_r[1];
   end
 
   // cma: squares, modulus, difference, product, rounding
-  sq_t   [WORD_SYMS-1:0] sq_re_r;
-  sq_t   [WORD_SYMS-1:0] sq_im_r;
-  sq_t   [WORD_SYMS-1:0] modulus_r;
-  diff_t [WORD_SYMS-1:0] diff_r;
-  cma_t  [WORD_SYMS-1:0] cma_re_r;
-  cma_t  [WORD_SYMS-1:0] cma_im_r;
-  sym_t  [WORD_SYMS-1:0] y_r       [3];
+  sq_t   [WORD_SYMS-1:0]       sq_re_r;
+  sq_t   [WORD_SYMS-1:0]       sq_im_r;
+  sq_t   [WORD_SYMS-1:0]       modulus_r;
+  diff_t [WORD_SYMS-1:0]       diff_r;
+  cma_t  [WORD_SYMS-1:0]       cma_re_r;
+  cma_t  [WORD_SYMS-1:0]       cma_im_r;
+  sym_t  [WORD_SYMS-1:0]       y_r       [3];
+
+  logic  [WORD_SYMS-1:0][15:0] radius;
+
+  always_comb begin
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      radius[s] = data_r[1][s] ? i_radius : UNIT_RADIUS;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     y_r[0] <= i_syms;
@@ -89,7 +104,7 @@ module rdm_eq_error
       sq_re_r[s]   <= $unsigned(SQ_W'(i_syms[s].re) * SQ_W'(i_syms[s].re));
       sq_im_r[s]   <= $unsigned(SQ_W'(i_syms[s].im) * SQ_W'(i_syms[s].im));
       modulus_r[s] <= sq_re_r[s] + sq_im_r[s];
-      diff_r[s]    <= $signed(DIFF_W'(modulus_r[s] >> 12)) - $signed(DIFF_W'(i_radius));
+      diff_r[s]    <= $signed(DIFF_W'(modulus_r[s] >> 12)) - $signed(DIFF_W'(radius[s]));
       cma_re_r[s]  <= CMA_W'(y_r[2][s].re) * CMA_W'(diff_r[s]);
       cma_im_r[s]  <= CMA_W'(y_r[2][s].im) * CMA_W'(diff_r[s]);
     end

@@ -201,11 +201,20 @@ field is ``FLD_UW``, ``FLD_HDR``, ``FLD_PILOT`` or ``FLD_DATA`` adapt. Every
 other symbol (``FLD_NONE``, ``FLD_DROP``) has ``e = 0``.
 
 CMA error, with ``R`` = ``cma_radius`` (UQ4.12, the ratio E|s|^4 / E|s|^2 of
-the constellation, 4,096 for unit-amplitude PSK):
+the constellation, 4,096 for unit-amplitude PSK) for ``FLD_DATA`` and 4,096 for
+every other field:
 
 #. ``q = y.re^2 + y.im^2`` (unsigned, exact)
 #. ``d = (q >> 12) - R`` (21-bit signed, exact)
 #. ``e = sat12((y d + 2^13) >>> 14)`` per rail
+
+Unique-word, header and pilot symbols have unit modulus, so their CMA radius is
+4,096 whatever the data constellation. With the data radius on them, frames of
+few data symbols pull the gain toward the APSK radius. With 16 data symbols in
+a frame of 176, noiseless 32APSK in ``EQ_AUTO`` gave the same 44 bit errors in
+300 frames as in ``EQ_CMA``, so it never reached the DD switch, and ``EQ_DD``
+gave none (``gateway/ctrl_random_32apsk_data16``). ``EQ_RADIUS`` is therefore
+the radius of the data alone.
 
 DD error, with the phasor ``w`` of the tracking phase:
 
@@ -577,6 +586,10 @@ which switches before CMA has turned the constellation, and the reset value
      - 32APSK, 35 dB, echo, ``EQ_AUTO`` with the reset values of ``EQ_CTRL``,
        6,000 words
      - MER at least 32 dB, DD state, no unique-word restart
+   * - ``auto_apsk_data16``
+     - as ``auto_apsk_reset_values`` without noise, with 16 data symbols a
+       frame (``+data_len``)
+     - as above (7.17 dB and no DD switch with the data radius on every field)
    * - ``dlms_sparse``
      - QPSK, 25 dB, echo, CMA then DD after 1,000 words, 25% word rate
      - MER at least 22 dB
@@ -605,11 +618,13 @@ which switches before CMA has turned the constellation, and the reset value
      - accumulator saturations counted
 
 The same cases run longer, at other word rates and with other seeds in
-``runs_long`` (``make test-long``, 12 runs, all passing, MER 21.1 dB for QPSK
-at 20 dB and 35.3 to 36.1 dB for 32APSK at 35 dB). The MER is measured over
+``runs_long`` (``make test-long``, 12 runs, all passing before the unit radius
+on the known fields and not rerun since, MER 21.1 dB for QPSK at 20 dB and 35.3
+to 36.1 dB for 32APSK at 35 dB). The MER is measured over
 the last 600 words (800 for ``mixed_banks_pilots``, 1,000 for
 ``apsk_phase_ramp``, 1,500 for ``noiseless_apsk_echo``). The results of
-``dv/scripts/run_unit.sh dv/unit/eq`` (18 runs, all passing) were:
+``dv/scripts/run_unit.sh dv/unit/eq`` (19 runs, all passing, with the unit
+radius on the known fields) were:
 
 .. list-table::
    :header-rows: 1
@@ -627,7 +642,7 @@ the last 600 words (800 for ``mixed_banks_pilots``, 1,000 for
      - 24.7
      - 0 (0)
    * - ``cma_dd_apsk_echo``
-     - 34.9
+     - 35.2
      - 0 (0)
    * - ``cma_dd_apsk_gd``
      - 36.0
@@ -636,22 +651,25 @@ the last 600 words (800 for ``mixed_banks_pilots``, 1,000 for
      - 35.3
      - 0 (0)
    * - ``auto_apsk_reset_values``
-     - 34.5
+     - 34.3
+     - 0 (0)
+   * - ``auto_apsk_data16``
+     - 34.0
      - 0 (0)
    * - ``apsk_phase_ramp``
-     - 35.3
+     - 35.4
      - 0 (0)
    * - ``mixed_banks_pilots``
      - 35.3
      - 0 (0)
    * - ``noiseless_apsk_echo``
-     - 44.4
+     - 44.6
      - 0 (0)
    * - ``dlms_sparse``
      - 24.5
      - 0 (0)
    * - ``fade_r2``
-     - 25.2
+     - 25.1
      - 1 (1)
    * - ``lock_restart``
      - 24.3

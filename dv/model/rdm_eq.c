@@ -136,7 +136,7 @@ static void errors(word_t *w) {
     int64_t er, ei;
     if (!dd) {
       int64_t q = yr * yr + yi * yi;
-      int64_t d = (q >> 12) - radius;
+      int64_t d = (q >> 12) - (field == RDM_FLD_DATA ? radius : 4096);
       er = (yr * d + 8192) >> 14;
       ei = (yi * d + 8192) >> 14;
     } else {

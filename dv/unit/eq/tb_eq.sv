@@ -531,6 +531,7 @@ module tb_eq;
     void'($value$plusargs("dd_shift=%d", dd_shift));
     void'($value$plusargs("mer_shift=%d", mer_shift));
     void'($value$plusargs("gain=%f", gain));
+    void'($value$plusargs("data_len=%d", data_len));
     debug = $test$plusargs("debug");
     tap_sweep = $test$plusargs("tap_sweep");
     aborts = $test$plusargs("aborts");

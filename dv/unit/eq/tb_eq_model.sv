@@ -314,7 +314,7 @@ package tb_eq_model_pkg;
         if (!use_it) continue;
         if (!dd) begin
           longint q = yr * yr + yi * yi;
-          longint d = (q >>> 12) - longint'(cfg_r.cma_radius);
+          longint d = (q >>> 12) - (fld == FLD_DATA ? longint'(cfg_r.cma_radius) : 64'sd4096);
           bit f1 = 0, f2 = 0;
           w.e_re[s] = int'(sat((yr * d + 8192) >>> 14, 12, f1));
           w.e_im[s] = int'(sat((yi * d + 8192) >>> 14, 12, f2));
