@@ -233,6 +233,14 @@ on channel symbol 15318, in both builds (``ctrl_random_8psk_channel_error``). Th
 fade, the all-pass and the echo of the channel are not undone by the ideal
 decision, which uses the fade gain only.
 
+Two more segments are kept on their own. ``ctrl_random_32apsk_data16`` (gateway,
+segment 1 of ``ctrl_random_2`` without events, 60 frames) holds noiseless
+32APSK frames of 16 data symbols, which need the unit CMA radius on the known
+fields of the equalizer chapter. ``ctrl_random_dropout_65m7`` (telemetry, segment
+1 of ``ctrl_random_5``, long list) loses one frame without an abort or a buffer
+drop some five frames after a dropout at 65.7 Mbaud and decimation 8, and is a
+known failure.
+
 After an output stall longer than the buffer can absorb, the next two frames must
 reach the port within two frame periods and 5,000 clocks of the end of the stall.
 Every frame dropped whole at the buffer meanwhile adds one frame to wait for and one
