@@ -198,7 +198,7 @@ final tree of this release; the others say when they were measured.
 
 | figure | target | measured | make target (run) |
 |---|---|---|---|
-| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 43.50 dB | `make test` (`gateway/eq_mer`) |
+| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 43.42 dB | `make test` (`gateway/eq_mer`) |
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry, this release), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
 | same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.377% (1.2 Gbaud, decimation 2), 0.347% (600 Mbaud), 0.334% (150 Mbaud, decimation 4), 0.181% (37.5 Mbaud, decimation 32, noiseless), 0.265% (9.375 Mbaud, decimation 32, noiseless) | `make test` (`ctrl_rate_*`) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.054 and 0.041 dB (telemetry), -0.020 and 0.027 dB (gateway) | `make test` (`ber_short`) |
@@ -471,14 +471,28 @@ Failing runs and missed targets:
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.4 dB against 38 dB. `impair_all` runs at the limit.
-SEEDS_BULLET
+- `telemetry/ctrl_random_5` and its segment 1 alone
+  (`telemetry/ctrl_random_dropout_65m7`): at 65.7 Mbaud, decimation 8, QPSK
+  with pilots every 64 symbols, one frame is lost without an abort or a buffer
+  drop about five frames after a dropout. Every header is accepted, a change
+  of FLL stage is followed by a burst of carrier reference misses, and one
+  frame never reaches the port. Cause not found. The other random seeds run on
+  this release pass: `ctrl_random_1` to `_4` of both builds in CI, and in the
+  long lists gateway `_5` to `_9`, `_11` to `_13`, `_15`, `_16`, `_18` to `_20`
+  and telemetry `_6` and `_7`.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
   with a step averaged over about 16,384 placements. A clock offset reaches that
   average only about 16,384 vectors after lock or a step change, and over gaps
-  of a few thousand clocks its error can move the timing enough for 32APSK. No
-  frame is held back while the timing loop converges after a gap.
+  of a few thousand clocks its error can move the timing. No frame is held back
+  while the timing loop converges after a gap. The one-bit error once given as
+  its example (`gateway/ctrl_random_2`, segment 1) came from the equalizer's
+  CMA radius on unit-modulus symbols and is fixed.
+- The random test allows a bit error only on a symbol that the channel model's
+  ideal receiver also decides wrongly (its own noise projected on the symbol's
+  pulse at the true instant and phase). Fades, the all-pass and the echo are
+  not undone by that decision, and the total error count is printed.
 - Until the first MER window ends, the demapper scales its LLRs for the noise
   variance of 0 dB. With frames of 2 data symbols and the reset window
   (`mer_win` 10) that lasts 512 frames, and 8PSK LLRs at 20 dB are then 1 to 5
