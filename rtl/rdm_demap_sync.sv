@@ -625,6 +625,12 @@ module rdm_demap_sync
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_valid |-> $signed(
       decision_r.start - (pos_r - OUT_BACK)
   ) > 16);
+  a_lock_loss_in_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.lock_loss |-> o_stat.state == SYNC_SEARCH);
+  a_lock_loss_from_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.lock_loss |-> $past(
+      state_r
+  ) == SYNC_LOCK);
 `endif
 
 endmodule

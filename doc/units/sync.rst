@@ -447,7 +447,8 @@ acquisition of the frame found after it, and a failure drops that frame with
 the others placed after the failed one. When the acquisition fails, every frame placed after the found frame
 is dropped and the flywheel stops. Reset enters ``SYNC_SEARCH`` with the
 miss count and the frame id at 0. The state register changes one clock
-after its cause.
+after its cause, in the same clock as the events of that cause, so
+``lock_loss`` is always seen at the port with the state search.
 
 Header
 ------
