@@ -44,6 +44,14 @@ module rdm_cov_sync
     end
   end
 
+  // Nothing is sampled before the first reset. The clock can fall at time 0, before any
+  // rising edge, and the registers below would then give their random initial values.
+  bit reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+  end
+
   // The values of each clock are registered and sampled at the falling edge, because
   // a covergroup sampled at the rising edge races the registers it reads.
   logic        moved_r;
@@ -52,8 +60,8 @@ module rdm_cov_sync
   sync_evt_t   evt_r;
   sync_state_e evt_state_r;
 
-  // The events leave through the output stage of the synchronizer, later than the state
-  // change that they cause, so each is crossed with the state at the port in its own clock.
+  // The events and the state change of one decision reach the port in the same clock,
+  // so each event is crossed with the state at the port in its own clock.
   always_ff @(posedge i_clk) begin
     moved_r     <= moved;
     from_r      <= state_r;
@@ -64,12 +72,12 @@ module rdm_cov_sync
 
   covergroup cg_transition @(negedge i_clk);
     option.per_instance = 0;
-    cp_from: coverpoint from_r iff (moved_r) {
+    cp_from: coverpoint from_r iff (moved_r && reset_seen) {
       bins search = {SYNC_SEARCH};
       bins acquire = {SYNC_ACQUIRE};
       bins lock = {SYNC_LOCK};
     }
-    cp_to: coverpoint to_r iff (moved_r) {
+    cp_to: coverpoint to_r iff (moved_r && reset_seen) {
       bins search = {SYNC_SEARCH};
       bins acquire = {SYNC_ACQUIRE};
       bins lock = {SYNC_LOCK};
@@ -142,17 +150,17 @@ module rdm_cov_sync
 
   covergroup cg_format @(negedge i_clk);
     option.per_instance = 0;
-    cp_modulation: coverpoint modulation_r iff (format_r) {
+    cp_modulation: coverpoint modulation_r iff (format_r && reset_seen) {
       bins qpsk = {MOD_QPSK};
       bins psk8 = {MOD_8PSK};
       bins apsk16 = {MOD_16APSK};
       bins apsk32 = {MOD_32APSK};
     }
-    cp_pilots: coverpoint pilots_r iff (format_r) {
+    cp_pilots: coverpoint pilots_r iff (format_r && reset_seen) {
       bins off = {1'b0};
       bins on = {1'b1};
     }
-    cp_uw: coverpoint uw_class_r iff (format_r) {
+    cp_uw: coverpoint uw_class_r iff (format_r && reset_seen) {
       bins uw16 = {UW_16};
       bins uw17_31 = {UW_SHORT};
       bins uw32 = {UW_32};
@@ -167,14 +175,16 @@ module rdm_cov_sync
   cg_format     format_cov = new;
 
   always @(negedge i_clk) begin
-    if (evt_r.uw_miss) event_cov.sample(EVT_UW_MISS, evt_state_r);
-    if (evt_r.slip) event_cov.sample(EVT_SLIP, evt_state_r);
-    if (evt_r.slip_drop) event_cov.sample(EVT_SLIP_DROP, evt_state_r);
-    if (evt_r.hdr_fail) event_cov.sample(EVT_HDR_FAIL, evt_state_r);
-    if (evt_r.hdr_mismatch) event_cov.sample(EVT_MISMATCH, evt_state_r);
-    if (evt_r.lock_gain) event_cov.sample(EVT_LOCK_GAIN, evt_state_r);
-    if (evt_r.lock_loss) event_cov.sample(EVT_LOCK_LOSS, evt_state_r);
-    if (evt_r.cut) event_cov.sample(EVT_CUT, evt_state_r);
+    if (reset_seen) begin
+      if (evt_r.uw_miss) event_cov.sample(EVT_UW_MISS, evt_state_r);
+      if (evt_r.slip) event_cov.sample(EVT_SLIP, evt_state_r);
+      if (evt_r.slip_drop) event_cov.sample(EVT_SLIP_DROP, evt_state_r);
+      if (evt_r.hdr_fail) event_cov.sample(EVT_HDR_FAIL, evt_state_r);
+      if (evt_r.hdr_mismatch) event_cov.sample(EVT_MISMATCH, evt_state_r);
+      if (evt_r.lock_gain) event_cov.sample(EVT_LOCK_GAIN, evt_state_r);
+      if (evt_r.lock_loss) event_cov.sample(EVT_LOCK_LOSS, evt_state_r);
+      if (evt_r.cut) event_cov.sample(EVT_CUT, evt_state_r);
+    end
   end
 
 endmodule
