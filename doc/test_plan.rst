@@ -393,8 +393,15 @@ sends, 10 commit kinds crossed with a field that no CI request fell on, and deci
 and 16, which only the long lists lock at. Each reason is in the exclusion file. The target is
 not met. Beside the missed bins, ``x_kind_state.lock_loss_x_acquire``, excluded as
 unreachable, was hit once in every gateway top-level run and never in the telemetry runs or
-the synchronizer bench. The cause (a sample before the first reset, or a state change that
-the synchronizer chapter does not allow) was not analysed.
+the synchronizer bench. It came from a sample at time 0, before the first reset. The clock
+of the testbench falls there when its random initial value is 1, and the bind module then
+read its own registers at their random initial values (in the gateway bench a
+``lock_loss`` with the state acquire, among other events). The synchronizer cannot produce
+it, because a loss and the return to search leave in the same clock, and
+``a_lock_loss_in_search`` in ``rdm_demap_sync`` now asserts that. ``rdm_cov_sync.sv`` no
+longer samples before the first reset. The figures above were measured before that change.
+The other bind modules sample registers that are loaded in the same way and still take
+that first sample.
 
 The line and branch exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its
 reason: property declarations, constant functions evaluated at elaboration, and default arms
