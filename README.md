@@ -224,7 +224,7 @@ final tree of this release; the others say when they were measured.
 | capture of 4,096 final symbols armed at once and at a frame start | equal to the model's symbols | equal, one wait state per read, PSLVERR while filling | `make test` (`ctrl_capture`) |
 | line, branch and bin coverage, unit CI runs | 90% each, every bin hit or listed | 98.9% lines (5,750 of 5,812), 96.4% branches (1,697 of 1,760), 199 of 225 bins present hit, 10 excluded | `make coverage` (unit benches) |
 | line, branch and bin coverage, top-level CI runs of both builds | 90% each, every bin hit or listed | 98.1% lines (5,701 of 5,811), 95.5% branches (1,681 of 1,760), 198 of 258 bins hit, 10 excluded; 105 of the 106 runs that are not known failures (`gateway/ctrl_rate_37m5_k5_qpsk_noiseless` did not finish) | benches built with the options of `dv/scripts/coverage.sh`, runs one by one |
-| line, branch and bin coverage, all CI runs merged | 90% each, every bin hit or listed | 99.0% lines (5,763 of 5,823), 96.7% branches (1,707 of 1,766), 233 of 258 bins hit, 10 excluded, 25 listed as missed; one excluded bin is hit in every gateway top-level run, so the target is not met | `verilator_coverage` and `dv/coverage/report.py` on the merged databases |
+| line, branch and bin coverage, all CI runs merged | 90% each, every bin hit or listed | 99.0% lines (5,763 of 5,823), 96.7% branches (1,707 of 1,766), 233 of 258 bins hit, 10 excluded, 25 listed as missed, and the excluded `lock_loss_x_acquire` hit by a sample before the first reset (since masked), so the target is not met | `verilator_coverage` and `dv/coverage/report.py` on the merged databases |
 | formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records, at 3 rows, where the row pointers wrap short of a power of two, to 14 clocks, and at 3 rows split 2 and 1 over two RAM banks to 14 clocks; commit progress bounded to 30 clocks | `make formal` |
 | formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; commit in lock bounded to 14 clocks (a run to 20 clocks stopped after 25 minutes), which reaches the target search, the bank flip and the arming of the target but not the switch; `rdm_ictl` placement at 16 lanes stopped undecided after 16 minutes | `make formal-long` |
 | mutants | every one killed, at most two waived | of 140 rows, 132 killed or proved equivalent (M51 by the runner's eqy proof, M74, M115 and M121 by their own eqy scripts), M03 and M18 waived, 3 survivors listed in the known issues; the 16 rows drawn in this release and the rows of former survivors were run alone, and the whole table in the CI dry run | `make mutants` |
@@ -412,7 +412,13 @@ Not built or not run:
   listed as missed). The missed bins are 13 frame formats that no CI run sends
   (10 of them 16APSK or 32APSK, 3 in 8PSK), 10 commit kinds crossed with a
   field that no request fell on (a request timed to the field is needed), and
-  decimations of 8 and 16, which only the long lists lock at. LOCKLOSS_COV
+  decimations of 8 and 16, which only the long lists lock at. The gateway bench's clock falls at time 0, before the first reset.
+  The cover points of `rdm_cov_sync.sv` wait for the first reset, which removed
+  the `lock_loss_x_acquire` hit of every gateway run that the synchronizer
+  cannot produce, but those of `rdm_cov_ictl.sv`, `rdm_cov_top.sv`,
+  `rdm_cov_obuf.sv`, `rdm_cov_regs.sv` and `rdm_cov_capture.sv` still take one
+  sample there from registers at their random initial values. The coverage
+  figures were measured before this change.
 - Mutants: M59 (demapper metric), M75 (RAM simulation-model scramble constant)
   and M122 (FLL estimator block flag in reset) survive and are listed in
   `dv/known_failures.txt`. M59 behaves the same in operation, because every
