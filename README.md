@@ -382,7 +382,10 @@ Not built or not run:
   header and in Verilator's conversion), and the other proof engines were no
   faster. No run, proof or mutant was moved out of CI to save time. Building
   every mutant of a bench into one copy of the tree, selected at run time, is
-  the change left to make. CI_EIGHT_CORES
+  the change left to make. A whole dry run on a clean clone with an
+  empty HOME and compiler cache, on eight cores shared with other work, passed
+  in 3,842 s with 11,180 s of processor time, which on two cores alone is about
+  93 minutes.
 - `make pnr` is not complete, so the target fails. Of the gateway units it
   names, five have a row in the layout table, and `rdm_compact` and `rdm_ictl`,
   run on this release, fail hold at their ports and `rdm_ictl` also setup (see
