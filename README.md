@@ -227,7 +227,7 @@ final tree of this release; the others say when they were measured.
 | line, branch and bin coverage, all CI runs merged | 90% each, every bin hit or listed | 99.0% lines (5,763 of 5,823), 96.7% branches (1,707 of 1,766), 233 of 258 bins hit, 10 excluded, 25 listed as missed, and the excluded `lock_loss_x_acquire` hit by a sample before the first reset (since masked), so the target is not met | `verilator_coverage` and `dv/coverage/report.py` on the merged databases |
 | formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records, at 3 rows, where the row pointers wrap short of a power of two, to 14 clocks, and at 3 rows split 2 and 1 over two RAM banks to 14 clocks; commit progress bounded to 30 clocks | `make formal` |
 | formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; commit in lock bounded to 14 clocks (a run to 20 clocks stopped after 25 minutes), which reaches the target search, the bank flip and the arming of the target but not the switch; `rdm_ictl` placement at 16 lanes stopped undecided after 16 minutes | `make formal-long` |
-| mutants | every one killed, at most two waived | of 140 rows, 132 killed or proved equivalent (M51 by the runner's eqy proof, M74, M115 and M121 by their own eqy scripts), M03 and M18 waived, 3 survivors listed in the known issues; the 16 rows drawn in this release and the rows of former survivors were run alone, and the whole table in the CI dry run | `make mutants` |
+| mutants | every one killed, at most two waived | of 140 rows, 131 killed and 4 proved equivalent (M51 by the runner's eqy proof, M74, M115 and M121 by their own eqy scripts), M03 and M18 waived, 3 survivors listed in the known issues; the whole table ran in the CI dry run on a tree before the equalizer radius fix | `make mutants` |
 
 ### Synthesis
 
