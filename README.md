@@ -257,7 +257,7 @@ are not in them.
 | `rdm_interp` | earlier | 645,717 | 76,586 | 0 | +1,310 | |
 | `rdm_carrier_ff` | 67286ad, before the later reference changes | 451,451 | 73,734 | 6 | +857 | input tags to the tag stage (`u_tag/s1_z_re_r`) |
 | `rdm_carrier_track`, its two rotators blackboxed | 3de1df8 | 298,556 | 36,509 | 0 | +244 | configuration to the phase accumulator (`theta_r`) |
-| `rdm_demap_sync_corr` | earlier | 343,025 | 38,732 | 0 | +917 | |
+| `rdm_demap_sync_corr` | 358bfcb | 342,805 | 38,716 | 0 | +930 | port `i_y` to the first-level sum `rr1_r` |
 | `rdm_demap_sync_coh` (with `rdm_demap_sync_hdr`) | 358bfcb | 224,043 | 26,983 | 0 | +431 | port `i_dec_code` to `u_hdr/u_refine/group1_im_r` |
 | `rdm_decim` | earlier | 190,631 | 23,571 | 0 | +1,296 | |
 | `rdm_front` | 358bfcb | 269,496 | 30,350 | 0 | +727 | port to port, `i_cfg` to `o_stat`; +840 inside, to `u_dc_acc_im/acc_r` |
@@ -283,8 +283,7 @@ are not in them.
 With its two rotators at the earlier figure, `rdm_carrier_track` comes to about
 521,400 cells and 60,800 um2. `rdm_eq` has no total, because its filter and
 update parts were not synthesized on this release, and `rdm_carrier_ff` was not
-rerun. `rdm_demap_sync_corr` was started on 358bfcb and had not left Yosys when
-this release was made. The telemetry build whole was not run. `rdm_front` grew
+rerun. The telemetry build whole was not run. `rdm_front` grew
 from 160,239 cells (earlier) to 269,496, mostly in its own logic and the AGC
 rather than the loop gear (581 cells). After 358bfcb the output buffer took its
 second RAM bank and the commit sequencer its skew, and neither was
@@ -395,7 +394,7 @@ Not built or not run:
   run, and the gate-level check from X covers `rdm_commit` only.
 - `make synth` was not run as one command on this release. Not synthesized on
   the final RTL: `rdm_eq_filter` and `rdm_eq_update` (never), `rdm_carrier_ff`,
-  `rdm_demap_sync_corr` (started, not finished), `rdm_demap` with the LLR
+  `rdm_demap` with the LLR
   that keeps its sign, `rdm_commit` with the skew of its target (an extra add
   in the strobes left and the too-close compare), `rdm_obuf` with its second
   bank (17,650 cells, 10,917 um2, 4 macros and +527 ps on a tree before its
