@@ -394,11 +394,12 @@ Not built or not run:
   run, and the gate-level check from X covers `rdm_commit` only.
 - `make synth` was not run as one command on this release. Not synthesized on
   the final RTL: `rdm_eq_filter` and `rdm_eq_update` (never), `rdm_carrier_ff`,
-  `rdm_demap` with the LLR
-  that keeps its sign, `rdm_commit` with the skew of its target (an extra add
-  in the strobes left and the too-close compare), `rdm_obuf` with its second
-  bank (17,650 cells, 10,917 um2, 4 macros and +527 ps on a tree before its
-  final assertion move, outside the table) and the telemetry build whole.
+  `rdm_eq_error` with the unit radius of known symbols, `rdm_demap` with the
+  LLR that keeps its sign, `rdm_commit` with the skew of its target (an extra
+  add in the strobes left and the too-close compare), `rdm_obuf` with its
+  second bank (17,650 cells, 10,917 um2, 4 macros and +527 ps on a tree before
+  its final assertion move and bank-select reset, outside the table) and the
+  telemetry build whole.
 - The long runs were not repeated on the final tree: the BER sweep at 1 to 8 dB
   with 10^6 symbols per point, the 10^9-sample strobe count, the 1e-4 loop
   bandwidths, DR10 at 37.5 Mbaud, the ring-ratio ends, the long acquisition run
