@@ -111,6 +111,7 @@ module rdm_commit
   end
 
   // strobes placed so far and the target search
+  logic [31:0] target_strobe;
   logic [31:0] placed;
   logic [31:0] threshold_r;
   logic [31:0] target_r;
@@ -118,8 +119,9 @@ module rdm_commit
   logic armed_past;
   logic find_done;
 
+  assign target_strobe = {target_r[30:0], 1'b0} + skew_r;
   assign placed = i_strobe_cnt + 32'(i_count);
-  assign too_close = $signed({target_r[30:0], 1'b0} + skew_r - threshold_r) < 0;
+  assign too_close = $signed(target_strobe - threshold_r) < 0;
   assign armed_past = $signed(target_r - i_next_sym) < 0;
   assign find_done = (state_r == ST_FIND) && i_next_sym_valid && !armed_past && !too_close
       && !(i_arm && i_arm_sym == target_r);
@@ -141,7 +143,7 @@ module rdm_commit
   logic [THRESH_W-1:0] derot_at;
   logic [THRESH_W-1:0] front_at;
 
-  assign left_strobes = $signed({target_r[30:0], 1'b0} + skew_r - placed);
+  assign left_strobes = $signed(target_strobe - placed);
   assign remain = left_strobes[31] ? '0
       : (|left_strobes[31:REM_W]) ? {REM_W{1'b1}} : left_strobes[REM_W-1:0];
   assign stages = i_decim_active.stages;
@@ -296,7 +298,7 @@ module rdm_commit
             state_r <= ST_IDLE;
           end else if (find_done) begin
             o_ictl_switch   <= 1'b1;
-            o_switch_strobe <= {target_r[30:0], 1'b0} + skew_r;
+            o_switch_strobe <= target_strobe;
             left_r          <= '1;
             bank_from_r     <= i_bank;
             state_r         <= ST_FLIGHT;
