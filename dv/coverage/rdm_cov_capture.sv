@@ -21,6 +21,14 @@ module rdm_cov_capture (
     end
   end
 
+  // Nothing is sampled before the first reset. The clock can fall at time 0, before any
+  // rising edge, and the registers below would then give their random initial values.
+  bit reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+  end
+
   // The values of each clock are registered and sampled at the falling edge, because
   // a covergroup sampled at the rising edge races the registers it reads.
   logic  arm_r;
@@ -38,11 +46,11 @@ module rdm_cov_capture (
   // a mode counts as covered when a capture armed in it has filled
   covergroup cg_capture @(negedge i_clk);
     option.per_instance = 0;
-    cp_armed: coverpoint at_frame_r iff (arm_r) {
+    cp_armed: coverpoint at_frame_r iff (arm_r && reset_seen) {
       bins now = {1'b0};
       bins at_frame = {1'b1};
     }
-    cp_filled: coverpoint filled_r iff (done_r) {
+    cp_filled: coverpoint filled_r iff (done_r && reset_seen) {
       bins now = {MODE_NOW};
       bins at_frame = {MODE_FRAME};
     }

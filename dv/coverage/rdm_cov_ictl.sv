@@ -62,6 +62,14 @@ module rdm_cov_ictl
   assign wrap = (i_tau_next == '0) ? WRAP_EDGE
       : (last_base == BASE_W'(LANES - 1)) ? WRAP_LAST : WRAP_INSIDE;
 
+  // Nothing is sampled before the first reset. The clock can fall at time 0, before any
+  // rising edge, and the registers below would then give their random initial values.
+  bit reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+  end
+
   // The values of each clock are registered and sampled at the falling edge, because
   // a covergroup sampled at the rising edge races the registers it reads.
   logic        placed_r;
@@ -82,15 +90,15 @@ module rdm_cov_ictl
 
   covergroup cg_place @(negedge i_clk);
     option.per_instance = 0;
-    cp_symbols: coverpoint symbols_r iff (placed_r) {
+    cp_symbols: coverpoint symbols_r iff (placed_r && reset_seen) {
       bins symbols[] = {[0 : LANES / 2]};
     }
-    cp_eta: coverpoint eta_r iff (placed_r) {
+    cp_eta: coverpoint eta_r iff (placed_r && reset_seen) {
       bins negative = {ETA_NEGATIVE};
       bins unit = {ETA_UNIT};
       bins above = {ETA_ABOVE};
     }
-    cp_wrap: coverpoint wrap_r iff (placed_r) {
+    cp_wrap: coverpoint wrap_r iff (placed_r && reset_seen) {
       bins interior = {WRAP_INSIDE};
       bins last_lane = {WRAP_LAST};
       bins on_edge = {WRAP_EDGE};
@@ -101,7 +109,7 @@ module rdm_cov_ictl
 
   covergroup cg_switch @(negedge i_clk);
     option.per_instance = 0;
-    cp_lane: coverpoint switch_lane_r iff (apply_r) {
+    cp_lane: coverpoint switch_lane_r iff (apply_r && reset_seen) {
       bins lane[] = {[0 : LANES - 1]};
     }
   endgroup

@@ -60,6 +60,14 @@ module rdm_cov_obuf
       : (stall_r == 256) ? STALL_LIMIT
       : (stall_r < 1024) ? STALL_BEYOND : STALL_HUGE;
 
+  // Nothing is sampled before the first reset. The clock can fall at time 0, before any
+  // rising edge, and the registers below would then give their random initial values.
+  bit reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+  end
+
   // The values of each clock are registered and sampled at the falling edge, because
   // a covergroup sampled at the rising edge races the registers it reads.
   logic   run_r;
@@ -80,7 +88,7 @@ module rdm_cov_obuf
 
   covergroup cg_obuf @(negedge i_clk);
     option.per_instance = 0;
-    cp_level: coverpoint band_r iff (run_r) {
+    cp_level: coverpoint band_r iff (run_r && reset_seen) {
       bins empty = {LEVEL_EMPTY};
       bins to_quarter = {LEVEL_QUARTER};
       bins to_half = {LEVEL_HALF};
@@ -88,7 +96,7 @@ module rdm_cov_obuf
       bins below_full = {LEVEL_HIGH};
       bins full = {LEVEL_FULL};
     }
-    cp_stall: coverpoint stall_class_r iff (stall_end_r) {
+    cp_stall: coverpoint stall_class_r iff (stall_end_r && reset_seen) {
       bins one = {STALL_ONE};
       bins to_15 = {STALL_SHORT};
       bins to_255 = {STALL_LONG};
@@ -96,13 +104,13 @@ module rdm_cov_obuf
       bins to_1023 = {STALL_BEYOND};
       bins from_1024 = {STALL_HUGE};
     }
-    cp_drop: coverpoint drop_r iff (run_r) {
+    cp_drop: coverpoint drop_r iff (run_r && reset_seen) {
       bins drop = {1'b1};
     }
-    cp_abort: coverpoint abort_r iff (run_r) {
+    cp_abort: coverpoint abort_r iff (run_r && reset_seen) {
       bins abort = {1'b1};
     }
-    cp_drop_level: coverpoint band_r iff (drop_r) {
+    cp_drop_level: coverpoint band_r iff (drop_r && reset_seen) {
       bins to_half = {LEVEL_QUARTER, LEVEL_HALF};
       bins to_three_quarters = {LEVEL_THREE};
       bins above = {LEVEL_HIGH, LEVEL_FULL};

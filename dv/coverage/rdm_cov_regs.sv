@@ -77,6 +77,14 @@ module rdm_cov_regs
   cg_error error_cov = new;
   cg_irq   irq_cov = new;
 
+  // Nothing is sampled before the first reset. The clock can fall at time 0, before any
+  // rising edge, and the registers below would then give their random initial values.
+  bit reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+  end
+
   // The values of each clock are registered and sampled at the falling edge, because
   // a covergroup sampled at the rising edge races the registers it reads.
   logic [IRQ_BITS-1:0] irq_r;
@@ -108,10 +116,10 @@ module rdm_cov_regs
   // every cause of an error response, several may meet in one access
   always @(negedge i_clk) begin
     for (int b = 0; b < IRQ_BITS; b++) begin
-      if (rise_r[b]) irq_cov.sample(b);
+      if (rise_r[b] && reset_seen) irq_cov.sample(b);
     end
     for (int c = 0; c < 8; c++) begin
-      if (cause_r[c]) error_cov.sample(error_e'(c));
+      if (cause_r[c] && reset_seen) error_cov.sample(error_e'(c));
     end
   end
 

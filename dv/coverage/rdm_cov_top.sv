@@ -29,6 +29,14 @@ module rdm_cov_top
     KIND_LOCKED   = 2
   } kind_e;
 
+  // Nothing is sampled before the first reset. The clock can fall at time 0, before any
+  // rising edge, and the registers below would then give their random initial values.
+  bit reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+  end
+
   // The values of each clock are registered and sampled at the falling edge, because
   // a covergroup sampled at the rising edge races the registers it reads.
   logic                   gain_r;
@@ -40,7 +48,7 @@ module rdm_cov_top
   // decimation in use when frame lock is gained
   covergroup cg_decim @(negedge i_clk);
     option.per_instance = 0;
-    cp_stages: coverpoint stages_r iff (gain_r) {
+    cp_stages: coverpoint stages_r iff (gain_r && reset_seen) {
       bins stages[] = {[0 : DECIM_STAGES]};
     }
   endgroup
@@ -72,12 +80,12 @@ module rdm_cov_top
 
   covergroup cg_commit @(negedge i_clk);
     option.per_instance = 0;
-    cp_kind: coverpoint kind_r iff (request_r) {
+    cp_kind: coverpoint kind_r iff (request_r && reset_seen) {
       bins unlocked = {KIND_UNLOCKED};
       bins decim = {KIND_DECIM};
       bins locked = {KIND_LOCKED};
     }
-    cp_field: coverpoint request_field_r iff (request_r) {
+    cp_field: coverpoint request_field_r iff (request_r && reset_seen) {
       bins none = {FLD_NONE};
       bins uw = {FLD_UW};
       bins header = {FLD_HDR};
@@ -114,7 +122,7 @@ module rdm_cov_top
 
   always @(negedge i_clk) begin
     if (i_rst_n && i_smp_valid) next_sample = rdm_tb_pkg::rdm_dpi_samples();
-    if (dropout_start_r) begin
+    if (dropout_start_r && reset_seen) begin
       longint frame;
       int     position;
       int     field;
