@@ -141,6 +141,34 @@ task automatic ctl_frames(int frames, real lock_symbols);
   end
 endtask
 
+// clean frames at the port that the channel began after a gap
+// The frames still in the chain at the gap leave without a new acquisition, and at low word rates
+// the two delay lines can hold three short frames, so only frames matched to a transmitted frame
+// begun after the input returned are counted.
+task automatic ctl_frames_after_gap(int frames, real lock_symbols);
+  longint first, limit, clean;
+  int seen;
+  first = rdm_dpi_tx_frames();
+  limit = longint'(frames) * ctl_frame_clocks + longint'(lock_symbols * ctl_sps_in / real'(LANES))
+      + 5000;
+  clean = rdm_dpi_sb_get("frames");
+  seen = 0;
+  while (seen < frames && limit > 0) begin
+    @(posedge clk);
+    limit--;
+    if (rdm_dpi_sb_get("frames") != clean) begin
+      clean = rdm_dpi_sb_get("frames");
+      if (rdm_dpi_sb_get("last_number") >= first) seen++;
+    end
+  end
+  if (seen < frames) begin
+    logic [31:0] lock;
+    apb.read(REG_LOCK, lock);
+    fail($sformatf("%0d clean frames begun after the gap expected at the LLR port, %0d seen, LOCK 0x%08h",
+                   frames, seen, lock));
+  end
+endtask
+
 // frames at the port after a stall beyond the buffer, counted from the end of the stall
 // Each frame dropped whole at the buffer adds a frame to wait for, with one frame of room,
 // because the frames behind it reach the port a frame later.
@@ -1197,7 +1225,7 @@ task automatic ctl_test_random();
         ctl_dropout_at(t, value);
         dropped = 1'b1;
         clean_at_event = rdm_dpi_sb_get("frames");
-        ctl_frames(3, 20000.0);
+        ctl_frames_after_gap(3, 20000.0);
       end else begin
         bit in_vector, ok;
         int lead;

@@ -466,6 +466,7 @@ long long rdm_dpi_sb_get(const char *key) {
   if (!strcmp(key, "frames")) return sb.frames;
   if (!strcmp(key, "aborted")) return sb.aborted;
   if (!strcmp(key, "lost")) return sb.lost;
+  if (!strcmp(key, "last_number")) return sb.last_number;
   if (!strcmp(key, "bits")) return sb.bits;
   if (!strcmp(key, "bit_errors")) return sb.bit_errors;
   if (!strcmp(key, "channel_bit_errors")) return sb.channel_bit_errors;
