@@ -236,10 +236,16 @@ decision, which uses the fade gain only.
 Two more segments are kept on their own. ``ctrl_random_32apsk_data16`` (gateway,
 segment 1 of ``ctrl_random_2`` without events, 60 frames) holds noiseless
 32APSK frames of 16 data symbols, which need the unit CMA radius on the known
-fields of the equalizer chapter. ``ctrl_random_dropout_65m7`` (telemetry, segment
-1 of ``ctrl_random_5``, long list) loses one frame without an abort or a buffer
-drop some five frames after a dropout at 65.7 Mbaud and decimation 8, and is a
-known failure.
+fields of the equalizer chapter. ``ctrl_dropout_65m7_undecided`` and
+``ctrl_dropout_65m7_trimmed`` (telemetry, segment 1 of ``ctrl_random_5`` with its
+dropout alone) cut a 629-symbol frame at 65.7 Mbaud and decimation 8 at symbol
+249, before its unique-word check returns, and at symbol 300, after it. The first
+frame is dropped whole and the second leaves with the abort flag.
+
+After a dropout the test waits for three clean frames that the channel began after
+the input returned. At low word rates the delay lines of the synchronizer and the
+feedforward section still hold up to three short frames from before the gap, and
+those reach the port without a new acquisition, so they are not counted.
 
 After an output stall longer than the buffer can absorb, the next two frames must
 reach the port within two frame periods and 5,000 clocks of the end of the stall.
