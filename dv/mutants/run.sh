@@ -7,7 +7,8 @@
 # first, by their times in that bench run. The first failing run kills the mutant; a survivor has
 # passed every run of its bench.
 # A survivor listed in equivalent.tsv passes only when eqy proves the mutated module
-# equivalent to the original.
+# equivalent to the original. MUTANT_ONLY, an extended regular expression, keeps the rows whose
+# whole id it matches, and only their benches are run without mutants.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(mkdir -p "$1" && cd "$1" && pwd)
@@ -23,6 +24,11 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
+# the rows of the table, or those that MUTANT_ONLY keeps
+rows() {
+  grep '^M' "$table" | awk -F'\t' -v re="^(${MUTANT_ONLY:-.*})\$" '$1 ~ re'
+}
+
 # the copies share the cache of the original tree
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 export out root table equivalent
@@ -37,7 +43,11 @@ baseline() {
 export -f baseline
 
 mkdir -p "$out/base"
-benches=$(grep '^M' "$table" | cut -f9 | sort -u)
+benches=$(rows | cut -f9 | sort -u)
+if [ -z "$benches" ]; then
+  echo "mutants: no row matches ${MUTANT_ONLY:-the table}"
+  exit 1
+fi
 need=()
 for test in $benches; do
   name=$(basename "$test")
@@ -168,7 +178,7 @@ while read -r id test; do
   else
     echo "UNTESTED $id ($test does not pass its own tests)" >>"$out/results.txt"
   fi
-done < <(grep '^M' "$table" | cut -f1,9)
+done < <(rows | cut -f1,9)
 
 printf '%s\n' "${ready[@]}" | sort -k1,1nr -k2,2 | cut -d' ' -f2 \
   | xargs -r -n 1 -P "$jobs" bash -c 'run_one "$@"' _ >>"$out/results.txt"
