@@ -1252,6 +1252,10 @@ run says otherwise.
    * - ``zero_ref``
      - as ``pilots`` with the second pilot block of frame 1 received as exact
        zeros, one rejected reference
+   * - ``ref_axis``
+     - unique word 32, N 700, P 128, a carrier phase of a quarter turn with no
+       frequency offset and no noise, so every reference lies on the imaginary
+       axis, checked against the bit-exact model only
    * - ``wrapper``
      - both builds of ``rdm_carrier``, 70% valid words, the loop's enable per
        frame 0, 0, 1, 1, 0, 1, 1, 1 (pull-in with the first frame not in step,

@@ -251,34 +251,41 @@ input), the controller's strobe count (13 or 14 strobes per clock) and the
 register bank (flip two clocks after the strobe), and checks against the
 rules above:
 
-================  ==============================================================
-Run               Content
-================  ==============================================================
-``unlocked``      request in the first clock after reset, all groups one clock
-                  later, no cut, ``done``
-``lead_r4``       requests 2 strobes inside the lead (target is the following
-                  frame), and 26 and 200 strobes outside it, the target against
-                  the rule, every group once, upstream groups in the order
-                  front, derot, mfilt before ``ted``, and the target armed with
-                  the new bank and the frame before it with the old one
-``back_to_back``  a request while one is in flight stays pending, a third merges,
-                  ``done`` only after the second
-``step_rewrite``  the step is rewritten in the clock after an immediate request
-                  and between the request and the switch of two commits in lock,
-                  and the switched and ``ted`` group step must be the one of the
-                  request clock, then a commit without a rewrite
-``decim``         flush, rescale with shift 2, cut, and the hold of 64 placements
-``lock_loss``     loss of lock in flight applies the rest at once
-``dropout``       a dropout, loss and regain of lock, then a commit in lock,
-                  which must be placed by the rule with no cut, with 3 output
-                  words of 4 symbols before the target and 4 flush symbols
-                  planted at the output that must not apply ``other``
-``skew``          breaks of the on-time and mid-symbol alternation of K = +1,
-                  then -1, then +2, each between two commits in lock, which
-                  must switch at strobe 2P + K
-``reset_mid``     reset with a commit in flight, then a commit in lock
-``watchdog``      ``rdm_dropout``, see its chapter
-================  ==============================================================
+=======================  ==============================================================
+Run                      Content
+=======================  ==============================================================
+``unlocked``             request in the first clock after reset, all groups one clock
+                         later, no cut, ``done``
+``lead_r4``              requests 2 strobes inside the lead (target is the following
+                         frame), and 26 and 200 strobes outside it, the target against
+                         the rule, every group once, upstream groups in the order
+                         front, derot, mfilt before ``ted``, and the target armed with
+                         the new bank and the frame before it with the old one
+``back_to_back``         a request while one is in flight stays pending, a third merges,
+                         ``done`` only after the second
+``step_rewrite``         the step is rewritten in the clock after an immediate request
+                         and between the request and the switch of two commits in lock,
+                         and the switched and ``ted`` group step must be the one of the
+                         request clock, then a commit without a rewrite
+``decim``                flush, rescale with shift 2, cut, and the hold of 64 placements
+``lock_loss``            loss of lock in flight applies the rest at once
+``dropout``              a dropout, loss and regain of lock, then a commit in lock,
+                         which must be placed by the rule with no cut, with 3 output
+                         words of 4 symbols before the target and 4 flush symbols
+                         planted at the output that must not apply ``other``
+``skew``                 breaks of the on-time and mid-symbol alternation of K = +1,
+                         then -1, then +2, each between two commits in lock, which
+                         must switch at strobe 2P + K
+``reset_mid``            reset with a commit in flight, then a commit in lock
+``upstream_thresholds``  two commits in lock, with no decimation and with two stages,
+                         where the front-end, derotator and matched-filter groups must
+                         apply no earlier than their own sample threshold before the
+                         switch, and the decimator group with the front end
+``reset_hold``           reset held with a request and a decimation change at the
+                         inputs, every strobe and status output at rest in reset and
+                         in the first clock after it
+``watchdog``             ``rdm_dropout``, see its chapter
+=======================  ==============================================================
 
 The ``dropout_flip`` run of ``dv/unit/sync`` checks the synchronizer side of
 a commit after a dropout (see its chapter).

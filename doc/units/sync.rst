@@ -831,6 +831,12 @@ last symbol (the last two runs, required, with the unfinished pilot block of
 ``dropout_pilot`` tagged as data), one ``lock_loss``, no header
 failure or unique-word miss, and that the synchronizer relocks by search.
 ``cut_data`` does the same through ``i_cut`` without flush words.
+``dropout_partial`` repeats the cut of ``dropout_data`` with three real
+symbols at the low end of the first flush word, as a flushed partial word
+carries them, and counts them in the expected symbol numbers, flush flags
+and predicted starts. ``cut_uw`` cuts the stream through ``i_cut`` four
+symbols after the unique word of frame 5, while the correlator still holds
+that unique word, and checks the tags and cut events as the other cut runs do.
 ``dropout_short`` cuts frame 10 of a stream of 114-symbol frames (16-symbol
 unique word, 2 data symbols). Any frame that starts less than 300 symbols
 before the cut may still wait for its check there, and is then never placed
@@ -897,6 +903,9 @@ count the changes from search to acquire against the input words that arrive
 in the search state after the first 120. A run fails on more than one false
 peak in 500 searched words, or when fewer than half of the words were searched.
 A value of ``search_thresh`` can be tried with ``+search_thresh=HEX``.
+``search_low`` runs the 16-symbol case at ``search_thresh`` 0x5000, where
+several candidates of one word pass, and compares every hit and placement
+with the model instead of counting false peaks (it requires at least 20 hits).
 
 .. list-table:: Measured results
    :header-rows: 1

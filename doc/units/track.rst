@@ -250,7 +250,10 @@ beats word for word, the MER of each frame's data against the transmitted
 points, the slip count, the cycle of each slip event and which frame is
 aborted. Further cases cover the unique-word replacement alone (no
 decision-directed gain), a small slip limit, frames of 9 data symbols, reset,
-dropout, ``enable`` low and ``hold`` for one frame. A second instance with
+dropout, ``enable`` low and ``hold`` for one frame. ``reset_uw_end`` resets
+the section at each of six clock offsets after the last word of a unique word
+and checks that the unique-word sum in flight gives no decision after the
+reset. A second instance with
 ``HAS_APSK`` 0 must match the first exactly in the QPSK and 8PSK cases. It also checks a
 stand-alone ``rdm_slicer`` on random symbols, modulations and ring ratios
 against the slicer rules at exactly ``SLICER_LAT`` clocks. The unit's
