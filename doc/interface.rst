@@ -889,13 +889,13 @@ undefined. In simulation the wrapper is a behavioural array that drives a
 pseudo-random pattern on ``o_rdata`` in every cycle that does not follow a read,
 so a user that takes the data late reads noise in its tests. The pattern comes
 from a 32-bit state ``n`` that advances on every clock edge to
-``n * 0x9e3779b1 + 0x7f4a7c15`` (modulo 2^32), starting from the simulator's
-initial value. Bits ``32c`` to ``32c + 31`` of the pattern loaded at an edge are
+``n * 0x9e3779b1 + 0x7f4a7c15``, starting from the simulator's initial value.
+Bits ``32c`` to ``32c + 31`` of the pattern loaded at an edge are
 ``n XOR (c * 0x6d2b79f5)``, with ``n`` the state before that edge, and the bits
-from ``WIDTH`` up are dropped. A word that has not been written reads as the
-simulator's initial value of the array. Assertions check
-that ``i_en`` is known and that, with ``i_en`` high, ``i_we`` and ``i_addr`` are
-known and ``i_addr`` is below ``DEPTH``. They start at the second clock of the
+from ``WIDTH`` up are dropped. Both products are taken modulo 2^32. A word that
+has not been written reads as the simulator's initial value of the array.
+Assertions check that ``i_en`` is known and that, with ``i_en`` high, ``i_we``
+and ``i_addr`` are known and ``i_addr`` is below ``DEPTH``. They start at the second clock of the
 simulation, because the wrapper has no reset and its users' control state is
 random until their first reset edge.
 
