@@ -76,7 +76,8 @@ testbench          checks
 ``ram``            the ASAP7 macro tiling of the RAM wrapper, and that macro-mapped shapes
                    do not hold read data past the cycle after the read
 ``ram_model``      the same bench on the simulation model, whose read data is valid only in
-                   the cycle after a read
+                   the cycle after a read, and the model's idle read pattern against the
+                   interface chapter (``scramble_sequence``)
 =================  ==========================================================================
 
 The C model checks itself under ``make test`` (``test-model``): the Golay code,
