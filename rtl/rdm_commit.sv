@@ -219,6 +219,21 @@ module rdm_commit
     end
   end
 
+  // switch request to rdm_ictl
+  // The request leaves on its next value, one clock ahead of switch_r, and rdm_ictl registers
+  // it. That keeps the port off the placement path of the controller without moving the
+  // switch by a clock.
+  logic switch_r;
+  logic switch_nxt;
+
+  always_comb begin
+    switch_nxt = switch_r;
+    if (find_done && i_sync_lock && !i_dropout.active) switch_nxt = 1'b1;
+    if ((state_r == ST_FLIGHT) && (fire.ted || i_switch_done)) switch_nxt = 1'b0;
+  end
+
+  assign o_ictl_switch = switch_nxt;
+
   // the chain is held at the target until the new bank is in place
   assign o_arm_hold = (state_r == ST_FLIGHT) && (left_r.bank || bank_wait_r)
       && (i_next_sym == target_r);
@@ -239,7 +254,7 @@ module rdm_commit
       threshold_r     <= '0;
       target_r        <= '0;
       o_apply         <= '0;
-      o_ictl_switch   <= 1'b0;
+      switch_r        <= 1'b0;
       o_switch_step   <= '0;
       o_switch_strobe <= '0;
       o_decim_flush   <= 1'b0;
@@ -252,6 +267,7 @@ module rdm_commit
       o_rescale     <= 1'b0;
       o_sync_cut    <= 1'b0;
       finish_r      <= 1'b0;
+      switch_r      <= switch_nxt;
 
       // an immediate commit shows done one clock after its start, so done always rises again
       if (finish_r) done_r <= 1'b1;
@@ -297,7 +313,6 @@ module rdm_commit
             done_r  <= !(pending_r || i_req);
             state_r <= ST_IDLE;
           end else if (find_done) begin
-            o_ictl_switch   <= 1'b1;
             o_switch_strobe <= target_strobe;
             left_r          <= '1;
             bank_from_r     <= i_bank;
@@ -314,7 +329,6 @@ module rdm_commit
         ST_FLIGHT: begin
           o_apply <= fire;
           left_r  <= left_r & ~fire;
-          if (fire.ted || i_switch_done) o_ictl_switch <= 1'b0;
           if (fire.bank) bank_wait_r <= 1'b1;
           if (bank_wait_r && i_bank != bank_from_r) bank_wait_r <= 1'b0;
           if ((left_r & ~fire) == '0) begin
@@ -355,15 +369,18 @@ module rdm_commit
 
   a_switch_before_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      o_ictl_switch
+      switch_r
   ) |-> left_strobes > LANES_SIGNED);
 
   a_switch_step_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ictl_switch && $past(
-      o_ictl_switch
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) switch_r && $past(
+      switch_r
   ) |-> $stable(
       o_switch_step
   ));
+
+  a_switch_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ictl_switch |-> (state_r != ST_IDLE));
 
   a_bank_flip_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

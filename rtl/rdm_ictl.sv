@@ -67,7 +67,8 @@ module rdm_ictl
   // active step and rate switch request
   switch_state_e switch_state_r;
   switch_state_e switch_state_nxt;
-  logic switch_in_r;
+  logic switch_r;
+  logic switch_last_r;
   logic switch_req;
   logic withdraw;
   logic [STEP_W-1:0] switch_step_r;
@@ -79,11 +80,23 @@ module rdm_ictl
   logic [STEP_W-1:0] step_a;
   logic [1:0] post_r;
 
-  // A switch not yet applied is dropped when i_switch falls (the sequencer ended the
+  // The sequencer drives i_switch one clock ahead, so switch_r is the request level of this
+  // clock and the port stays off the placement path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      switch_r      <= 1'b0;
+      switch_last_r <= 1'b0;
+    end else begin
+      switch_r      <= i_switch;
+      switch_last_r <= switch_r;
+    end
+  end
+
+  // A switch not yet applied is dropped when the request falls (the sequencer ended the
   // commit on a lock loss) or on a dropout, so that it cannot outlive its commit and
   // later bring back an old step.
-  assign withdraw = (switch_state_r != SW_IDLE) && (!i_switch || i_dropout.active);
-  assign switch_req = i_switch && !switch_in_r && !i_dropout.active && (switch_state_r == SW_IDLE);
+  assign withdraw = (switch_state_r != SW_IDLE) && (!switch_r || i_dropout.active);
+  assign switch_req = switch_r && !switch_last_r && !i_dropout.active && (switch_state_r == SW_IDLE);
   assign step_a = override_r ? active_step_r : i_cfg.step;
 
   // step pipeline
@@ -129,11 +142,16 @@ module rdm_ictl
   logic [COUNT_W-1:0] split;
   logic [LANES:0][POS_W-1:0] mult_old;
   logic [POS_W-1:0] split_base;
+  logic [LANES:0][POS_W-1:0] pos_old;
   logic [LANES:0][POS_W-1:0] pos;
   logic [LANES:0] beyond;
   logic [LANES:0] first;
   logic [COUNT_W-1:0] count;
   logic [TAU_W-1:0] tau_next;
+  logic [LANES:0] coast_beyond;
+  logic [LANES:0] coast_first;
+  logic [COUNT_W-1:0] coast_count;
+  logic [TAU_W-1:0] coast_tau;
   logic apply;
 
   // The first vector after reset or after a dropout is placed empty, because the
@@ -149,7 +167,10 @@ module rdm_ictl
   // The a multiples trail an applied switch by two clocks, so the placements in
   // those clocks take the b multiples, which already hold the new step.
   assign use_b = post_r[0] || post_r[1];
-  assign live = (switch_state_r == SW_LIVE) && i_switch && primed_r && !i_dropout.active;
+
+  // Live is decoded from registers only. A dropout takes effect through placing and the
+  // coast below, so the late dropout level never reaches the split.
+  assign live = (switch_state_r == SW_LIVE) && switch_r && primed_r;
 
   always_comb begin
     for (int j = 0; j <= LANES; j++) begin
@@ -183,8 +204,15 @@ module rdm_ictl
 
   always_comb begin
     for (int j = 0; j <= LANES; j++) begin
+      pos_old[j] = POS_W'(tau_r) + mult_old[j];
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j <= LANES; j++) begin
+      coast_beyond[j] = |pos_old[j][POS_W-1:TAU_W];
       if (COUNT_W'(unsigned'(j)) <= split) begin
-        pos[j] = POS_W'(tau_r) + mult_old[j];
+        pos[j] = pos_old[j];
       end else begin
         pos[j] = POS_W'(tau_r) + split_base + pick(mult_b_r, COUNT_W'(unsigned'(j)) - split);
       end
@@ -194,17 +222,23 @@ module rdm_ictl
 
   always_comb begin
     first = '0;
+    coast_first = '0;
     for (int j = 1; j <= LANES; j++) begin
       first[j] = beyond[j] && !beyond[j-1];
+      coast_first[j] = coast_beyond[j] && !coast_beyond[j-1];
     end
   end
 
   always_comb begin
     count = '0;
     tau_next = '0;
+    coast_count = '0;
+    coast_tau = '0;
     for (int j = 1; j <= LANES; j++) begin
       count = count | ({COUNT_W{first[j]}} & COUNT_W'(unsigned'(j)));
       tau_next = tau_next | ({TAU_W{first[j]}} & pos[j][TAU_W-1:0]);
+      coast_count = coast_count | ({COUNT_W{coast_first[j]}} & COUNT_W'(unsigned'(j)));
+      coast_tau = coast_tau | ({TAU_W{coast_first[j]}} & pos_old[j][TAU_W-1:0]);
     end
   end
 
@@ -254,13 +288,11 @@ module rdm_ictl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       switch_state_r <= SW_IDLE;
-      switch_in_r <= 1'b0;
       override_r <= 1'b0;
       post_r <= '0;
       dist_r <= '0;
     end else begin
       switch_state_r <= switch_state_nxt;
-      switch_in_r <= i_switch;
       override_r <= override_nxt;
       post_r <= {post_r[0], placing && apply};
       dist_r <= dist_next;
@@ -434,9 +466,12 @@ module rdm_ictl
           o_count <= count;
         end
       end
-      if ((placing && !empty) || coasting) begin
+      if (placing && !empty) begin
         tau_r <= tau_next;
         parity_r <= parity_r ^ count[0];
+      end else if (coasting) begin
+        tau_r <= coast_tau;
+        parity_r <= parity_r ^ coast_count[0];
       end else if (rejoin) begin
         tau_r <= rejoin_tau;
         parity_r <= parity_r ^ rejoin_flip;
@@ -533,14 +568,19 @@ module rdm_ictl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin |-> !placing && !coasting);
 
   a_coast_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) coasting |-> (count != 0) && !beyond[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      coasting |-> (coast_count != 0) && !coast_beyond[0]);
+
+  a_coast_unsplit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      coasting && !i_dropout.active |-> (coast_tau == tau_next) && (coast_count == count));
 
   a_withdrawn_not_applied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) withdraw |-> !(placing && apply));
 
   a_request_after_fall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_switch && !switch_in_r |-> (switch_state_r == SW_IDLE));
+      switch_r && !switch_last_r |-> (switch_state_r == SW_IDLE));
 
   a_place_follows_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_place_valid |-> $past(i_valid));

@@ -406,6 +406,7 @@ static struct {
   int applied;
   int use_b;
   uint64_t last_step;
+  int switch_reg;
   int last_switch;
   // outputs held in the current cycle
   int place_valid;
@@ -541,6 +542,10 @@ int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int v
     }
     int applied_now = 0;
 
+    // the request level of this clock is the port value of the clock before
+    int sw_now = ic.switch_reg;
+    int withdraw = ic.sw_state != SW_IDLE && (!sw_now || dropout);
+
     // placement registered at this edge
     ic.place_valid = 0;
     ic.switch_done = 0;
@@ -576,7 +581,7 @@ int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int v
         const int64_t *ma = use_b ? ic.m_reg[1] : ic.m_reg[0];
         int ka = use_b ? ic.km_reg[1] : ic.km_reg[0];
         int js = lanes;
-        if (ic.sw_state == SW_COUNTING && ic.sw_edges >= 1) {
+        if (ic.sw_state == SW_COUNTING && ic.sw_edges >= 1 && sw_now) {
           if (ic.dist < 0) js = 0;
           else if (ic.dist < lanes) js = ic.dist;
         }
@@ -627,7 +632,10 @@ int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int v
       ic.sw_state = SW_COUNTING;
       ic.sw_edges = 0;
     }
-    if (sw && !ic.last_switch && ic.sw_state == SW_IDLE && !applied_now) {
+    // a fall of the request or a dropout drops a switch not yet applied
+    if (withdraw) ic.sw_state = SW_IDLE;
+    if (sw_now && !ic.last_switch && ic.sw_state == SW_IDLE && !applied_now && !withdraw &&
+        !dropout) {
       ic.sw_state = SW_LOADED;
       ic.sw_step = sw_step_in;
       ic.sw_strobe = (uint32_t)sw_strobe;
@@ -644,7 +652,8 @@ int rdm_dpi_ictl(int lanes, int win, int rst_n, const svBitVecVal *step_v, int v
     memcpy(ic.hold_mult, hold_mult_next, sizeof(hold_mult_next));
   }
   ic.last_step = step;
-  ic.last_switch = sw;
+  ic.last_switch = rst_n ? ic.switch_reg : 0;
+  ic.switch_reg = rst_n ? sw : 0;
   memcpy(ic.m_reg, m_next, sizeof(m_next));
   memcpy(ic.km_reg, km_next, sizeof(km_next));
   memcpy(ic.s_reg, s_next, sizeof(s_next));

@@ -33,6 +33,7 @@ module rdm_commit_formal
 );
 
   commit_apply_t              apply;
+  logic                       ictl_switch_early;
   logic                       ictl_switch;
   logic          [STEP_W-1:0] switch_step;
   logic          [      31:0] switch_strobe;
@@ -72,7 +73,7 @@ module rdm_commit_formal
       .i_parity        (i_parity),
       .i_switch_done   (i_switch_done),
       .o_apply         (apply),
-      .o_ictl_switch   (ictl_switch),
+      .o_ictl_switch   (ictl_switch_early),
       .o_switch_step   (switch_step),
       .o_switch_strobe (switch_strobe),
       .o_decim_flush   (decim_flush),
@@ -83,6 +84,11 @@ module rdm_commit_formal
       .o_arm_hold      (arm_hold),
       .o_stat          (stat)
   );
+
+  // the request level that rdm_ictl registers from the port
+  always_ff @(posedge i_clk) begin
+    ictl_switch <= i_rst_n && ictl_switch_early;
+  end
 
   // out of lock and without new requests the unit goes idle within IDLE_BOUND clocks, which
   // covers a decimation hold in flight and a second one for the request pending behind it
@@ -371,6 +377,7 @@ module rdm_commit_formal
       // the switch is requested only while its commit is placed, and its step holds
       if (ictl_switch) assert (3'(u_dut.state_r) == FLIGHT && u_dut.left_r.ted);
       if (switching_r && ictl_switch) assert (switch_step == step_r);
+      assert (ictl_switch == u_dut.switch_r);
     end
   end
 `endif
@@ -385,6 +392,9 @@ module rdm_commit_formal
   a_switch_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ictl_switch |-> 3'(u_dut.state_r) == FLIGHT && u_dut.left_r.ted);
+
+  a_switch_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ictl_switch == u_dut.switch_r);
 
   a_lock_no_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

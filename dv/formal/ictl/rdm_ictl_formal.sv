@@ -123,6 +123,11 @@ module rdm_ictl_formal
 
   assign step_old = (post_r != '0) ? step_b2_r : step_a2_r;
 
+  // a coast never switches
+  logic [COUNT_W-1:0] split;
+
+  assign split = u_dut.coasting ? COUNT_W'(LANES) : u_dut.split;
+
   always_comb begin
     for (int n = 0; n <= LANES; n++) begin
       old_steps[n] = NEXT_W'(step_old) * NEXT_W'(n);
@@ -142,14 +147,14 @@ module rdm_ictl_formal
     nco_base  = '0;
     nco_mu    = '0;
     for (int k = 0; k < LANES; k++) begin
-      position = instant(nco_count, u_dut.split);
+      position = instant(nco_count, split);
       if (position < (NEXT_W'(k + 1) << FRAC_W)) begin
         nco_base[nco_count] = BASE_W'(k);
         nco_mu[nco_count]   = position[FRAC_W-1-:MU_W];
         nco_count           = nco_count + 1'b1;
       end
     end
-    next_end = instant(nco_count, u_dut.split) - WINDOW;
+    next_end = instant(nco_count, split) - WINDOW;
   end
 
   logic                          ref_valid_r;
@@ -238,7 +243,8 @@ module rdm_ictl_formal
 
       // NCO position equal to tau, so every base point lies in the window
       assert (NEXT_W'(u_dut.tau_r) == next_r);
-      if (placing || u_dut.coasting) assert (u_dut.count == nco_count);
+      if (placing) assert (u_dut.count == nco_count);
+      if (u_dut.coasting) assert (u_dut.coast_count == nco_count);
       if (placing) assert (next_end < WINDOW);
       for (int j = 0; j < LANES; j++) begin
         if (placing && j < nco_count) assert (!u_dut.beyond[j]);

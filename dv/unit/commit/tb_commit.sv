@@ -164,6 +164,13 @@ module tb_commit;
   logic [WORD_SYMS-1:0] other_flush;
   longint other_sym;
 
+  // rdm_ictl registers the request, which the sequencer presents one clock ahead
+  logic ictl_request;
+
+  always_ff @(posedge clk) begin
+    ictl_request <= rst_n && ictl_switch;
+  end
+
   function automatic longint sync_input();
     return (placed - skew) / 2 - SYNC_LAG;
   endfunction
@@ -200,7 +207,7 @@ module tb_commit;
       if (apply.bank) bank_delay = 2;
 
       // the controller's switch request and its placement
-      if (ictl_switch && !switch_pending) begin
+      if (ictl_request && !switch_pending) begin
         switch_pending = 1;
         switch_at = longint'(switch_strobe);
         switch_seen = switch_step;
@@ -228,7 +235,7 @@ module tb_commit;
       out_valid = 1'b1;
       out_sym = 32'(sync_input() - OUT_LAG);
       out_flush = '0;
-      if (plant && ictl_switch) plant_target = (longint'(switch_strobe) - skew) / 2;
+      if (plant && ictl_request) plant_target = (longint'(switch_strobe) - skew) / 2;
       if (plant && plant_left > 0 && sync_input() - OUT_LAG + WORD_SYMS > plant_target) begin
         out_sym = 32'(plant_target - 4);
         out_flush = 8'hf0;

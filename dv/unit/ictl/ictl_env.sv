@@ -245,15 +245,16 @@ module ictl_env
     exp_clamp = 0;
     exp_count = 0;
 
-    // a fall of the request or a dropout drops a switch not yet applied
-    if (sw_state != 0 && (!h_switch[slot(e-1)] || h_drop[slot(e-1)])) begin
+    // The controller registers i_switch, so the request level at edge e is the port value
+    // of cycle e - 2. A fall of the request or a dropout drops a switch not yet applied.
+    if (sw_state != 0 && (!h_switch[slot(e-2)] || h_drop[slot(e-1)])) begin
       sw_state = 0;
       withdraw_edge = e;
       n_withdrawn++;
     end
 
     // switch request
-    if (sw_state == 0 && h_switch[slot(e-1)] && !h_switch[slot(e-2)] && !h_drop[slot(e-1)]) begin
+    if (sw_state == 0 && h_switch[slot(e-2)] && !h_switch[slot(e-3)] && !h_drop[slot(e-1)]) begin
       if (e - withdraw_edge <= 3) n_replaced++;
       sw_state  = 1;
       sw_edge   = e;
