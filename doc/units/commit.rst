@@ -58,7 +58,8 @@ Port                     Direction  Use
 ``i_parity``             in         ``rdm_ictl`` ``o_parity``
 ``i_switch_done``        in         ``rdm_ictl`` ``o_switch_done``
 ``o_apply``              out        ``commit_apply_t``, one-clock strobes
-``o_ictl_switch``        out        to ``rdm_ictl`` ``i_switch`` (level)
+``o_ictl_switch``        out        to ``rdm_ictl`` ``i_switch`` (level, one
+                                    clock ahead of the request)
 ``o_switch_step``        out        to ``rdm_ictl`` ``i_switch_step`` and
                                     ``rdm_regs`` ``i_commit_step``
 ``o_switch_strobe``      out        to ``rdm_ictl`` ``i_switch_strobe``
@@ -171,9 +172,15 @@ the arm rule covers the synchronizer, which fixes the bank of a frame when it
 arms it, one or more frames ahead. A request made less than the lead before a
 frame start therefore takes effect at a later frame start, never partly.
 
-Step. In the clock after the target is found, ``o_ictl_switch`` rises with
+Step. In the clock after the target is found, the switch request rises with
 ``o_switch_strobe`` = 2P + K, and stays high until ``i_switch_done``.
-``o_switch_step`` is the step latched when the commit started. ``rdm_ictl``
+``o_switch_step`` is the step latched when the commit started. The request is
+held in a register, and ``o_ictl_switch`` carries its next value, one clock
+ahead, which ``rdm_ictl`` registers. The controller therefore sees the request
+in the clock in which ``o_switch_strobe`` is new, and its placement logic
+starts from a register instead of a port. ``o_ictl_switch`` is combinational
+from the target search, ``i_sync_lock``, ``i_dropout`` and ``i_switch_done``.
+``rdm_ictl``
 places instant 2P + K with the old step and every later step with the new one
 (see its chapter). The ``ted`` group applies in the clock after
 ``i_switch_done`` and ``rdm_regs`` loads ``o_switch_step``, so the active step
@@ -216,8 +223,9 @@ commit for a later start. ``done`` is set with it.
 
 Loss of lock or a dropout (``i_dropout.active``) while a commit is being
 placed applies every group that is left at once and ends the commit.
-``o_ictl_switch`` falls at the edge that raises those strobes, and
-``rdm_ictl`` drops the switch if it has not applied it yet, so the step
+The switch request falls at the edge that raises those strobes
+(``o_ictl_switch`` one clock before it), and ``rdm_ictl`` drops the switch if
+it has not applied it yet, so the step
 changes with the ``ted`` strobe instead of at the target. The next commit
 then starts from an idle controller and takes effect by the rules above.
 
@@ -232,8 +240,8 @@ Assertions
 A group applies at most once per commit, ``done`` is never set while a commit
 is placed in lock, the target is never armed with the old bank, the switch is
 requested more than LANES strobes before the target, ``o_switch_step`` stays
-stable while the switch is requested, and the bank flips within 8 clocks of
-its strobe.
+stable while the switch is requested, ``o_ictl_switch`` is high only while a
+commit is in progress, and the bank flips within 8 clocks of its strobe.
 
 Limitations
 -----------
@@ -291,6 +299,9 @@ the exactness of a rate switch through the upstream units, whose switching
 vector is not compared.
 
 Synthesized alone with the gateway parameters (``syn/synth.sh gateway OUT
-rdm_commit``, ASAP7 slow corner, data pins, before placement), the unit has
-9,331 cells and a worst slack of +828 ps at 2,778 ps, on the samples-left
-multiply. The unit has not been placed.
+rdm_commit``, tree ef372bd, ASAP7 slow corner, data pins, before placement),
+the unit has 10,561 cells and 1,158 um2. The worst slack at 2,778 ps is +593 ps
+on the path from ``i_next_sym`` through the target search to
+``o_ictl_switch``, which takes 833 ps at each end. Inside the unit the worst
+slack is +850 ps, on the samples-left multiply. This tree of the unit has not
+been placed.

@@ -23,7 +23,8 @@ Port                   Direction  Use
 ``i_dropout``          in         ``dropout_t`` from ``rdm_dropout``, only
                                   ``active`` is used
 ``i_corr``             in         loop correction c, s2.32 samples per step
-``i_switch``           in         committed rate change requested (level)
+``i_switch``           in         committed rate change requested (level, one
+                                  clock ahead, registered before use)
 ``i_switch_step``      in         new step, u2.32, sampled with the request
 ``i_switch_strobe``    in         instant number of the switch, 32-bit unsigned
 ``o_switch_done``      out        one-clock pulse with the placement that applied
@@ -188,8 +189,13 @@ the instants are strictly increasing, because every step is at least 1.0.
 Committed rate switch
 ---------------------
 
-A request is taken at an edge that samples ``i_switch`` = 1 when the previous
-cycle had ``i_switch`` = 0 and no request is in progress. That edge (a) loads
+The unit registers ``i_switch`` before any use, and the request level ``r`` of
+cycle t is the value of ``i_switch`` in cycle t - 1 (0 in the first cycle after
+reset). The commit sequencer presents ``i_switch`` one clock ahead of its own
+request for this reason, so the switch instant does not move.
+
+A request is taken at an edge that samples ``r`` = 1 when the previous cycle
+had ``r`` = 0 and no request is in progress. That edge (a) loads
 ``sw_step = i_switch_step`` and the instant number ``i_switch_strobe``. At edge
 a + 1 the unit loads ``dist = i_switch_strobe - n_a - N_a1`` modulo 2^32, read
 as a signed 32-bit number, where ``n_a`` is the number of instants placed
@@ -208,13 +214,13 @@ one-instant-at-a-time NCO produces that changes its step after instant
 ends. A switch instant that was already placed when the request went live
 (``dist`` < 0) is applied after the first instant of the next live placement.
 
-A request lasts while ``i_switch`` stays high. If an edge samples
-``i_switch`` = 0 or ``i_dropout.active`` = 1 before the switch is applied, the
+A request lasts while ``r`` stays high. If an edge samples ``r`` = 0 or
+``i_dropout.active`` = 1 before the switch is applied, the
 request is dropped at that edge, the placement registered at that edge does
 not apply it, and ``H_a`` stays as it was. The sequencer lowers ``i_switch``
 when it ends a commit on a loss of lock or a dropout, so a dropped switch can
 never be applied later with the step of a commit that has since been replaced.
-Because a new request needs a cycle with ``i_switch`` = 0 first, it always
+Because a new request needs a cycle with ``r`` = 0 first, it always
 finds the previous one dropped or applied. A request is not taken at an edge
 that samples ``i_dropout.active`` = 1.
 
@@ -257,6 +263,7 @@ held vector, primed and coast flags    0
 ``o_strobe_cnt``                       0
 increment history and W                0
 switch request state                   idle, no switch applied
+``r`` and its value one clock before   0
 =====================================  =========================================
 
 Reset must be held for at least three clocks so that the step pipeline is
@@ -266,6 +273,7 @@ filled from the reset state of ``i_corr`` and the configuration.
 Path                                            Clocks
 ==============================================  =========
 ``i_valid`` of vector v + 1 to placement of v   1
+``i_switch`` to the request level ``r``         1
 ``i_corr`` to the placement that uses it        3
 ``i_corr`` and ``o_count`` to ``o_wsum``        1
 ==============================================  =========
@@ -285,7 +293,14 @@ select feed their own registers and tau's input multiplexer, outside the
 recurrence. The clamp add and the multiples each take their own stage, and
 ``n(t) * c(t)`` (a 5-row array) with the W update fits one clock.
 
-The gateway instance (16 lanes) was synthesized alone on tree 358bfcb with
+The request level ``r`` and every state that selects the split come from
+registers, so ``i_switch`` reaches only its own register. A coast during a
+dropout never switches, and it takes the next tau from its own first-one detect
+over the unsplit candidates ``tau + M_a[j]``. ``i_dropout.active`` and
+``i_valid`` therefore select between finished values (the placement enables
+and tau's input multiplexer) and never reach the split.
+
+The gateway instance (16 lanes) was synthesized alone on tree ef372bd with
 ``syn/synth.sh gateway OUT rdm_ictl`` and timed at the slow corner before
 placement, with 833 ps of the cycle given to each port. The slacks of its
 register groups are below.
@@ -293,24 +308,27 @@ register groups are below.
 =================================================  ==========
 Endpoint                                           Slack, ps
 =================================================  ==========
-any register, from a port (``i_switch`` to the     +80
-active step through the placement)
-any register, from a register (``dist_r`` to the   +806
-active step)
-lost time ``R`` (``lost_r``)                       +1,291
-tau (``tau_r``)                                    +193
-switch distance (``dist_r``)                       +99
-average ``A`` (``hold_r``)                         +84
+any register, from a port (``i_corr`` to W)        +487
+any register, from a register (``dist_r`` to       +805
+``o_mu``)
+request level ``r``, from ``i_switch``             +1,853
+any register, from ``i_dropout``                   +1,276
+lost time ``R`` (``lost_r``)                       +1,254
+tau (``tau_r``)                                    +845
+switch distance (``dist_r``)                       +819
+average ``A`` (``hold_r``)                         +826
 =================================================  ==========
 
-The lost-time update therefore needs no extra stage. The paths with the least
-slack start at ``i_switch``, which the commit sequencer drives from a
-register. After detailed placement (``syn/pnr.sh``, tree 43e9a0b) the same
-port path, through the withdrawal and the live decode to ``o_mu``, fails setup
-at the slow corner by 214 ps with the 833 ps port budget. Registering
-``i_switch`` before the withdrawal would mend it, but that moves the drop of a
-request by one clock, which the commit sequencer, the model and the proofs
-must then follow. It is not done.
+The worst path from a port is the window-sum update, whose ``i_corr`` comes
+from a register in ``rdm_ted``. After detailed placement of the same tree
+(``syn/pnr.sh gateway OUT rdm_ictl place``, with the SDC of that tree) the
+worst setup slack at the slow corner is +182 ps with no failing endpoint,
+against -214 ps on tree 358bfcb, where the path ran from ``i_switch`` through
+the live decode to ``o_mu``. Hold at the fast corner still fails by 25 ps on
+paths from ports straight into registers (``i_cfg`` to ``cfg_step_r``), which
+come from the minimum input delay of the SDC and not from this unit. The
+request register is fed straight from ``i_switch``, so it is one more path of
+that kind. The unit was not taken through clock tree synthesis or routing.
 
 Testbench
 ---------
