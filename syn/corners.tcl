@@ -12,3 +12,7 @@ close $out
 
 report_checks -corner WC -path_delay max -fields {fanout} >$::env(REPORTS_DIR)/corners_setup_wc.rpt
 report_checks -corner BC -path_delay min -fields {fanout} >$::env(REPORTS_DIR)/corners_hold_bc.rpt
+
+# insertion delay of the clock at each corner, which the port delays follow
+report_clock_latency -scenes WC >$::env(REPORTS_DIR)/corners_latency.rpt
+report_clock_latency -scenes BC >>$::env(REPORTS_DIR)/corners_latency.rpt

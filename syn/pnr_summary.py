@@ -63,8 +63,11 @@ def main():
         if corners.get("stage") != ("route" if stage == "finish" else "place"):
             problems.append(f"stopped after {reached or 'nothing'}")
         for name in ("setup_wns_wc", "hold_wns_bc", "setup_wns_bc", "hold_wns_wc"):
-            if name in corners and corners[name] < 0:
-                problems.append(f"{name} {corners[name]:.1f}")
+            value = corners.get(name)
+            if value is None and corners:
+                problems.append(f"no {name}")
+            elif value is not None and value < 0:
+                problems.append(f"{name} {value:.1f}")
         if stage == "finish" and drc != 0:
             problems.append(f"DRC {drc}")
         if stage == "place" and not problems:
