@@ -1,11 +1,16 @@
 module rdm_commit_formal
   import rdm_pkg::*;
 #(
-    parameter  int LANES        = TM_LANES,
-    parameter  int HOLD_VECTORS = 4,
-    parameter  int IDLE_BOUND   = 2 * HOLD_VECTORS + 6,
-    localparam int COUNT_W      = $clog2(LANES + 1),
-    localparam int LEN_W        = 14
+    parameter  int LANES           = TM_LANES,
+    parameter  int FRONT_LAT       = 6,
+    parameter  int DECIM_BASE_LAT  = 1,
+    parameter  int DECIM_STAGE_LAT = 6,
+    parameter  int DEROT_LAT       = 11,
+    parameter  int MFILT_LAT       = 10,
+    parameter  int HOLD_VECTORS    = 4,
+    parameter  int IDLE_BOUND      = 2 * HOLD_VECTORS + 6,
+    localparam int COUNT_W         = $clog2(LANES + 1),
+    localparam int LEN_W           = 14
 ) (
     input logic                       i_clk,
     input logic                       i_rst_n,
@@ -45,8 +50,13 @@ module rdm_commit_formal
   commit_stat_t               stat;
 
   rdm_commit #(
-      .LANES       (LANES),
-      .HOLD_VECTORS(HOLD_VECTORS)
+      .LANES          (LANES),
+      .FRONT_LAT      (FRONT_LAT),
+      .DECIM_BASE_LAT (DECIM_BASE_LAT),
+      .DECIM_STAGE_LAT(DECIM_STAGE_LAT),
+      .DEROT_LAT      (DEROT_LAT),
+      .MFILT_LAT      (MFILT_LAT),
+      .HOLD_VECTORS   (HOLD_VECTORS)
   ) u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -117,7 +127,8 @@ module rdm_commit_formal
   // clocks of its strobe.
   localparam int FRAME_MIN = 16 + HDR_SYMS + 1;
   localparam int FLIP_WAIT = 8;
-  localparam logic [31:0] LEAD = 32'((6 + 1 + 6 * DECIM_STAGES + 11 + 10 + 5) * LANES);
+  localparam logic [31:0] LEAD = 32'((FRONT_LAT + DECIM_BASE_LAT + DECIM_STAGE_LAT * DECIM_STAGES
+      + DEROT_LAT + MFILT_LAT + 5) * LANES);
   localparam commit_apply_t ALL_GROUPS = '1;
 
   logic [          31:0] placed;
@@ -152,24 +163,47 @@ module rdm_commit_formal
   assign placing_target = 3'(u_dut.state_r) == 3'd1
       || (3'(u_dut.state_r) == FLIGHT && (u_dut.left_r.bank || u_dut.bank_wait_r));
 
+  // the same distance in symbols, kept by adds so that the proof needs no multiply
+  logic [31:0] grid_r;
+  logic [31:0] grid_nxt;
+
   always_comb begin
-    gap_nxt = gap_r;
+    gap_nxt  = gap_r;
+    grid_nxt = grid_r;
     if (u_dut.start) begin
-      gap_nxt = '0;
+      gap_nxt  = '0;
+      grid_nxt = '0;
     end else if (3'(u_dut.state_r) == 3'd1 && u_dut.find_done) begin
       gap_nxt = gap_r;
     end else if (3'(u_dut.state_r) == 3'd1 && i_next_sym_valid && u_dut.armed_past) begin
-      gap_nxt = '0;
+      gap_nxt  = '0;
+      grid_nxt = '0;
     end else if (3'(u_dut.state_r) == 3'd1 && i_next_sym_valid && u_dut.too_close) begin
-      gap_nxt = gap_r + 1'b1;
+      gap_nxt  = gap_r + 1'b1;
+      grid_nxt = grid_r + 32'(i_frame_len);
     end else if (3'(u_dut.state_r) == 3'd1 && i_arm && i_arm_sym == u_dut.target_r) begin
-      gap_nxt = gap_r + 1'b1;
+      gap_nxt  = gap_r + 1'b1;
+      grid_nxt = grid_r + 32'(i_frame_len);
     end
-    if (i_arm) gap_nxt = gap_nxt - 1'b1;
+    if (i_arm) begin
+      gap_nxt  = gap_nxt - 1'b1;
+      grid_nxt = grid_nxt - 32'(i_frame_len);
+    end
+    // the count ends with the bank flip, after which the target may be armed
+    if (!u_dut.start && !placing_target) begin
+      gap_nxt  = gap_r;
+      grid_nxt = grid_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    gap_r <= gap_nxt;
+    if (!i_rst_n) begin
+      gap_r  <= '0;
+      grid_r <= '0;
+    end else begin
+      gap_r  <= gap_nxt;
+      grid_r <= grid_nxt;
+    end
   end
 
   // a commit started in lock that has kept lock and seen no dropout, for the simulation checks
@@ -186,10 +220,6 @@ module rdm_commit_formal
   end
 
   assign upstream = applied_r | apply;
-
-  logic signed [23:0] grid_offset;
-
-  assign grid_offset = 24'($signed(gap_r[8:0]) * $signed({1'b0, i_frame_len}));
 
   assign placed = i_strobe_cnt + 32'(i_count);
 
@@ -258,8 +288,11 @@ module rdm_commit_formal
     // Symbol and strobe numbers stay below 2^23 and 2^24, so the proof leaves out their wrap.
     assume (i_next_sym < 32'd8388608 && i_strobe_cnt < 32'd16777216);
 
-    // the next unarmed start stays within 2,048 symbols behind the placed strobes
-    assume ($signed({i_next_sym[30:0], 1'b0} - placed) >= -32'sd4096);
+    // The next unarmed start stays within 2,048 symbols behind the placed strobes, counted
+    // on the strobe grid of its skew. The skew moves by one at a break of the alternation,
+    // so it is kept within 2^20 of zero.
+    assume ($signed({i_next_sym[30:0], 1'b0} + u_dut.skew_r - placed) >= -32'sd4096);
+    assume ($signed(u_dut.skew_r) < 32'sd1048576 && $signed(u_dut.skew_r) > -32'sd1048576);
     if (i_out_valid) begin
       assume ($signed(i_out_sym + 32'(out_syms) - i_next_sym) <= 0);
       assume ($signed(i_out_sym + 32'(out_syms) - i_next_sym) >= -32'sd16777216);
@@ -294,7 +327,7 @@ module rdm_commit_formal
 
       // the target lies on the frame grid of the flywheel
       if (placing_target) begin
-        assert (u_dut.target_r == i_next_sym + 32'(grid_offset));
+        assert (u_dut.target_r == i_next_sym + grid_r);
         assert (gap_r >= -16'sd1 && gap_r <= 16'sd64);
       end
       if (3'(u_dut.state_r) == FLIGHT && placing_target) assert (gap_r >= 0);
@@ -352,6 +385,16 @@ module rdm_commit_formal
       if (3'(u_dut.state_r) == FLIGHT) assert (upstream == commit_apply_t'(~u_dut.left_r));
       if (3'(u_dut.state_r) == 3'd1) assert (upstream == '0);
       if (stat.done && !done_r) assert (upstream == ALL_GROUPS);
+    end
+  end
+
+  // the depth reaches the switch, the ted strobe and the end of the commit
+  always_comb begin
+    if (i_rst_n && !init_r && run_r) begin
+      cover (ictl_switch && !switch_r);
+      cover (in_flight_r && apply.ted);
+      cover (in_flight_r && apply.other);
+      cover (stat.done && !done_r && upstream == ALL_GROUPS);
     end
   end
 `elsif FORMAL_PROGRESS
