@@ -5,8 +5,20 @@ wsum4 wsum
 long_wsum16 wsum
 
 [options]
-mode prove
-depth 4
+lanes4: mode prove
+lanes4: depth 4
+wsum: mode prove
+wsum: depth 4
+# At 16 lanes the placement is bounded to 7 clocks, because k-induction did not decide
+# within 30 minutes. Reset holds clocks 0 to 2, the first vector is held in clock 3 and
+# placed empty in clock 4, and clock 5 places the first instants from tau = 0 with any
+# clamped step from 1.0 to 2.5, which covers every count from 7 to 16 and the wrap into
+# the next vector. Clock 6 checks those instants at the outputs and places the next vector
+# from the tau that the first one left, where a rate switch requested in clock 3 can apply
+# at any instant. Later vectors and the rejoin after a dropout are proved only by the
+# 4-lane task.
+long_lanes16: mode bmc
+long_lanes16: depth 7
 
 [engines]
 place: smtbmc bitwuzla
