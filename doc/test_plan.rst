@@ -469,7 +469,7 @@ arithmetic) are written from the unit chapters.
    * - rdm_ictl
      - 16 lanes
      - as above
-     - ``make formal-long``, stopped undecided after 16 minutes
+     - bounded, 7 clocks, in ``make formal-long`` (see below)
      -
    * - rdm_ictl
      - 4 lanes, and 16 lanes in ``make formal-long``
@@ -524,7 +524,7 @@ arithmetic) are written from the unit chapters.
    * - rdm_commit
      - as above, in lock
      - No cut, flush or immediate apply. The target starts at the next unarmed start and stays on the frame grid. The switch strobe is twice the target and at least the lead after the strobes placed at the start. The bank applies while the target is unarmed, and the target is armed only after the bank has flipped. ``ted`` applies with ``i_switch_done`` and after every upstream group, ``other`` only when the target start has left the synchronizer, and ``done`` only after every group.
-     - bounded, 14 clocks, in ``make formal-long`` (see below)
+     - bounded, 10 clocks with the upstream latencies set to 0, in ``make formal-long`` (see below), and each of the switch, ``ted``, ``other`` and ``done`` covered within 10 clocks in CI
      - ``tb_commit_formal``, for commits that keep lock
 
 Environments and bounds
@@ -533,7 +533,13 @@ Environments and bounds
 The ``rdm_ictl`` harness holds reset for the first three clocks, which the unit chapter
 requires to fill the step pipeline, and leaves every other input free. Its placement proof
 uses the ``bitwuzla`` solver, which proves the 4-lane case in 90 s on a loaded machine. The
-16-lane case is left to ``make formal-long``. The window-sum tasks take ``o_count`` and ``o_place_valid`` as
+16-lane placement is left to ``make formal-long`` and bounded to 7 clocks, because
+k-induction at 16 lanes did not decide within 30 minutes. Reset holds clocks 0 to 2, the
+first vector is placed empty in clock 4, and clock 5 places the first instants from tau 0
+for every clamped step, which gives every count from 7 to 16 and the wrap into the next
+vector. Clock 6 checks those instants and places the next vector, where a rate switch can
+apply at any instant. Later vectors and the rejoin after a dropout are proved at 4 lanes
+only. The window-sum tasks take ``o_count`` and ``o_place_valid`` as
 free inputs whose count is at most L, which the placement tasks prove.
 
 The ``rdm_ted`` harness cuts the two gain products of stage 6 into free values, so the loop
@@ -547,18 +553,18 @@ full buffer from reset.
 The in-lock commit environment keeps frame lock, no dropout and the active decimation, and
 models the synchronizer and the register file as the commit chapter states them: a fixed
 frame length of at least 113 symbols (a 16-symbol unique word, the header and one data
-symbol), a next start that moves on by one frame each time it is armed and stays within 2,048
-symbols of the placed strobes, no arm while ``o_arm_hold`` is high, an output that never
+symbol), a next start that moves on by one frame each time it is armed and whose strobe
+2s + K (K the parity skew, within 2^20) stays within 4,096 strobes of the placed strobes, no arm while ``o_arm_hold`` is high, an output that never
 passes the next unarmed start, strobes that grow by the placements of ``rdm_ictl``, at most
 ``LANES`` per placement, ``i_switch_done`` only with the placement that holds the switch
 strobe, and a bank that flips 1 to 8 clocks after its strobe. Symbol numbers stay below 2^23
-and strobe numbers below 2^24, so the wrap of both is left out. The proof is bounded to 14
-clocks, the depth that a run to 20 clocks had passed when it was stopped after 25 minutes.
-Fourteen clocks hold a request, the target search, the bank strobe, the flip and the arming
-of the target. The switch is reached only when the strobes have covered the lead, at least
-LEAD / LANES = 63 clocks after the start, so the properties of ``i_switch_done``, ``ted``,
-``other`` and ``done`` are checked only by the concurrent assertions of ``tb_commit_formal``.
-An induction over the same properties did not close, because in states that cannot be
+and strobe numbers below 2^24, so the wrap of both is left out. The in-lock tasks set the
+five upstream latencies to 0, which leaves a lead of 5 L strobes, so a commit requested in
+the first clock after reset raises the switch in clock 3, applies ``ted`` in clock 8 and
+``other`` and ``done`` in clock 9. The proof is bounded to 10 clocks, and the ``reach`` cover
+task shows each of these reached within that depth. At the shipped latencies the switch lies
+at least LEAD / LANES = 63 clocks after the start, so that lead is checked only by the
+concurrent assertions of ``tb_commit_formal``. An induction over the same properties did not close, because in states that cannot be
 reached the target search lets the frame count between the next start and the target grow
 without a bound that the solver could find.
 
