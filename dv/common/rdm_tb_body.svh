@@ -1133,9 +1133,10 @@ task automatic program_carrier();
   track_shift = 4 + int'($ln(sps / 0.2) / $ln(2.0));
   void'($value$plusargs("pull_shift=%d", pull_shift));
   void'($value$plusargs("track_shift=%d", track_shift));
-  // three quarters of the limit 2^22 / (6 (P + 32)) that the pilot spacing allows
-  wrap = 4194304.0 / (6.0 * real'(32 * (pilot_code + 1) + 32));
-  limit = pilot_en ? int'(0.75 * wrap) : 512;
+  // below 2^22 / (6 D) over the distance D from the unique word across the header to the
+  // first pilot block
+  wrap = 4194304.0 / (6.0 * (real'(uw_len) / 2.0 + 112.0 + real'(32 * (pilot_code + 1))));
+  limit = pilot_en ? int'($ceil(wrap)) - 1 : 512;
   void'($value$plusargs("interp_limit=%d", limit));
   apb.write(REG_FLL_GAIN, {19'h0, 5'(track_shift), 3'h0, 5'(pull_shift)});
   apb.write(REG_FLL_LIMIT, 32'(limit));
