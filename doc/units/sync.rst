@@ -792,6 +792,10 @@ Below the reset value false peaks grow fast for short unique words. At
 ``search_thresh`` 0x9000 the ``false_peaks`` runs measure a false peak in 13%
 of the searched words with 16 symbols and in 1.8% with 24 symbols, so a
 search at 1 dB spends most of its time in the acquire state of false frames.
+Noiseless 8PSK data with a unique word of 17 symbols behaves the same at
+0x9000. The search then took a false peak within a few hundred symbols each
+time it resumed, and only 2 frames of 4 were found within 27,000 clocks
+(``telemetry/ctrl_stall_worst_8psk`` before its run was given the reset value).
 
 The header of a frame is rotated by its own unique-word step u and by w_hat,
 which comes from the headers of earlier frames. A frame found by the search
