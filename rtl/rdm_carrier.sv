@@ -46,6 +46,7 @@ module rdm_carrier
 );
 
   localparam int PTS_PER_SYM = WORD_PTS / WORD_SYMS;
+  localparam int FRAME_IDS = 1 << FRAME_ID_W;
 
   // feedforward section
   logic                                  interp_en;
@@ -61,6 +62,8 @@ module rdm_carrier
   logic signed [ PHASE16_W-1:0]          adv_step;
   logic                                  adv_near;
   logic                                  ff_slip;
+  sym_tag_t    [ WORD_SYMS-1:0]          ff_tags;
+  logic                                  confirmed;
 
   rdm_carrier_ff #(
       .WORD_PTS(WORD_PTS)
@@ -80,7 +83,7 @@ module rdm_carrier
       .i_slip_limit (i_track_cfg.slip_limit),
       .o_valid      (o_ff_valid),
       .o_pts        (o_ff_pts),
-      .o_tags       (o_ff_tags),
+      .o_tags       (ff_tags),
       .o_beats      (o_ff_beats),
       .o_stat       (o_stat),
       .o_evt        (o_evt),
@@ -120,9 +123,41 @@ module rdm_carrier
       .i_adv_near     (adv_near),
       .o_freq         (o_fll_freq),
       .o_interp_en    (interp_en),
+      .o_confirmed    (confirmed),
       .o_stat         (o_fll_stat),
       .o_evt          (o_fll_evt)
   );
+
+  // frames with pilots started before the loop confirmed its frequency, closed as aborted
+  // Their data follow a line extrapolated in the pull-in stage, which no reference can check,
+  // so they are marked at their start and the mark is put on their eof as it leaves.
+  logic [FRAME_IDS-1:0] unconfirmed_r;
+  logic [FRAME_IDS-1:0] unconfirmed_nxt;
+
+  always_comb begin
+    unconfirmed_nxt = unconfirmed_r;
+    o_ff_tags       = ff_tags;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (o_ff_valid && ff_tags[s].eof) begin
+        o_ff_tags[s].aborted = ff_tags[s].aborted || unconfirmed_r[ff_tags[s].frame_id];
+        unconfirmed_nxt[ff_tags[s].frame_id] = 1'b0;
+      end
+    end
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (i_valid && i_tags[s].sof) begin
+        unconfirmed_nxt[i_tags[s].frame_id] = i_fll_cfg.enable && !confirmed
+            && i_frame_cfg[i_tags[s].bank].pilot_en;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unconfirmed_r <= '0;
+    end else begin
+      unconfirmed_r <= unconfirmed_nxt;
+    end
+  end
 
   // tracking section input, from the equalizer or the on-time points
   logic                     track_valid;
@@ -183,6 +218,11 @@ module rdm_carrier
   end
 
 `ifndef SYNTHESIS
+  // a frame is marked only at its start and only while the loop has not confirmed
+  a_unconfirmed_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (unconfirmed_nxt & ~unconfirmed_r) != '0 |-> i_valid && i_fll_cfg.enable && !confirmed);
+
   // the derotator steering moves only while the loop is enabled
   a_fll_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(

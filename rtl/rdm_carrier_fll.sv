@@ -22,6 +22,7 @@ module rdm_carrier_fll
     input  logic                                  i_adv_near,
     output logic signed [    FREQ_W-1:0]          o_freq,
     output logic                                  o_interp_en,
+    output logic                                  o_confirmed,
     output fll_stat_t                             o_stat,
     output fll_evt_t                              o_evt
 );
@@ -304,7 +305,26 @@ module rdm_carrier_fll
     end
   end
 
+  // frequency confirmed by a tracking stage since reset, clear or enable low
+  // A loss of frame lock keeps it, because the frequency is kept and still fits the channel.
+  logic confirmed_r;
+  logic leave_far;
+
+  assign leave_far = active && !i_rescale && !lost && leave_due_r && leave_over
+                  && !i_cfg.track_only;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      confirmed_r <= 1'b0;
+    end else if (cleared || leave_far) begin
+      confirmed_r <= 1'b0;
+    end else if (stage_r == STAGE_TRACK) begin
+      confirmed_r <= 1'b1;
+    end
+  end
+
   assign o_freq           = freq_r;
+  assign o_confirmed      = confirmed_r;
   assign o_interp_en      = stage_r == STAGE_TRACK;
   assign o_stat.freq      = freq_r;
   assign o_stat.tracking  = stage_r == STAGE_TRACK;
@@ -334,6 +354,11 @@ module rdm_carrier_fll
 
   a_counts_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) below_r < PULL_RUNS);
+
+  // the set rule leaves the confirmed frequency as well as the tracking stage
+  a_confirmed_leave :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    leave_far && !cleared |=> !confirmed_r && stage_r == STAGE_PULL);
 
   // the leave sum is kept only in the tracking stage
   a_leave_sum_tracking :

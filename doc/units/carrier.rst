@@ -18,7 +18,8 @@ The unit is built from the following files.
    * - module
      - contents
    * - ``rdm_carrier``
-     - the three sections and the path to and from the equalizer
+     - the three sections, the path to and from the equalizer, and the
+       frames closed before the loop confirmed its frequency
    * - ``rdm_carrier_fll``
      - frequency, stage rule, updates, status and events of the loop
    * - ``rdm_carrier_fll_est``
@@ -466,6 +467,44 @@ Rescale and clear
 as is the stage rule's count for an estimate in that clock.
 ``clear`` or ``enable`` low sets ``F`` to zero, returns to the first stage
 and wins over a rescale and an update.
+
+Frames before a confirmed frequency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop keeps a flag ``confirmed`` (``o_confirmed``). It is set in the clock
+after any clock in which the loop is in its tracking stage, and it is cleared
+by reset, by ``clear`` or ``enable`` low, and by the set rule that leaves
+tracking (in the clock of that switch). ``i_lock_loss`` does not clear it,
+because ``F`` is kept over a dropout and still fits the channel (Dropout).
+
+``rdm_carrier`` marks every frame whose ``sof`` symbol is on its inputs
+(``i_valid`` high) while ``enable`` is set, ``confirmed`` is 0 and
+``pilot_en`` is set in the bank of that symbol. The mark is kept by
+``frame_id``. When the ``eof`` symbol of a marked frame leaves the feedforward
+section, ``o_ff_tags`` carry it with ``aborted`` set and the mark is removed.
+A later ``sof`` with the same id replaces the mark with its own value. The
+feedforward section itself (``rdm_carrier_ff``) is unchanged by this rule, and
+the tracking section and the equalizer see the tag on their inputs.
+
+Such a frame is extrapolated from its unique word in the pull-in stage. Its
+slope comes from steps between pilot references that can wrap while the
+residual exceeds the wrap rule, and neither the slip check nor the tracking
+section can then tell a good line from a wrong one. Before this rule, with
+pilots every 256 symbols and a carrier offset of 0.5% of the symbol rate
+(``ctrl_dropout_cfo``), frames of the first acquisition after reset left the
+block without ``aborted`` and matched no transmitted frame (two in the
+telemetry build, with 2,000 and 2,022 of 4,096 bits wrong, and four in the
+gateway build), and others were closed only by the slips of the tracking
+section. ``ctrl_dropout_cfo_unmatched`` of both
+builds fails on any such frame. The rule costs the frames with pilots of the
+first acquisition after reset or ``clear``, which are not in lock. With
+``enable`` low no frame is marked.
+
+Frames without pilots are not marked. With frames of 2 data symbols and no
+pilots the pull-in stage can last the whole run (``ctrl_dropout_short_qpsk``),
+while the few data symbols next to the header are still right. A frame
+without pilots that is extrapolated over a long data field at a large
+residual is therefore not closed by this rule.
 
 Latency
 ~~~~~~~
@@ -1117,7 +1156,7 @@ from both sides of it.
      - kept
      - dropped or reset
    * - frequency-locked loop
-     - ``F``, held while ``i_dropout.active`` is set
+     - ``F``, held while ``i_dropout.active`` is set, and ``confirmed``
      - the open pull-in run (discarded on ``start`` or ``active``), every
        update while ``active`` is set, and the tracking stage, which
        ``i_lock_loss`` ends with its counts, leave set and armed switch

@@ -2062,6 +2062,12 @@ initial begin
     end
   endcase
 
+  // also the frames of the acquisition, which the tests leave out of their scoreboard windows
+  $display("frames without the abort flag that match no transmitted frame since the start: %0d",
+           rdm_dpi_sb_get("unmatched_run"));
+  if ($test$plusargs("no_unmatched") && rdm_dpi_sb_get("unmatched_run") != 0)
+    fail("a frame without the abort flag matches no transmitted frame");
+
   report_boundaries();
   $display("%s: %0d cycles, %0d sample vectors, %0d LLR beats, %0d frames", test_name, cycle,
            smp.vectors, llr_sink.beats, llr_sink.frames);

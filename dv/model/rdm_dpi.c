@@ -42,6 +42,8 @@ static int sb_symbols;
 static int sb_overflow;
 static int sb_verbose = 1;
 static int sb_resync;
+// unmatched frames since the start of the run, which no clear or restart forgets
+static int64_t sb_unmatched_run;
 
 // timing error record
 static double *te_err;
@@ -389,6 +391,7 @@ static void sb_frame_done(int aborted) {
         fprintf(stderr, "scoreboard: frame matches no transmitted frame (%d bit errors)\n",
                 best_errors);
       sb.unmatched++;
+      sb_unmatched_run++;
     } else {
       if (sb.last_number >= 0 && !sb_resync) sb.lost += best - sb.last_number - 1;
       sb_resync = 0;
@@ -472,6 +475,7 @@ long long rdm_dpi_sb_get(const char *key) {
   if (!strcmp(key, "zero_llrs")) return sb.zero_llrs;
   if (!strcmp(key, "structure_errors")) return sb.structure_errors;
   if (!strcmp(key, "unmatched")) return sb.unmatched;
+  if (!strcmp(key, "unmatched_run")) return sb_unmatched_run;
   if (!strcmp(key, "abort_layout_errors")) return sb.abort_layout_errors;
   if (!strcmp(key, "open_beats")) return sb_beats;
   if (!strcmp(key, "pad_errors")) return sb_pad_errors;
