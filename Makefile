@@ -60,9 +60,10 @@ test-top: $(addprefix test-top-,$(BUILDS))
 $(addprefix test-top-,$(BUILDS)): test-top-%:
 	@RUN_JOBS=$(TOP_JOBS) dv/scripts/run_unit.sh $(TOP_TB)/$* $(BUILD)/top/$*
 
+# the BER sweep and the longest random seeds take more than the default 900 s on a shared machine
 test-long:
 	@set -e; for d in $(LONG_DIRS); do \
-	  dv/scripts/run_unit.sh $$d $(BUILD)/long/$$(basename $$d) long; \
+	  RUN_TIMEOUT=$${RUN_TIMEOUT:-7200} dv/scripts/run_unit.sh $$d $(BUILD)/long/$$(basename $$d) long; \
 	done
 
 synth: $(addprefix synth-,$(BUILDS))
