@@ -234,7 +234,7 @@ case                            register or range
 unmapped address                any address not listed in the map
 misaligned address              ``i_paddr[1:0]`` not zero, read or write
 write to a read-only register   every RO register and the capture window
-illegal field value             ``FRAME_LEN``, ``FRAME_MODE``, ``DECIM`` (see their tables)
+illegal field value             ``FRAME_LEN``, ``FRAME_MODE``, ``DECIM``, ``MFILT_COEF_k`` (see their tables)
 commit with an illegal step     ``CTRL.COMMIT`` while the shadow ``step`` is outside 1.0 to 2.5
 capture window read             any read of ``CAP_DATA_n`` while ``CAP_STATUS.AVAILABLE`` is 0
 ==============================  ===============================================================
@@ -606,10 +606,27 @@ Matched filter
 ~~~~~~~~~~~~~~
 
 All RW, ``mfilt_cfg_t``. ``MFILT_COEF_k`` at 0x0300 + 4k, k = 0 to 24, holds
-``coef[k]`` in bits 15:0, where ``coef[24]`` is the centre tap. Every coefficient
-resets to zero, so the filter outputs zero until software loads a
-root-raised-cosine set. The in-band gain holds through that time, because its
-loop takes a zero output as a fade.
+``coef[k]`` in bits 15:0 as a two's complement value, where ``coef[24]`` is the
+centre tap. Every coefficient resets to zero, so the filter outputs zero until
+software loads a root-raised-cosine set. The in-band gain holds through that
+time, because its loop takes a zero output as a fade.
+
+Each coefficient has the range of its tap given below. A write that would leave
+bits 15:0 outside that range gives PSLVERR and leaves the register unchanged. The
+write is rejected rather than saturated so that software learns at once that a
+set does not fit, instead of committing a filter with clipped taps. A read
+returns the value held, sign-extended through bit 15, which is the value written.
+
+========  =====  =====================
+k         width  range of ``coef[k]``
+========  =====  =====================
+0 to 4    10     -512 to 511
+5 to 13   11     -1,024 to 1,023
+14 to 18  12     -2,048 to 2,047
+19 to 21  13     -4,096 to 4,095
+22        14     -8,192 to 8,191
+23, 24    15     -16,384 to 16,383
+========  =====  =====================
 
 ======  ====================  =======  ==================  ============
 offset  register              bits     field               reset

@@ -22,7 +22,7 @@ module rdm_mfilt
   localparam int STAGES = 10;
   localparam int TREE_LAT = $clog2(MFILT_COEFS);
   localparam int PAIR_W = SMP_W + 1;
-  localparam int PROD_W = COEF_W + PAIR_W;
+  localparam int PROD_W = MFILT_COEF_MAX_W + PAIR_W;
   localparam int SUM_W = PROD_W + TREE_LAT;
   localparam int MID_W = 16;
   localparam int MID_SHIFT = 13;
@@ -231,6 +231,22 @@ module rdm_mfilt
   endproperty
   a_tree_aligned :
   assert property (p_tree_aligned);
+
+  // the lanes read each coefficient at its own tap's width
+  function automatic logic coef_in_range(input logic [MFILT_COEFS-1:0][COEF_W-1:0] coef);
+    for (int k = 0; k < MFILT_COEFS; k++) begin
+      if (!mfilt_coef_fits(coef[k], MFILT_COEF_W[k])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  property p_coef_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) coef_in_range(
+        i_cfg.coef
+    );
+  endproperty
+  a_coef_in_range :
+  assert property (p_coef_in_range);
 
   property p_counts_bounded;
     @(posedge i_clk) disable iff (!i_rst_n)

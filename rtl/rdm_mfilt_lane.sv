@@ -2,7 +2,7 @@ module rdm_mfilt_lane
   import rdm_pkg::*;
 #(
     localparam int PAIR_W = SMP_W + 1,
-    localparam int PROD_W = COEF_W + PAIR_W,
+    localparam int PROD_W = MFILT_COEF_MAX_W + PAIR_W,
     localparam int SUM_W  = PROD_W + $clog2(MFILT_COEFS)
 ) (
     input  logic                                      i_clk,
@@ -31,14 +31,16 @@ module rdm_mfilt_lane
     pair_im_1_r[CENTRE] <= PAIR_W'(i_taps[CENTRE].im);
   end
 
-  // stage 2: coefficient products
+  // stage 2: coefficient products, each at its own tap's width
   logic signed [PROD_W-1:0] prod_re_2_r[MFILT_COEFS];
   logic signed [PROD_W-1:0] prod_im_2_r[MFILT_COEFS];
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < MFILT_COEFS; k++) begin
-      prod_re_2_r[k] <= PROD_W'($signed(i_coef[k])) * PROD_W'(pair_re_1_r[k]);
-      prod_im_2_r[k] <= PROD_W'($signed(i_coef[k])) * PROD_W'(pair_im_1_r[k]);
+      logic signed [MFILT_COEF_MAX_W-1:0] coef;
+      coef = MFILT_COEF_MAX_W'(mfilt_coef_value(i_coef[k], MFILT_COEF_W[k]));
+      prod_re_2_r[k] <= PROD_W'(coef) * PROD_W'(pair_re_1_r[k]);
+      prod_im_2_r[k] <= PROD_W'(coef) * PROD_W'(pair_im_1_r[k]);
     end
   end
 

@@ -52,6 +52,53 @@ package rdm_pkg;
   localparam int MFILT_TAPS = 49;
   localparam int MFILT_COEFS = (MFILT_TAPS + 1) / 2;
 
+  // matched-filter coefficient width by tap index, outermost pair first
+  // set by hand to hold every root-raised-cosine set for roll-off 0.05 to 0.35 at 2.4 to 4.8
+  // samples per symbol in s1.15, least-squares designs and plain truncated pulses alike, scaled
+  // to unit gain on the symbol peak; a register write outside its tap's range is rejected
+  localparam int MFILT_COEF_W[MFILT_COEFS] = '{
+      10,
+      10,
+      10,
+      10,
+      10,
+      11,
+      11,
+      11,
+      11,
+      11,
+      11,
+      11,
+      11,
+      11,
+      12,
+      12,
+      12,
+      12,
+      12,
+      13,
+      13,
+      13,
+      14,
+      15,
+      15
+  };
+  localparam int MFILT_COEF_MAX_W = 15;
+
+  // a coefficient from the low bits of its field, sign-extended
+  function automatic logic signed [COEF_W-1:0] mfilt_coef_value(input logic [COEF_W-1:0] value,
+                                                                input int width);
+    logic [COEF_W-1:0] top;
+    top = value << (COEF_W - width);
+    return $signed(top) >>> (COEF_W - width);
+  endfunction
+
+  function automatic logic mfilt_coef_fits(input logic [COEF_W-1:0] value, input int width);
+    logic [COEF_W-1:0] high;
+    high = $unsigned($signed(value) >>> (width - 1));
+    return high == '0 || high == '1;
+  endfunction
+
   // fixed pipeline latencies in clocks
   localparam int INTERP_LAT = 10;
   localparam int TED_LAT = 11;

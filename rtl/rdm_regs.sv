@@ -185,9 +185,23 @@ module rdm_regs
   assign step_bad = step_shadow < STEP_MIN || step_shadow > STEP_MAX;
   assign commit_bad = i_pstrb[0] && i_pwdata[0] && step_bad;
 
+  // matched-filter coefficients outside their tap's range
+  logic [MFILT_COEFS-1:0] coef_bad;
+
+  for (genvar k = 0; k < MFILT_COEFS; k++) begin : g_coef_check
+    logic [COEF_W-1:0] coef_now;
+    logic [COEF_W-1:0] coef_next;
+
+    assign coef_now = $unsigned(
+        mfilt_coef_value(cfg_r[R_MFILT_COEF+k][COEF_W-1:0], MFILT_COEF_W[k])
+    );
+    assign coef_next = (coef_now & ~wmask[COEF_W-1:0]) | (i_pwdata[COEF_W-1:0] & wmask[COEF_W-1:0]);
+    assign coef_bad[k] = hit_cfg[R_MFILT_COEF+k] && !mfilt_coef_fits(coef_next, MFILT_COEF_W[k]);
+  end
+
   assign value_bad = i_pwrite && ((hit_cfg[R_FRAME_LEN] && len_bad)
       || (hit_cfg[R_FRAME_MODE] && mode_bad) || (hit_cfg[R_DECIM] && decim_bad)
-      || (hit_ctrl && commit_bad));
+      || (hit_ctrl && commit_bad) || (|coef_bad));
 
   logic error;
 
@@ -235,7 +249,7 @@ module rdm_regs
   always_comb begin
     rdata = '0;
     for (int i = 0; i < CFG_WORDS; i++) begin
-      rdata |= hit_cfg[i] ? cfg_r[i] : '0;
+      rdata |= hit_cfg[i] ? cfg_view(i, cfg_r[i]) : '0;
     end
     for (int i = 0; i < STAT_WORDS; i++) begin
       rdata |= hit_stat[i] ? stat_word[i] : '0;

@@ -181,7 +181,7 @@ package rdm_regs_pkg;
   // writable bits of each word
   function automatic word_t cfg_mask(input int index);
     if (index >= R_MFILT_COEF && index < R_MFILT_COEF + MFILT_COEFS) begin
-      return 32'h0000_FFFF;
+      return (word_t'(1) << MFILT_COEF_W[index-R_MFILT_COEF]) - word_t'(1);
     end
     case (index)
       R_FRONT_CTRL: return 32'h00F3_F3F3;
@@ -211,6 +211,15 @@ package rdm_regs_pkg;
       R_CAP_CTRL: return 32'h0000_0002;
       default: return 32'hFFFF_FFFF;
     endcase
+  endfunction
+
+  // a coefficient word holds its tap's width and reads as the sign extension to 16 bits
+  function automatic word_t cfg_view(input int index, input word_t word);
+    if (index >= R_MFILT_COEF && index < R_MFILT_COEF + MFILT_COEFS) begin
+      return
+          word_t'($unsigned(mfilt_coef_value(word[COEF_W-1:0], MFILT_COEF_W[index-R_MFILT_COEF])));
+    end
+    return word;
   endfunction
 
   // The gateway resets amplitude normalization off because the equalizer sets the level
@@ -301,7 +310,7 @@ package rdm_regs_pkg;
   function automatic mfilt_cfg_t mfilt_fields(input cfg_words_t w);
     mfilt_cfg_t cfg;
     for (int k = 0; k < MFILT_COEFS; k++) begin
-      cfg.coef[k] = w[R_MFILT_COEF+k][COEF_W-1:0];
+      cfg.coef[k] = $unsigned(mfilt_coef_value(w[R_MFILT_COEF+k][COEF_W-1:0], MFILT_COEF_W[k]));
     end
     cfg.agc_freeze = w[R_MFILT_AGC_CTRL][0];
     cfg.agc_override = w[R_MFILT_AGC_CTRL][1];

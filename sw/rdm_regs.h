@@ -357,6 +357,12 @@
 #define RDM_MFILT_COEF_RESET(k) ((void)(k), 0x00000000u)
 #define RDM_MFILT_COEF_COEF_SHIFT 0u
 #define RDM_MFILT_COEF_COEF_MASK 0x0000FFFFu
+/* a coefficient outside its tap's range gives PSLVERR: 10 bits for taps 0 to 4, 11 for 5 to 13,
+   12 for 14 to 18, 13 for 19 to 21, 14 for 22, 15 for 23 and 24 */
+#define RDM_MFILT_COEF_WIDTH(k) \
+  ((k) < 5 ? 10u : (k) < 14 ? 11u : (k) < 19 ? 12u : (k) < 22 ? 13u : (k) < 23 ? 14u : 15u)
+#define RDM_MFILT_COEF_MIN(k) (-(1 << (RDM_MFILT_COEF_WIDTH(k) - 1u)))
+#define RDM_MFILT_COEF_MAX(k) ((1 << (RDM_MFILT_COEF_WIDTH(k) - 1u)) - 1)
 
 /* synchronizer */
 #define RDM_SYNC_THRESH_OFFSET 0x0380u

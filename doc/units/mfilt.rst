@@ -35,7 +35,15 @@ as in the front-end section.
 Coefficients
 ------------
 
-``coef[i]`` is 16-bit signed with 15 fraction bits (32,767 is just under 1).
+``coef[i]`` is signed with 15 fraction bits (16,384 is one half) and has the
+width of its tap, from 10 bits at the outer pairs to 15 bits at the centre (the
+register map gives the width and range of each tap). The widths hold every
+root-raised-cosine set for roll-off 0.05 to 0.35 at 2.4 to 4.8 samples per
+symbol, both the least-squares designs of the testbench and plain truncated
+pulses scaled to unit gain on the symbol peak, so each multiplier is only as
+wide as its tap needs. The register file rejects a value outside its tap's
+range. The unit reads only the low bits of each field of ``i_cfg.coef``, so the
+bits above a tap's width must repeat its sign bit, which an assertion checks.
 The impulse response is h[i] = h[48 - i] = ``coef[i]`` for i = 0 to 24, so
 ``coef[24]`` is the centre tap and ``coef[0]`` the outermost pair. The
 coefficients come committed from the register file and are read in cycle
@@ -52,7 +60,7 @@ For every n,
 
 ``s[n] = sum_{i=0}^{23} coef[i] (x[n - i] + x[n - 48 + i]) + coef[24] x[n - 24]``
 
-is exact on each rail (at most 33 bits signed). The filter output is
+is exact on each rail (at most 30 bits signed). The filter output is
 
 ``z[n] = sat_16(floor((s[n] + 2^12) / 2^13))``
 
@@ -114,7 +122,7 @@ Register fields
 =================  ======  =====================================================  ======
 Field              Width   Meaning                                                Reset
 =================  ======  =====================================================  ======
-``coef[i]``        16 s    tap i and 48 - i, 15 fraction bits                     0
+``coef[i]``        by tap  tap i and 48 - i, signed, 15 fraction bits             0
 ``agc_freeze``     1       hold the gain accumulator                              0
 ``agc_override``   1       load ``agc_gain``                                      0
 ``agc_shift``      4       gain loop shift                                        4

@@ -6,6 +6,8 @@
 
 #include "rdm_model.h"
 #include "rdm_svbits.h"
+// after the model header, whose enums share names with the register header's constants
+#include "../../sw/rdm_regs.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -28,8 +30,9 @@ int rdm_ctrl_rrc_coef(double rolloff, double sps, int k) {
     rrc_sps = sps;
   }
   double q = floor(rrc_taps[k] * 32768.0 + 0.5);
-  if (q > 32767.0 || q < -32768.0) {
-    fprintf(stderr, "rdm_ctrl_rrc_coef: tap %d exceeds s1.15\n", k);
+  if (q > RDM_MFILT_COEF_MAX(k) || q < RDM_MFILT_COEF_MIN(k)) {
+    fprintf(stderr, "rdm_ctrl_rrc_coef: tap %d is %.0f, outside its %u bits\n", k, q,
+            RDM_MFILT_COEF_WIDTH(k));
     exit(2);
   }
   return (int)q & 0xFFFF;

@@ -4,6 +4,8 @@
 #include <string.h>
 
 #include "rdm_model.h"
+// after the model header, whose enums share names with the register header's constants
+#include "../../sw/rdm_regs.h"
 
 // golay minimum distance and round trip
 static int check_golay(void) {
@@ -56,12 +58,19 @@ static int check_mfilt(const char *root) {
       int d = abs(v - (int)floor(h[k] * 32768.0 + 0.5));
       if (d > worst) worst = d;
       if (d > 1) fails++;
+      // the register map refuses a coefficient outside its tap's range
+      if (v < RDM_MFILT_COEF_MIN(k) || v > RDM_MFILT_COEF_MAX(k)) {
+        printf("matched filter: %s coef[%d] = %d outside %u bits\n", path, k, v,
+               RDM_MFILT_COEF_WIDTH(k));
+        fails++;
+      }
       k++;
     }
     fclose(fp);
     if (k != 25) fails++;
   }
-  printf("matched filter sets against the model's design: largest difference %d lsb, %d failures\n",
+  printf("matched filter sets against the model's design and the tap ranges: largest difference "
+         "%d lsb, %d failures\n",
          worst, fails);
   return fails;
 }

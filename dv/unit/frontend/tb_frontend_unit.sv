@@ -275,6 +275,10 @@ module tb_frontend_unit
           mfilt_in_vec[l].im <= (mfilt_sent == impulse_vector && l == impulse_lane)
               ? SMP_W'(-impulse_value) : '0;
         end
+        GEN_CONST: begin
+          mfilt_in_vec[l].re <= SMP_W'(const_re);
+          mfilt_in_vec[l].im <= SMP_W'(const_im);
+        end
         GEN_FULL_SCALE: begin
           mfilt_in_vec[l].re <= SMP_W'(rand_range(-2048, 2047));
           mfilt_in_vec[l].im <= SMP_W'(rand_range(-2048, 2047));
@@ -1139,7 +1143,7 @@ module tb_frontend_unit
     int checked;
     set_defaults();
     for (int k = 0; k < 25; k++) begin
-      taps[k] = rand_range(-2000, 2000);
+      taps[k] = rand_range(-(1 << (MFILT_COEF_W[k] - 4)), (1 << (MFILT_COEF_W[k] - 4)) - 1);
       mfilt_cfg.coef[k] = COEF_W'(8 * taps[k]);
     end
     mfilt_cfg.agc_override = 1'b1;
@@ -1233,12 +1237,16 @@ module tb_frontend_unit
 
   task automatic test_mfilt_sat();
     set_defaults();
-    for (int k = 0; k < 25; k++) mfilt_cfg.coef[k] = COEF_W'(k[0] ? -30000 : 30000);
+    // only a full-scale input in step with every coefficient at its limit reaches the clamp
+    for (int k = 0; k < 25; k++) mfilt_cfg.coef[k] = COEF_W'((1 << (MFILT_COEF_W[k] - 1)) - 1);
     mfilt_cfg.agc_override = 1'b1;
     mfilt_cfg.agc_gain = 16'd4096;
-    mfilt_gen = GEN_FULL_SCALE;
+    mfilt_gen = GEN_CONST;
+    const_re = -2048;
+    const_im = 2047;
     apply_reset();
     wait_cycles(300);
+    mfilt_gen = GEN_FULL_SCALE;
     for (int k = 0; k < 25; k++) mfilt_cfg.coef[k] = COEF_W'(k == 24 ? 8000 : 0);
     mfilt_cfg.agc_gain = 16'd40000;
     wait_cycles(300);
@@ -1300,6 +1308,12 @@ module tb_frontend_unit
         $urandom,
         $urandom
       });
+      // the register file keeps every coefficient inside its tap's range
+      for (int k = 0; k < 25; k++) begin
+        int shift;
+        shift = COEF_W - MFILT_COEF_W[k];
+        mfilt_cfg.coef[k] = COEF_W'($signed(mfilt_cfg.coef[k] << shift) >>> shift);
+      end
       mfilt_cfg.agc_override = ($urandom % 4) == 0;
       mfilt_cfg.agc_freeze = ($urandom % 4) == 0;
       if (($urandom % 6) == 0) begin

@@ -298,6 +298,7 @@ int rdm_field(const char *name, int word, int *ok) {
 int rdm_coef_offset(int k) { return (int)RDM_MFILT_COEF_OFFSET(k); }
 int rdm_coef_reset(int k) { return (int)RDM_MFILT_COEF_RESET(k); }
 int rdm_coef_count(void) { return (int)RDM_MFILT_COEF_COUNT; }
+int rdm_coef_width(int k) { return (int)RDM_MFILT_COEF_WIDTH(k); }
 
 int rdm_cnt_count(void) { return (int)RDM_CNT_COUNT; }
 int rdm_cnt_offset(int n) { return (int)RDM_CNT_OFFSET(n); }

@@ -20,6 +20,7 @@ package rdm_regs_map_pkg;
   import "DPI-C" function int rdm_coef_offset(input int k);
   import "DPI-C" function int rdm_coef_reset(input int k);
   import "DPI-C" function int rdm_coef_count();
+  import "DPI-C" function int rdm_coef_width(input int k);
   import "DPI-C" function int rdm_cnt_count();
   import "DPI-C" function int rdm_cnt_offset(input int n);
   import "DPI-C" function string rdm_cnt_name(input int j);

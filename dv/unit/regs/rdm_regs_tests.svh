@@ -222,6 +222,82 @@
     end
   endtask
 
+  // a random coefficient inside its tap's range, as the 16-bit field
+  function automatic logic [31:0] coef_random(input int k);
+    int half;
+    half = 1 << (rdm_coef_width(k) - 1);
+    return {16'h0000, 16'($urandom_range(2 * half - 1, 0) - half)};
+  endfunction
+
+  localparam int COEF_SETS[7] = '{5, 10, 15, 20, 25, 30, 35};
+
+  // coefficient ranges by tap, on the merged word, and the committed filter sets
+  task automatic test_coef_range();
+    logic [31:0] data;
+    for (int k = 0; k < rdm_coef_count(); k++) begin
+      logic [15:0] addr;
+      int          half;
+      logic [31:0] high;
+      logic [31:0] low;
+      addr = 16'(rdm_coef_offset(k));
+      half = 1 << (rdm_coef_width(k) - 1);
+      high = 32'(half - 1);
+      low = {16'h0000, 16'(-half)};
+      wr(addr, high);
+      rd_check(addr, high, $sformatf("MFILT_COEF_%0d at its maximum", k));
+      wr(addr, 32'(half), 1'b1);
+      wr(addr, 32'h0000_7FFF, 1'b1);
+      // a high byte alone that would take the value out of range
+      wr(addr, 32'h0000_8000, 1'b1, 4'b0010);
+      rd_check(addr, high, $sformatf("MFILT_COEF_%0d after refused writes", k));
+      wr(addr, low);
+      rd_check(addr, low, $sformatf("MFILT_COEF_%0d at its minimum", k));
+      wr(addr, {16'h0000, 16'(-half - 1)}, 1'b1);
+      wr(addr, 32'h0000_8000, 1'b1);
+      wr(addr, 32'h0000_7F00, 1'b1, 4'b0010);
+      rd_check(addr, low, $sformatf("MFILT_COEF_%0d after refused writes", k));
+      // bits 31:16 are not part of the field and are not checked
+      wr(addr, 32'hFFFF_0000 | high);
+      rd_check(addr, high, $sformatf("MFILT_COEF_%0d with upper bits written", k));
+      wr(addr, rdm_coef_reset(k));
+    end
+
+    foreach (COEF_SETS[j]) begin
+      string       path;
+      int          fd;
+      logic [31:0] set[MFILT_COEFS];
+      path = $sformatf("dv/tests/cases/mfilt_rrc_r%02d_sps2p4.txt", COEF_SETS[j]);
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "TEST FAILED: coefficient file %s not found", path);
+      for (int k = 0; k < MFILT_COEFS; k++) begin
+        string line;
+        int    n;
+        do begin
+          line = "";
+          n = $fgets(line, fd);
+        end while (n > 0 && (line.len() < 2 || line[0] == "#"));
+        if (n <= 0 || $sscanf(line, "%h", set[k]) != 1)
+          $fatal(1, "TEST FAILED: coefficient file %s ends before tap %0d", path, k);
+      end
+      $fclose(fd);
+      for (int k = 0; k < MFILT_COEFS; k++) wr(16'(rdm_coef_offset(k)), set[k]);
+      for (int k = 0; k < MFILT_COEFS; k++) begin
+        rd(16'(rdm_coef_offset(k)), data);
+        check($sformatf("%s coef[%0d] read back", path, k), data, set[k]);
+      end
+      wr(16'(reg_offset("CTRL")), 32'(rdm_const("CTRL_COMMIT")));
+      clocks(3);
+      for (int k = 0; k < MFILT_COEFS; k++) begin
+        check($sformatf("%s coef[%0d] committed", path, k), 32'(mfilt_cfg.coef[k]), set[k]);
+      end
+    end
+    for (int k = 0; k < rdm_coef_count(); k++) begin
+      wr(16'(rdm_coef_offset(k)), rdm_coef_reset(k));
+    end
+    wr(16'(reg_offset("CTRL")), 32'(rdm_const("CTRL_COMMIT")));
+    clocks(3);
+  endtask
+
   // random legal words for every config register
   task automatic randomize_shadow();
     for (int i = 0; i < rdm_reg_count(); i++) begin
@@ -243,7 +319,7 @@
     end
     for (int k = 0; k < rdm_coef_count(); k++) begin
       logic [31:0] value;
-      value = $urandom() & 32'h0000_FFFF;
+      value = coef_random(k);
       wr(16'(rdm_coef_offset(k)), value);
       coef_shadow[k] = value;
     end
@@ -902,6 +978,8 @@
     test_access();
     $display("%s: errors", BUILD);
     test_errors();
+    $display("%s: coefficient ranges", BUILD);
+    test_coef_range();
     $display("%s: commit", BUILD);
     test_commit();
     $display("%s: counters and interrupt", BUILD);
