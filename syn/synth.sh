@@ -81,6 +81,9 @@ cd "$out"
 rm -f "summary_$top.txt"
 results=$out/results/asap7/rdm_$build/$top
 netlist=$results/1_2_yosys.v
+# make judges an earlier netlist by file times, which a checkout or copy of older sources does not
+# advance, so every run synthesizes again
+rm -f "$results"/1_*
 flow NUM_CORES="${NUM_CORES:-2}" "$netlist" >"synth_$top.log" 2>&1 \
   || { tail -n 30 "synth_$top.log"; echo "synth: $top of $build failed"; exit 1; }
 [ -f "$netlist" ] || { echo "synth: no netlist for $top"; exit 1; }
