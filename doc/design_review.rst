@@ -392,3 +392,28 @@ Findings
        only an exact tie gives 0.
      - ``demap/llr_sign_kept``, ``telemetry/ctrl_short_frame_no_dropout`` and
        the short-frame runs of both builds.
+   * - R26
+     - The first acquisition after reset at a carrier offset of 0.5% of the
+       symbol rate with pilots every 256 symbols. In the FLL's pull-in stage a
+       frame is extrapolated from its unique word, the steps between pilot
+       references can wrap and the slip check is off, so frames that matched
+       no transmitted frame left without the abort flag.
+     - data corruption
+     - The FLL keeps a confirmed flag, set in its tracking stage and cleared
+       by reset, ``clear``, ``enable`` low and the leave rule, and the carrier
+       closes as aborted every frame with pilots that starts before it is set.
+       Frames without pilots are not closed, and still leave unmatched
+       (known issue).
+     - ``ctrl_dropout_cfo_unmatched`` of both builds;
+       ``ctrl_first_check_cfo1_unmatched`` fails.
+   * - R27
+     - A rate commit in lock at the layout of ``rdm_ictl``. The switch
+       request entered at a port and ran through the withdrawal and the live
+       decode to the placement, and missed setup by 214 ps after placement.
+     - timing
+     - The commit sequencer presents the request one clock ahead and the
+       controller registers it, so the switch instant is unchanged, and a
+       coast during a dropout takes tau from its own prefix, so the dropout
+       level selects finished values only.
+     - ``ictl/withdraw``, ``commit`` unit runs, the ``rdm_ictl`` and
+       ``rdm_commit`` proofs, ``dr7`` of both builds.

@@ -202,10 +202,10 @@ final tree of this release; the others say when they were measured.
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry, this release), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
 | same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.377% (1.2 Gbaud, decimation 2), 0.347% (600 Mbaud), 0.334% (150 Mbaud, decimation 4), 0.181% (37.5 Mbaud, decimation 32, noiseless), 0.265% (9.375 Mbaud, decimation 32, noiseless) | `make test` (`ctrl_rate_*`) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.054 and 0.041 dB (telemetry), -0.020 and 0.027 dB (gateway) | `make test` (`ber_short`) |
-| uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | worst point 1 dB: 0.125 dB (telemetry), 0.147 dB (gateway); the sweep was measured on an earlier release, before an LLR that rounds to zero kept its sign, and was not repeated | `make test-long` (`ber_sweep`, `dr9_long`) |
+| uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | gateway 0.130, 0.091, 0.057, 0.065, 0.040, 0.040, 0.032 and 0.034 dB at 1 to 8 dB; telemetry 0.094, 0.069, 0.039, 0.052, 0.028, 0.031, 0.018 and 0.034 dB; 489 frames a point, none lost or unmatched; `dr9_long` (1 dB alone) 0.130 dB (gateway) and 0.094 dB (telemetry); on 84872ed | `make test-long` (`ber_sweep`, `dr9_long`) |
 | uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.050 and 0.100 dB (telemetry); 0.135, 0.075 and 0.116 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
-| same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.109 dB (telemetry), 0.115 dB (gateway), 489 frames each, measured before an LLR that rounds to zero kept its sign | `make test-long` (`dr9_uw64_long`) |
-| same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.177 dB (telemetry); 0.212 dB (gateway, a miss), 489 frames each, none lost or unmatched, measured before an LLR that rounds to zero kept its sign | `make test-long` (`dr9_uw16_long`) |
+| same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.080 dB (telemetry), 0.094 dB (gateway), 489 frames each, none lost or unmatched, on 84872ed | `make test-long` (`dr9_uw64_long`) |
+| same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 19,790 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
 | noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.35 dB (gateway), 43.68 dB (telemetry); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.93 dB (gateway) and 39.40 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
@@ -225,9 +225,9 @@ final tree of this release; the others say when they were measured.
 | line, branch and bin coverage, unit CI runs | 90% each, every bin hit or listed | 98.9% lines (5,750 of 5,812), 96.4% branches (1,697 of 1,760), 199 of 225 bins present hit, 10 excluded | `make coverage` (unit benches) |
 | line, branch and bin coverage, top-level CI runs of both builds | 90% each, every bin hit or listed | 98.1% lines (5,701 of 5,811), 95.5% branches (1,681 of 1,760), 198 of 258 bins hit, 10 excluded; 105 of the 106 runs that are not known failures (`gateway/ctrl_rate_37m5_k5_qpsk_noiseless` did not finish) | benches built with the options of `dv/scripts/coverage.sh`, runs one by one |
 | line, branch and bin coverage, all CI runs merged | 90% each, every bin hit or listed | 99.0% lines (5,763 of 5,823), 96.7% branches (1,707 of 1,766), 233 of 258 bins hit, 10 excluded, 25 listed as missed, and the excluded `lock_loss_x_acquire` hit by a sample before the first reset (since masked), so the target is not met | `verilator_coverage` and `dv/coverage/report.py` on the merged databases |
-| formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records, at 3 rows, where the row pointers wrap short of a power of two, to 14 clocks, and at 3 rows split 2 and 1 over two RAM banks to 14 clocks; commit progress bounded to 30 clocks | `make formal` |
-| formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; commit in lock bounded to 14 clocks (a run to 20 clocks stopped after 25 minutes), which reaches the target search, the bank flip and the arming of the target but not the switch; `rdm_ictl` placement at 16 lanes stopped undecided after 16 minutes | `make formal-long` |
-| mutants | every one killed, at most two waived | of 140 rows, 131 killed and 4 proved equivalent (M51 by the runner's eqy proof, M74, M115 and M121 by their own eqy scripts), M03 and M18 waived, 3 survivors listed in the known issues; the whole table ran in the CI dry run on a tree before the equalizer radius fix | `make mutants` |
+| formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records, at 3 rows, where the row pointers wrap short of a power of two, to 14 clocks, and at 3 rows split 2 and 1 over two RAM banks to 14 clocks; commit progress bounded to 30 clocks; the in-lock commit environment reaches the switch, the `ted` strobe, `other` and done within 10 clocks (cover task `reach`) | `make formal` |
+| formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; `rdm_ictl` placement at 16 lanes bounded to 7 clocks, the first two vectors after reset (1,852 s); commit in lock bounded to 10 clocks with the upstream latencies set to 0, which reaches the switch, the `ted` strobe and done (1,475 s); each run once on this release, the placement from a copy of the task file | `make formal-long` |
+| mutants | every one killed, at most two waived | of 140 rows, 132 killed and 4 proved equivalent (M51 by the runner's eqy proof, M74, M115 and M121 by their own eqy scripts), M03 and M18 waived, 2 survivors listed in the known issues; the whole table ran in the CI dry run of this release | `make mutants` |
 
 ### Synthesis
 
@@ -253,42 +253,47 @@ are not in them.
 
 | unit (gateway parameters) | tree | cells | area um2 | RAM macros | worst slack ps | worst path |
 |---|---|---|---|---|---|---|
-| `rdm_mfilt`, 16 lanes | earlier (lane RTL unchanged since) | 2,531,739 | 287,098 | 0 | +990 | lane: coefficient to first product |
+| `rdm_mfilt`, 16 lanes, from its parts | lanes 693759a, shared logic 358bfcb | 1,747,092 | 201,639 | 0 | +1,008 | lane: port `i_coef` to `prod_re_2_r` |
+| `rdm_mfilt_lane`, coefficients at their tap widths | 693759a | 99,580 | 11,524 | 0 | +1,008 | port `i_coef` to `prod_re_2_r` |
 | `rdm_interp` | earlier | 645,717 | 76,586 | 0 | +1,310 | |
 | `rdm_carrier_ff` | 67286ad, before the later reference changes | 451,451 | 73,734 | 6 | +857 | input tags to the tag stage (`u_tag/s1_z_re_r`) |
 | `rdm_carrier_track`, its two rotators blackboxed | 3de1df8 | 298,556 | 36,509 | 0 | +244 | configuration to the phase accumulator (`theta_r`) |
 | `rdm_demap_sync_corr` | 358bfcb | 342,805 | 38,716 | 0 | +930 | port `i_y` to the first-level sum `rr1_r` |
 | `rdm_demap_sync_coh` (with `rdm_demap_sync_hdr`) | 358bfcb | 224,043 | 26,983 | 0 | +431 | port `i_dec_code` to `u_hdr/u_refine/group1_im_r` |
-| `rdm_decim` | earlier | 190,631 | 23,571 | 0 | +1,296 | |
+| `rdm_decim` | 84872ed | 190,631 | 23,571 | 0 | +1,296 | port `i_vec` to `g_stage[1].u_stage/pre_im_1_r` |
 | `rdm_front` | 358bfcb | 269,496 | 30,350 | 0 | +727 | port to port, `i_cfg` to `o_stat`; +840 inside, to `u_dc_acc_im/acc_r` |
 | `rdm_mfilt` shared logic, lanes blackboxed | 358bfcb | 153,812 | 17,249 | 0 | +1,100 | configuration to the in-band gain accumulator `u_agc/acc_r` |
 | `rdm_carrier` own logic, its three parts blackboxed | 358bfcb | 3 | 0.3 | 0 | no timed path | wiring and three gates |
-| `rdm_derot` | earlier | 158,227 | 20,399 | 0 | +376 | |
+| `rdm_derot` | 84872ed | 226,685 | 26,443 | 0 | +1,010 | port `i_rescale_shift` to `ramp_r` |
 | `rdm_ted` | 358bfcb | 139,892 | 17,453 | 0 | +266 | configuration to `o_corr`; stage 5 `psum5_r` +1,210 and `err5_r` +1,505 |
-| `rdm_carrier_track_rot` | earlier | 111,423 | 12,153 | 0 | +999 | |
+| `rdm_carrier_track_rot` | 84872ed | 111,423 | 12,153 | 0 | +999 | port `i_angle` to `cos_r1` |
 | `rdm_demap` | earlier | 109,297 | 13,338 | 0 | +1,024 | |
 | `rdm_demap_sync`, all parts but the two above in place | 358bfcb | 68,535 | 25,348 | 11 | +238 | port to port, frame configuration to `o_arm`; +335 inside, `i_dropout` to `u_out/u_tag/o_cut` |
-| `rdm_eq_error` | 3de1df8 | 357,805 | 42,708 | 0 | +295 | phasor to the rotation stage (`rot_c_r`) |
+| `rdm_eq_error` | 84872ed | 353,331 | 42,271 | 0 | +188 | port `i_phasor` to `rot_b_r`; port to port `i_dd` to `o_err` +561 |
 | `rdm_eq` own logic, with its control and phasor, four parts blackboxed | 3de1df8 | 8,342 | 1,482 | 0 | +1,262 | track phase to the phasor |
 | `rdm_eq_uw` | 3de1df8 | 36,998 | 4,515 | 0 | +1,373 | frame configuration to the unique-word selection |
 | `rdm_carrier_fll` | 358bfcb | 53,662 | 6,168 | 0 | +1,165 | configuration to `leave_sum_r` |
-| `rdm_ictl` | 358bfcb | 39,106 | 4,442 | 0 | +80 | port `i_switch` to `active_step_r` through the placement; +806 register to register (`dist_r` to `active_step_r`); lost-time update `lost_r` +1,291 |
-| `rdm_regs`, with capture | earlier | 30,467 | 9,631 | 2 | +1,034 | PENABLE to PSLVERR |
-| `rdm_compact` | earlier | 14,686 | 1,855 | 0 | +1,507 | |
-| `rdm_obuf` (LLR width, `syn/synth.sh gateway OUT rdm_obuf DATA_W=240`) | 358bfcb, 256 rows in one bank | 16,484 | 7,787 | 2 | +541 | port `i_info` to `walk_r` |
+| `rdm_ictl` | ef372bd | 40,228 | 4,579 | 0 | +487 | port `i_corr` to the window sum `o_wsum`; +805 register to register (`dist_r` to `o_mu`); `i_switch` only to its request register, +1,853 |
+| `rdm_regs`, with capture | 693759a | 31,161 | 9,642 | 2 | +1,034 | port to port, PENABLE to PSLVERR; +1,128 inside, `i_psel` to the counters |
+| `rdm_compact` | 84872ed | 12,900 | 1,692 | 0 | +1,458 | port `i_count` to `pend_pt_r` |
+| `rdm_obuf` (LLR width, `syn/synth.sh gateway OUT rdm_obuf DATA_W=240`), 256 and 64 rows in two banks | 84872ed | 17,034 | 10,900 | 4 | +545 | port `i_info` to `walk_r` |
 | `rdm_obuf_layout` | 358bfcb | 1,923 | 284 | 0 | +772 | port to port, `i_frame_id` to `o_layout`; +1,305 inside, `i_tags` to `table_r` |
-| `rdm_commit` | earlier | 10,407 | 1,115 | 0 | +106 | |
-| `rdm_dropout` | earlier | 252 | 33 | 0 | +1,625 | |
+| `rdm_commit` | ef372bd | 10,561 | 1,158 | 0 | +593 | port to port, `i_next_sym` through the target search to `o_ictl_switch`; +850 inside, on the samples-left multiply |
+| `rdm_dropout` | 84872ed | 252 | 33 | 0 | +1,625 | port `i_limit` to `armed_r` |
 
-With its two rotators at the earlier figure, `rdm_carrier_track` comes to about
+Trees 84872ed, 693759a and ef372bd hold the final RTL of the units run on them,
+except `rdm_carrier_fll`, which later took the confirmed flag of the carrier
+chapter, and `rdm_carrier` own logic, which took the abort mark of frames
+started before it. With its two rotators, `rdm_carrier_track` comes to about
 521,400 cells and 60,800 um2. `rdm_eq` has no total, because its filter and
-update parts were not synthesized on this release, and `rdm_carrier_ff` was not
-rerun. The telemetry build whole was not run. `rdm_front` grew
-from 160,239 cells (earlier) to 269,496, mostly in its own logic and the AGC
-rather than the loop gear (581 cells). After 358bfcb the output buffer took its
-second RAM bank and the commit sequencer its skew, and neither was
-re-synthesized. Every unit run meets timing at the slow corner before
-placement.
+update parts have no figure. `rdm_eq_filter` is one flat module of 512
+multipliers with no parts, and its technology mapping was stopped for lack of
+memory after 38 minutes at 10.5 GB. `rdm_eq_update`, of the same shape, was
+not started, `rdm_demap` was stopped in technology mapping after 20 minutes at
+5.2 GB, and `rdm_carrier_ff` and `rdm_interp` were not rerun. The telemetry
+build whole was not run. `rdm_front` grew from 160,239 cells (earlier) to
+269,496, mostly in its own logic and the AGC rather than the loop gear (581
+cells). Every unit run meets timing at the slow corner before placement.
 
 ### Area
 
@@ -300,65 +305,79 @@ Other adder architectures of the flow (`SYNTH_WRAPPED_ADDERS`) were not tried.
 
 | block | what dominates | what the arithmetic does not need |
 |---|---|---|
-| `rdm_mfilt_lane`, one of 16 lanes (158,000 cells) | 50 signed 16 x 13 multipliers, with 48 pair adders of 13 bits and 48 tree adders of 30 to 34 bits | Every coefficient is 16 bits, but the sets that `dv/scripts/design_filters.py` designs for roll-off 0.05 to 0.35 at 2.4 to 4.8 samples per symbol need at most 10 bits for `coef[0..9]`, 11 for `coef[10..15]`, 12 for `coef[16..19]`, 13 for `coef[20..21]`, 14 for `coef[22]` and 15 for the two centre coefficients. That is 284 coefficient bits instead of 400, about 29% fewer Booth partial products, with a range rule in the register map. |
+| `rdm_mfilt_lane`, one of 16 lanes (99,580 cells and 11,524 um2, 148,244 and 16,831 with 16-bit coefficients) | 50 signed multipliers of 13 by 10 to 15 bits, 48 pair adders of 13 bits and 48 tree adders of 29 to 33 bits | Each coefficient now has the width of its tap: 10 bits for taps 0 to 4, 11 for 5 to 13, 12 for 14 to 18, 13 for 19 to 21, 14 for 22 and 15 for 23 and 24, 292 bits instead of 400. The widths cover the least-squares sets of `dv/scripts/design_filters.py` and the truncated sets of the rate runs over roll-off 0.05 to 0.35 and 2.4 to 4.8 samples per symbol, and a write outside a tap's range gets PSLVERR. That saves 32.8% of the lane's cells and 31.5% of its area (`syn/synth.sh` on 84872ed and 693759a). |
 | `rdm_carrier_ff` (451,451 cells, 73,734 um2) | the 16 rotation CORDICs: 194,872 cells, 23,276 um2 (41% of the standard-cell area) and 14,672 flops, 917 a CORDIC | Each CORDIC registers x, y and the angle after every one of its 14 iterations, although an iteration is one 22-bit add and a mux. Two iterations a stage would halve those flops and shorten the sideband delay lines with the same arithmetic. The 22-bit working width is also above what the 12-bit output needs, but narrowing it changes the rounding. |
 | `rdm_demap_sync_corr` (343,000 cells) | the three tap trees (real, imaginary, magnitude) of 8 offsets x 63 taps, about 504 multi-operand adders of 18 bits, and 2,040 operand muxes of 18 bits; the 32 multipliers are a small share | The 12-bit terms need 14 bits after the first level and 16 after the second, not 18. Each tap negates its term before the mux, where an inversion and a count of inverted taps added once would give the same sum. The 8 magnitude sums cover overlapping windows of the same values, so one shared sum and the terms at each end would replace seven of the eight trees. |
 
-None of these changes is made in this release. Each is listed in the known
-issues.
+The matched-filter change is made. The other two are not, and each is listed in
+the known issues.
 
 ### Layout
 
 `make pnr` takes each block through the OpenROAD flow with the configuration
 and SDC of synthesis: the 2,778 ps clock with 50 ps of uncertainty, and separate
 maximum (833 ps) and minimum (20 ps) input and output delays on every port. The
-flow places the fakeram macros, repairs setup at the WC corner and hold at the
-BC corner, and routes. The telemetry build is taken whole. The gateway is taken
-unit by unit, because the gateway and its largest units are far above what can
-be routed in the memory available here (about 60,000 ASAP7 cells take 18 GB to
-route). A unit that cannot be routed is taken through detailed placement only
-and timed there with placement parasitics (`PNR_PLACE` in the Makefile).
-`syn/pnr_summary.py` reads the flow's logs and reports into the table below. It
-fails a row that has not reached its stage, or has a router DRC violation or a
-negative setup or hold slack at either corner. After layout the routed netlist
-of `rdm_commit` is simulated in Icarus from unknown register state with the
-platform's cell models (`syn/rdm_gls_commit_tb.sv`), and every output must be
-known from the first clock after reset on.
+port delays are taken from the clock at one of the block's own registers
+(`-reference_pin`), because the register on the far side of a port is a
+neighbour on the same clock tree. Before clock tree synthesis that pin is at the
+ideal edge. After it, a port path starts and ends with the insertion delay of
+the registers behind it at each corner, and the 20 ps minimum stands for the
+neighbour's clock-to-output alone. The flow places the fakeram macros, repairs
+setup at the WC corner and hold at the BC corner, and routes. The telemetry
+build is taken whole. The gateway is taken unit by unit, because the gateway and
+its largest units are far above what can be routed in the memory available here
+(about 60,000 ASAP7 cells take 18 GB to route). A unit that cannot be routed is
+taken through detailed placement only and timed there with placement parasitics
+(`PNR_PLACE` in the Makefile). `syn/pnr_summary.py` reads the flow's logs and
+reports into the table below. It fails a row that has not reached its stage,
+lacks a corner figure, or has a router DRC violation or a negative setup or
+hold slack at either corner. After layout the routed netlist of `rdm_commit` is
+simulated in Icarus from unknown register state with the platform's cell models
+(`syn/rdm_gls_commit_tb.sv`), and every output must be known from the first
+clock after reset on.
 
-Each row below is one run of `syn/pnr.sh` as `make pnr` calls it. The RTL of
-`rdm_dropout`, `rdm_demap_sync_search`, `rdm_compact` and `rdm_ictl` is the same
-on the final tree as in the tree of its run. `rdm_commit` took a skew of its
-target after its run, so its row is of the earlier RTL.
+Each row below is one run of `syn/pnr.sh` as `make pnr` calls it. The rows of
+`rdm_dropout`, `rdm_commit`, `rdm_demap_sync_search` and `rdm_ictl` were run with
+port delays taken from the ideal edge. The RTL of `rdm_dropout`,
+`rdm_demap_sync_search`, `rdm_compact` and `rdm_ictl` is the same on the final
+tree as in the tree of its run. `rdm_commit` took a skew of its target and a
+switch request one clock ahead after its run, so its row is of the earlier RTL.
 
 | block | tree | stage reached | cells | area um2 | utilization | setup WNS at WC ps | setup TNS at WC ps | hold WNS at BC ps | router DRC | run time min | peak memory GB |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `rdm_dropout` | 2c5d469 | routed | 355 | 37 | 0.46 | +1,579.8 | 0 | +4.7 | 0 | 9.3 | 1.15 |
 | `rdm_commit` | 67286ad | routed | 10,777 | 1,103 | 0.44 | +505.8 | 0 | +2.4 | 0 | 113.8 | 2.92 |
 | `rdm_demap_sync_search` | 3de1df8 | routed | 3,584 | 335 | 0.54 | +189.0 | 0 | +0.3 | 0 | 30.1 | 1.59 |
-| `rdm_compact` | 358bfcb | detailed placement, clock tree step stopped | 13,560 | 1,717 | 0.41 | +832.8 | 0 | -24.4 | not reached | 17.8 | 0.62 |
-| `rdm_ictl` | 358bfcb | detailed placement, global routing stopped | 44,038 | 4,779 | 0.43 | -213.6 | -70,999 | -25.3 | not reached | over 41 | 1.15 |
+| `rdm_compact` | 2e1a526 | global routing; detailed routing stopped in its second iteration | 14,511 | 1,831 | 0.44 | +755.8 (worst of both corners) | 0 | +0.09 (worst of both corners) | 3,744 after the first iteration | over 104 | 4.5 |
+| `rdm_ictl` | ef372bd | detailed placement | 40,842 | 4,574 | 0.40 | +182.4 | 0 | -25.2 | not reached | 45.9 | 1.19 |
 | telemetry build whole | 2c5d469 | synthesis, stopped in technology mapping | not reached | | | | | | | 9 (processor) | 3.9 |
 
 Cells, area and utilization are those of the flow's final report, and peak
-memory is that of its largest step. The other rows of `PNR_ROUTE` and `PNR_PLACE` were not run.
+memory is that of its largest step. The other rows of `PNR_ROUTE` and
+`PNR_PLACE` were not run.
 
-Both runs of this release fail. In `rdm_compact` the clock tree step found 766
-endpoints that miss hold by about 150 ps, and the repair stopped at the flow's
-buffer limit after 2,755 hold buffers. In `rdm_ictl` hold repair left -120 ps at
-`switch_target_r`, and setup fails by 214 ps after placement on the path from
-the port `i_switch` through the request withdrawal and the live decode to `o_mu`,
-about 50 cells deep, which met the clock by 80 ps before placement. Registering
-`i_switch` would mend it and delay the withdrawal of a request by one clock in
-the commit sequencer, the model, the unit bench and the proofs; that is not
-done. The hold failures come from the SDC: the minimum input delay of 20 ps is
-taken against an ideal clock, while after clock tree synthesis the capturing
-registers see 150 to 330 ps of insertion delay, so every port that feeds a
-register directly misses hold. The SDC is not changed in this release.
+With port delays taken from the ideal edge, clock tree synthesis of
+`rdm_compact` found 766 endpoints that missed hold by about 150 ps, and the
+repair stopped at the flow's buffer limit. With the present SDC it found 530
+endpoints, the first registers behind the input ports, short by at most 54 ps,
+and repaired them with 757 hold buffers (3.1% of the area). Global routing left
+no setup or hold violation. Detailed routing was stopped after 80 minutes in its
+second iteration, so the block has no routed row.
+
+In `rdm_ictl` setup meets the clock after detailed placement. The commit
+sequencer presents its switch request one clock ahead and the controller
+registers it, and a coast during a dropout takes tau from its own unsplit
+prefix, so neither `i_switch` nor `i_dropout` reaches the placement logic and
+the switch instant is unchanged. Hold at BC fails by 25.2 ps at placement on
+paths from ports into registers (`i_cfg` to `cfg_step_r`), before the flow
+repairs hold in its clock tree step.
 
 The routed `rdm_commit` leaves reset with every output known in the Icarus
-check from X (`make pnr-gls`, `TEST PASSED`). Run times are those of a machine
-loaded far beyond its cores by other work, so they are several times what the
-flow needs alone.
+check from X (`make pnr-gls`, `TEST PASSED`). The gateway `reset` and `qpsk`
+runs passed with the synthesized `rdm_compact` in place of its RTL, converted to
+generic gates and wrapped with the RTL's typed ports by hand, outside any make
+target. Run times are those of a machine loaded far beyond its cores by other
+work, so they are several times what the flow needs alone.
 
 ## Known issues
 
