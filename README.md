@@ -77,8 +77,9 @@ a top-level run of a feature fails, it is in the known-issues list below.
   decimation.
 - Derotator: 32-bit NCO with programmed frequency, Doppler ramp rescaled on a
   change of decimation, FLL steering, frequency tag on every vector.
-- Matched filter: 49-tap symmetric RRC with programmable coefficients and an
-  in-band gain loop at its output.
+- Matched filter: 49-tap symmetric RRC with programmable coefficients, each
+  at the width that its tap needs (10 to 15 bits, a write outside the range
+  refused with PSLVERR), and an in-band gain loop at its output.
 - Timing recovery: parallel prefix placing up to L instants per vector with a
   32-bit fraction, exact lane-boundary handling, a two-part prefix for a rate
   switch at an instant inside a vector, 8-tap cubic Farrow interpolators
@@ -105,7 +106,9 @@ a top-level run of a feature fails, it is in the known-issues list below.
   the anchors against its own prediction, a check of every reference against
   the step predicted by the filtered unique-word slope, decision-directed tracking
   loop with a slicer per constellation, unique-word phase replacement, and
-  cycle slips from either section counted and closing their frame as aborted.
+  cycle slips from either section counted and closing their frame as aborted,
+  and frames with pilots that start before the FLL has confirmed its frequency
+  closed as aborted.
 - Equalizer (gateway): 16-tap T/2 filter, CMA then decision-directed block LMS
   with a delayed-LMS pipeline of 22 words, error sliced after the tracking
   rotation, lock gating, unique-word check with restart, freeze and tap readback
@@ -141,7 +144,7 @@ one `make -j` so that the mutants and proofs overlap the top-level runs.
 | `make lint` | Verilator `-Wall` and slang `-Weverything -Werror` on both builds, Verible formatting of `rtl/`, and every document parsed by docutils without a warning | CI |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net | CI |
 | `make test` | the C model's self-check and the SciPy filter check (`test-model`), every unit testbench, and the `runs` and `runs_ctrl` lists of the top-level testbenches of both builds | CI |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies) whose unit bench passes its own tests, the run named in the row first; a survivor has passed every run of its bench, and one listed in `dv/mutants/equivalent.tsv` passes only when eqy proves it equivalent | CI |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies) whose unit bench passes its own tests, the run named in the row first; a survivor has passed every run of its bench, and one listed in `dv/mutants/equivalent.tsv` passes only when eqy proves it equivalent; `MUTANT_ONLY`, a regular expression over row ids, keeps part of the table (for example `MUTANT_ONLY='M7[235]' make mutants`) | CI |
 | `make formal` | SymbiYosys on `rdm_ictl`, `rdm_ted`, `rdm_obuf`, `rdm_compact` and `rdm_commit` at small sizes, and the same properties as concurrent assertions in Verilator; every task is its own make job, so `make -j` runs them side by side, and `make formal-slow` is the output buffer and `rdm_ictl` proofs alone | CI |
 | `make formal-long` | the proofs too slow for CI: `rdm_ictl` placement and window sum at 16 lanes, and the commit in lock | outside CI |
 | `make coverage` | line and branch coverage of `rtl/*.sv` and the bins of the covergroups in `dv/coverage` over the CI runs of every testbench, with the exclusions of `dv/coverage/exclusions.tsv` (about 40 CPU minutes) | outside CI |
