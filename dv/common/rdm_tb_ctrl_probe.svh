@@ -356,6 +356,7 @@ real ctl_last_pos;
 real ctl_last_old;
 real ctl_last_new;
 bit ctl_last_ok;
+bit ctl_last_armed;
 
 function automatic real ctl_clamp_step(real s);
   if (s < 1.0) return 1.0;
@@ -386,7 +387,10 @@ always @(posedge clk) begin
           real pos;
           pos = real'(place_seq) * LANES + real'(u_dut.u_top.u_ictl.o_base[j])
               + real'(u_dut.u_top.u_ictl.o_mu[j]) / 65536.0;
-          if (ctl_switch_armed && ctl_last_ok) begin
+          // Judge a gap only when the instant that leads it was placed while armed. An earlier
+          // placement formed its candidate steps before the arming (at a high decimation even
+          // in the previous segment), and its own step can still be older than the last commit.
+          if (ctl_switch_armed && ctl_last_ok && ctl_last_armed) begin
             real gap;
             bit is_new;
             gap = pos - ctl_last_pos;
@@ -405,6 +409,7 @@ always @(posedge clk) begin
           ctl_last_old = s_old;
           ctl_last_new = s_new;
           ctl_last_ok = 1'b1;
+          ctl_last_armed = ctl_switch_armed;
           if (((j & 1) ^ parity) == 0) begin
             ctl_ontime_global[ctl_ontime%CTL_RING] = ctl_instants;
             ctl_ontime++;
