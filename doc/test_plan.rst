@@ -220,7 +220,11 @@ frame of the run's format at one lane alignment, with zero beats after the cut.
 The probe that checks a step commit in lock numbers on-time strobes and
 synchronizer symbols from reset. After a dropout it takes the distance between
 the two numbers from the first symbol that the compactor delivers, so the commit
-is checked to the instant after dropouts as well. APSK segments commit their own
+is checked to the instant after dropouts as well. A gap between two instants is
+judged only when the instant that leads it was placed while the probe was armed.
+``ctrl_random_commit_61m0`` (gateway, seed 116, segments 0 to 2 with one event
+each) keeps the case in which, at decimation 32, the first gap after arming was
+judged against the steps of the previous segment. APSK segments commit their own
 step again and check only the completion.
 
 The channel model also decides every data symbol as an ideal receiver would, from
