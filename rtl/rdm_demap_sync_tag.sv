@@ -142,6 +142,8 @@ module rdm_demap_sync_tag
     for (int s = 0; s < WORD_SYMS; s++) begin
       logic [POS_W-1:0] q;
       logic [POS_W-1:0] offset;
+      logic in_pilot;
+      logic before_pilot;
       logic [4:0] code_bit;
       code_bit = '0;
       tags[s] = '{
@@ -157,6 +159,10 @@ module rdm_demap_sync_tag
       q = cur_pos_r + $unsigned(POS_W'(s));
       // offset from the start of the current pilot cycle, at most one cycle ahead
       offset = q - data_base - period_base_r;
+      in_pilot = cur_r.pilot_en && q >= data_base && offset >= POS_W'(cur_r.period)
+          && offset < cycle;
+      before_pilot = cur_r.pilot_en && q >= data_base
+          && offset == POS_W'(cur_r.period) - POS_W'(1'b1);
       if (start_here && $unsigned(3'(s)) >= start_lane) begin
         // a frame trimmed by a cut can end in the word it starts in
         if (LEN_W'($unsigned(3'(s)) - start_lane) < next.length) begin
@@ -182,10 +188,14 @@ module rdm_demap_sync_tag
           if (!i_hdr_done[cur_r.id]) begin
             late = 1'b1;
           end
+        end else if (in_pilot && !block_whole) begin
+          // A pilot block that does not end before the last symbol of the frame (cut or slip)
+          // is left out of the frame, so that no reference is started that never ends and no
+          // pilot symbol is counted as data. The frame then ends at the symbol before it.
+          tags[s].frame_id = '0;
+          tags[s].bank     = 1'b0;
         end else begin
-          // a pilot block that does not end before the last symbol of the frame (cut or slip)
-          // is tagged as data, so that no reference is started that never ends
-          if (cur_r.pilot_en && offset >= POS_W'(cur_r.period) && offset < cycle && block_whole) begin
+          if (in_pilot) begin
             tags[s].field = FLD_PILOT;
           end else begin
             tags[s].field = accepted ? FLD_DATA : FLD_DROP;
@@ -196,13 +206,13 @@ module rdm_demap_sync_tag
           if (q == data_base && accepted) begin
             beats = cur_r.beats;
           end
-          if (q + POS_W'(1'b1) == cur_end) begin
+          if (q + POS_W'(1'b1) == cur_end || (before_pilot && !block_whole)) begin
             tags[s].eof     = 1'b1;
             tags[s].aborted = cur_cut_r || (accepted && next_valid && queue_slip_r[0]);
             abort           = tags[s].aborted && !cur_cut_r;
           end
         end
-        if (cur_cut_r && q + POS_W'(1'b1) == cur_end) begin
+        if (cur_cut_r && q + POS_W'(1'b1) == cur_end && !(in_pilot && !block_whole)) begin
           tags[s].eof     = 1'b1;
           tags[s].aborted = 1'b1;
         end
@@ -375,6 +385,19 @@ module rdm_demap_sync_tag
         tags[0].sof
       }
   ));
+
+  // an eof always lies on a symbol of its frame
+  logic [WORD_SYMS-1:0] eof_outside;
+
+  always_comb begin
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      eof_outside[s] = tags[s].eof && tags[s].field == FLD_NONE;
+    end
+  end
+
+  a_eof_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> eof_outside == '0);
+
   a_frame_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_en && cur_open_r |-> cur_pos_r == i_pos - cur_r.start);

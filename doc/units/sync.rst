@@ -596,12 +596,14 @@ q = position - S as described in the frame format. The frame ends at the
 earlier of S plus its length and the next frame's start, and its last
 symbol carries ``eof``. In the normal case this is the last data symbol.
 When the next frame starts one symbol early, the frame loses its last
-symbol, and the new last symbol is tagged as a data symbol even when it
-would have been a pilot. More generally, the pilot symbols of a block that
-does not end before the last symbol of its frame are tagged as data symbols,
-so a pilot block that a slip or a cut leaves unfinished never reaches the
-carrier recovery as a reference block. When the next frame starts one symbol late, the
-symbol between the two frames is ``FLD_NONE``.
+symbol. A pilot block that does not end before the last symbol of its frame,
+which a slip or a cut can leave, is not part of the frame. Its symbols are
+``FLD_NONE``, and the data symbol before the block is the frame's last symbol
+and carries ``eof``. An unfinished block therefore never reaches the carrier
+recovery as a reference block, and none of its symbols is counted as data, so
+the frame carries no more data symbols than its layout has before its end.
+When the next frame starts one symbol late, the symbol between the two frames
+is ``FLD_NONE``.
 
 Data symbols of an accepted frame are ``FLD_DATA``, and those of a dropped
 frame are ``FLD_DROP``, including the ``eof`` symbol. ``aborted`` is set on
@@ -639,9 +641,10 @@ Every frame placed before the cut is handled against C:
 
 - a frame that ends at or before C is passed on unchanged,
 - a frame that starts before C and ends after it ends at C - 1, and that
-  symbol carries ``eof`` and ``aborted`` whatever its field (when it lies in a
-  pilot block, every symbol of that block before C is tagged as a data symbol,
-  ``FLD_DATA`` or ``FLD_DROP``),
+  symbol carries ``eof`` and ``aborted`` whatever its field. When C - 1 lies in
+  a pilot block, the rule of the previous section applies: the symbols of that
+  block before C are ``FLD_NONE``, and the data symbol before the block carries
+  ``eof`` and ``aborted``,
 - a frame that starts at or after C is removed.
 
 Padding symbols of the compactor's partial word lie before C, so they carry
@@ -822,15 +825,21 @@ Testbench
 ``dv/unit/sync`` runs a gateway and a telemetry instance on the same words
 and checks every tag, including ``hdr_known`` and ``hdr_bit``, against a
 frame-level model. The runs ``dropout_uw``, ``dropout_hdr``, ``dropout_data``
-and ``dropout_pilot`` cut frame 5 of 12 in its unique word, header, data and
-second pilot block, feed 120 zero words, and then the rest of the stream.
+and ``dropout_pilot`` cut frame 5 of 12 in its unique word, header, third
+pilot block (12 symbols in, after 256 data symbols) and second pilot block,
+feed 120 zero words, and then the rest of the stream.
 Each checks the tags up to the cut, that every word of the flush carries
 ``FLD_NONE``, that the frame at the cut is either removed (cut before its
 decision, the first two runs) or trimmed with ``eof`` and ``aborted`` on its
 last symbol (the last two runs, required, with the unfinished pilot block of
-``dropout_pilot`` tagged as data), one ``lock_loss``, no header
+each left out of the frame), one ``lock_loss``, no header
 failure or unique-word miss, and that the synchronizer relocks by search.
 ``cut_data`` does the same through ``i_cut`` without flush words.
+``cut_pilot_end`` cuts through ``i_cut`` with C at the end of the third pilot
+block of a frame, so that the block ends at the frame's last symbol and is left
+out, and ``cut_pilot_after`` one word later, so that the block is kept and the
+frame ends in its data. Every cut run also checks that the trimmed frame
+carries exactly the data symbols of its layout before its ``eof``.
 ``dropout_short`` cuts frame 10 of a stream of 114-symbol frames (16-symbol
 unique word, 2 data symbols). Any frame that starts less than 300 symbols
 before the cut may still wait for its check there, and is then never placed

@@ -828,12 +828,6 @@ static void tag_word(sync_t *m, int64_t wk, rdm_sync_out_t *o) {
     t->bank = f->bank;
     t->sof = q == 0;
     t->eof = x == f->end - 1;
-    if (t->eof && f->cut_trim) {
-      t->aborted = 1;
-    } else if (t->eof && f->slip_next && f->status == HDR_ACCEPTED) {
-      t->aborted = 1;
-      m->slip_drop_pending++;
-    }
     if (q < len) {
       t->field = RDM_FLD_UW;
     } else if (q < len + 96) {
@@ -846,16 +840,30 @@ static void tag_word(sync_t *m, int64_t wk, rdm_sync_out_t *o) {
       int64_t dq = q - len - 96;
       int p = 32 * (f->cfg.pilot_code + 1);
       int data = f->status == HDR_ACCEPTED;
+      // a pilot block that does not end before the frame's last symbol (cut or slip) leaves
+      // the frame, which then ends at the data symbol before the block
+      int64_t block_end = f->start + len + 96 + (dq / (p + 32)) * (p + 32) + p + 31;
+      int unfinished = f->cfg.pilot_en && block_end >= f->end - 1;
       t->field = data ? RDM_FLD_DATA : RDM_FLD_DROP;
       if (f->cfg.pilot_en && dq % (p + 32) >= p) {
-        int64_t block_end = f->start + len + 96 + (dq / (p + 32)) * (p + 32) + p + 31;
-        if (block_end < f->end - 1) t->field = RDM_FLD_PILOT;
+        if (unfinished) {
+          memset(t, 0, sizeof(*t));
+          continue;
+        }
+        t->field = RDM_FLD_PILOT;
       }
+      if (unfinished && dq % (p + 32) == p - 1) t->eof = 1;
       if (dq == 0 && data) {
         int n = f->cfg.data_len, blocks = f->cfg.pilot_en ? (n - 1) / p : 0;
         int total = n + 32 * blocks;
         o->beats = (s + total - 1) / 8 + 1 - blocks * (s == 0 ? 4 : 3);
       }
+    }
+    if (t->eof && f->cut_trim) {
+      t->aborted = 1;
+    } else if (t->eof && f->slip_next && f->status == HDR_ACCEPTED) {
+      t->aborted = 1;
+      m->slip_drop_pending++;
     }
   }
 }

@@ -255,6 +255,10 @@ module rdm_demap_sync_frame_check;
         end
         continue;
       end
+      if (build == "gateway" && t >= cut_frame_start && t < cut_frame_end
+          && tags[s].field inside {FLD_DATA, FLD_DROP}) begin
+        cut_data_seen++;
+      end
       want = '{
           field: sc.exp_field[t],
           sof: sc.exp_sof[t],
@@ -322,6 +326,8 @@ module rdm_demap_sync_frame_check;
   int cut_frame_start;
   int cut_frame_end;
   int cut_frame_mode;
+  int cut_data_syms;
+  int cut_data_seen;
   // frames that end before the cut but may still wait for their check there
   int early_start[$];
   int early_end[$];
@@ -768,7 +774,7 @@ module rdm_demap_sync_frame_check;
       end
       // the dropout of dropout_data with a partial first flush word, and a cut without
       // flush words right after a unique word
-      "dropout_partial", "cut_uw": begin
+      "dropout_partial", "cut_uw", "cut_pilot_end", "cut_pilot_after": begin
         sc.fmt = '{uw_len: 32, data_len: 300, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
         sc.add_frames(12);
       end
@@ -884,6 +890,7 @@ module rdm_demap_sync_frame_check;
   task automatic expect_cut(input int cut_sym);
     int k;
     int q;
+    int last;
     int hdr_end;
     k = -1;
     foreach (sc.placed[f]) begin
@@ -904,11 +911,18 @@ module rdm_demap_sync_frame_check;
         early_mode.push_back(0);
       end
     end
-    sc.exp_eof[cut_sym-1] = 1'b1;
-    sc.exp_aborted[cut_sym-1] = 1'b1;
-    // the pilot block that the cut leaves unfinished is data
-    for (int t = cut_sym - 1; t >= sc.placed[k].start && sc.exp_field[t] == FLD_PILOT; t--) begin
-      sc.exp_field[t] = sc.placed[k].accepted ? FLD_DATA : FLD_DROP;
+    // the pilot block that the cut leaves unfinished leaves the frame, which ends before it
+    last = cut_sym - 1;
+    while (last >= sc.placed[k].start && sc.exp_field[last] == FLD_PILOT) begin
+      sc.exp_field[last] = FLD_NONE;
+      sc.exp_id[last] = 0;
+      last--;
+    end
+    sc.exp_eof[last] = 1'b1;
+    sc.exp_aborted[last] = 1'b1;
+    cut_data_syms = 0;
+    for (int t = sc.placed[k].start; t <= last; t++) begin
+      cut_data_syms += int'(layout(sc.fmt, t - sc.placed[k].start) == FLD_DATA);
     end
     hdr_end = sc.placed[k].start + sc.fmt.uw_len + HDR_SYMS;
     if (hdr_end > cut_sym) begin
@@ -1101,6 +1115,8 @@ module rdm_demap_sync_frame_check;
     cut_frame_start = -1;
     cut_frame_end = -1;
     cut_frame_mode = 0;
+    cut_data_syms = 0;
+    cut_data_seen = 0;
     early_start.delete();
     early_end.delete();
     early_mode.delete();
@@ -1121,6 +1137,14 @@ module rdm_demap_sync_frame_check;
         "dropout_hdr": at = start5 + sc.fmt.uw_len + 40;
         // the second pilot block and the data after it, late enough that the frame is decided
         "dropout_pilot": at = start5 + sc.fmt.uw_len + HDR_SYMS + 2 * 64 + 32 + 10;
+        // the cut at the end of the third pilot block, or one word after it, of frame 5 or 6,
+        // whichever has that end on a word boundary
+        "cut_pilot_end", "cut_pilot_after": begin
+          at = sc.placed[5].start + sc.fmt.uw_len + HDR_SYMS + 3 * 64 + 3 * 32;
+          if (at % WORD_SYMS != 0) at = sc.placed[6].start + sc.fmt.uw_len + HDR_SYMS + 3 * 64 + 3 * 32;
+          if (at % WORD_SYMS != 0) $fatal(1, "%s: no pilot block ends on a word boundary", test);
+          at = (test == "cut_pilot_end") ? at - 1 : at + WORD_SYMS - 1;
+        end
         default: at = start5 + sc.fmt.uw_len + HDR_SYMS + 3 * 64 + 2 * 32 + 4;
       endcase
       cut_word = at / WORD_SYMS;
@@ -1148,6 +1172,11 @@ module rdm_demap_sync_frame_check;
       if (test == "dropout_flip" && !(flip_seen_hold && flip_start_seen)) begin
         $display("bank flip after the dropout: hold %0b, new bank at the frame start %0b",
                  flip_seen_hold, flip_start_seen);
+        errors++;
+      end
+      if (cut_frame_mode == 1 && cut_data_seen != cut_data_syms) begin
+        $display("the frame at the cut carries %0d data symbols, its layout %0d before the cut",
+                 cut_data_seen, cut_data_syms);
         errors++;
       end
       if (resumed_sof < 2 || resumed_data == 0) begin

@@ -495,14 +495,20 @@ package rdm_demap_sync_frame_pkg;
         end
         for (int t = placed[f].start; t < stop && t < total; t++) begin
           int     q;
+          int     offset;
+          bit     unfinished;
           field_e field;
-          q     = t - placed[f].start;
-          field = layout(fmt, q);
-          if (t == stop - 1) field = FLD_DATA;
-          // a pilot block that does not end before the last symbol is data
-          if (field == FLD_PILOT && t + pilot_period(fmt) + PILOT_SYMS - 1
-              - (q - fmt.uw_len - HDR_SYMS) % (pilot_period(fmt) + PILOT_SYMS) >= stop - 1)
-            field = FLD_DATA;
+          q          = t - placed[f].start;
+          field      = layout(fmt, q);
+          offset     = 0;
+          unfinished = 1'b0;
+          // a pilot block that does not end before the last symbol leaves the frame, and the
+          // data symbol before it is the last
+          if (fmt.pilot_en && q >= fmt.uw_len + HDR_SYMS) begin
+            offset = (q - fmt.uw_len - HDR_SYMS) % (pilot_period(fmt) + PILOT_SYMS);
+            unfinished = t - offset + pilot_period(fmt) + PILOT_SYMS - 1 >= stop - 1;
+          end
+          if (field == FLD_PILOT && unfinished) continue;
           if (field == FLD_DATA && !placed[f].accepted) field = FLD_DROP;
           exp_field[t]   = field;
           if (field == FLD_HDR && placed[f].known) begin
@@ -510,8 +516,8 @@ package rdm_demap_sync_frame_pkg;
             exp_hdr_bit[t]   = placed[f].code[(q-fmt.uw_len)/4];
           end
           exp_sof[t]     = q == 0;
-          exp_eof[t]     = t == stop - 1;
-          exp_aborted[t] = t == stop - 1 && placed[f].accepted && next_slip;
+          exp_eof[t]     = t == stop - 1 || (unfinished && offset == pilot_period(fmt) - 1);
+          exp_aborted[t] = exp_eof[t] && placed[f].accepted && next_slip;
           exp_id[t]      = placed[f].id;
         end
 
