@@ -28,6 +28,7 @@ typedef struct {
   int64_t structure_errors;
   int64_t unmatched;
   int64_t abort_layout_errors;
+  int64_t abort_excess;
   int64_t channel_bit_errors;
   int64_t last_number;
 } sb_stats_t;
@@ -337,6 +338,40 @@ static void sb_frame_done(int aborted) {
   }
 
   if (aborted) {
+    // A cut frame never carries more symbols than the data field of the frame it was cut from.
+    // That frame is the one nearest in llr signs over the symbols before the cut (those with an
+    // llr other than zero), and when none is near, the limit is the longest recent data field.
+    const rdm_tx_frame_t *from = NULL;
+    int from_errors = 0, from_compared = 0, longest = 0;
+    int64_t oldest = rdm_chan_tx_frames() - 256;
+    if (oldest < sb.last_number + 1) oldest = sb.last_number + 1;
+    for (int64_t n = oldest; n < rdm_chan_tx_frames(); n++) {
+      const rdm_tx_frame_t *f = rdm_chan_tx_frame(n);
+      if (!f) continue;
+      if (f->data_len > longest) longest = f->data_len;
+      int nb = rdm_mod_bits(f->modulation), e = 0, c = 0;
+      for (int i = 0; i < sb_symbols && i < f->data_len; i++) {
+        int live = 0;
+        for (int b = 0; b < nb; b++) live |= sb_llr[i][b] != 0;
+        if (!live) continue;
+        c++;
+        for (int b = 0; b < nb; b++) e += (sb_llr[i][b] <= 0) != (f->bits[nb * i + b] != 0);
+      }
+      if (c > 0 && e <= nb * c / 4 && (!from || (int64_t)e * from_compared < (int64_t)from_errors * c)) {
+        from = f;
+        from_errors = e;
+        from_compared = c;
+      }
+    }
+    int limit = from ? from->data_len : longest;
+    if (sb_overflow || (limit > 0 && sb_symbols > limit)) {
+      if (sb_verbose)
+        fprintf(stderr, "scoreboard: aborted frame of %d symbols, its frame has a data field of %d\n",
+                sb_symbols, limit);
+      sb.abort_excess++;
+      sb.structure_errors++;
+    }
+
     // a cut frame is completed with zero beats to the whole frame's beat pattern, so its counts
     // fit the layout of a transmitted frame at one lane alignment
     int ok = 0;
@@ -473,6 +508,7 @@ long long rdm_dpi_sb_get(const char *key) {
   if (!strcmp(key, "structure_errors")) return sb.structure_errors;
   if (!strcmp(key, "unmatched")) return sb.unmatched;
   if (!strcmp(key, "abort_layout_errors")) return sb.abort_layout_errors;
+  if (!strcmp(key, "abort_excess")) return sb.abort_excess;
   if (!strcmp(key, "open_beats")) return sb_beats;
   if (!strcmp(key, "pad_errors")) return sb_pad_errors;
   if (!strcmp(key, "frames_qpsk")) return sb_frames_mod[0];
