@@ -417,3 +417,15 @@ Findings
        level selects finished values only.
      - ``ictl/withdraw``, ``commit`` unit runs, the ``rdm_ictl`` and
        ``rdm_commit`` proofs, ``dr7`` of both builds.
+   * - R28
+     - A dropout or slip that cuts a frame of 8PSK at 147.3 Mbaud with pilots
+       every 192 symbols from late in a pilot block to the fourth symbol after
+       it. The synchronizer tagged the unfinished pilot block as data, so the
+       aborted frame left with 1,380 symbols for a data field of 1,372.
+     - wrong frame structure
+     - The symbols of a pilot block that a cut or slip leaves unfinished are
+       left out of the frame, and the data symbol before the block carries
+       ``eof``. The scoreboard counts an aborted frame with more symbols than
+       its data field as a structure error.
+     - ``sync/cut_pilot_end``, ``sync/cut_pilot_after``,
+       ``telemetry/ctrl_random_dropout_147m3``.
