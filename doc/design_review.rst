@@ -410,7 +410,7 @@ Findings
      - A rate commit in lock at the layout of ``rdm_ictl``. The switch
        request entered at a port and ran through the withdrawal and the live
        decode to the placement, and missed setup by 214 ps after placement.
-     - timing
+     - clock missed
      - The commit sequencer presents the request one clock ahead and the
        controller registers it, so the switch instant is unchanged, and a
        coast during a dropout takes tau from its own prefix, so the dropout
