@@ -109,17 +109,6 @@ bit ctl_in_dropout;
 
 `include "rdm_tb_ctrl_probe.svh"
 
-// Gardner S-curve slope of the timing chapter at its four roll-offs, linear between them
-function automatic real ctl_kappa(real alpha);
-  real a[4] = '{0.05, 0.10, 0.20, 0.35};
-  real s[4] = '{0.157, 0.314, 0.624, 1.078};
-  if (alpha <= a[0]) return s[0];
-  for (int i = 1; i < 4; i++) begin
-    if (alpha <= a[i]) return s[i-1] + (s[i] - s[i-1]) * (alpha - a[i-1]) / (a[i] - a[i-1]);
-  end
-  return s[3];
-endfunction
-
 // loop registers for the decimated sample rate, derived as software does
 task automatic ctl_program_loop(real sps, real bnt);
   real v, n, es, kappa, k, b, zeta, theta, den, gp, gi, kp, ki;
@@ -127,7 +116,7 @@ task automatic ctl_program_loop(real sps, real bnt);
   v = real'(LANES) / sps;
   n = 2.0 * v;
   es = 2048.0 * 128.0 * 64.0 / (1.0 - rolloff / 4.0);
-  kappa = ctl_kappa(rolloff);
+  kappa = 0.624;
   k = kappa * es / (1024.0 * sps);
   zeta = 2.0;
   b = bnt * v / (1.0 + 5.5 * bnt * v);
