@@ -393,43 +393,53 @@ Not built or not run:
   clean clone with an empty HOME and compiler cache needs about 88 minutes,
   above the 40-minute limit. That run was stopped in its last mutant row after
   85 minutes without a failure, so it has no verdict. Its processor time was
-  2,989 s for the mutants (about 30 s a row, and a whole bench rebuild when a
-  mutant changes the generated class layout), 1,758 s for the unit builds,
-  1,375 s for the proofs (the output buffer alone 1,187 s), 1,245 s for the
-  top-level runs, 840 s for the top-level builds and 208 s for elaboration.
-  This release adds 16 mutant rows, three eqy proofs of listed rows, the
-  two-bank output buffer proof and a few unit and top-level runs. Lower C++
-  optimization of the benches saved nothing (the cost is in the precompiled
-  header and in Verilator's conversion), and the other proof engines were no
-  faster. No run, proof or mutant was moved out of CI to save time. Building
-  every mutant of a bench into one copy of the tree, selected at run time, is
-  the change left to make. A whole dry run on a clean clone with an
-  empty HOME and compiler cache, on eight cores shared with other work, passed
-  in 3,842 s with 11,180 s of processor time, which on two cores alone is about
-  93 minutes.
+  2,989 s for the mutants, 1,758 s for the unit builds, 1,375 s for the proofs
+  (the output buffer alone 1,187 s), 1,245 s for the top-level runs, 840 s for
+  the top-level builds and 208 s for elaboration. One mutant row on two cores
+  costs 14 to 17 s for a killed demapper row and 35 s for a killed carrier row,
+  measured with `MUTANT_ONLY` and `taskset -c 4,5` on a loaded machine. The time
+  is Verilator's conversion (4 and 13 s) and the C++ build, where every split
+  file is a compiler-cache hit of about 70 ms and each recompiled file takes
+  about 1.5 s. The runs take under a second, and a survivor row runs its whole
+  bench (51 s for M59). Lower C++ optimization saved nothing, and the other
+  proof engines were no faster. No run, proof or mutant was moved out of CI to
+  save time. Building every mutant of a bench into one copy of the tree,
+  selected at run time, is the change left to make. A whole dry run on a clean clone with
+  an empty HOME and compiler cache, on eight cores shared with other work,
+  passed in 2,665 s (c4498c9). A second one, on a later tree, ran in 1,606 s and
+  failed only the three gateway impairment runs of a bench change that was then
+  reverted, and the control and impairment runs of both builds were run again
+  on the final tree.
 - `make pnr` is not complete, so the target fails. Of the gateway units it
-  names, five have a row in the layout table, and `rdm_compact` and `rdm_ictl`,
-  run on this release, fail hold at their ports and `rdm_ictl` also setup (see
-  Layout). The telemetry build whole was started twice; the second run was
-  still in Yosys's technology mapping after more than two hours, at 7.3 GB, so
-  it has no cell count. The top-level test on a synthesized netlist was not
-  run, and the gate-level check from X covers `rdm_commit` only.
+  names, only `rdm_dropout`, `rdm_commit` (earlier RTL) and
+  `rdm_demap_sync_search` are routed, all with port delays from the ideal edge.
+  `rdm_compact` meets setup and hold after global routing with the present SDC,
+  but its detailed routing did not finish here. `rdm_ictl` meets setup after
+  placement and has not been taken further. `rdm_regs`, `rdm_obuf`,
+  `rdm_demap_sync_fly`, `rdm_demap_sync_out` and the `PNR_PLACE` units were not
+  run on this release. A `PNR_PLACE` row is judged on hold at placement, before
+  the flow repairs hold, so it fails at its ports whatever the SDC. `syn/pnr.sh`
+  takes `rdm_obuf` at its default `DATA_W` of 256, not the 240 of the gateway.
+  The telemetry build whole was started twice; the second run was still in
+  Yosys's technology mapping after more than two hours, at 7.3 GB, so it has no
+  cell count. No top-level test on a synthesized netlist is part of
+  `make pnr`, and the gate-level check from X covers `rdm_commit` only.
 - `make synth` was not run as one command on this release. Not synthesized on
-  the final RTL: `rdm_eq_filter` and `rdm_eq_update` (never), `rdm_carrier_ff`,
-  `rdm_eq_error` with the unit radius of known symbols, `rdm_demap` with the
-  LLR that keeps its sign, `rdm_commit` with the skew of its target (an extra
-  add in the strobes left and the too-close compare), `rdm_obuf` with its
-  second bank (17,650 cells, 10,917 um2, 4 macros and +527 ps on a tree before
-  its final assertion move and bank-select reset, outside the table) and the
-  telemetry build whole.
-- The long runs were not repeated on the final tree: the BER sweep at 1 to 8 dB
-  with 10^6 symbols per point, the 10^9-sample strobe count, the 1e-4 loop
-  bandwidths, DR10 at 37.5 Mbaud, the ring-ratio ends, the long acquisition run
-  and the `dr9_*_long` runs (`make test-long`). The rows of the measured table
-  say which tree they come from. Of the long random seeds, gateway `_5` to `_9`,
-  `_11` to `_13`, `_15`, `_16`, `_18` to `_20` and telemetry `_5` to `_7` were
-  run on trees of this release, and gateway `_10`, `_14`, `_17`, `_21` to `_24`
-  and telemetry `_8` to `_24` were not run.
+  the final RTL: `rdm_eq_filter` (stopped for lack of memory), `rdm_eq_update`,
+  `rdm_demap` (stopped after 20 minutes in technology mapping), `rdm_carrier_ff`,
+  `rdm_interp`, `rdm_carrier_fll` and `rdm_carrier` own logic with the confirmed
+  flag, and the telemetry build whole.
+- Long runs: the BER sweep, the `dr9_*_long` runs and every long random seed
+  were run on 84872ed, which differs from the final tree in the changes that
+  this list and the design review describe. The 10^9-sample strobe count, the
+  1e-4 loop bandwidths, DR10 at 37.5 Mbaud, the ring-ratio ends, the long
+  acquisition run and the other long-list runs were not repeated on this
+  release (`make test-long`). Every long random seed passes: gateway `_5` to
+  `_9`, `_11` to `_13`, `_15`, `_16` and `_18` to `_20` on earlier trees of this
+  release, gateway `_10`, `_14`, `_17` and `_22` to `_24` and telemetry `_9` to
+  `_20` and `_22` on 84872ed, gateway `_21` with the step probe fix, telemetry
+  `_5` to `_7` on 5dde152, and telemetry `_8`, `_21`, `_23` and `_24` on the
+  final tree.
 - `make coverage` did not complete with the top-level benches: the gateway
   coverage build took 103 minutes on a shared machine, so the top-level CI runs
   were run one by one with the script's options and merged with the unit
@@ -437,59 +447,67 @@ Not built or not run:
   listed as missed). The missed bins are 13 frame formats that no CI run sends
   (10 of them 16APSK or 32APSK, 3 in 8PSK), 10 commit kinds crossed with a
   field that no request fell on (a request timed to the field is needed), and
-  decimations of 8 and 16, which only the long lists lock at. The gateway bench's clock falls at time 0, before the first reset.
-  The cover points of `rdm_cov_sync.sv` wait for the first reset, which removed
-  the `lock_loss_x_acquire` hit of every gateway run that the synchronizer
-  cannot produce, but those of `rdm_cov_ictl.sv`, `rdm_cov_top.sv`,
-  `rdm_cov_obuf.sv`, `rdm_cov_regs.sv` and `rdm_cov_capture.sv` still take one
-  sample there from registers at their random initial values. The coverage
-  figures were measured before this change.
-- Mutants: M59 (demapper metric), M75 (RAM simulation-model scramble constant)
-  and M122 (FLL estimator block flag in reset) survive and are listed in
-  `dv/known_failures.txt`. M59 behaves the same in operation, because every
-  QPSK point of its set is the same point, but its eqy proof did not succeed.
-  M122 differs only on the estimate port while its valid is low, and M75 gives
-  another full-period scramble sequence that no test written from the
-  wrapper's description can tell apart. M74, M115 and M121 are proved
-  equivalent by their own scripts in `dv/mutants/eqy`. Every unit has at least
-  four rows and one per 200 lines of its RTL; `rdm_top`, the two build wrappers
-  and the common package have none. The unit chapters do not list the new unit
-  runs that kill the former survivors. M31's line moved with the header engine,
-  and the runner applies it to the nearest matching line.
-- The area savings of the area table (narrower matched-filter coefficients,
-  CORDIC iterations paired per register stage, narrower shared correlator
-  trees) are not made.
+  decimations of 8 and 16, which only the long lists lock at. These figures were
+  measured on an earlier tree of this release. Every cover module now waits for
+  the first reset, because the gateway bench's clock falls at time 0, and the
+  figures were not measured again after that change.
+- Mutants: M59 (demapper metric) and M122 (FLL estimator block flag in reset)
+  survive and are listed in `dv/known_failures.txt`. M59 behaves the same in
+  operation, because every QPSK point of its set is the same point. An eqy
+  script that leaves the metric pipeline unmatched proved two of its five
+  outputs, but two others stayed undecided after 15 minutes, because the QPSK
+  case needs the products of eight point registers shown equal. M122 adds one
+  block to the FLL estimator's run sum in the second clock after a reset. The
+  first block of the next run overwrites it before any estimate, and
+  `rdm_carrier_fll` reads the estimate only under its valid, but while that
+  valid is low the estimate port follows the sum, so the difference has no
+  bound, and PDR over the estimator did not converge in 15 minutes. M74, M115
+  and M121 are proved equivalent by their own scripts in `dv/mutants/eqy`.
+  Every unit has at least four rows and one per 200 lines of its RTL;
+  `rdm_top`, the two build wrappers and the common package have none. Rows
+  whose line moved (M31, and M143, M145 and M146 after the coefficient range
+  check) are applied by the runner to the nearest matching line.
+- The area savings of the carrier's CORDIC iterations paired per register stage
+  and of narrower shared correlator trees (Area) are not made.
 
 Failing runs and missed targets:
 - `gateway/fade` (design review R9 at the top level): frames after a fade with
-  valid high are clean, but the MER after it is 47.72 dB against 50.05 dB
-  before it (the run's bound is 1 dB). The front end's loops now hold through
-  the fade, and with the DC, IQ and AGC loops overridden the run still gives
-  49.67 and 47.57 dB, so the remaining loss is outside the front end. Cause
-  not found.
-- `gateway/dr9_uw16_long`: with a 16-symbol unique word at 1 dB over 10^6
-  symbols all 489 frames are delivered, none lost or unmatched and no header
-  failure, but the BER is 0.212 dB from theory against 0.2 dB (telemetry
-  passes at 0.177 dB), measured before an LLR that rounds to zero kept its
-  sign. The rest of the loss comes from anchoring each frame's phase, in the
-  feedforward and tracking sections, on 16 known symbols. Anchoring on the
-  unique word and decoded header would cut that noise by about 2.6 and
-  lengthen the feedforward delay line by about 12 words. Not built.
-- `telemetry/ctrl_stall_worst_8psk` (unique word 17, pilot spacing 32, 8PSK at
-  600 Mbaud): every stall check passes (no drop, 30 frames of 320 beats), but
-  only 2 of 4 frames reach the port before the stalls, with 40 frames cut short
-  by the next frame start at the synchronizer. The cause is in acquisition, not
-  in the output buffer, and is not analysed.
-- `gateway/qpsk_pilots_p32_uw64_cfo`: pilot spacing 32, unique word 64, 1% of
-  the symbol rate. Three frames are closed as aborted by the slip check,
-  because the top-level bench sets `interp_limit` from the pilot spacing alone
-  (8,192 here), above the carrier chapter's rule over the distance across the
-  header (3,971). With that limit the case passes
-  (`qpsk_pilots_p32_uw64_cfo_limit`). The bench keeps its rule because every
-  lock figure was measured with it; with the chapter's rule applied to every
-  run, `telemetry/ctrl_dropout_cfo` delivered two frames matching no
-  transmitted frame after a dropout in the unique word, and the telemetry case
-  above delivered 10 frames of 12. Not analysed.
+  valid high are clean, but the MER after it is 48.17 dB against 50.05 dB
+  before it (the run's bound is 1 dB). Probes in a copy of the bench, which
+  printed the MER of every 4-frame window for 60 windows after the fade, showed
+  that the noiseless gateway MER moves between 47.5 and 49.8 dB without any
+  fade, also with the equalizer taps frozen, and that 50.05 dB is the high end
+  of that spread. With the fade the windows measured 47.1 to 49.6 dB, about 0.2
+  to 0.6 dB below the same windows without it. The equalizer restarts from its
+  start taps after the fade and is back in its DD state within one frame. So
+  most of the measured loss is a drift of the chain's MER over the run, not the
+  fade, and its cause is not analysed.
+- `ctrl_first_check_cfo1_unmatched` of both builds: without pilots, the frames
+  of the first acquisition at 1% of the symbol rate are extrapolated from their
+  unique word while the FLL pulls in, and four frames per build leave without
+  the abort flag and match no transmitted frame. Frames with pilots are closed
+  as aborted until the FLL has confirmed its frequency (carrier chapter). Frames
+  without pilots are not, because with frames of 2 data symbols the pull-in
+  stage can last a whole run while those frames are right
+  (`ctrl_dropout_short_qpsk`). A rule for frames without pilots is not built.
+- `telemetry/ctrl_random_24`, its segment 3 alone
+  (`telemetry/ctrl_random_bit_error_30m7`, and `_units` with the unit models
+  on) and that segment's step commit alone (`telemetry/ctrl_random_commit_30m7`):
+  8PSK at 30.7 Mbaud, roll-off 0.07, 20 dB. The commit in lock sets a step
+  2^-13 samples per half-symbol off the channel's rate, and the first frame
+  after the switch delivers one bit error on a symbol that the ideal receiver
+  decides right. Every unit boundary matches its model. The control tests
+  program the timing loop with the detector slope of roll-off 0.20 at every
+  roll-off, so at 0.07 the loop runs at about a third of its programmed gain,
+  absorbs the step slowly, and the timing error (7.5% of T at its peak, in a
+  probe) pushes the symbol across a decision boundary. With the slope taken from
+  the roll-off as the timing chapter's programming rule says, all four runs and
+  every control run of both builds pass, but the gateway impairment runs at
+  roll-off 0.10 (`impair_dc_iq`, `impair_all`, `impair_ramp_stress`) measure
+  37.89, 37.46 and 37.88 dB against 38 dB, because their loop then runs at its
+  programmed bandwidth instead of half of it. The control tests keep the slope
+  of roll-off 0.20 until the impairment MER is met at the programmed
+  bandwidth.
 - `carrier/fll_uw_only_sync`: with the synchronizer's 100-word delay and frames
   of 157 words a pull-in estimate partly measures words steered before the
   previous update, so the pull-in stage overshoots and the tracking residual
@@ -502,44 +520,67 @@ Failing runs and missed targets:
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.4 dB against 38 dB. `impair_all` runs at the limit.
-- `telemetry/ctrl_random_5` and its segment 1 alone
-  (`telemetry/ctrl_random_dropout_65m7`): at 65.7 Mbaud, decimation 8, QPSK
-  with pilots every 64 symbols, one frame is lost without an abort or a buffer
-  drop about five frames after a dropout. Every header is accepted, a change
-  of FLL stage is followed by a burst of carrier reference misses, and one
-  frame never reaches the port. Cause not found. The other random seeds run on
-  this release pass: `ctrl_random_1` to `_4` of both builds in CI, and in the
-  long lists gateway `_5` to `_9`, `_11` to `_13`, `_15`, `_16`, `_18` to `_20`
-  and telemetry `_6` and `_7`.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
   with a step averaged over about 16,384 placements. A clock offset reaches that
   average only about 16,384 vectors after lock or a step change, and over gaps
   of a few thousand clocks its error can move the timing. No frame is held back
-  while the timing loop converges after a gap. The one-bit error once given as
-  its example (`gateway/ctrl_random_2`, segment 1) came from the equalizer's
-  CMA radius on unit-modulus symbols and is fixed.
+  while the timing loop converges after a gap.
 - The random test allows a bit error only on a symbol that the channel model's
   ideal receiver also decides wrongly (its own noise projected on the symbol's
   pulse at the true instant and phase). Fades, the all-pass and the echo are
   not undone by that decision, and the total error count is printed.
+- An aborted frame that leaves while the input is stopped at the end of a random
+  segment is not checked against the frame layout, because the segment's check
+  has already run. The scoreboard fails every aborted frame with more symbols
+  than its data field, but it finds the frame by the signs of its LLRs and,
+  with no frame close, falls back to the longest data field of the last 256
+  frames. The top-level model of the output buffer checks beat counts against
+  the layout for whole frames only, not for the real beats of a cut frame.
+- Every top-level test programs the timing loop with the detector slope of
+  roll-off 0.20 at every roll-off, and the tests that are not control tests
+  also with 2.4 samples per symbol at every rate, so at roll-off 0.10 the loop
+  runs at about half its programmed gain. The timing runs use roll-off 0.20,
+  where the slope is right, but the runs at other roll-offs (`eq_mer`, the
+  `mer_r*` and the impairment runs, for example) are measured with a loop of
+  another bandwidth than programmed.
+- Every top-level run prints the frames without the abort flag that matched no
+  transmitted frame since its start, but only runs with `+no_unmatched` fail on
+  them. Gateway `dr11` prints one.
+- The carrier's tag boundary in the top-level bench accepts an abort flag added
+  on any end of frame and counts it, so the frames that the tracking section
+  closes on a slip and those that the carrier closes before its frequency is
+  confirmed are checked by the scoreboard only, not against the model.
+- Frames with pilots that start before the FLL first reaches its tracking stage
+  after reset, `clear` or `enable` low are closed as aborted. A loss of frame
+  lock keeps the confirmed state, so if the carrier moves beyond the pull-in
+  range during a dropout, the frames of the next pull-in are not closed
+  (reasoned, not run).
 - Until the first MER window ends, the demapper scales its LLRs for the noise
   variance of 0 dB. With frames of 2 data symbols and the reset window
   (`mer_win` 10) that lasts 512 frames, and 8PSK LLRs at 20 dB are then 1 to 5
   LSB.
-- Frames shorter than about 300 symbols that still wait for their check at a
-  dropout are dropped whole and counted in `cut`.
+- A frame that a dropout hits within about 300 symbols of its start (its unique
+  word plus the check latency of 25 input words) may still wait for its check,
+  and is then dropped whole and counted in `cut`, whatever its length. A frame
+  hit later leaves trimmed with the abort flag.
+- A frame that begins fewer than about 48 symbols after the input returns from a
+  dropout is not found, because the search takes no hit while any of the last
+  24 input words held a flush symbol. With the dropout of
+  `ctrl_dropout_65m7_undecided` moved to symbol 400, the next frame begins 35
+  symbols after the input returns and is lost, and the frame after it is found.
+  At symbol 385 (50 symbols) it is found. This was seen in a probe and is not
+  kept as a run.
 - A search window that follows exact silence and holds one differential
   product passes, so a fade with valid high that ends during a search starts a
   false frame, and the frames until its header fails are lost.
+- The top-level bench programs `search_thresh` 0x9000 unless a run sets it,
+  below the reset value 0xCC00. The 17-symbol stall runs set the reset value,
+  because 0x9000 takes false peaks on 8PSK data with that unique word.
 - `sync/freq_step` fails when the synchronizer bench is built with
   Verilator's `-fno-inline` and passes with inlining, which points to an
   evaluation-order race in the bench or the RTL. Not analysed.
-- The first-check runs at plus and minus 1% carrier offset
-  (`ctrl_first_check_cfo1*`) check only the synchronizer's first check. They
-  end before carrier lock, and the frames they wait for match no transmitted
-  frame.
 - The FLL's pull-in estimate does not allow for the frequency applied during
   the run it measures (`carrier/fll_uw_only_sync`). A probe with a pure
   distance-weighted tracking gain showed the armed stage switch accepting a
@@ -561,15 +602,18 @@ Weaknesses found by tests or by reading:
 - Both AGCs take a vector more than 24 dB below the target as a fade and hold,
   so a signal arriving that far below the target at the present gain is not
   acquired until software overrides the gain.
-- The matched filter's multipliers take 16-bit coefficients, while the designed
-  sets need 10 to 15 bits by tap index. At a 0.05 roll-off the chain's noiseless
-  MER (40.4 to 41.0 dB) is below the 45 dB fixed-point budget, though above the
-  38 dB target. Not analysed.
+- At a 0.05 roll-off the chain's noiseless MER (40.98 dB gateway, 41.60 dB
+  telemetry) is below the 45 dB fixed-point budget, though above the 38 dB
+  target. Not analysed.
+- The matched-filter coefficient widths have no margin. The fullest tap of the
+  truncated sets checked reaches 0.973 of its range, so a set designed another
+  way can be refused with PSLVERR.
 - The output buffer is proved only at 3 and 4 rows (3 rows also split 2 and 1
-  over two RAM banks) and to bounded depths. The commit in lock is proved
-  outside CI to 14 clocks only, which does not reach the switch, and was not
-  rerun after the commit sequencer took the skew of its target. The `rdm_ictl` placement proof at 16 lanes did not finish in 16
-  minutes.
+  over two RAM banks) and to bounded depths. The commit in lock is proved only
+  with the upstream latencies set to 0 and to 10 clocks, so the shipped lead of
+  63 clocks is checked only in simulation. The `rdm_ictl` placement at 16 lanes
+  is bounded to 7 clocks, because k-induction did not decide in 30 minutes, so
+  later vectors and the rejoin after a dropout are proved only at 4 lanes.
 - At the specified Doppler rate of 10 kHz/s the derotator frequency moves by
   less than one LSB over an impairment run, so `impair_ramp_reg` and
   `impair_ramp_fll` cannot fail from the ramp itself; `impair_ramp_stress`
@@ -578,12 +622,18 @@ Weaknesses found by tests or by reading:
   dropout, but APSK segments commit their own step again instead of a changed
   one. With frames of 2 data symbols its scoreboard can match a later
   transmitted frame with the same bits, so one damaged frame can count as
-  several unmatched ones. An aborted frame cut at the final input stop of a
-  segment was seen with 94 beats and 676 symbols for a data field of 668, after
-  the segment's checks, so no run fails on it. Not analysed.
+  several unmatched ones.
+- The first-check runs at plus and minus 1% carrier offset
+  (`ctrl_first_check_cfo1*`) check only the synchronizer's first check. They
+  end before carrier lock.
 - The carrier loop bench drives one word per clock, above the chip's top rate,
   and the 42-clock FLL pipeline figure of the carrier chapter was measured in
   the telemetry build only.
+- The port delays of the layout are taken from the first register clock pin
+  that OpenSTA lists, so the skew of a unit's tree (25 to 34 ps in
+  `rdm_compact`) moves every port's margin a little. The flow warns that the
+  HAxp5, XNOR2 and XOR2 arcs of the fast library are missing from the slow one
+  (STA-1111), which may make BC timing of those cells inaccurate. Not analysed.
 - The mutant draw classifies lines by pattern, so control and data shares are
   not exactly half each. Rows whose lines moved follow them; M04, M13, M22,
   M26, M44, M111 and M112 left the table (line gone or no build).
