@@ -143,7 +143,8 @@ module rdm_demap_sync_tag
       logic [POS_W-1:0] q;
       logic [POS_W-1:0] offset;
       logic in_pilot;
-      logic before_pilot;
+      logic pilot_cut;
+      logic before_cut;
       logic [4:0] code_bit;
       code_bit = '0;
       tags[s] = '{
@@ -161,7 +162,8 @@ module rdm_demap_sync_tag
       offset = q - data_base - period_base_r;
       in_pilot = cur_r.pilot_en && q >= data_base && offset >= POS_W'(cur_r.period)
           && offset < cycle;
-      before_pilot = cur_r.pilot_en && q >= data_base
+      pilot_cut = in_pilot && !block_whole;
+      before_cut = cur_r.pilot_en && !block_whole && q >= data_base
           && offset == POS_W'(cur_r.period) - POS_W'(1'b1);
       if (start_here && $unsigned(3'(s)) >= start_lane) begin
         // a frame trimmed by a cut can end in the word it starts in
@@ -188,7 +190,7 @@ module rdm_demap_sync_tag
           if (!i_hdr_done[cur_r.id]) begin
             late = 1'b1;
           end
-        end else if (in_pilot && !block_whole) begin
+        end else if (pilot_cut) begin
           // A pilot block that does not end before the last symbol of the frame (cut or slip)
           // is left out of the frame, so that no reference is started that never ends and no
           // pilot symbol is counted as data. The frame then ends at the symbol before it.
@@ -206,13 +208,13 @@ module rdm_demap_sync_tag
           if (q == data_base && accepted) begin
             beats = cur_r.beats;
           end
-          if (q + POS_W'(1'b1) == cur_end || (before_pilot && !block_whole)) begin
+          if (q + POS_W'(1'b1) == cur_end || before_cut) begin
             tags[s].eof     = 1'b1;
             tags[s].aborted = cur_cut_r || (accepted && next_valid && queue_slip_r[0]);
             abort           = tags[s].aborted && !cur_cut_r;
           end
         end
-        if (cur_cut_r && q + POS_W'(1'b1) == cur_end && !(in_pilot && !block_whole)) begin
+        if (cur_cut_r && q + POS_W'(1'b1) == cur_end && !pilot_cut) begin
           tags[s].eof     = 1'b1;
           tags[s].aborted = 1'b1;
         end
