@@ -72,9 +72,11 @@ rtl/rdm_obuf_layout.sv
 rtl/rdm_obuf.sv
 rtl/rdm_dropout.sv
 rtl/rdm_commit.sv
+rtl/rdm_eq_filter_sym.sv
 rtl/rdm_eq_filter.sv
 rtl/rdm_eq_phasor.sv
 rtl/rdm_eq_error.sv
+rtl/rdm_eq_update_tap.sv
 rtl/rdm_eq_update.sv
 rtl/rdm_eq_ctrl.sv
 rtl/rdm_eq_uw.sv
