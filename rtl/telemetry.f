@@ -67,6 +67,7 @@ rtl/rdm_carrier_track_atan.sv
 rtl/rdm_carrier_track.sv
 rtl/rdm_demap_mer.sv
 rtl/rdm_demap_llr.sv
+rtl/rdm_demap_side.sv
 rtl/rdm_demap.sv
 rtl/rdm_obuf_layout.sv
 rtl/rdm_obuf.sv
