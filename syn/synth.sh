@@ -2,6 +2,7 @@
 # Synthesize one build with the OpenROAD flow and time its netlist at the slow corner.
 # usage: syn/synth.sh BUILD OUT_DIR [UNIT [NAME=VALUE ...]]
 # With a unit, that module is the top, with the given parameters on top of its defaults.
+# The gateway without a unit takes every unit of rdm_top, or those that SYNTH_UNITS lists.
 set -euo pipefail
 build=$1
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -18,6 +19,10 @@ declare -A parts=(
   [rdm_carrier]="rdm_carrier_ff rdm_carrier_fll rdm_carrier_track"
   [rdm_carrier_track]="rdm_carrier_track_rot"
   [rdm_eq]="rdm_eq_filter rdm_eq_update rdm_eq_error rdm_eq_uw"
+  [rdm_eq_filter]="rdm_eq_filter_sym"
+  [rdm_eq_update]="rdm_eq_update_tap"
+  [rdm_demap]="rdm_demap_side rdm_demap_mer rdm_demap_llr"
+  [rdm_demap_llr]="rdm_demap_metric"
   [rdm_demap_sync]="rdm_demap_sync_corr rdm_demap_sync_coh"
 )
 
@@ -48,7 +53,9 @@ if [ "$build" = gateway ] && [ $# -eq 2 ]; then
       || { echo "synth: $unit failed"; status=1; }
     tops="$tops $unit"
   }
-  for unit in $(sed -nE 's/^\s+(rdm_[a-z_0-9]+)\s+(#\(|u_[a-z_0-9]+\s*\().*/\1/p' "$root/rtl/rdm_top.sv" | sort -u); do
+  # SYNTH_UNITS names the units to take, each with its parts, instead of every unit of rdm_top
+  units=${SYNTH_UNITS:-$(sed -nE 's/^\s+(rdm_[a-z_0-9]+)\s+(#\(|u_[a-z_0-9]+\s*\().*/\1/p' "$root/rtl/rdm_top.sv" | sort -u)}
+  for unit in $units; do
     synth_unit "$unit"
   done
 
