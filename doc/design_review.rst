@@ -429,3 +429,18 @@ Findings
        its data field as a structure error.
      - ``sync/cut_pilot_end``, ``sync/cut_pilot_after``,
        ``telemetry/ctrl_random_dropout_147m3``.
+   * - R29
+     - Synthesis of the gateway unit by unit. ``rdm_eq_filter`` was one flat
+       module of 512 multipliers and its run was stopped for lack of memory at
+       10.5 GB, ``rdm_eq_update`` had the same shape, and ``rdm_demap``
+       stopped in technology mapping after 20 minutes. No figure existed for
+       them, and they gave layout no blocks to place.
+     - no sign-off figure
+     - The filter is built from 8 symbol filters and the update from 16 tap
+       updates, and the demapper's side paths are a module of their own
+       beside its MER estimator and LLR unit. Each part is synthesized alone
+       and its parent with it blackboxed, with the same arithmetic and
+       latency.
+     - ``make synth-gateway`` (equalizer and demapper rows of the README),
+       every ``eq`` and ``demap`` unit run, ``eq_mer``, ``eq_gd_qpsk``,
+       ``eq_echo_32apsk``, ``qpsk`` and ``dr12`` of the gateway.

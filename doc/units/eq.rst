@@ -19,13 +19,17 @@ The unit is built from the following files.
    * - ``rdm_eq``
      - point history, tag delay, output, events, status
    * - ``rdm_eq_filter``
-     - products, adder tree and rounding of the 8 outputs
+     - valid chain and saturation count of the 8 outputs
+   * - ``rdm_eq_filter_sym``
+     - products, adder tree and rounding of one output symbol
    * - ``rdm_eq_error``
      - CMA and DD errors, the slicer, the error select
    * - ``rdm_eq_phasor``
      - table phasor of the tracking phase
    * - ``rdm_eq_update``
-     - error store, gradient, tap accumulators, tap readback
+     - point delay, error store, step size, tap readback select
+   * - ``rdm_eq_update_tap``
+     - gradient, accumulator and rounded readback of one tap
    * - ``rdm_eq_ctrl``
      - lock gating, restarts, mode, DD switch, write enable
    * - ``rdm_eq_uw``
@@ -529,6 +533,53 @@ the filtered words. The errors wait in a store of 16 entries of 193 bits
 (8 complex errors and the DD bit), written in cycle T + 16 at the index of the
 word modulo 16 and read into a register when word ``n + 15`` is filtered, one
 word before the products are formed.
+
+Hierarchy
+---------
+
+Nearly all of the multiplies sit in two kinds of identical parts, which are
+synthesized alone and can be placed as blocks. Every output of a part is
+registered. Each part registers its own saturation flags, and its parent
+counts the registered flags, so ``o_evt`` keeps the timing given above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - module
+     - count
+     - contents
+   * - ``u_filter``
+     - ``rdm_eq_filter``
+     - 1
+     - valid chain, count of the saturated output rails
+   * - ``u_filter.g_sym[s].u_sym``
+     - ``rdm_eq_filter_sym``
+     - 8
+     - output symbol ``s``: 64 products of 16 by 16 bits, complex sums,
+       four adder levels, rounding
+   * - ``u_update``
+     - ``rdm_eq_update``
+     - 1
+     - points of the last 16 filtered words, error store, step size of the
+       word, count of saturated rails, readback select
+   * - ``u_update.g_tap[k].u_tap``
+     - ``rdm_eq_update_tap``
+     - 16
+     - tap ``k``: 32 products of 12 by 16 bits, sums over the word's 8
+       symbols, step and saturation of the accumulator, rounded readback
+   * - ``u_error``, ``u_uw``
+     - ``rdm_eq_error``, ``rdm_eq_uw``
+     - 1 each
+     - as in the file table above
+   * - ``u_ctrl``, ``u_phasor``
+     - ``rdm_eq_ctrl``, ``rdm_eq_phasor``
+     - 1 each
+     - synthesized with the own logic of ``rdm_eq``
+
+The part of tap ``k`` takes the points ``p[16 n + 2 s + 8 - k]`` of its
+symbols and its start value (``A_8.re = 2^30``, 0 for every other tap) as
+ports, so all 16 instances are the same module.
 
 Verification
 ------------

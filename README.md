@@ -243,7 +243,12 @@ run is taken with some of its parts blackboxed, and each part is synthesized onc
 alone. These are `rdm_mfilt` (its lane `rdm_mfilt_lane`), `rdm_carrier`
 (`rdm_carrier_ff`, `rdm_carrier_fll`, `rdm_carrier_track`), `rdm_carrier_track`
 (its rotator `rdm_carrier_track_rot`), `rdm_eq` (`rdm_eq_filter`,
-`rdm_eq_update`, `rdm_eq_error`, `rdm_eq_uw`) and `rdm_demap_sync`. The
+`rdm_eq_update`, `rdm_eq_error`, `rdm_eq_uw`), `rdm_eq_filter` (its 8 symbol
+filters `rdm_eq_filter_sym`), `rdm_eq_update` (its 16 tap updates
+`rdm_eq_update_tap`), `rdm_demap` (`rdm_demap_side`, `rdm_demap_mer`,
+`rdm_demap_llr`), `rdm_demap_llr` (its 8 metrics `rdm_demap_metric`) and
+`rdm_demap_sync`. `SYNTH_UNITS` limits a gateway run to the units it names,
+each with its parts (`make synth-gateway SYNTH_UNITS="rdm_eq rdm_demap"`). The
 synchronizer keeps every part in place but its correlator
 (`rdm_demap_sync_corr`) and coherent check (`rdm_demap_sync_coh`), so the paths
 between its other parts are timed as they are. Paths into and out of a
@@ -270,8 +275,20 @@ are not in them.
 | `rdm_derot` | 84872ed | 226,685 | 26,443 | 0 | +1,010 | port `i_rescale_shift` to `ramp_r` |
 | `rdm_ted` | 358bfcb | 139,892 | 17,453 | 0 | +266 | configuration to `o_corr`; stage 5 `psum5_r` +1,210 and `err5_r` +1,505 |
 | `rdm_carrier_track_rot` | 84872ed | 111,423 | 12,153 | 0 | +999 | port `i_angle` to `cos_r1` |
-| `rdm_demap` | earlier | 109,297 | 13,338 | 0 | +1,024 | |
 | `rdm_demap_sync`, all parts but the two above in place | 358bfcb | 68,535 | 25,348 | 11 | +238 | port to port, frame configuration to `o_arm`; +335 inside, `i_dropout` to `u_out/u_tag/o_cut` |
+| `rdm_eq_filter`, from its parts | 005320f | 1,743,080 | 192,464.7 | 0 | +963.9 | symbol filter: port `i_taps` to the product `ri_r` |
+| `rdm_eq_filter_sym`, one of 8 | 005320f | 217,863 | 24,055.6 | 0 | +963.9 | port `i_taps` to the product `ri_r` |
+| `rdm_eq_filter` own logic, symbol filters blackboxed | 058419f | 176 | 19.9 | 0 | +1,712.8 | register to port, `o_valid` to `o_sat`; +1,853.0 inside, `i_valid` to `valid_r` |
+| `rdm_eq_update`, from its parts | 005320f, own logic 058419f | 1,533,647 | 172,112.2 | 0 | +774.4 | own logic: port to port, `i_tap_sel` to `o_tap` |
+| `rdm_eq_update_tap`, one of 16 | 005320f | 91,776 | 10,075.3 | 0 | +1,043.5 | port `i_points` to the product `rr_r` |
+| `rdm_eq_update` own logic, tap updates blackboxed | 058419f | 65,231 | 10,907.4 | 0 | +774.4 | port to port, `i_tap_sel` to `o_tap`; +1,479.8 inside, `i_valid` to the next-error register |
+| `rdm_demap`, from its parts | 058419f | 902,082 | 103,485.8 | 0 | +823.9 | own logic: port `i_cfg` to `g_slicer[0].u_slicer/radii_r` |
+| `rdm_demap` own logic with its 8 slicers, side paths, MER estimator and LLR unit blackboxed | 058419f | 183,977 | 20,223.9 | 0 | +823.9 | port `i_cfg` to `g_slicer[0].u_slicer/radii_r` |
+| `rdm_demap_llr`, from its parts | 058419f | 604,513 | 69,192.1 | 0 | +829.6 | own logic: port `i_ring1` to `radii_r` |
+| `rdm_demap_llr` own logic, metrics blackboxed | 058419f | 107,929 | 13,112.1 | 0 | +829.6 | port `i_ring1` to `radii_r` |
+| `rdm_demap_metric`, one of 8 | 058419f | 62,073 | 7,010.0 | 0 | +1,485.1 | port `i_sym` to `x_r1` |
+| `rdm_demap_mer` | 058419f | 100,262 | 11,464.5 | 0 | +969.2 | port `i_data` to `cur_r1` |
+| `rdm_demap_side` | 058419f | 13,330 | 2,605.3 | 0 | +1,151.8 | port `i_llr_sat` to the `o_llr_sat` register |
 | `rdm_eq_error` | 84872ed | 353,331 | 42,271 | 0 | +188 | port `i_phasor` to `rot_b_r`; port to port `i_dd` to `o_err` +561 |
 | `rdm_eq` own logic, with its control and phasor, four parts blackboxed | 3de1df8 | 8,342 | 1,482 | 0 | +1,262 | track phase to the phasor |
 | `rdm_eq_uw` | 3de1df8 | 36,998 | 4,515 | 0 | +1,373 | frame configuration to the unique-word selection |
@@ -288,15 +305,32 @@ Trees 84872ed, 693759a and ef372bd hold the final RTL of the units run on them,
 except `rdm_carrier_fll`, which later took the confirmed flag of the carrier
 chapter, and `rdm_carrier` own logic, which took the abort mark of frames
 started before it. With its two rotators, `rdm_carrier_track` comes to about
-521,400 cells and 60,800 um2. `rdm_eq` has no total, because its filter and
-update parts have no figure. `rdm_eq_filter` is one flat module of 512
-multipliers with no parts, and its technology mapping was stopped for lack of
-memory after 38 minutes at 10.5 GB. `rdm_eq_update`, of the same shape, was
-not started, `rdm_demap` was stopped in technology mapping after 20 minutes at
-5.2 GB, and `rdm_carrier_ff` and `rdm_interp` were not rerun. The telemetry
+521,400 cells and 60,800 um2. `rdm_eq` comes to about 3,675,400 cells and
+412,800 um2 from the rows above, which are of four trees. `rdm_carrier_ff` and
+`rdm_interp` were not rerun. The telemetry
 build whole was not run. `rdm_front` grew from 160,239 cells (earlier) to
 269,496, mostly in its own logic and the AGC rather than the loop gear (581
 cells). Every unit run meets timing at the slow corner before placement.
+
+The equalizer and demapper rows were run one at a time, each as
+`syn/synth.sh gateway OUT PART` with the blackboxes that `make synth-gateway`
+gives it, on a machine shared with other work. Run time is the wall time of
+that command and peak memory the largest resident set of its processes, both
+from `/usr/bin/time -v`. Before these parts, `rdm_eq_filter` as one flat module
+was stopped for lack of memory after 38 minutes at 10.5 GB and `rdm_demap`
+after 20 minutes in technology mapping at 5.2 GB.
+
+| part | run time min:s | peak memory GB |
+|---|---|---|
+| `rdm_eq_filter_sym` | 4:03 | 2.57 |
+| `rdm_eq_filter` own logic | 0:17 | 0.18 |
+| `rdm_eq_update_tap` | 1:34 | 1.02 |
+| `rdm_eq_update` own logic | 0:53 | 0.35 |
+| `rdm_demap_metric` | 2:11 | 0.81 |
+| `rdm_demap_side` | 0:22 | 0.19 |
+| `rdm_demap_mer` | 2:41 | 1.56 |
+| `rdm_demap_llr` own logic | 3:59 | 2.32 |
+| `rdm_demap` own logic | 5:41 | 0.92 |
 
 ### Area
 
@@ -424,11 +458,16 @@ Not built or not run:
   Yosys's technology mapping after more than two hours, at 7.3 GB, so it has no
   cell count. No top-level test on a synthesized netlist is part of
   `make pnr`, and the gate-level check from X covers `rdm_commit` only.
-- `make synth` was not run as one command on this release. Not synthesized on
-  the final RTL: `rdm_eq_filter` (stopped for lack of memory), `rdm_eq_update`,
-  `rdm_demap` (stopped after 20 minutes in technology mapping), `rdm_carrier_ff`,
-  `rdm_interp`, `rdm_carrier_fll` and `rdm_carrier` own logic with the confirmed
-  flag, and the telemetry build whole.
+- `make synth` was not run as one command on this release. The equalizer's
+  filter and update and the demapper were synthesized part by part with the
+  commands that `make synth-gateway` runs, but not through the target. Not
+  synthesized on the final RTL: `rdm_carrier_ff`, `rdm_interp`,
+  `rdm_carrier_fll` and `rdm_carrier` own logic with the confirmed flag, and the
+  telemetry build whole.
+- `make pnr` takes `rdm_demap` whole through placement (`PNR_PLACE`), although
+  the unit whole did not finish synthesis here and its parts come to about
+  902,000 cells. The layout list was not changed to its parts, and no layout
+  of them was run.
 - Long runs: the BER sweep, the `dr9_*_long` runs and every long random seed
   were run on 84872ed, which differs from the final tree in the changes that
   this list and the design review describe. The 10^9-sample strobe count, the
