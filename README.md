@@ -316,9 +316,13 @@ The equalizer and demapper rows were run one at a time, each as
 `syn/synth.sh gateway OUT PART` with the blackboxes that `make synth-gateway`
 gives it, on a machine shared with other work. Run time is the wall time of
 that command and peak memory the largest resident set of its processes, both
-from `/usr/bin/time -v`. Before these parts, `rdm_eq_filter` as one flat module
-was stopped for lack of memory after 38 minutes at 10.5 GB and `rdm_demap`
-after 20 minutes in technology mapping at 5.2 GB.
+from `/usr/bin/time -v`. `make synth-gateway SYNTH_UNITS="rdm_eq_filter
+rdm_eq_update rdm_demap"` on 504760a then took the same nine runs in 1,297 s,
+gave the same cells, area and slack, and printed the four totals of the table.
+The resident memory of all its processes together, sampled every 10 s, peaked
+at 3.2 GB. Before these parts, `rdm_eq_filter` as one flat module was stopped
+for lack of memory after 38 minutes at 10.5 GB and `rdm_demap` after 20
+minutes in technology mapping at 5.2 GB.
 
 | part | run time min:s | peak memory GB |
 |---|---|---|
@@ -459,9 +463,9 @@ Not built or not run:
   cell count. No top-level test on a synthesized netlist is part of
   `make pnr`, and the gate-level check from X covers `rdm_commit` only.
 - `make synth` was not run as one command on this release. The equalizer's
-  filter and update and the demapper were synthesized part by part with the
-  commands that `make synth-gateway` runs, but not through the target. Not
-  synthesized on the final RTL: `rdm_carrier_ff`, `rdm_interp`,
+  filter and update and the demapper were taken by `make synth-gateway` with
+  `SYNTH_UNITS`, and `rdm_eq_error`, `rdm_eq_uw` and `rdm_eq` own logic were
+  not rerun with them. Not synthesized on the final RTL: `rdm_carrier_ff`, `rdm_interp`,
   `rdm_carrier_fll` and `rdm_carrier` own logic with the confirmed flag, and the
   telemetry build whole.
 - `make pnr` takes `rdm_demap` whole through placement (`PNR_PLACE`), although
