@@ -566,8 +566,8 @@ counts the registered flags, so ``o_evt`` keeps the timing given above.
    * - ``u_update.g_tap[k].u_tap``
      - ``rdm_eq_update_tap``
      - 16
-     - tap ``k``: 32 products of 12 by 16 bits, sums over the word's 8
-       symbols, step and saturation of the accumulator, rounded readback
+     - tap ``k``: 32 products of 12 by 16 bits, sums over the 8 symbols
+       of the word, step and saturation of the accumulator, rounded readback
    * - ``u_error``, ``u_uw``
      - ``rdm_eq_error``, ``rdm_eq_uw``
      - 1 each
