@@ -67,14 +67,17 @@ rtl/rdm_carrier_track_atan.sv
 rtl/rdm_carrier_track.sv
 rtl/rdm_demap_mer.sv
 rtl/rdm_demap_llr.sv
+rtl/rdm_demap_side.sv
 rtl/rdm_demap.sv
 rtl/rdm_obuf_layout.sv
 rtl/rdm_obuf.sv
 rtl/rdm_dropout.sv
 rtl/rdm_commit.sv
+rtl/rdm_eq_filter_sym.sv
 rtl/rdm_eq_filter.sv
 rtl/rdm_eq_phasor.sv
 rtl/rdm_eq_error.sv
+rtl/rdm_eq_update_tap.sv
 rtl/rdm_eq_update.sv
 rtl/rdm_eq_ctrl.sv
 rtl/rdm_eq_uw.sv
