@@ -429,3 +429,18 @@ Findings
        its data field as a structure error.
      - ``sync/cut_pilot_end``, ``sync/cut_pilot_after``,
        ``telemetry/ctrl_random_dropout_147m3``.
+   * - R29
+     - Telemetry build at sps 2.4 in the average detector form. The vectors
+       hold 1, 2, 2 symbols, and dividing each vector's error sum by its own
+       count weighted the symbol of a one-symbol vector twice as heavily as
+       the others, so the detector's self-noise reached the loop at the period
+       of that pattern. The rms timing error was 1.02% of T at 20 dB and
+       B_L*T 1e-3, and the measured B_L*T was 25% high at 1e-2.
+     - target missed
+     - The average divides by the mean count of the proportional moving
+       sum's window, kept in a count history beside it. The average form's
+       gains use the share of vectors that complete a symbol, min(1, v), in
+       place of v. The average is the reset form and the sum the option.
+     - ``loop/jit_*_avg``, ``loop/bl_tm_20db_avg``, ``loop/bl_20db_avg``,
+       the ``_avg`` runs of ``runs_long``, ``ted/symbols``, ``ted/filter``,
+       and the top-level ``timing``, ``acquire`` and ``ctrl_rate_*`` runs.

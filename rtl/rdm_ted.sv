@@ -59,18 +59,38 @@ module rdm_ted
   localparam logic signed [ERR_W-1:0] ERR_MAX = ERR_W'(SYMS) <<< (2 * SYM_W - AVG_SHIFT);
   localparam logic signed [MACC_W-1:0] ERR_ROUND = MACC_W'(1) <<< (ERR_SHIFT - 1);
   localparam logic [RECIP_W-1:0] RECIP_ONE = RECIP_W'(1) <<< RECIP_FRAC;
+  localparam int WCOUNT_MAX = SMOOTH * SYMS;
+  localparam int WCOUNT_W = $clog2(WCOUNT_MAX + 1);
+  localparam int FILL_W = $clog2(SMOOTH + 1);
+  localparam int RATE_FRAC = 16;
+  localparam int RATE_W = RATE_FRAC + 1;
+  localparam int RATE_DROP = RATE_FRAC - RECIP_FRAC;
+  localparam int SCALE_W = RATE_W + FILL_W;
+  localparam logic [RATE_W-1:0] RATE_ONE = RATE_W'(1) <<< RATE_FRAC;
+  localparam logic [SCALE_W-1:0] RATE_ROUND = SCALE_W'(1) <<< (RATE_DROP - 1);
+  localparam logic [FILL_W-1:0] FILL_FULL = FILL_W'(SMOOTH - 1);
+  localparam logic [FILL_W-1:0] FILL_ONE = 1;
+  localparam logic [WCOUNT_W-1:0] WCOUNT_LIMIT = WCOUNT_W'(WCOUNT_MAX);
 
-  // round(2^12 / n), so the average of n errors is their sum times recip(n) / 2^12
-  function automatic logic [RECIP_W-1:0] recip(input logic [NUM_W-1:0] count);
+  // round(2^16 / n) for the count of a moving-sum window
+  function automatic logic [RATE_W-1:0] recip(input logic [WCOUNT_W-1:0] count);
     case (int'(count))
-      2: return RECIP_W'(2048);
-      3: return RECIP_W'(1365);
-      4: return RECIP_W'(1024);
-      5: return RECIP_W'(819);
-      6: return RECIP_W'(683);
-      7: return RECIP_W'(585);
-      8: return RECIP_W'(512);
-      default: return RECIP_ONE;
+      2: return RATE_W'(32768);
+      3: return RATE_W'(21845);
+      4: return RATE_W'(16384);
+      5: return RATE_W'(13107);
+      6: return RATE_W'(10923);
+      7: return RATE_W'(9362);
+      8: return RATE_W'(8192);
+      9: return RATE_W'(7282);
+      10: return RATE_W'(6554);
+      11: return RATE_W'(5958);
+      12: return RATE_W'(5461);
+      13: return RATE_W'(5041);
+      14: return RATE_W'(4681);
+      15: return RATE_W'(4369);
+      16: return RATE_W'(4096);
+      default: return RATE_ONE;
     endcase
   endfunction
   localparam logic signed [WIDE_W-1:0] ACC_MAX = (WIDE_W'(1) <<< (ACC_W - 1)) - 1;
@@ -235,27 +255,56 @@ module rdm_ted
   end
 
   // stage 4: vector sum and the scale of its average
+  // The average divides by the mean count of the moving-sum window, not by the count of the
+  // vector. A per-vector divide weights the symbols of a short vector more heavily, and in the
+  // telemetry build that folds detector self-noise into the loop band.
   logic valid4_r;
   logic signed [ESUM_W-1:0] esum;
   logic signed [ESUM_W-1:0] esum4_r;
   logic [RECIP_W-1:0] scale4_r;
+  logic [NUM_W-1:0] count_hist_r[SMOOTH-1];
+  logic [WCOUNT_W-1:0] count_sum_r;
+  logic [FILL_W-1:0] fill_r;
+  logic [WCOUNT_W-1:0] window_count;
+  logic [FILL_W-1:0] window_fill;
+  logic [SCALE_W-1:0] window_scale;
+  logic count_enter;
 
   always_comb begin
     esum = '0;
     for (int g = 0; g < GROUPS; g++) esum = esum + ESUM_W'(group3_r[g]);
   end
 
+  assign count_enter  = valid3_r && (num3_r != '0);
+  assign window_count = count_sum_r + WCOUNT_W'(num3_r);
+  assign window_fill  = fill_r + FILL_ONE;
+  assign window_scale = SCALE_W'(window_fill) * SCALE_W'(recip(window_count)) + RATE_ROUND;
+
+  // counts of the moving-sum window, cleared with its history
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_cfg.clear || i_dropout.active) begin
+      count_sum_r <= '0;
+      fill_r <= '0;
+      for (int k = 0; k < SMOOTH - 1; k++) count_hist_r[k] <= '0;
+    end else if (count_enter) begin
+      count_sum_r <= count_sum_r + WCOUNT_W'(num3_r) - WCOUNT_W'(count_hist_r[SMOOTH-2]);
+      if (fill_r != FILL_FULL) fill_r <= fill_r + FILL_ONE;
+      count_hist_r[0] <= num3_r;
+      for (int k = 1; k < SMOOTH - 1; k++) count_hist_r[k] <= count_hist_r[k-1];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid4_r <= 1'b0;
     end else begin
-      valid4_r <= valid3_r && (num3_r != '0);
+      valid4_r <= count_enter;
     end
   end
 
   always_ff @(posedge i_clk) begin
     esum4_r  <= esum;
-    scale4_r <= i_cfg.average ? recip(num3_r) : RECIP_ONE;
+    scale4_r <= i_cfg.average ? RECIP_W'(window_scale >> RATE_DROP) : RECIP_ONE;
   end
 
   // stage 5: rounded vector error
@@ -677,8 +726,8 @@ module rdm_ted
 
 `ifndef SYNTHESIS
   initial begin
-    assert (SYMS <= 8)
-    else $fatal(1, "rdm_ted reciprocal table covers up to eight symbols per vector");
+    assert (WCOUNT_MAX <= 16)
+    else $fatal(1, "rdm_ted reciprocal table covers up to sixteen errors per window");
   end
 
   a_count_range :
@@ -688,6 +737,11 @@ module rdm_ted
   a_num_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid3_r |-> num3_r <= NUM_W'(unsigned'(SYMS)));
+
+  a_window_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_enter |-> (window_count >= WCOUNT_W'(window_fill))
+      && (window_count <= WCOUNT_LIMIT));
 
   a_err_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

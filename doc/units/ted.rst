@@ -72,28 +72,44 @@ With ``n`` the number of errors taken in the vector (0 to ``LANES`` / 2) and
 where ``r`` depends on the ``average`` bit, read in cycle t + 3 for a vector
 presented in cycle t:
 
-- sum form (``average`` = 0): ``r = 2^12``, so ``e = floor((S + 2^9) / 2^10)``,
-- per-clock average (``average`` = 1): ``r = floor(2^12 / n + 1/2)``, taken
-  from a table (4096, 2048, 1365, 1024, 819, 683, 585 and 512 for ``n`` = 1
-  to 8), so ``e`` is the mean of the vector's errors with a relative error
-  of at most 5e-4 in the reciprocal.
+- average form (``average`` = 1, the reset value):
+  ``r = floor((k R(N) + 8) / 16)``, so ``e`` is ``S`` divided by the mean
+  count ``N / k`` of the window of the proportional moving sum,
+- sum form (``average`` = 0): ``r = 2^12``, so ``e = floor((S + 2^9) / 2^10)``.
 
-Both round half up, so neither carries a rounding bias into the integrator.
-``e`` is signed, with ``|e|`` at most ``(LANES / 2) * 2^22``, and never
-saturates. A vector with ``n`` = 0 produces no update, and the loop filter
-keeps its state.
+The count history holds the ``n`` of up to ``M - 1`` earlier vectors with
+``n`` > 0, where ``M`` is the length of the moving sum (Loop filter). ``N`` is
+``n`` plus the counts in the history and ``k`` is one plus the number of
+counts in it, so ``N`` is the number of errors in the last ``k`` vectors and
+is at most 16 in both builds. ``R(N) = round(2^16 / N)`` is taken from a
+table (65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282, 6554,
+5958, 5461, 5041, 4681, 4369 and 4096 for ``N`` = 1 to 16), and ``r`` is at
+most 2^12. A vector presented in cycle t with ``n`` > 0 enters the count
+history at edge t + 4, after its own ``N`` and ``k`` are formed, and pushes
+out the oldest count once ``M - 1`` are held. The count history is emptied by
+reset, by ``clear`` and in every cycle with ``i_dropout.active`` high, at the
+next edge and ahead of an entry at that edge. It is filled in both forms and
+while the loop holds.
+
+Both forms round half up, so neither carries a rounding bias into the
+integrator. ``e`` is signed, with ``|e|`` at most ``(LANES / 2) * 2^22``, and
+never saturates. A vector with ``n`` = 0 produces no update, and the loop
+filter keeps its state.
 
 The Gardner error falls as the instants move late, so with timing error
 ``x`` in samples (positive late) the mean of ``e`` is ``-n K x`` near lock in
-the sum form and ``-K x`` in the average form. The sum form's gain is ``v K``
-on average, where ``v`` is the number of symbols per vector, so the two forms
-need gain registers that differ by the factor ``v`` (see Programming). The
-sum gives every symbol the same weight. The average is the reference's
-per-clock detector output, and it weights the symbols of a vector with few
-of them more heavily. The number of symbols in a vector follows a pattern
-set by the step (1, 2, 2 at sps 2.4 in the telemetry build), so the average
-modulates the detector output at the period of that pattern and folds the
-Gardner self-noise near that frequency into the loop band.
+the sum form and ``-(n k / N) K x`` in the average form. Over many vectors the
+sum form's gain per vector is ``v K``, where ``v`` is the number of symbols
+per vector, and the average form's is ``q K``, where ``q`` is the share of
+vectors that complete at least one symbol. Every vector completes one when
+``LANES`` >= sps, and no vector completes two when ``LANES`` < sps, so
+``q = min(1, v)``. The count varies from vector to vector in a pattern set by
+the step, and the mean of ``n k / N`` over that pattern is not exactly one,
+but it is within 0.7% of one at every sps from 2.4 to 4.8 in both builds,
+and that difference is neglected. The two forms
+therefore need gain registers that differ by the factor ``v / q``
+(Programming), which is 1 in the telemetry build above sps 4, where both
+forms give the same ``e``.
 
 Loop filter
 -----------
@@ -180,6 +196,7 @@ operands, carried state                1             differences ``p - y``
 products                               2             two 16x17 multiplies each
 partial sums                           3             groups of four lanes
 vector sum and ``n``                   4             up to four partial sums, ``r``
+                                                     from ``N`` and ``k``
 vector error                           5             ``e`` from ``S r``, ``E``
 gain mantissas                         6             ``e * kp_mant``, ``e * ki_mant``
 exponent shifts                        7             ``a``, ``b``
@@ -195,8 +212,8 @@ window is presented in cycle t, ``lock_metric`` changes in cycle t + 8 and
 ``lock`` with its event in cycle t + 10. The lock detector is not part of the
 loop.
 
-All loop state is reset: ``F``, ``P``, ``I``, the history of ``E``,
-``o_corr``, the stage valid bits,
+All loop state is reset: ``F``, ``P``, ``I``, the history of ``E``, the
+count history, ``o_corr``, the stage valid bits,
 the lock detector's counters and sums, ``lock``, ``lock_metric`` and the
 events are 0 after reset. The carried interpolants and the pipeline data are
 not reset.
@@ -222,12 +239,13 @@ times T, 1e-4 to 1e-2), the step H, the lanes L and the detector gain K:
    ``g_i = 4 theta^2 / (1 + 2 zeta theta + theta^2)``. The factor
    ``1 + 5.5 BLT v`` corrects for the residual delay of the compensated loop.
 4. ``kp = g_p * 2^16 / (K n v)`` in the sum form and
-   ``kp = g_p * 2^16 / (K n)`` in the average form. ``kp_exp`` is the least
+   ``kp = g_p * 2^16 / (K n q)`` in the average form, with ``q = min(1, v)``
+   (Vector error). ``kp_exp`` is the least
    exponent >= 0 with ``kp * 2^kp_exp >= 2^15`` and
    ``kp_mant = round(kp * 2^kp_exp)``, clipped to 65535. ``ki_mant`` and
    ``ki_exp`` follow from ``g_i`` the same way.
 5. ``G = kp_mant * 2^(-16 - kp_exp) * K * v`` in the sum form and
-   ``G = kp_mant * 2^(-16 - kp_exp) * K`` in the average form, the same
+   ``G = kp_mant * 2^(-16 - kp_exp) * K * q`` in the average form, the same
    product in both, and ``comp_sd`` holds the three signed powers of two
    nearest to G, taken greedily from the remainder.
 
@@ -291,7 +309,9 @@ on-time instant against the channel's true delay. The in-band level is held
 constant, so the runs leave out the in-band gain spread. The noise bandwidth
 is measured from the response to channel-delay steps of 0.05 T, taken as the
 difference between a stepped loop and an identical loop without steps, with
-the noise floor of the response tail subtracted.
+the noise floor of the response tail subtracted. The runs of this section are
+in the sum form, and the average form's are compared with them under Detector
+form.
 
 =================================================  ==================================
 Run                                                Result
@@ -333,44 +353,60 @@ gateway        200 ppm  0.28% of T           0.14% of T
 Detector form
 -------------
 
-The reference equations average the errors of a vector (the per-clock
-average). Both forms are built, and ``average`` selects one. The reset value
-selects the sum, the only form that meets the targets in both builds. In the
-telemetry build at sps 2.4 the vectors hold 1, 2, 2 symbols in turn, and the
-average weights the symbol of a one-symbol vector twice as heavily as the
-others, so the self-noise of the detector reaches the loop at the period of
-that pattern (noiseless rms 0.81% to 0.90% of T against 0.11%). The gateway
-vectors hold 6 or 7 symbols, and there the two forms measure alike.
+The reference equations average the errors of each clock. The average form
+(``average`` = 1, the reset value) does so with the mean count of the
+moving-sum window as the divisor (Vector error), and the sum form
+(``average`` = 0) is kept as an option. With the gain registers of each form
+derived as in Programming, both forms meet the targets in both builds.
+
+The average was first built with each vector's own count as the divisor, as
+in the reference. In the telemetry build at sps 2.4 the vectors hold 1, 2, 2
+symbols in turn, so that divisor weighted the symbol of a one-symbol vector
+twice as heavily as the others, and the self-noise of the detector reached the
+loop at the period of that pattern. The window count (13 or 14 errors over 8
+vectors there) keeps the weights within 8% of each other. The gateway vectors
+hold 6 or 7 symbols, and there the three divisors measure alike.
 
 All figures below come from the runs of ``dv/unit/loop`` named in the table,
 the sum form without and the average with the ``+average`` option, on the same
 symbols, noise and registers derived from the same bandwidth (Programming,
-step 4). The rms timing error is at B_L*T 1e-3 and 20 dB. The targets are an
-rms timing error of at most 1% of T and a measured B_L*T within 20% of the
-programmed value.
+step 4). The rms timing error is at B_L*T 1e-3 and 20 dB, with the noiseless
+loop's figure in parentheses. The targets are an rms timing error of at most
+1% of T and a measured B_L*T within 20% of the programmed value. The column
+"vector count" holds the figures of the earlier average, measured with the
+same runs before the change.
 
-=========================  =========  ==============  ===============  =================
-Measurement                Build      Sum             Average          Runs
-=========================  =========  ==============  ===============  =================
-rms timing error, 0 ppm    telemetry  0.29% of T      1.02% of T       ``jit_tm_0ppm``
-rms timing error, 100 ppm  telemetry  0.28% of T      0.90% of T       ``jit_tm_100ppm``
-rms timing error, 200 ppm  telemetry  0.29% of T      1.00% of T       ``jit_tm_200ppm``
-rms timing error, 0 ppm    gateway    0.33% of T      0.35% of T       ``jit_gw_0ppm``
-rms timing error, 100 ppm  gateway    0.25% of T      0.30% of T       ``jit_gw_100ppm``
-rms timing error, 200 ppm  gateway    0.28% of T      0.32% of T       ``jit_gw_200ppm``
-B_L*T at 1e-2              telemetry  0.0106 (+6%)    0.0125 (+25%)    ``bl_tm_20db``
-B_L*T at 1e-2              gateway    0.0087 (-13%)   0.0088 (-12%)    ``bl_20db``
-B_L*T at 1e-3              telemetry  0.00102 (+2%)   0.00109 (+9%)    ``bl_tm_1e3``
-B_L*T at 1e-3              gateway    0.00104 (+4%)   0.00105 (+5%)    ``bl_gw_1e3``
-B_L*T at 1e-4              telemetry  0.000101 (+1%)  0.000126 (+26%)  ``bl_tm_1e4``
-B_L*T at 1e-4              gateway    0.000107 (+7%)  0.000108 (+8%)   ``bl_gw_1e4``
-=========================  =========  ==============  ===============  =================
+=========================  =========  ===============  ===============  ===============  ===================
+Measurement                Build      Sum              Average          Vector count     Runs
+=========================  =========  ===============  ===============  ===============  ===================
+rms timing error, 0 ppm    telemetry  0.29% (0.11%)    0.31% (0.18%)    1.02% (0.90%)    ``jit_tm_0ppm``
+rms timing error, 100 ppm  telemetry  0.28% (0.11%)    0.27% (0.16%)    0.90% (0.81%)    ``jit_tm_100ppm``
+rms timing error, 200 ppm  telemetry  0.29% (0.11%)    0.30% (0.15%)    1.00% (0.88%)    ``jit_tm_200ppm``
+rms timing error, 0 ppm    gateway    0.33% (0.14%)    0.34% (0.17%)    0.35%            ``jit_gw_0ppm``
+rms timing error, 100 ppm  gateway    0.25% (0.14%)    0.26% (0.16%)    0.30%            ``jit_gw_100ppm``
+rms timing error, 200 ppm  gateway    0.28% (0.14%)    0.30% (0.16%)    0.32%            ``jit_gw_200ppm``
+B_L*T at 1e-2              telemetry  0.0106 (+6%)     0.0110 (+10%)    0.0125 (+25%)    ``bl_tm_20db``
+B_L*T at 1e-2              gateway    0.0087 (-13%)    0.0087 (-13%)    0.0088 (-12%)    ``bl_20db``
+B_L*T at 1e-3              telemetry  0.00102 (+2%)    0.00102 (+2%)    0.00109 (+9%)    ``bl_tm_1e3``
+B_L*T at 1e-3              gateway    0.00104 (+4%)    0.00104 (+4%)    0.00105 (+5%)    ``bl_gw_1e3``
+B_L*T at 1e-4              telemetry  0.000101 (+1%)   0.000102 (+2%)   0.000126 (+26%)  ``bl_tm_1e4``
+B_L*T at 1e-4              gateway    0.000107 (+7%)   0.000108 (+8%)   0.000108 (+8%)   ``bl_gw_1e4``
+B_L*T at 1e-2, sps 3.2     telemetry  0.0114 (+14%)    0.0114 (+14%)    not run          ``bl_tm_sps32``
+B_L*T at 1e-2, sps 4.8     telemetry  0.0105 (+5%)     0.0105 (+5%)     not run          ``bl_tm_sps48``
+B_L*T at 1e-2, sps 4.8     gateway    0.0113 (+13%)    0.0118 (+18%)    not run          ``bl_gw_sps48``
+=========================  =========  ===============  ===============  ===============  ===================
 
-The average-form runs carry the suffix ``_avg``. Those at 1e-2 and the rms
-runs are in ``runs``, those at 1e-3 and 1e-4 in ``runs_long``. The average
-misses the rms target at 0 and 200 ppm and the bandwidth target at 1e-2 and
-1e-4 in the telemetry build, and those runs are known failures. The 1e-4 run of
-the average form carries a noise floor of 7.7e-5, about 60% of its figure.
+The average-form runs carry the suffix ``_avg``. Those at 1e-2 and sps 2.4 and
+the rms runs are in ``runs``, the others in ``runs_long``. In the telemetry
+build at sps 4.8 no vector completes two symbols, so the two forms give the
+same vector errors and the same figure. The gateway figure at sps 4.8 in the
+sum column was measured on an earlier release, with the sum form bit-exact
+since. The ``lock_k25``, ``ppm200`` and ``dropout`` runs also run in the
+average form (``_avg``). There the mean error at 200 ppm is -0.0040% of T at
+B_L*T 1e-2 and -0.0167% of T at 1e-3, lock takes about 1,070 and 730
+symbols with K 25% high and low, and after the dropout the telemetry build's
+mean error is -0.10% of T with an rms of 0.30% of T (-0.042% and 0.28% in the
+gateway build).
 
 Proportional moving sum
 -----------------------

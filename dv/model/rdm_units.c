@@ -756,8 +756,9 @@ int rdm_dpi_interp(int lanes, int rst_n, int valid, const svBitVecVal *vec, int 
 static const int ted_widths[11] = {16, 6, 16, 6, 16, 16, 1, 1, 4, 16, 16};
 enum { T_KP_MANT, T_KP_EXP, T_KI_MANT, T_KI_EXP, T_FORM, T_COMP_SD, T_HOLD, T_CLEAR, T_LOCK_WIN, T_LOCK_ON, T_LOCK_OFF };
 
-// round(2^12 / n) for n = 1 to 8
-static const int64_t ted_recip[9] = {4096, 4096, 2048, 1365, 1024, 819, 683, 585, 512};
+// round(2^16 / n) for the n errors of a moving-sum window, n = 1 to 16
+static const int64_t ted_recip[17] = {65536, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192,
+                                      7282,  6554,  5958,  5461,  5041,  4681,  4369,  4096};
 
 static struct {
   int64_t cycle;
@@ -771,6 +772,8 @@ static struct {
   int64_t upd_sum[RING];
   int64_t hist[16];
   int hist_pos;
+  int counts[16];
+  int count_pos;
   wide_t p;
   wide_t i;
   int64_t corr;
@@ -829,16 +832,24 @@ int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int hold_in, i
     }
   }
 
-  // vector error, scaled by the form read three clocks after the vector
+  // vector error, scaled by the form read three clocks after the vector; the average divides
+  // by the mean count of the moving-sum window, whose counts enter at the same edge
+  int m_len = 32 / lanes, m_bits = m_len == 2 ? 1 : m_len == 4 ? 2 : m_len == 8 ? 3 : 0;
   int64_t due_s = t - 3;
   if (due_s >= 0 && td.upd_valid[due_s % RING]) {
-    int n = td.upd_n[due_s % RING];
-    int64_t r = (TC(T_FORM) & 1) && n <= 8 ? ted_recip[n] : 4096;
+    int n = td.upd_n[due_s % RING], total = n, fill = 1;
+    for (int k = 0; k < m_len - 1; k++) {
+      total += td.counts[k];
+      fill += td.counts[k] > 0;
+    }
+    int64_t r = 4096;
+    if ((TC(T_FORM) & 1) && total <= 16) r = (fill * ted_recip[total] + 8) >> 4;
     td.upd_e[due_s % RING] = (td.upd_s[due_s % RING] * r + ((int64_t)1 << 21)) >> 22;
+    td.counts[td.count_pos] = n;
+    td.count_pos = (td.count_pos + 1) % (m_len - 1);
   }
 
   // moving sum of the last M vector errors at stage 5, M = 32 / lanes
-  int m_len = 32 / lanes, m_bits = m_len == 2 ? 1 : m_len == 4 ? 2 : m_len == 8 ? 3 : 0;
   int64_t due_e = t - 4;
   if (due_e >= 0 && td.upd_valid[due_e % RING]) {
     td.hist[td.hist_pos] = td.upd_e[due_e % RING];
@@ -883,7 +894,10 @@ int64_t rdm_dpi_ted(int lanes, int rst_n, const svBitVecVal *cfg, int hold_in, i
   }
 
   // the error history and the carried on-time flag do not span a dropout
-  if (TC(T_CLEAR) || dropout_active) memset(td.hist, 0, sizeof(td.hist));
+  if (TC(T_CLEAR) || dropout_active) {
+    memset(td.hist, 0, sizeof(td.hist));
+    memset(td.counts, 0, sizeof(td.counts));
+  }
   if (dropout_active) td.have_on = 0;
 #undef TC
   td.cycle = t + 1;

@@ -38,7 +38,7 @@ module loop_pair
   // register values from the loop bandwidth, as the detector chapter gives them
   function automatic ted_cfg_t program_loop(real blt, real k_prog, real sps_prog, int lanes);
     ted_cfg_t cfg;
-    real v, n, zeta, b, theta, den, gp, gi, kp, ki, g, r, mag;
+    real v, n, q, zeta, b, theta, den, gp, gi, kp, ki, g, r, mag;
     int e, s;
     cfg = '0;
     v = real'(lanes) / sps_prog;
@@ -49,9 +49,11 @@ module loop_pair
     den = 1.0 + 2.0 * zeta * theta + theta * theta;
     gp = 4.0 * zeta * theta / den;
     gi = 4.0 * theta * theta / den;
-    // the average form's detector gain is K per vector, the sum form's v K
-    kp = gp * 65536.0 / (k_prog * n * (average ? 1.0 : v));
-    ki = gi * 65536.0 / (k_prog * n * (average ? 1.0 : v));
+    // detector gain per vector in units of K: v in the sum form, and in the average form the
+    // share of vectors that complete a symbol
+    q = average ? (v < 1.0 ? v : 1.0) : v;
+    kp = gp * 65536.0 / (k_prog * n * q);
+    ki = gi * 65536.0 / (k_prog * n * q);
     cfg.average = average;
     e = 0;
     while (kp * (2.0 ** e) < 32768.0 && e < 63) e++;
@@ -63,7 +65,7 @@ module loop_pair
     cfg.ki_exp = 6'(e);
     cfg.ki_mant = 16'(longint'($floor(ki * (2.0 ** e) + 0.5)) > 65535 ? 65535 :
                       longint'($floor(ki * (2.0 ** e) + 0.5)));
-    g = real'(cfg.kp_mant) * (2.0 ** (-16.0 - real'(cfg.kp_exp))) * k_prog * (average ? 1.0 : v);
+    g = real'(cfg.kp_mant) * (2.0 ** (-16.0 - real'(cfg.kp_exp))) * k_prog * q;
     r = g;
     for (int d = 0; d < 3; d++) begin
       mag = r < 0.0 ? -r : r;

@@ -96,6 +96,7 @@ module ted_env
   // proportional moving sum over the last SMOOTH vectors with errors
   localparam int SMOOTH = 32 / LANES;
   longint p_hist[$];
+  int c_hist[$];
 
   // loop filter and lock detector model
   wide_t prop;
@@ -123,10 +124,13 @@ module ted_env
   int n_average;
   int n_summed;
 
-  // 2^12 / n rounded half up in the average form, 2^12 in the sum form
-  function automatic longint recip(bit average, int n);
+  // the average form's scale k round(2^16 / N) / 2^4, rounded half up, for N errors in k vectors
+  // of the moving-sum window; 2^12 in the sum form
+  function automatic longint recip(bit average, int count, int fill);
+    longint rate;
     if (!average) return 4096;
-    return (8192 + n) / (2 * n);
+    rate = (131072 + count) / (2 * count);
+    return (fill * rate + 8) >>> 4;
   endfunction
 
   function automatic int slot(longint c);
@@ -273,6 +277,7 @@ module ted_env
     longint d_n;
     longint s_n;
     int h;
+    int w_count;
 
     // correction from the previous cycle's state
     terms = 0;
@@ -315,12 +320,21 @@ module ted_env
       n_clear++;
     end
 
-    // vector error of cycle u - 4, in the form read in cycle u - 1
+    // vector error of cycle u - 4, in the form read in cycle u - 1, then its count history
     if (h_vec[slot(u-4)] && h_n[slot(u-4)] > 0) begin
-      h_e[slot(u-4)] = ((h_s[slot(u-4)] * recip(h_cfg[slot(u-1)].average, h_n[slot(u-4)]))
-                        + (64'sd1 <<< 21)) >>> 22;
+      w_count = h_n[slot(u-4)];
+      foreach (c_hist[k]) w_count += c_hist[k];
+      h_e[slot(u-4)] = ((h_s[slot(u-4)] * recip(
+          h_cfg[slot(u-1)].average, w_count, c_hist.size() + 1
+      )) + (64'sd1 <<< 21)) >>> 22;
       if (h_cfg[slot(u-1)].average) n_average++;
       else n_summed++;
+    end
+    if (h_cfg[slot(u-1)].clear) begin
+      c_hist.delete();
+    end else if (h_vec[slot(u-4)] && h_n[slot(u-4)] > 0) begin
+      c_hist.push_front(h_n[slot(u-4)]);
+      if (c_hist.size() > SMOOTH - 1) void'(c_hist.pop_back());
     end
 
     // moving sum for the vector of cycle u - 5, then its history update or clear
@@ -420,6 +434,7 @@ module ted_env
       prop = 0;
       integ = 0;
       p_hist.delete();
+      c_hist.delete();
       win_count = 0;
       diff_acc = 0;
       sum_acc = 0;
