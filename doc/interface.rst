@@ -593,14 +593,14 @@ offset  register             bits     field               reset
 0x0268  ``TED_COMP``         31:16    ``comp_sd``         0
 0x026C  ``TED_CTRL``         0        ``hold``            0
 0x026C  ``TED_CTRL``         1        ``clear``           0
-0x026C  ``TED_CTRL``         2        ``average``         0
+0x026C  ``TED_CTRL``         2        ``average``         1
 0x026C  ``TED_CTRL``         7:4      ``lock_win``        10
 0x0270  ``TED_LOCK``         15:0     ``lock_on``         0x3000
 0x0270  ``TED_LOCK``         31:16    ``lock_off``        0x2000
 ======  ===================  =======  ==================  ============
 
 Register reset values: ``TED_KP`` 0x000E4000, ``TED_KI`` 0x00164000,
-``TED_COMP`` 0, ``TED_CTRL`` 0x000000A0, ``TED_LOCK`` 0x20003000.
+``TED_COMP`` 0, ``TED_CTRL`` 0x000000A4, ``TED_LOCK`` 0x20003000.
 
 Matched filter
 ~~~~~~~~~~~~~~

@@ -236,7 +236,7 @@ package rdm_regs_pkg;
       R_DROPOUT: return 32'h0000_1000;
       R_TED_KP: return 32'h000E_4000;
       R_TED_KI: return 32'h0016_4000;
-      R_TED_CTRL: return 32'h0000_00A0;
+      R_TED_CTRL: return 32'h0000_00A4;
       R_TED_LOCK: return 32'h2000_3000;
       R_MFILT_AGC_CTRL: return 32'h0000_0040;
       R_MFILT_AGC: return 32'h0800_1000;

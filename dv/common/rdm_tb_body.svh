@@ -350,7 +350,8 @@ always @(posedge clk) begin
         u_dut.u_top.u_ted.i_cfg.kp_exp,
         u_dut.u_top.u_ted.i_cfg.ki_mant,
         u_dut.u_top.u_ted.i_cfg.ki_exp,
-        16'h0,
+        15'h0,
+        u_dut.u_top.u_ted.i_cfg.average,
         u_dut.u_top.u_ted.i_cfg.comp_sd,
         u_dut.u_top.u_ted.i_cfg.hold,
         u_dut.u_top.u_ted.i_cfg.clear,
@@ -1091,6 +1092,12 @@ function automatic logic [31:0] signed_digits(real g);
   return sd;
 endfunction
 
+// detector gain per vector in units of K in the reset (average) form, the share of vectors that
+// complete a symbol; the sum form's is v
+function automatic real ted_vector_gain(real v);
+  return v < 1.0 ? v : 1.0;
+endfunction
+
 task automatic program_loop();
   real sps, v, n, es, kappa, k, b, zeta, theta, den, gp, gi, kp, ki;
   int kp_mant, kp_exp, ki_mant, ki_exp;
@@ -1107,14 +1114,17 @@ task automatic program_loop();
   den = 1.0 + 2.0 * zeta * theta + theta * theta;
   gp = 4.0 * zeta * theta / den;
   gi = 4.0 * theta * theta / den;
-  kp = gp * 65536.0 / (k * n * v);
-  ki = gi * 65536.0 / (k * n * v);
+  kp = gp * 65536.0 / (k * n * ted_vector_gain(v));
+  ki = gi * 65536.0 / (k * n * ted_vector_gain(v));
   mant_exp(kp, kp_mant, kp_exp);
   mant_exp(ki, ki_mant, ki_exp);
   apb.write(REG_TED_KP, {10'h0, 6'(kp_exp), 16'(kp_mant)});
   apb.write(REG_TED_KI, {10'h0, 6'(ki_exp), 16'(ki_mant)});
   apb.write(REG_TED_COMP, {
-            signed_digits(real'(kp_mant) * 2.0 ** (-16 - kp_exp) * k * v) [15:0], 16'(int'(k + 0.5))
+            signed_digits(
+                real'(kp_mant) * 2.0 ** (-16 - kp_exp) * k * ted_vector_gain(v)
+            ) [15:0],
+            16'(int'(k + 0.5))
             });
   // lock detector thresholds from the roll-off, on at 2^16 roll-off / 16, off at half that
   apb.write(REG_TED_LOCK, {16'(int'(65536.0 * rolloff / 32.0)), 16'(int'(65536.0 * rolloff / 16.0))});

@@ -124,8 +124,8 @@ task automatic ctl_program_loop(real sps, real bnt);
   den = 1.0 + 2.0 * zeta * theta + theta * theta;
   gp = 4.0 * zeta * theta / den;
   gi = 4.0 * theta * theta / den;
-  kp = gp * 65536.0 / (k * n * v);
-  ki = gi * 65536.0 / (k * n * v);
+  kp = gp * 65536.0 / (k * n * ted_vector_gain(v));
+  ki = gi * 65536.0 / (k * n * ted_vector_gain(v));
   mant_exp(kp, kp_mant, kp_exp);
   mant_exp(ki, ki_mant, ki_exp);
   if (ctl_zero_gain) begin
@@ -136,8 +136,9 @@ task automatic ctl_program_loop(real sps, real bnt);
   apb.write(REG_TED_KI, {10'h0, 6'(ki_exp), 16'(ki_mant)});
   apb.write(REG_TED_COMP, {
             ctl_zero_gain ? 16'h0 :
-                signed_digits(real'(kp_mant) * 2.0 ** (-16 - kp_exp) * k * v) [15:0], 16'h0});
-  apb.write(ADDR_TED_CTRL, ctl_zero_gain ? 32'hA2 : 32'hA0);
+                signed_digits(real'(kp_mant) * 2.0 ** (-16 - kp_exp) * k * ted_vector_gain(v)) [15:0],
+            16'h0});
+  apb.write(ADDR_TED_CTRL, ctl_zero_gain ? 32'hA6 : 32'hA4);
   // lock thresholds at roll-off / 16 and roll-off / 32 of the energy ratio
   apb.write(ADDR_TED_LOCK, {16'(int'(65536.0 * rolloff / 32.0)), 16'(int'(65536.0 * rolloff / 16.0))});
 endtask
