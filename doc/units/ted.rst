@@ -399,9 +399,7 @@ B_L*T at 1e-2, sps 4.8     gateway    0.0113 (+13%)    0.0118 (+18%)    not run 
 The average-form runs carry the suffix ``_avg``. Those at 1e-2 and sps 2.4 and
 the rms runs are in ``runs``, the others in ``runs_long``. In the telemetry
 build at sps 4.8 no vector completes two symbols, so the two forms give the
-same vector errors and the same figure. The gateway figure at sps 4.8 in the
-sum column was measured on an earlier release, with the sum form bit-exact
-since. The ``lock_k25``, ``ppm200`` and ``dropout`` runs also run in the
+same vector errors and the same figure. The ``lock_k25``, ``ppm200`` and ``dropout`` runs also run in the
 average form (``_avg``). There the mean error at 200 ppm is -0.0040% of T at
 B_L*T 1e-2 and -0.0167% of T at 1e-3, lock takes about 1,070 and 730
 symbols with K 25% high and low, and after the dropout the telemetry build's

@@ -222,7 +222,7 @@ sum form and have not been measured again.
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 45.00 dB | `make test` (`gateway/dr12`) |
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 46.13 dB and 34.27 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
 | noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.60, 48.58, 55.18 dB (telemetry); 40.98, 46.23, 50.71 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
-| measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB, sum detector form (`TED_CTRL.average` 0) | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7% (this release); gateway at sps 4.8 +13% and worst alignment -19% (gateway, delay 0.2 samples) measured on the previous release, the sum form bit-exact since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
+| measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB, sum detector form (`TED_CTRL.average` 0) | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7%; gateway at sps 4.8 +13%, telemetry at sps 3.2 +14% and at sps 4.8 +5% (this release); worst alignment -19% (gateway, delay 0.2 samples) measured on the previous release, the sum form bit-exact since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
 | false search peaks on QPSK data without frames at Es/N0 1 dB, reset `search_thresh` (0xCC00), unique word of 16, 24 and 64 symbols | rare (the runs allow one in 500 searched words) | one in 1,120 searched words, none in 29,881, none in 29,881 | `make test` (`sync/false_peaks_uw16`, `_uw24`, `_uw64`) |
 | rms timing error and measured B_L*T with the average detector form (`TED_CTRL.average` 1, the reset form), 20 dB | at most 1% of T, within 20% | telemetry rms 0.31%, 0.27%, 0.30% of T at 0, 100, 200 ppm, B_L*T +10%, +2%, +2% at 1e-2, 1e-3, 1e-4; gateway rms 0.34%, 0.26%, 0.30% of T, B_L*T -13%, +4%, +8%; with the per-vector count of the earlier average, telemetry rms 1.02%, 0.90%, 1.00% of T and B_L*T +25%, +9%, +26% | `make test-loop` (`jit_*_avg`, `bl_tm_20db_avg`, `bl_20db_avg`) and `make test-long` (`bl_*_avg`), table in `doc/units/ted.rst` |
 | strobe count over 10^9 samples against samples / 2H | within one symbol | 0.32 symbols (not rerun on this release) | `make test-long` (`ictl/strobe_count_1e9`) |
