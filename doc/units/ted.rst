@@ -497,8 +497,10 @@ with placements from a reference NCO and random interpolants, and checks
 from this chapter. The ``symbols`` run switches between sps 2.4, 3.3 and 4.8
 every 2,000 vectors and checks that the detector counts exactly one error per
 on-time interpolant after the first. The ``filter`` run changes the gains,
-``comp_sd``, ``hold`` and ``clear`` at random and drives W over its range, so
-the saturations and the lock detector's hysteresis are exercised. The
+``comp_sd``, ``hold``, ``clear`` and the detector form at random, drives
+dropouts of 1 to 40 clocks and W over its range, so the saturations, the
+clearing of both histories and the lock detector's hysteresis are exercised.
+The
 closed-loop runs are described under measured results above. In the ``bl``
 mode of ``dv/unit/loop`` the options ``+blt``, ``+step_size``,
 ``+step_period``, ``+ppm`` and ``+delay`` (channel delay in T) set the

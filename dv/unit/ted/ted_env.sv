@@ -28,6 +28,7 @@ module ted_env
   logic signed [CORR_W-1:0] corr;
   ted_stat_t stat;
   ted_evt_t evt;
+  dropout_t drop;
 
   rdm_ted #(
       .LANES(LANES)
@@ -36,7 +37,7 @@ module ted_env
       .i_rst_n (i_rst_n),
       .i_cfg   (cfg),
       .i_hold  (1'b0),
-      .i_dropout('0),
+      .i_dropout(drop),
       .i_valid (valid),
       .i_count (count),
       .i_parity(parity),
@@ -79,6 +80,9 @@ module ted_env
   longint last_mid_im;
   bit have_on;
   longint on_total;
+  longint first_on;
+  int drop_left;
+  int n_drop;
   longint err_total;
   longint dut_err_total;
 
@@ -90,6 +94,7 @@ module ted_env
   longint h_eon[HIST];
   longint h_emid[HIST];
   ted_cfg_t h_cfg[HIST];
+  dropout_t h_drop[HIST];
   longint h_wsum[HIST];
   longint h_psum[HIST];
 
@@ -195,6 +200,7 @@ module ted_env
       if (j < n_inst) begin
         if (is_on) begin
           on_total++;
+          if (!have_on) first_on++;
           on_e += re * re + im * im;
           if (have_on) begin
             s += last_mid_re * (last_on_re - re) + last_mid_im * (last_on_im - im);
@@ -253,12 +259,26 @@ module ted_env
       if ((next_rand() % 300) == 0) cfg.average = !cfg.average;
       cfg.hold = (next_rand() % 50) == 0 ? !cfg.hold : cfg.hold;
       cfg.clear = (next_rand() % 200) == 0;
+      // dropouts of 1 to 40 clocks; the carried on-time point is lost at the edge after each
+      // cycle of one
+      drop.start = 1'b0;
+      if (drop.active) begin
+        drop_left--;
+        drop.active = drop_left > 0;
+      end else if ((next_rand() % 400) == 0) begin
+        drop.start = 1'b1;
+        drop.active = 1'b1;
+        drop_left = int'(rand_range(1, 40));
+        n_drop++;
+      end
+      if (drop.active) have_on = 0;
       wsum = WSUM_W'(rand_range(-(64'sd1 <<< 42), 64'sd1 <<< 42));
       if ((next_rand() % 4) == 0) wsum = WSUM_W'(rand_range(-1000000, 1000000));
     end else begin
       wsum = WSUM_W'(rand_range(-(64'sd1 <<< 36), 64'sd1 <<< 36));
     end
     h_cfg[slot(c)]  = cfg;
+    h_drop[slot(c)] = drop;
     h_wsum[slot(c)] = longint'(wsum);
   endtask
 
@@ -303,7 +323,7 @@ module ted_env
       b = (wide_t'(h_e[slot(u-8)]) * wide_t'(cx.ki_mant) * (wide_t'(1) <<< 32)) >>> ch.ki_exp;
       a = sat_w(a, 50, sat_u);
       b = sat_w(b, 50, sat_u);
-      if (h_cfg[slot(u-1)].hold) begin
+      if (h_cfg[slot(u-1)].hold || h_drop[slot(u-1)].active) begin
         prop  = 0;
         sat_u = 0;
         n_hold++;
@@ -312,6 +332,8 @@ module ted_env
         integ = sat_w(integ + b, 50, sat_u);
         n_updates++;
       end
+    end else if (h_drop[slot(u-1)].start) begin
+      prop = 0;
     end
     if (h_cfg[slot(u-1)].clear) begin
       prop  = 0;
@@ -330,7 +352,7 @@ module ted_env
       if (h_cfg[slot(u-1)].average) n_average++;
       else n_summed++;
     end
-    if (h_cfg[slot(u-1)].clear) begin
+    if (h_cfg[slot(u-1)].clear || h_drop[slot(u-1)].active) begin
       c_hist.delete();
     end else if (h_vec[slot(u-4)] && h_n[slot(u-4)] > 0) begin
       c_hist.push_front(h_n[slot(u-4)]);
@@ -340,7 +362,7 @@ module ted_env
     // moving sum for the vector of cycle u - 5, then its history update or clear
     h_psum[slot(u-5)] = h_e[slot(u-5)];
     foreach (p_hist[k]) h_psum[slot(u-5)] += p_hist[k];
-    if (h_cfg[slot(u-1)].clear) begin
+    if (h_cfg[slot(u-1)].clear || h_drop[slot(u-1)].active) begin
       p_hist.delete();
     end else if (h_vec[slot(u-5)] && h_n[slot(u-5)] > 0) begin
       p_hist.push_front(h_e[slot(u-5)]);
@@ -427,6 +449,10 @@ module ted_env
       nco_par = 0;
       have_on = 0;
       on_total = 0;
+      first_on = 0;
+      drop = '0;
+      drop_left = 0;
+      n_drop = 0;
       err_total = 0;
       dut_err_total = 0;
       n_average = 0;
@@ -461,6 +487,7 @@ module ted_env
         h_s[k] = 0;
         h_e[k] = 0;
         h_cfg[k] = cfg;
+        h_drop[k] = '0;
         h_wsum[k] = 0;
         h_psum[k] = 0;
       end
@@ -471,8 +498,10 @@ module ted_env
         drive(cyc);
       end else begin
         valid = 1'b0;
+        drop = '0;
         h_vec[slot(cyc)] = 1'b0;
         h_cfg[slot(cyc)] = cfg;
+        h_drop[slot(cyc)] = drop;
         h_wsum[slot(cyc)] = longint'(wsum);
         drain++;
         if (drain > 24) o_done = 1'b1;
@@ -487,7 +516,11 @@ module ted_env
     $display(
         "ted L=%0d loop updates %0d, held %0d, clears %0d, saturation events %0d, lock gains %0d, losses %0d, averaged vectors %0d",
         LANES, n_updates, n_hold, n_clear, n_sat, n_gain, n_loss, n_average);
-    if (err_total != on_total - 1) fail("model error count is not one per symbol");
+    $display("ted L=%0d dropouts %0d, on-time interpolants without a carried one %0d", LANES,
+             n_drop, first_on);
+    if (err_total != on_total - first_on) fail("model error count is not one per symbol");
+    if (mode == "symbols" && first_on != 1) fail("carried on-time point lost without a dropout");
+    if (mode == "filter" && n_drop == 0) fail("filter run missed a dropout");
     if (dut_err_total != err_total) fail("detector error count differs from one per symbol");
     if (mode == "filter" && (n_hold == 0 || n_clear == 0 || n_sat == 0))
       fail("filter run missed hold, clear or saturation");
