@@ -601,6 +601,16 @@ Weaknesses found by tests or by reading:
 - Both AGCs take a vector more than 24 dB below the target as a fade and hold,
   so a signal arriving that far below the target at the present gain is not
   acquired until software overrides the gain.
+- The average detector form weights the vectors of its window evenly only
+  where the window holds many of them. In the gateway build at sps 4.8 the
+  window is two vectors of 3 or 4 symbols, the weights differ by up to 17%,
+  and the measured B_L*T is +18% (`loop/bl_gw_sps48_avg`, +13% in the sum form)
+  and the noiseless rms timing error at 37.5 Mbaud 0.235% of T (0.181% in the
+  sum form).
+- The C model's clearing of the detector's count history on a dropout is not
+  compared with the RTL. The detector testbench checks the RTL against its own
+  model with dropouts, but the top-level dropout runs turn the unit boundary
+  checks off.
 - At a 0.05 roll-off the chain's noiseless MER (40.98 dB gateway, 41.60 dB
   telemetry) is below the 45 dB fixed-point budget, though above the 38 dB
   target. Not analysed.
