@@ -365,7 +365,7 @@ symbols in turn, so that divisor weighted the symbol of a one-symbol vector
 twice as heavily as the others, and the self-noise of the detector reached the
 loop at the period of that pattern. The window count (13 or 14 errors over 8
 vectors there) keeps the weights within 8% of each other. The gateway vectors
-hold 6 or 7 symbols, and there the three divisors measure alike.
+hold 6 or 7 symbols at sps 2.4, and there the three forms measure alike.
 
 All figures below come from the runs of ``dv/unit/loop`` named in the table,
 the sum form without and the average with the ``+average`` option, on the same
@@ -374,14 +374,15 @@ step 4). The rms timing error is at B_L*T 1e-3 and 20 dB, with the noiseless
 loop's figure in parentheses. The targets are an rms timing error of at most
 1% of T and a measured B_L*T within 20% of the programmed value. The column
 "vector count" holds the figures of the earlier average, measured with the
-same runs before the change.
+same runs before the change, whose noiseless rms timing error was 0.81% to
+0.90% of T in the telemetry build.
 
 =========================  =========  ===============  ===============  ===============  ===================
 Measurement                Build      Sum              Average          Vector count     Runs
 =========================  =========  ===============  ===============  ===============  ===================
 rms timing error, 0 ppm    telemetry  0.29% (0.11%)    0.31% (0.18%)    1.02% (0.90%)    ``jit_tm_0ppm``
-rms timing error, 100 ppm  telemetry  0.28% (0.11%)    0.27% (0.16%)    0.90% (0.81%)    ``jit_tm_100ppm``
-rms timing error, 200 ppm  telemetry  0.29% (0.11%)    0.30% (0.15%)    1.00% (0.88%)    ``jit_tm_200ppm``
+rms timing error, 100 ppm  telemetry  0.28% (0.11%)    0.27% (0.16%)    0.90%            ``jit_tm_100ppm``
+rms timing error, 200 ppm  telemetry  0.29% (0.11%)    0.30% (0.15%)    1.00%            ``jit_tm_200ppm``
 rms timing error, 0 ppm    gateway    0.33% (0.14%)    0.34% (0.17%)    0.35%            ``jit_gw_0ppm``
 rms timing error, 100 ppm  gateway    0.25% (0.14%)    0.26% (0.16%)    0.30%            ``jit_gw_100ppm``
 rms timing error, 200 ppm  gateway    0.28% (0.14%)    0.30% (0.16%)    0.32%            ``jit_gw_200ppm``
