@@ -336,8 +336,9 @@ target is 1% of T.
 
 Synthesized alone with the gateway parameters (``syn/synth.sh gateway OUT
 rdm_ted``, ASAP7 slow corner, data pins, before placement), the unit has
-135,016 cells and a worst slack of +345 ps at 2,778 ps, on the correction path
-from ``i_cfg`` to ``o_corr``. The unit has not been placed.
+139,656 cells and a worst slack of +220 ps at 2,778 ps, on the correction path
+from ``i_cfg`` to ``o_corr``. The average's scale register (``scale4_r``) has
++1,791 ps. The unit has not been placed.
 
 =============  =======  ===================  ===================
 Build          Offset   rms at 20 dB         rms without noise

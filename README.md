@@ -272,7 +272,7 @@ are not in them.
 | `rdm_mfilt` shared logic, lanes blackboxed | 358bfcb | 153,812 | 17,249 | 0 | +1,100 | configuration to the in-band gain accumulator `u_agc/acc_r` |
 | `rdm_carrier` own logic, its three parts blackboxed | 358bfcb | 3 | 0.3 | 0 | no timed path | wiring and three gates |
 | `rdm_derot` | 84872ed | 226,685 | 26,443 | 0 | +1,010 | port `i_rescale_shift` to `ramp_r` |
-| `rdm_ted` | 358bfcb | 139,892 | 17,453 | 0 | +266 | configuration to `o_corr`; stage 5 `psum5_r` +1,210 and `err5_r` +1,505 |
+| `rdm_ted` | f480f97 | 139,656 | 17,451 | 0 | +220 | configuration to `o_corr`; stage 5 `psum5_r` +1,203 and `err5_r` +1,484, the average's scale `scale4_r` +1,791 |
 | `rdm_carrier_track_rot` | 84872ed | 111,423 | 12,153 | 0 | +999 | port `i_angle` to `cos_r1` |
 | `rdm_demap` | earlier | 109,297 | 13,338 | 0 | +1,024 | |
 | `rdm_demap_sync`, all parts but the two above in place | 358bfcb | 68,535 | 25,348 | 11 | +238 | port to port, frame configuration to `o_arm`; +335 inside, `i_dropout` to `u_out/u_tag/o_cut` |
