@@ -197,13 +197,17 @@ in the long lists.
 
 Each figure below was printed by the run named, through the make target named.
 Targets are those of the requirements. The `make test` figures come from the
-final tree of this release; the others say when they were measured.
+final tree of this release; the others say when they were measured. The
+average detector form became the reset form late in this release. The
+timing rows, `acquire`, the `ctrl_rate_*` runs and the detector-form rows were
+measured again with it, and the other top-level figures were measured with the
+sum form and have not been measured again.
 
 | figure | target | measured | make target (run) |
 |---|---|---|---|
 | noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 43.42 dB | `make test` (`gateway/eq_mer`) |
-| RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry, this release), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
-| same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.377% (1.2 Gbaud, decimation 2), 0.347% (600 Mbaud), 0.334% (150 Mbaud, decimation 4), 0.181% (37.5 Mbaud, decimation 32, noiseless), 0.265% (9.375 Mbaud, decimation 32, noiseless) | `make test` (`ctrl_rate_*`) |
+| RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.364% of T (telemetry), 0.367% of T (gateway), average form; sum form 0.345% of T (telemetry), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
+| same at other rates and decimations | at most 1% of T | average form 0.389% (2.4 Gbaud), 0.374% (1.2 Gbaud, decimation 2), 0.357% (600 Mbaud), 0.361% (150 Mbaud, decimation 4), 0.235% (37.5 Mbaud, decimation 32, noiseless), 0.265% (9.375 Mbaud, decimation 32, noiseless); sum form 0.384%, 0.377%, 0.347%, 0.334%, 0.181%, 0.265% | `make test` (`ctrl_rate_*`) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.054 and 0.041 dB (telemetry), -0.014 and 0.028 dB (gateway) | `make test` (`ber_short`) |
 | uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | gateway 0.130, 0.091, 0.057, 0.065, 0.040, 0.040, 0.032 and 0.034 dB at 1 to 8 dB; telemetry 0.094, 0.069, 0.039, 0.052, 0.028, 0.031, 0.018 and 0.034 dB; 489 frames a point, none lost or unmatched; `dr9_long` (1 dB alone) 0.130 dB (gateway) and 0.094 dB (telemetry); on 84872ed | `make test-long` (`ber_sweep`, `dr9_long`) |
 | uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.050 and 0.100 dB (telemetry); 0.136, 0.073 and 0.117 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
@@ -213,14 +217,14 @@ final tree of this release; the others say when they were measured.
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
 | noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.41 dB (gateway), 43.68 dB (telemetry); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.82 dB (gateway) and 39.40 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
 | same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 40.16 dB (gateway), 44.09 dB (telemetry); the 10 kHz/s runs 40.49 and 40.49 dB (gateway, this release, measured outside the CI lists), 43.58 and 43.62 dB (telemetry, previous release) | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
-| noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 43.05 dB (gateway, 37.5 Mbaud) and 42.52 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
+| noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 42.65 dB (gateway, 37.5 Mbaud, 43.05 dB in the sum form) and 42.52 dB (telemetry, 9.375 Mbaud); 8PSK 43.55 dB (gateway) and 42.77 dB (telemetry), and in the sum form 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
 | noiseless MER before and after a fade of 3,000 clocks with valid high | none stated (the run's bound is 1 dB) | 50.05 and 48.17 dB (gateway, a miss), 50.75 and 52.54 dB (telemetry) | `make test` (`fade`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 45.00 dB | `make test` (`gateway/dr12`) |
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 46.13 dB and 34.27 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
 | noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.60, 48.58, 55.18 dB (telemetry); 40.98, 46.23, 50.71 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
-| measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7% (this release); gateway at sps 4.8 +13% and worst alignment -19% (gateway, delay 0.2 samples) measured on the previous release, the sum form bit-exact since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
+| measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB, sum detector form (`TED_CTRL.average` 0) | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7%; gateway at sps 4.8 +13%, telemetry at sps 3.2 +14% and at sps 4.8 +5% (this release); worst alignment -19% (gateway, delay 0.2 samples) measured on the previous release, the sum form bit-exact since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
 | false search peaks on QPSK data without frames at Es/N0 1 dB, reset `search_thresh` (0xCC00), unique word of 16, 24 and 64 symbols | rare (the runs allow one in 500 searched words) | one in 1,120 searched words, none in 29,881, none in 29,881 | `make test` (`sync/false_peaks_uw16`, `_uw24`, `_uw64`) |
-| rms timing error and measured B_L*T with the per-clock average detector form (`TED_CTRL.average`, not the reset form), 20 dB | at most 1% of T, within 20% | telemetry rms 1.02%, 0.90%, 1.00% of T at 0, 100, 200 ppm, B_L*T +25%, +9%, +26% at 1e-2, 1e-3, 1e-4; gateway rms 0.35%, 0.30%, 0.32% of T, B_L*T -12%, +5%, +8% | `make test-loop` and `make test-long` (`*_avg`, table in `doc/units/ted.rst`) |
+| rms timing error and measured B_L*T with the average detector form (`TED_CTRL.average` 1, the reset form), 20 dB | at most 1% of T, within 20% | telemetry rms 0.31%, 0.27%, 0.30% of T at 0, 100, 200 ppm, B_L*T +10%, +2%, +2% at 1e-2, 1e-3, 1e-4; gateway rms 0.34%, 0.26%, 0.30% of T, B_L*T -13%, +4%, +8%; with the per-vector count of the earlier average, telemetry rms 1.02%, 0.90%, 1.00% of T and B_L*T +25%, +9%, +26% | `make test-loop` (`jit_*_avg`, `bl_tm_20db_avg`, `bl_20db_avg`) and `make test-long` (`bl_*_avg`), table in `doc/units/ted.rst` |
 | strobe count over 10^9 samples against samples / 2H | within one symbol | 0.32 symbols (not rerun on this release) | `make test-long` (`ictl/strobe_count_1e9`) |
 | decimator alias rejection and passband ripple, 1 to 5 stages, both builds | at least 60 dB | 71.6 to 80.7 dB, ripple 0.0021 to 0.0056 dB | `make test-decim` (`tones`) |
 | output stall of 256 beats at the highest beat rate, gateway 32APSK and telemetry soft stream 8PSK | no drop | no drop in `ctrl_stall_32apsk`, `ctrl_stall_soft_8psk`, `ctrl_stall_worst_32apsk` (25 frames of 320 beats), `ctrl_stall_p64_*` and the stalls that end as a frame reaches the buffer (`ctrl_stall_end_32apsk`, 28 frames of 257 beats, and `ctrl_stall_end_8psk`); in the unit testbench, with every stall ending at the first beat of a 320-beat frame, the level at that beat is 248 and 204 beats, and 568 and 524 of 640 with the frame reserved (`obuf/worst_gateway`, `_2g4`), telemetry 52 and 372 of 512 (`obuf/worst_telemetry`); longer stalls drop whole frames, counted equal to the frames missing | `make test` (`ctrl_stall_*`, `obuf/worst_*`) |
@@ -273,7 +277,7 @@ are not in them.
 | `rdm_mfilt` shared logic, lanes blackboxed | 358bfcb | 153,812 | 17,249 | 0 | +1,100 | configuration to the in-band gain accumulator `u_agc/acc_r` |
 | `rdm_carrier` own logic, its three parts blackboxed | 358bfcb | 3 | 0.3 | 0 | no timed path | wiring and three gates |
 | `rdm_derot` | 84872ed | 226,685 | 26,443 | 0 | +1,010 | port `i_rescale_shift` to `ramp_r` |
-| `rdm_ted` | 358bfcb | 139,892 | 17,453 | 0 | +266 | configuration to `o_corr`; stage 5 `psum5_r` +1,210 and `err5_r` +1,505 |
+| `rdm_ted` | f480f97 | 139,656 | 17,451 | 0 | +220 | configuration to `o_corr`; stage 5 `psum5_r` +1,203 and `err5_r` +1,484, the average's scale `scale4_r` +1,791 |
 | `rdm_carrier_track_rot` | 84872ed | 111,423 | 12,153 | 0 | +999 | port `i_angle` to `cos_r1` |
 | `rdm_demap_sync`, all parts but the two above in place | 358bfcb | 68,535 | 25,348 | 11 | +238 | port to port, frame configuration to `o_arm`; +335 inside, `i_dropout` to `u_out/u_tag/o_cut` |
 | `rdm_eq_filter`, from its parts | 005320f | 1,743,080 | 192,464.7 | 0 | +963.9 | symbol filter: port `i_taps` to the product `ri_r` |
@@ -555,11 +559,6 @@ Failing runs and missed targets:
   of 157 words a pull-in estimate partly measures words steered before the
   previous update, so the pull-in stage overshoots and the tracking residual
   (rms 9.0e-5 of the symbol rate) exceeds its limit of 8e-5.
-- The per-clock average detector form (`TED_CTRL.average`) misses the targets in
-  the telemetry build: rms timing error 1.02% and 1.00% of T at 0 and 200 ppm
-  (`loop/jit_tm_0ppm_avg`, `loop/jit_tm_200ppm_avg`) and measured B_L*T +25% at
-  1e-2 and +26% at 1e-4 (`loop/bl_tm_20db_avg`, `loop/bl_tm_1e4_avg`). The
-  reset value therefore selects the sum form, which meets both.
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.4 dB against 38 dB. `impair_all` runs at the limit.
@@ -645,6 +644,16 @@ Weaknesses found by tests or by reading:
 - Both AGCs take a vector more than 24 dB below the target as a fade and hold,
   so a signal arriving that far below the target at the present gain is not
   acquired until software overrides the gain.
+- The average detector form weights the vectors of its window evenly only
+  where the window holds many of them. In the gateway build at sps 4.8 the
+  window is two vectors of 3 or 4 symbols, the weights differ by up to 17%,
+  and the measured B_L*T is +18% (`loop/bl_gw_sps48_avg`, +13% in the sum form)
+  and the noiseless rms timing error at 37.5 Mbaud 0.235% of T (0.181% in the
+  sum form).
+- The C model's clearing of the detector's count history on a dropout is not
+  compared with the RTL. The detector testbench checks the RTL against its own
+  model with dropouts, but the top-level dropout runs turn the unit boundary
+  checks off.
 - At a 0.05 roll-off the chain's noiseless MER (40.98 dB gateway, 41.60 dB
   telemetry) is below the 45 dB fixed-point budget, though above the 38 dB
   target. Not analysed.
