@@ -199,7 +199,35 @@ run                     checks
 ``qpsk_pilots_p*``      QPSK frames with pilot spacing 32 and 64 symbols
 ``ctrl_reset``          resets while a capture fills, a commit is in flight, a dropout is under
                         way and the output is stalled, each followed by an access and a sample
+``ctrl_reset_access*``  three-clock resets in mid-traffic: while a frame leaves the LLR port,
+                        with a byte write in the first cycle after it, and inside the access
+                        phase of a read and of a byte write, which must complete in the
+                        second cycle after reset against the reset register values; the
+                        ``_1clk`` run repeats them with one-clock resets
+``ctrl_level_*``        input level: acquisition from reset at 30 dB below the AGC target,
+                        noiseless and at 20 dB, a step of -30 dB and back after lock, and the
+                        full-scale input (see below)
+``ctrl_*_d256*``        data fields of 256 symbols at the lowest symbol rate of the build
+                        (decimation 32): noiseless QPSK and 8PSK MER of at least 38 dB with
+                        every frame clean, and a dropout in the data field followed by R1
 ======================  =======================================================================
+
+The input-level runs use QPSK with pilots every 1,024 symbols, 200 ppm and a carrier
+offset of 1% of the symbol rate at the top rate of the build. The front end chapter
+states no lowest input level, so the weak runs take 30 dB below the AGC target at the
+reset gain (an RMS magnitude of 16 LSB). The channel applies each level step to signal
+and noise together, ahead of the converter, from a given converter sample
+(``+level_step=sample:dB``). Timing and carrier lock (frame lock with pilot
+interpolation) must be held within 200,000 symbols of reset, which allows the
+requirements' 20,000 symbols after the front end's AGC has slewed over its whole range
+at the reset shift. Frames that leave before lock may be aborted or dropped but never
+wrong, and every frame that the channel begins after lock must be clean, with an RMS
+timing error of at most 1% of T. After a step the block has 100 frame periods to lock
+again, under the same rule, and is then held to the same checks. The full-scale run
+takes the level at which the largest magnitude that the roll-off 0.20 signal can reach
+(1.968 times its RMS) is 2,047, which is 6.1 dB above the target, and fails if the
+converter clips. An RMS magnitude at full scale (12 dB above the target) clips the
+converter itself and is not run.
 
 The impairment runs use the top symbol rate of the build with 32APSK (gateway) or
 8PSK (telemetry), roll-off 0.10 and pilots every 1,024 symbols. The front end

@@ -341,6 +341,8 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_bandwidth": ctl_test_bandwidth();
     "ctrl_impair": ctl_test_impair();
     "ctrl_first_check": ctl_test_first_check();
+    "ctrl_level": ctl_test_level();
+    "ctrl_reset_access": ctl_test_reset_access();
     default: found = 1'b0;
   endcase
   if (found) ctl_report();

@@ -1669,3 +1669,267 @@ task automatic ctl_test_impair();
   if (mer < bound) fail($sformatf("mer %.2f dB below %.1f dB", mer, bound));
   ctl_check_counters();
 endtask
+
+import "DPI-C" function int rdm_dpi_level_step(
+  input longint sample,
+  input real db
+);
+import "DPI-C" function void rdm_dpi_level_clear();
+import "DPI-C" function real rdm_dpi_level_db();
+import "DPI-C" function longint rdm_dpi_chan_saturations();
+
+localparam logic [15:0] ADDR_FRONT_AGC_EST = 16'h0110;
+localparam logic [15:0] ADDR_MFILT_GAIN_EST = 16'h0118;
+
+// input level steps from +level_step=sample:dB,..., each a gain in dB on signal and noise
+// against the level of the run (the AGC target), from that converter sample on
+// A step at sample 0 sets the level from reset. A later step is moved to the middle of the
+// header of the next frame, so that no data symbol has its pulse across the step, because
+// the channel would distort such a symbol itself.
+longint ctl_level_sample[$];
+real ctl_level_db[$];
+
+function automatic void ctl_level_steps();
+  string list;
+  int start;
+  ctl_level_sample.delete();
+  ctl_level_db.delete();
+  rdm_dpi_level_clear();
+  if (!$value$plusargs("level_step=%s", list)) return;
+  start = 0;
+  for (int i = 0; i <= list.len(); i++) begin
+    if (i == list.len() || list[i] == ",") begin
+      longint sample;
+      real db;
+      if ($sscanf(list.substr(start, i - 1), "%d:%f", sample, db) != 2
+          || (sample == 0 && rdm_dpi_level_step(sample, db) != 0))
+        fail($sformatf("run setup: level step %s not understood", list.substr(start, i - 1)));
+      ctl_level_sample.push_back(sample);
+      ctl_level_db.push_back(db);
+      start = i + 1;
+    end
+  end
+endfunction
+
+task automatic ctl_level_gains(string what);
+  logic [31:0] front, mfilt, lock, fll;
+  apb.read(ADDR_FRONT_AGC_EST, front);
+  apb.read(ADDR_MFILT_GAIN_EST, mfilt);
+  apb.read(REG_LOCK, lock);
+  apb.read(REG_FLL_STATE, fll);
+  $display("%s: input %.1f dB, front gain %.4f, in-band gain %.4f, LOCK 0x%08h, FLL_STATE 0x%08h",
+           what, rdm_dpi_level_db(), real'(front[15:0]) / 4096.0, real'(mfilt[15:0]) / 4096.0,
+           lock, fll);
+endtask
+
+// timing lock, and carrier lock (frame lock with pilot interpolation), both held at once,
+// polled for the given number of clocks from a start given in channel symbols
+real ctl_level_timing_at;
+real ctl_level_carrier_at;
+real ctl_level_lost_at;
+
+task automatic ctl_level_watch(real from, longint clocks, bit stop_at_lock);
+  logic [31:0] lock, fll;
+  longint start;
+  ctl_level_timing_at = -1.0;
+  ctl_level_carrier_at = -1.0;
+  ctl_level_lost_at = -1.0;
+  start = cycle;
+  while (longint'(cycle) - start < clocks) begin
+    apb.read(REG_LOCK, lock);
+    apb.read(REG_FLL_STATE, fll);
+    if (!lock[0] || !(lock[1] && (fll[1] || !pilot_en))) begin
+      if (ctl_level_lost_at < 0.0) ctl_level_lost_at = input_symbols() - from;
+      ctl_level_timing_at = -1.0;
+      ctl_level_carrier_at = -1.0;
+    end
+    if (lock[0] && ctl_level_timing_at < 0.0) ctl_level_timing_at = input_symbols() - from;
+    if (lock[1] && (fll[1] || !pilot_en) && ctl_level_carrier_at < 0.0)
+      ctl_level_carrier_at = input_symbols() - from;
+    if (stop_at_lock && ctl_level_timing_at >= 0.0 && ctl_level_carrier_at >= 0.0) return;
+    repeat (32) @(posedge clk);
+  end
+endtask
+
+// frames delivered during a settling window may be aborted or dropped, never wrong
+function automatic void ctl_level_not_wrong(string what);
+  $display("%s: %0d frames matched, %0d aborted, %0d bit errors, %0d unmatched, %0d structure errors",
+           what, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("aborted"), rdm_dpi_sb_get("bit_errors"),
+           rdm_dpi_sb_get("unmatched"), rdm_dpi_sb_get("structure_errors"));
+  if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0
+      || rdm_dpi_sb_get("bit_errors") != 0 || rdm_dpi_sb_get("abort_layout_errors") != 0)
+    fail($sformatf("%s: a frame was delivered wrong", what));
+endfunction
+
+// rms timing error against the channel's true delay, after the loop has run 20 / B_L*T symbols
+task automatic ctl_level_timing(int frames);
+  real limit, total;
+  if (!$value$plusargs("timing_limit=%f", limit)) return;
+  while (real'(ctl_ontime) < 20.0 / ctl_bnt) @(posedge clk);
+  ctl_measure_timing(frames, limit);
+
+  // the rms above is taken around the mean, and the mean is an error against the true delay too
+  total = $sqrt(rdm_dpi_timing_get("rms") ** 2 + rdm_dpi_timing_get("mean") ** 2);
+  $display("timing error against the true delay: %.5f T", total);
+  if (total > limit) fail($sformatf("timing error %.5f T against the true delay above %.4f T", total, limit));
+endtask
+
+// Acquisition from reset at the input level of the run, then each later level step. After a
+// step the block has settle_frames frame lengths to lock again, with nothing delivered wrong in
+// that time, and then every frame must be clean until the next step.
+task automatic ctl_test_level();
+  real baud, limit, from;
+  int stages, frames, settle;
+  baud = LANES == TM_LANES ? 600.0 : 2400.0;
+  stages = 0;
+  limit = 200000.0;
+  frames = 6;
+  settle = 60;
+  void'($value$plusargs("baud=%f", baud));
+  void'($value$plusargs("stages=%d", stages));
+  void'($value$plusargs("lock_limit=%f", limit));
+  void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("settle_frames=%d", settle));
+  if ($test$plusargs("sb_verbose")) rdm_dpi_sb_verbose(1);
+  ctl_level_steps();
+  ctl_start(baud * 1e6, stages, esn0_db, ctl_bnt);
+  rdm_dpi_sb_restart();
+
+  // from reset
+  ctl_level_watch(0.0, longint'(limit * ctl_sps_in / real'(LANES)), 1'b1);
+  $display("%s acquisition at %.1f dB: timing lock at %.0f symbols, carrier lock at %.0f symbols (limit %.0f)",
+           run_name, rdm_dpi_level_db(), ctl_level_timing_at, ctl_level_carrier_at, limit);
+  ctl_level_gains("at lock");
+  if (ctl_level_timing_at < 0.0 || ctl_level_carrier_at < 0.0)
+    fail($sformatf("no timing and carrier lock within %.0f symbols at %.1f dB", limit,
+                   rdm_dpi_level_db()));
+  ctl_level_not_wrong("acquisition");
+
+  // frames that the channel began before the lock may still be aborted, later ones are clean
+  rdm_dpi_sb_restart();
+  ctl_frames_after_gap(frames, 0.0);
+  check_clean($sformatf("after lock at %.1f dB", rdm_dpi_level_db()), frames);
+  ctl_level_timing(frames);
+
+  foreach (ctl_level_sample[i]) begin
+    string what;
+    if (ctl_level_sample[i] == 0) continue;
+    what = $sformatf("step %0d to %.1f dB", i, ctl_level_db[i]);
+    if (rdm_dpi_samples() >= ctl_level_sample[i])
+      fail($sformatf("run setup: %s at sample %0d, the checks before it ran to sample %0d", what,
+                     ctl_level_sample[i], rdm_dpi_samples()));
+    begin
+      longint at;
+      at = longint'($ceil(ctl_frame_sample(real'(ctl_level_sample[i]), uw_len + 48)));
+      if (rdm_dpi_level_step(at, ctl_level_db[i]) != 0)
+        fail($sformatf("run setup: %s at sample %0d refused by the channel", what, at));
+      while (rdm_dpi_samples() < at) @(posedge clk);
+    end
+    from = input_symbols();
+    $display("%s at channel symbol %.0f", what, from);
+    rdm_dpi_sb_restart();
+    ctl_level_watch(from, longint'(settle) * ctl_frame_clocks, 1'b0);
+    $display("%s at sample %0d: lock lost at %.0f symbols, timing lock at %.0f, carrier lock at %.0f symbols after the step",
+             what, ctl_level_sample[i], ctl_level_lost_at, ctl_level_timing_at,
+             ctl_level_carrier_at);
+    ctl_level_gains($sformatf("%s, settled", what));
+    ctl_level_not_wrong($sformatf("%s, settling", what));
+    if (ctl_level_timing_at < 0.0 || ctl_level_carrier_at < 0.0)
+      fail($sformatf("%s: not locked again within %0d frames", what, settle));
+    rdm_dpi_sb_restart();
+    ctl_frames(frames, 0.0);
+    check_clean($sformatf("%s, after settling", what), frames - 1);
+    ctl_level_timing(frames);
+  end
+  $display("converter saturations in the channel: %0d", rdm_dpi_chan_saturations());
+  if ($test$plusargs("no_clip") && rdm_dpi_chan_saturations() != 0)
+    fail("the channel clipped at the converter");
+  ctl_check_counters();
+endtask
+
+// one APB transfer driven by hand, whose access phase is cut by a reset of the given number of
+// clocks and kept on the bus until it completes
+task automatic ctl_reset_in_access(bit write, logic [15:0] addr, logic [31:0] wdata,
+                                   logic [3:0] strb, int clocks, output logic [31:0] rdata,
+                                   output bit err, output int after);
+  @(posedge clk);
+  apb_if.psel <= 1'b1;
+  apb_if.penable <= 1'b0;
+  apb_if.pwrite <= write;
+  apb_if.paddr <= addr;
+  apb_if.pwdata <= wdata;
+  apb_if.pstrb <= write ? strb : 4'h0;
+  @(posedge clk);
+  apb_if.penable <= 1'b1;
+  rst_n <= 1'b0;
+  repeat (clocks) @(posedge clk);
+  rst_n <= 1'b1;
+  rdm_dpi_sb_cut();
+  after = 0;
+  do begin
+    @(posedge clk);
+    after++;
+  end while (apb_if.pready !== 1'b1 && after < 16);
+  rdata = apb_if.prdata;
+  err = apb_if.pslverr;
+  apb_if.psel <= 1'b0;
+  apb_if.penable <= 1'b0;
+endtask
+
+// The block has one reset (interface specification, reset). Each case below resets it in
+// mid-traffic for three clocks, the shortest reset that the timing controller chapter allows:
+// while a frame is leaving the LLR port, with a write in the first cycle after it, and during
+// the access phase of a read and of a byte write, which complete after the reset against the
+// reset register values.
+task automatic ctl_test_reset_access();
+  string cases[$] = '{"port", "read", "write"};
+  string only;
+  int reset_clocks;
+  reset_clocks = 3;
+  void'($value$plusargs("reset_clocks=%d", reset_clocks));
+  if ($value$plusargs("case=%s", only)) cases = '{only};
+  ctl_start(LANES == TM_LANES ? 600.0e6 : 2400.0e6, 0, esn0_db, ctl_bnt);
+  foreach (cases[i]) begin
+    logic [31:0] data;
+    bit err;
+    int clocks;
+    ctl_frames(4, 20000.0);
+    apb.write(REG_IRQ_ENABLE, 32'h000F_FF00);
+    case (cases[i])
+      "port": begin
+        while (!(llr_if.tvalid && llr_if.tready && !llr_if.tlast && ctl_port_beat >= 2))
+          @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (reset_clocks) @(posedge clk);
+        rst_n <= 1'b1;
+        rdm_dpi_sb_cut();
+        ctl_access(1'b1, REG_IRQ_ENABLE, 32'hFFFF_FF03, data, err, clocks);
+        if (err || clocks != 2)
+          fail($sformatf("reset of %0d clocks: write in the first cycle after it gave err %0d in %0d clocks",
+                         reset_clocks, err, clocks));
+        apb.check(REG_IRQ_ENABLE, 32'h000F_FF03);
+      end
+      "read": begin
+        ctl_reset_in_access(1'b0, REG_IRQ_ENABLE, '0, 4'h0, reset_clocks, data, err, clocks);
+        $display("read held through a reset: 0x%08h err %0d, done %0d clocks after it", data, err,
+                 clocks);
+        if (err || data !== 32'h0 || clocks != 2)
+          fail($sformatf("read of IRQ_ENABLE held through a reset gave 0x%08h err %0d, done %0d clocks after it",
+                         data, err, clocks));
+      end
+      "write": begin
+        ctl_reset_in_access(1'b1, REG_IRQ_ENABLE, 32'hFFFF_FF55, 4'h1, reset_clocks, data, err, clocks);
+        $display("byte write held through a reset: err %0d, done %0d clocks after it", err, clocks);
+        if (err || clocks != 2)
+          fail($sformatf("write of IRQ_ENABLE held through a reset gave err %0d, done %0d clocks after it",
+                         err, clocks));
+        apb.check(REG_IRQ_ENABLE, 32'h0000_0055);
+      end
+    endcase
+    apb.write(REG_IRQ_ENABLE, 32'h0);
+    ctl_program();
+    rdm_dpi_sb_clear();
+    ctl_frames(5, 20000.0);
+    check_clean($sformatf("after the reset in case %s", cases[i]), 3);
+  end
+endtask

@@ -20,6 +20,14 @@ static int64_t sample_index;
 static int64_t saturations;
 static double fade_gain = 1.0;
 
+// input level steps, each a gain on signal and noise from its converter sample on
+#define LEVEL_STEPS 8
+static int64_t level_sample[LEVEL_STEPS];
+static double level_gain[LEVEL_STEPS];
+static int level_steps;
+static int level_next;
+static double level_now = 1.0;
+
 // carrier phase step at one symbol of a later frame
 static int64_t step_frame = -1;
 static int step_position;
@@ -110,6 +118,8 @@ void rdm_chan_init(const rdm_chan_cfg_t *cfg, const rdm_frame_cfg_t *fcfg) {
   chan_symbol_errors = 0;
 
   fade_gain = 1.0;
+  level_next = 0;
+  level_now = 1.0;
   step_frame = -1;
   step_time = -1.0;
   step_total = 0.0;
@@ -269,6 +279,12 @@ void rdm_chan_next(rdm_cpx_t *clean, int *re, int *im) {
   // noise seen by an ideal receiver, back in the frame of the symbols
   if (noise_sigma > 0.0) project_noise(center, w, c, s);
 
+  // input level ahead of the converter
+  while (level_next < level_steps && level_sample[level_next] <= sample_index)
+    level_now = level_gain[level_next++];
+  r.re *= level_now;
+  r.im *= level_now;
+
   // iq gain and phase imbalance on the q rail, then the converter's dc offset
   double g = pow(10.0, chan.iq_gain_db / 20.0);
   double p = chan.iq_phase_deg * M_PI / 180.0;
@@ -293,6 +309,25 @@ int rdm_chan_phase_step_done(void) {
 }
 
 void rdm_chan_fade(double gain) { fade_gain = gain; }
+
+// Steps are kept over a restart of the channel, so that a step at sample 0 sets the level of a
+// run from its first sample. Each step must come after the one before.
+int rdm_chan_level_step(int64_t sample, double db) {
+  if (level_steps == LEVEL_STEPS || sample < 0) return -1;
+  if (level_steps > 0 && sample <= level_sample[level_steps - 1]) return -1;
+  level_sample[level_steps] = sample;
+  level_gain[level_steps] = pow(10.0, db / 20.0);
+  level_steps++;
+  return 0;
+}
+
+void rdm_chan_level_clear(void) {
+  level_steps = 0;
+  level_next = 0;
+  level_now = 1.0;
+}
+
+double rdm_chan_level_db(void) { return 20.0 * log10(level_now); }
 
 int64_t rdm_chan_frame_first_symbol(int64_t number) {
   const rdm_tx_frame_t *f = rdm_chan_tx_frame(number);

@@ -262,6 +262,14 @@ int rdm_dpi_phase_step_done(void) { return rdm_chan_phase_step_done(); }
 
 void rdm_dpi_fade(double gain) { rdm_chan_fade(gain); }
 
+int rdm_dpi_level_step(long long sample, double db) { return rdm_chan_level_step(sample, db); }
+
+void rdm_dpi_level_clear(void) { rdm_chan_level_clear(); }
+
+double rdm_dpi_level_db(void) { return rdm_chan_level_db(); }
+
+long long rdm_dpi_chan_saturations(void) { return rdm_chan_saturations(); }
+
 long long rdm_dpi_frame_first_symbol(long long number) { return rdm_chan_frame_first_symbol(number); }
 
 // channel symbol index of sample t, for lock points counted in symbols

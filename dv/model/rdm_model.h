@@ -124,6 +124,9 @@ double rdm_chan_carrier_phase(double t);
 void rdm_chan_phase_step(int64_t frame, int position, double radians);
 int rdm_chan_phase_step_done(void);
 void rdm_chan_fade(double gain);
+int rdm_chan_level_step(int64_t sample, double db);
+void rdm_chan_level_clear(void);
+double rdm_chan_level_db(void);
 int64_t rdm_chan_frame_first_symbol(int64_t number);
 const rdm_cpx_t *rdm_chan_symbol(int64_t k, int *field);
 

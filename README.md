@@ -520,6 +520,27 @@ Failing runs and missed targets:
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.4 dB against 38 dB. `impair_all` runs at the limit.
+- `ctrl_level_m30_noiseless` and `ctrl_level_m30_20db` of both builds (QPSK
+  from reset at 30 dB below the AGC target, 200 ppm, 1% carrier offset): both
+  AGCs take every vector as a fade and stay at unity gain, so the timing loop
+  runs far below its programmed gain. The timing lock bit is still set (at
+  116,460 symbols in the gateway, 35,944 in the telemetry build), frames leave
+  without the abort flag and with bit errors (326 bit errors in 4 frames during
+  the gateway's noiseless acquisition), and the timing error is rms 0.27628 T
+  (gateway) and 0.27698 T (telemetry) against 1% of T.
+- `ctrl_rate_37m5_k5_qpsk_d256_noiseless` and `_8psk_` (gateway) and
+  `ctrl_rate_9m375_k5_qpsk_d256_noiseless` and `_8psk_` (telemetry): with data
+  fields of 256 symbols at the lowest symbol rate the noiseless MER is 36.87
+  and 37.92 dB (gateway) and 36.53 and 37.60 dB (telemetry) against 38 dB,
+  with every frame clean. The front end chapter gives the bias that the
+  repeated unique word and header leave in the DC and IQ loops as the cause at
+  this frame length. Not analysed further.
+- `ctrl_reset_access_1clk` of both builds: a reset of one clock in mid-traffic
+  trips the FLL's assertion `a_freq_source`. The interface specification
+  states no shortest reset, while the timing controller chapter requires three
+  clocks, and the same cases pass with three (`ctrl_reset_access`). Either the
+  interface specification states the shortest reset or the design accepts one
+  clock.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
@@ -639,3 +660,8 @@ Weaknesses found by tests or by reading:
   M26, M44, M111 and M112 left the table (line gone or no build).
 - slang 11.0 on this machine has no `--strict-driver-checking`, so slang lint
   runs without it.
+- The rate test checks the rms timing error around its mean only. At
+  decimation 32 the mean is -0.385 T in both builds while the noiseless MER is
+  36.5 to 37.9 dB, so it is an offset of the probe's reference and not a timing
+  error (not analysed). The level runs, at decimation 1, check the rms and the
+  mean together.
