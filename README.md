@@ -172,10 +172,13 @@ CI runs every unit run and, at the top level, the `runs` and `runs_ctrl` lists
 of both builds. These hold every run that covers a row of the design review,
 the short cases kept after fixes, the random seeds `ctrl_random_1` to `_4` of
 each build, the impairment runs `impair_dc_iq`, `impair_ramp_stress` and
-`impair_all` of both builds, and the noiseless QPSK runs at the lowest symbol
-rate of each build. Longer measurements, the sweeps around a fixed case, the
-second sign or length of a new check, and the 8PSK runs at the lowest rate are
-in the long lists.
+`impair_all` of both builds, the noiseless QPSK runs at the lowest symbol
+rate of each build, the input-level runs (`ctrl_level_*`), the QPSK and 8PSK
+runs and a dropout with data fields of 256 symbols at the lowest rate
+(`*_d256*`), and the resets inside APB transfers (`ctrl_reset_access*`).
+Longer measurements, the sweeps around a fixed case, the second sign or length
+of a new check, and the 8PSK runs at the lowest rate with frames of 2,048 data
+symbols are in the long lists.
 
 ## Repository
 
@@ -527,7 +530,19 @@ Failing runs and missed targets:
   116,460 symbols in the gateway, 35,944 in the telemetry build), frames leave
   without the abort flag and with bit errors (326 bit errors in 4 frames during
   the gateway's noiseless acquisition), and the timing error is rms 0.27628 T
-  (gateway) and 0.27698 T (telemetry) against 1% of T.
+  (gateway) and 0.27698 T (telemetry) against 1% of T. Both runs of a build
+  give the same lock points and timing error, so the detector output does not
+  move the loop at this level. The full-scale runs (`ctrl_level_full_scale`)
+  pass.
+- `ctrl_level_step_m30` of both builds (20 dB, the input stepped by -30 dB after
+  lock and back): after the step down both AGCs hold and the timing drifts with
+  the 200 ppm offset while the lock bits stay set. The frames of the 100 frame
+  periods after the step carry 56 bit errors (gateway) and 31 (telemetry), the
+  6 frames after that 145 and 41, and the timing error is 0.27649 T and
+  0.24571 T. After the step back timing lock returns within 4,107 symbols
+  (gateway) and 667 (telemetry), but the frames of that settling time leave
+  without the abort flag with 311 and 72 bit errors, and the frames after it
+  are clean.
 - `ctrl_rate_37m5_k5_qpsk_d256_noiseless` and `_8psk_` (gateway) and
   `ctrl_rate_9m375_k5_qpsk_d256_noiseless` and `_8psk_` (telemetry): with data
   fields of 256 symbols at the lowest symbol rate the noiseless MER is 36.87
