@@ -216,18 +216,22 @@ The input-level runs use QPSK with pilots every 1,024 symbols, 200 ppm and a car
 offset of 1% of the symbol rate at the top rate of the build. The front end chapter
 states no lowest input level, so the weak runs take 30 dB below the AGC target at the
 reset gain (an RMS magnitude of 16 LSB). The channel applies each level step to signal
-and noise together, ahead of the converter, from a given converter sample
-(``+level_step=sample:dB``). Timing and carrier lock (frame lock with pilot
-interpolation) must be held within 200,000 symbols of reset, which allows the
-requirements' 20,000 symbols after the front end's AGC has slewed over its whole range
-at the reset shift. Frames that leave before lock may be aborted or dropped but never
-wrong, and every frame that the channel begins after lock must be clean, with an RMS
-timing error of at most 1% of T. After a step the block has 100 frame periods to lock
-again, under the same rule, and is then held to the same checks. The full-scale run
-takes the level at which the largest magnitude that the roll-off 0.20 signal can reach
-(1.968 times its RMS) is 2,047, which is 6.1 dB above the target, and fails if the
-converter clips. An RMS magnitude at full scale (12 dB above the target) clips the
-converter itself and is not run.
+and noise together, ahead of the converter (``+level_step=sample:dB``). A step at
+sample 0 sets the level from reset, and a later one is moved to the middle of the
+header of the next frame, so that no data symbol has its pulse across the step.
+
+Timing and carrier lock (frame lock with pilot interpolation) must be reached within
+200,000 symbols of reset, which allows the requirements' 20,000 symbols after the front
+end's AGC has slewed over its whole range at the reset shift. Frames that leave before
+lock may be aborted or dropped but never wrong, and every frame that the channel
+begins after lock must be clean. The timing error is then measured against the
+channel's true delay, and its RMS and mean together must be at most 1% of T. After a
+later step the block has 100 frame periods, in which nothing may be delivered wrong, and
+must then be locked and meet the same checks. The full-scale run takes the level at
+which the largest magnitude that the roll-off 0.20 signal can reach (1.968 times its
+RMS) is 2,047, which is 6.1 dB above the target, and fails if the converter clips. An
+RMS magnitude at full scale (12 dB above the target) clips the converter itself and is
+not run.
 
 The impairment runs use the top symbol rate of the build with 32APSK (gateway) or
 8PSK (telemetry), roll-off 0.10 and pilots every 1,024 symbols. The front end

@@ -536,7 +536,8 @@ Failing runs and missed targets:
   pass.
 - `ctrl_level_step_m30` of both builds (20 dB, the input stepped by -30 dB after
   lock and back): after the step down both AGCs hold and the timing drifts with
-  the 200 ppm offset while the lock bits stay set. The frames of the 100 frame
+  the 200 ppm offset while the lock bits stay set (the gateway's timing lock
+  drops 213,909 symbols after the step). The frames of the 100 frame
   periods after the step carry 56 bit errors (gateway) and 31 (telemetry), the
   6 frames after that 145 and 41, and the timing error is 0.27649 T and
   0.24571 T. After the step back timing lock returns within 4,107 symbols
