@@ -205,8 +205,9 @@ run                     checks
                         second cycle after reset against the reset register values; the
                         ``_1clk`` run repeats them with one-clock resets
 ``ctrl_level_*``        input level: acquisition from reset at 30 dB below the AGC target,
-                        noiseless and at 20 dB, a step of -30 dB and back after lock, and the
-                        full-scale input (see below)
+                        noiseless and at 20 dB, and at 20 dB below it, inside the AGC's gain
+                        range, a step of -30 dB and back after lock, and the full-scale input
+                        (see below)
 ``ctrl_*_d256*``        data fields of 256 symbols at the lowest symbol rate of the build
                         (decimation 32): noiseless QPSK and 8PSK MER of at least 38 dB with
                         every frame clean, and a dropout in the data field followed by R1
@@ -220,11 +221,16 @@ and noise together, ahead of the converter (``+level_step=sample:dB``). A step a
 sample 0 sets the level from reset, and a later one is moved to the middle of the
 header of the next frame, so that no data symbol has its pulse across the step.
 
+The front end chapter also states that a signal which the AGC could bring to the
+target from unity gain is never held as a fade, and ``ctrl_level_m20_20db`` checks
+this at 20 dB below the target.
+
 Timing and carrier lock (frame lock with pilot interpolation) must be reached within
 200,000 symbols of reset, which allows the requirements' 20,000 symbols after the front
 end's AGC has slewed over its whole range at the reset shift. Frames that leave before
-lock may be aborted or dropped but never wrong, and every frame that the channel
-begins after lock must be clean. The timing error is then measured against the
+lock may be aborted or dropped but never wrong (an aborted frame off the frame layout
+is printed and not failed, because a slip can take the last symbol off a frame), and
+every frame that the channel begins after lock must be clean. The timing error is then measured against the
 channel's true delay, and its RMS and mean together must be at most 1% of T. After a
 later step the block has 100 frame periods, in which nothing may be delivered wrong, and
 must then be locked and meet the same checks. The full-scale run takes the level at

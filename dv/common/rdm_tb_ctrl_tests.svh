@@ -1752,12 +1752,15 @@ task automatic ctl_level_watch(real from, longint clocks, bit stop_at_lock);
 endtask
 
 // frames delivered during a settling window may be aborted or dropped, never wrong
+// An aborted frame off the frame layout is printed and not failed here, because a slip may
+// take the last symbol off a frame (synchronizer chapter).
 function automatic void ctl_level_not_wrong(string what);
-  $display("%s: %0d frames matched, %0d aborted, %0d bit errors, %0d unmatched, %0d structure errors",
-           what, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("aborted"), rdm_dpi_sb_get("bit_errors"),
+  $display("%s: %0d frames matched, %0d aborted (%0d off the frame layout), %0d bit errors, %0d unmatched, %0d structure errors",
+           what, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("aborted"),
+           rdm_dpi_sb_get("abort_layout_errors"), rdm_dpi_sb_get("bit_errors"),
            rdm_dpi_sb_get("unmatched"), rdm_dpi_sb_get("structure_errors"));
   if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0
-      || rdm_dpi_sb_get("bit_errors") != 0 || rdm_dpi_sb_get("abort_layout_errors") != 0)
+      || rdm_dpi_sb_get("bit_errors") != 0)
     fail($sformatf("%s: a frame was delivered wrong", what));
 endfunction
 

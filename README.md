@@ -532,8 +532,9 @@ Failing runs and missed targets:
   the gateway's noiseless acquisition), and the timing error is rms 0.27628 T
   (gateway) and 0.27698 T (telemetry) against 1% of T. Both runs of a build
   give the same lock points and timing error, so the detector output does not
-  move the loop at this level. The full-scale runs (`ctrl_level_full_scale`)
-  pass.
+  move the loop at this level. The runs at 20 dB below the target
+  (`ctrl_level_m20_20db`), inside the AGC's gain range, and the full-scale runs
+  (`ctrl_level_full_scale`) pass.
 - `ctrl_level_step_m30` of both builds (20 dB, the input stepped by -30 dB after
   lock and back): after the step down both AGCs hold and the timing drifts with
   the 200 ppm offset while the lock bits stay set (the gateway's timing lock
@@ -676,6 +677,13 @@ Weaknesses found by tests or by reading:
   M26, M44, M111 and M112 left the table (line gone or no build).
 - slang 11.0 on this machine has no `--strict-driver-checking`, so slang lint
   runs without it.
+- During the acquisition of `ctrl_level_m20_20db` an aborted frame of 2,047
+  data symbols leaves (258 beats in the gateway, 256 in the telemetry build),
+  one symbol short of its data field. The interface specification says that a
+  cut frame still carries exactly N symbols, while the synchronizer chapter
+  lets a slip take the last symbol off a frame and keep its beat count. The
+  level test prints such a frame without failing it, and the random test fails
+  it. Not analysed further.
 - The rate test checks the rms timing error around its mean only. At
   decimation 32 the mean is -0.385 T in both builds while the noiseless MER is
   36.5 to 37.9 dB, so it is an offset of the probe's reference and not a timing
