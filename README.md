@@ -172,10 +172,13 @@ CI runs every unit run and, at the top level, the `runs` and `runs_ctrl` lists
 of both builds. These hold every run that covers a row of the design review,
 the short cases kept after fixes, the random seeds `ctrl_random_1` to `_4` of
 each build, the impairment runs `impair_dc_iq`, `impair_ramp_stress` and
-`impair_all` of both builds, and the noiseless QPSK runs at the lowest symbol
-rate of each build. Longer measurements, the sweeps around a fixed case, the
-second sign or length of a new check, and the 8PSK runs at the lowest rate are
-in the long lists.
+`impair_all` of both builds, the noiseless QPSK runs at the lowest symbol
+rate of each build, the input-level runs (`ctrl_level_*`), the QPSK and 8PSK
+runs and a dropout with data fields of 256 symbols at the lowest rate
+(`*_d256*`), and the resets inside APB transfers (`ctrl_reset_access*`).
+Longer measurements, the sweeps around a fixed case, the second sign or length
+of a new check, and the 8PSK runs at the lowest rate with frames of 2,048 data
+symbols are in the long lists.
 
 ## Repository
 
@@ -562,6 +565,41 @@ Failing runs and missed targets:
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.4 dB against 38 dB. `impair_all` runs at the limit.
+- `ctrl_level_m30_noiseless` and `ctrl_level_m30_20db` of both builds (QPSK
+  from reset at 30 dB below the AGC target, 200 ppm, 1% carrier offset): both
+  AGCs take every vector as a fade and stay at unity gain, so the timing loop
+  runs far below its programmed gain. The timing lock bit is still set (at
+  116,460 symbols in the gateway, 35,944 in the telemetry build), frames leave
+  without the abort flag and with bit errors (326 bit errors in 4 frames during
+  the gateway's noiseless acquisition), and the timing error is rms 0.27628 T
+  (gateway) and 0.27698 T (telemetry) against 1% of T. Both runs of a build
+  give the same lock points and timing error, so the detector output does not
+  move the loop at this level. The runs at 20 dB below the target
+  (`ctrl_level_m20_20db`), inside the AGC's gain range, and the full-scale runs
+  (`ctrl_level_full_scale`) pass.
+- `ctrl_level_step_m30` of both builds (20 dB, the input stepped by -30 dB after
+  lock and back): after the step down both AGCs hold and the timing drifts with
+  the 200 ppm offset while the lock bits stay set (the gateway's timing lock
+  drops 213,909 symbols after the step). The frames of the 100 frame
+  periods after the step carry 56 bit errors (gateway) and 31 (telemetry), the
+  6 frames after that 145 and 41, and the timing error is 0.27649 T and
+  0.24571 T. After the step back timing lock returns within 4,107 symbols
+  (gateway) and 667 (telemetry), but the frames of that settling time leave
+  without the abort flag with 311 and 72 bit errors, and the frames after it
+  are clean.
+- `ctrl_rate_37m5_k5_qpsk_d256_noiseless` and `_8psk_` (gateway) and
+  `ctrl_rate_9m375_k5_qpsk_d256_noiseless` and `_8psk_` (telemetry): with data
+  fields of 256 symbols at the lowest symbol rate the noiseless MER is 36.87
+  and 37.92 dB (gateway) and 36.53 and 37.60 dB (telemetry) against 38 dB,
+  with every frame clean. The front end chapter gives the bias that the
+  repeated unique word and header leave in the DC and IQ loops as the cause at
+  this frame length. Not analysed further.
+- `ctrl_reset_access_1clk` of both builds: a reset of one clock in mid-traffic
+  trips the FLL's assertion `a_freq_source`. The interface specification
+  states no shortest reset, while the timing controller chapter requires three
+  clocks, and the same cases pass with three (`ctrl_reset_access`). Either the
+  interface specification states the shortest reset or the design accepts one
+  clock.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
@@ -691,3 +729,15 @@ Weaknesses found by tests or by reading:
   M26, M44, M111 and M112 left the table (line gone or no build).
 - slang 11.0 on this machine has no `--strict-driver-checking`, so slang lint
   runs without it.
+- During the acquisition of `ctrl_level_m20_20db` an aborted frame of 2,047
+  data symbols leaves (258 beats in the gateway, 256 in the telemetry build),
+  one symbol short of its data field. The interface specification says that a
+  cut frame still carries exactly N symbols, while the synchronizer chapter
+  lets a slip take the last symbol off a frame and keep its beat count. The
+  level test prints such a frame without failing it, and the random test fails
+  it. Not analysed further.
+- The rate test checks the rms timing error around its mean only. At
+  decimation 32 the mean is -0.385 T in both builds while the noiseless MER is
+  36.5 to 37.9 dB, so it is an offset of the probe's reference and not a timing
+  error (not analysed). The level runs, at decimation 1, check the rms and the
+  mean together.
