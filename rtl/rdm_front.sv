@@ -6,6 +6,7 @@ module rdm_front
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  front_cfg_t              i_cfg,
+    input  logic                    i_restart,
     input  logic                    i_valid,
     input  cplx_t       [LANES-1:0] i_vec,
     output logic                    o_valid,
@@ -215,18 +216,22 @@ module rdm_front
   logic [3:0] iq_shift;
   logic       gear_tracking;
   logic       gear_update;
+  logic       gear_restart;
 
   // A fade seen by a running AGC also holds the DC and IQ loops, because the IQ statistics of a
   // faded input measure the residual DC and not the imbalance.
-  assign loop_hold   = agc_fade && !i_cfg.agc_override && !i_cfg.agc_freeze;
-  assign dc_freeze   = i_cfg.dc_freeze || loop_hold;
-  assign iq_freeze   = i_cfg.iq_freeze || loop_hold;
+  assign loop_hold = agc_fade && !i_cfg.agc_override && !i_cfg.agc_freeze;
+  assign dc_freeze = i_cfg.dc_freeze || loop_hold;
+  assign iq_freeze = i_cfg.iq_freeze || loop_hold;
   assign gear_update = dc_stat_valid && !loop_hold;
+
+  // a dropout may hand over to another converter, so the gear starts again from acquisition
+  assign gear_restart = i_cfg.gear_restart || i_restart;
 
   rdm_front_gear u_gear (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_restart       (i_cfg.gear_restart),
+      .i_restart       (gear_restart),
       .i_dwell         (i_cfg.gear_dwell),
       .i_dc_acq_shift  (i_cfg.dc_acq_shift),
       .i_dc_track_shift(i_cfg.dc_shift),

@@ -24,7 +24,9 @@ module rdm_front_agc
   localparam int TARGET_SHIFT = 7 + LOG_LANES;
   localparam int ERR_W = POWER_W + 1;
   localparam int FADE_SHIFT = 8;
+  localparam int SETTLE_SHIFT = 4;
   localparam int FADE_W = ERR_W + FADE_SHIFT;
+  localparam int HOLD_W = 16;
   localparam int ACC_W = 32;
   localparam logic [ACC_W-1:0] ACC_RESET = {4'b0001, (ACC_W - 4)'(0)};
 
@@ -67,7 +69,6 @@ module rdm_front_agc
   logic signed [ERR_W-1:0] error_r;
   logic                    error_valid_r;
   logic signed [ERR_W-1:0] target_power;
-  logic                    fade_r;
 
   assign target_power = $signed(ERR_W'({i_target, TARGET_SHIFT'(0)}));
 
@@ -75,13 +76,55 @@ module rdm_front_agc
     error_r <= target_power - ERR_W'(power);
   end
 
-  // A vector more than 24 dB below the target is taken as a fade with valid high and the gain
-  // holds through it. Winding up instead would bring the signal back too hot by the fade depth.
+  // fade and settled state
+  logic              faint;
+  logic              near_target;
+  logic              fade_r;
+  logic              fade_nxt;
+  logic              settled_r;
+  logic              settled_nxt;
+  logic [HOLD_W-1:0] hold_r;
+  logic [HOLD_W-1:0] hold_nxt;
+
+  assign faint       = (FADE_W'(power) <<< FADE_SHIFT) < FADE_W'(target_power);
+  assign near_target = (FADE_W'(power) <<< SETTLE_SHIFT) >= FADE_W'(target_power);
+
+  // A faint vector is taken as a fade with valid high only once the loop has settled, so a weak
+  // signal is still acquired from reset. The hold ends after 2^HOLD_W clocks, after which the
+  // loop winds up again, so that a level drop that outlasts a fade is still acquired.
+  always_comb begin
+    fade_nxt    = fade_r;
+    settled_nxt = settled_r;
+    hold_nxt    = hold_r;
+    if (fade_r) begin
+      if (&hold_r) begin
+        fade_nxt    = 1'b0;
+        settled_nxt = 1'b0;
+        hold_nxt    = '0;
+      end else begin
+        hold_nxt = hold_r + 1'b1;
+      end
+    end
+    if (power_valid) begin
+      if (faint) begin
+        fade_nxt = settled_nxt;
+      end else begin
+        fade_nxt    = 1'b0;
+        settled_nxt = settled_nxt || near_target;
+        hold_nxt    = '0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fade_r <= 1'b0;
-    end else if (power_valid) begin
-      fade_r <= (FADE_W'(power) <<< FADE_SHIFT) < FADE_W'(target_power);
+      fade_r    <= 1'b0;
+      settled_r <= 1'b0;
+      hold_r    <= '0;
+    end else begin
+      fade_r    <= fade_nxt;
+      settled_r <= settled_nxt;
+      hold_r    <= hold_nxt;
     end
   end
 
@@ -155,6 +198,18 @@ module rdm_front_agc
   endproperty
   a_fade_holds :
   assert property (p_fade_holds);
+
+  property p_fade_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) fade_r |-> settled_r;
+  endproperty
+  a_fade_settled :
+  assert property (p_fade_settled);
+
+  property p_hold_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) fade_r && &hold_r |=> !fade_r;
+  endproperty
+  a_hold_bounded :
+  assert property (p_hold_bounded);
 `endif
 
 endmodule

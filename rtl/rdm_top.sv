@@ -180,15 +180,16 @@ module rdm_top
   rdm_front #(
       .LANES(LANES)
   ) u_front (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (front_cfg),
-      .i_valid(i_smp_valid),
-      .i_vec  (i_smp),
-      .o_valid(front_valid),
-      .o_vec  (front_vec),
-      .o_stat (front_stat),
-      .o_evt  (front_evt)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (front_cfg),
+      .i_restart(dropout.start),
+      .i_valid  (i_smp_valid),
+      .i_vec    (i_smp),
+      .o_valid  (front_valid),
+      .o_vec    (front_vec),
+      .o_stat   (front_stat),
+      .o_evt    (front_evt)
   );
 
   // decimator

@@ -8,8 +8,8 @@ has no backpressure and has a fixed latency of 6 clocks. Each of the three
 corrections is driven by a slow loop whose accumulator is updated once per
 valid vector from a statistic summed over the L lanes. Each loop can be frozen
 or overridden by register. A gear runs the DC and IQ loops at a fast shift
-after reset and steps them down to their tracking shifts, and a fade holds
-all three loops.
+after reset and after a dropout and steps them down to their tracking shifts,
+and a fade holds all three loops for a bounded time.
 
 Ports
 -----
@@ -18,6 +18,7 @@ Ports
 Port           Direction  Use
 =============  =========  =====================================================
 ``i_cfg``      in         ``front_cfg_t``, loop controls and override values
+``i_restart``  in         gear restart, ``start`` of the dropout watchdog
 ``i_valid``    in         input vector valid
 ``i_vec``      in         L input samples, sample 0 oldest
 ``o_valid``    out        output vector valid, 6 clocks after ``i_valid``
@@ -103,25 +104,6 @@ c has zero mean for every constellation with that symmetry (QPSK, 8PSK,
 property. Its mean is zero only at particular carrier phases, and elsewhere it
 drives p away from zero with no imbalance present.
 
-The AGC skips rule 3 for a vector whose output power is more than 24 dB below
-the target, that is when ``256 sum(y_i^2 + y_q^2) < L 2^7 T``, and holds
-instead. Such a vector is taken as a fade with valid high. Winding the gain up
-through a fade would bring the signal back too hot by the depth of the fade
-(3.9 times the gain after 3,000 silent clocks at the reset settings), and 24 dB
-is the whole gain range from unity, so a signal that the loop could bring to
-the target from unity gain is never held. The compare uses the same T as the
-statistic.
-
-The fade flag is a register that takes the compare result of each vector when
-its AGC update is due, in cycle c + 9 + log2 L for the vector presented in
-cycle c, and keeps it until the next vector's result. In every cycle in which
-the flag is set while ``agc_override`` and ``agc_freeze`` are both clear, the
-DC and IQ loops also skip rule 3, and the gear does not count. The IQ
-statistics of a faded input measure the residual DC and not the imbalance,
-and the DC estimates should come back from a fade as they went in. With the
-AGC overridden or frozen the target is no reference for the signal level, so
-the flag holds nothing.
-
 The DC loop runs one accumulator per rail (``dc_re`` on u_i, ``dc_im`` on
 u_q) with shared controls. The IQ statistics are taken on v, and the AGC
 statistic on the 12-bit output y with T = ``agc_target``, which is read one
@@ -132,6 +114,51 @@ the wanted mean power per complex output sample in units of 2^7 LSB^2, so a
 target of 2,048 gives an RMS magnitude of 512 LSB (12 dB below full scale).
 The absolute values are formed at 17 bits, so abs(-32768) is 32,768. All
 statistics and sums are exact, and only the accumulators clamp.
+
+Input level and fade
+--------------------
+
+The front end acquires, without software, any input whose mean power per
+complex sample is from 256 LSB^2 (16 LSB RMS, 42 dB below a full-scale
+sample) up to full scale. With the reset targets, an input down to 32 LSB RMS
+is brought to ``agc_target`` by the AGC alone. Below that the AGC gain stops
+at its limit (just under 16), and the in-band gain of the matched filter,
+which follows the same rules, makes up the rest.
+
+The AGC compares the output power of each vector with the target in the same
+cycle as its error. A vector is faint when ``256 sum(y_i^2 + y_q^2) < L 2^7 T``
+(more than 24 dB below the target) and near when
+``16 sum(y_i^2 + y_q^2) >= L 2^7 T`` (no more than 12 dB below it). The loop
+keeps three registers, all cleared by reset: the fade flag, a settled flag
+and a 16-bit hold count. They change once per clock, in this order:
+
+1. While the fade flag is set, the hold count is incremented. A flag that has
+   been set for 2^16 clocks (hold count 65,535) is cleared instead, together
+   with the settled flag and the count.
+2. A faint vector then sets the fade flag to the settled flag, and any other
+   vector clears the fade flag and the count and sets the settled flag if it
+   is near.
+
+The AGC skips rule 3 of the loops in every cycle in which the fade flag is
+set. So a fade with valid high holds the gain from a settled loop for up to
+2^16 clocks (182 us at 360 MHz), and the signal comes back at the level it
+left. Winding the gain up through a fade instead would bring the signal back
+too hot by the depth of the fade. A loop that has not settled, after reset or
+after a hold has run out, never takes a vector as a fade, so it winds the gain
+up from any level, and a level step of any depth is acquired at the latest
+2^16 clocks after it. Taking every faint vector as a fade, as a single compare
+would, locks a signal that arrives more than 24 dB below the target at the
+present gain out for good.
+
+The fade flag is read in cycle c + 9 + log2 L for the vector presented in
+cycle c, the cycle of its AGC update. In every cycle in which the flag is set
+while ``agc_override`` and ``agc_freeze`` are both clear, the DC and IQ loops
+also skip rule 3, and the gear does not count. The IQ statistics of a faded
+input measure the residual DC and not the imbalance, and the DC estimates
+should come back from a fade as they went in. With the AGC overridden or
+frozen the target is no reference for the signal level, so the flag holds
+nothing. The three registers follow their rules whatever the override and
+freeze bits.
 
 Loop gains
 ----------
@@ -157,16 +184,35 @@ bandwidth. The DC loop at shift s is a notch about ``f_s 2^-(8 + s) / pi``
 wide at sample rate ``f_s``. It removes a fraction of about
 ``pi f_s 2^-(9 + s) / R_s`` of the power of a signal at symbol rate ``R_s``,
 and its estimate wanders by the same amount. At the lowest symbol rate
-(``f_s / R_s`` = 153.6) that is -29 dB at shift 8, and the tracking shifts
-must be 14 (DC) and 12 (IQ) or more to keep both near -45 dB. The IQ loops
-wander less at equal shift because their gain is lower.
+(``f_s / R_s`` = 153.6) that is -29 dB at shift 8. The IQ loops wander less
+at equal shift because their gain is lower, but at shift 12 their wander
+still costs several dB of noiseless MER there. Software therefore sets the
+tracking shifts by the decimation:
+
+==============  ============  ============
+Decimation      ``dc_shift``  ``iq_shift``
+==============  ============  ============
+2^5             14            15
+2^0 to 2^4      14            12
+==============  ============  ============
+
+The second row is the reset value. With the first row the gear steps up to
+shift 15 and reaches tracking 63,488 DC updates after reset or a restart in
+the gateway build and 253,952 in the telemetry build.
 
 The unique word and header repeat in every frame and do not average to zero.
-Their mean is a line at DC, and the mean of their IQ statistics depends on
-the carrier phase, so the loops settle with a small bias however slow they
-are. The bias falls as the share of data symbols in the frame grows. In a
-frame of 256 data symbols the fixed part is a third of the frame, and the bias
-costs several dB of noiseless MER.
+Their mean, m = (1/N) sum(s_k) over the unique word and header symbols s_k of
+a frame of N symbols (the data and pilots average to zero), is a line at DC.
+At a carrier offset inside the DC loop's notch the line falls on the
+converter's offset, so the DC loop removes it with the offset however slow
+the loop is, and every symbol is left off its point by m. This limits the
+noiseless MER to about ``-20 log10 abs(m)`` at every rate. The reset unique
+word (``abs(sum(s_k))`` = 4.47) with a header codeword of weight 12 gives 38.7 dB at
+256 data symbols and 53.7 dB at 2,048. A shorter data field or a less
+balanced unique word or header codeword gives less, and the shifts cannot
+change it. The mean of the IQ statistics of these symbols depends on the
+carrier phase, so the IQ loops also settle with a small bias, which falls as
+the share of data symbols grows.
 
 Gear
 ----
@@ -188,7 +234,7 @@ loop, which would then take its own long time constant to remove it.
 The step number, the 30-bit count and the tracking flag change at most once
 per clock, by the first rule that applies:
 
-1. While ``gear_restart`` is set, all three are cleared.
+1. While ``gear_restart`` or ``i_restart`` is set, all three are cleared.
 2. When the flag is clear, ``dc_acq_shift + n >= dc_shift`` and
    ``iq_acq_shift + n >= iq_shift``, the flag is set.
 3. In a counted update while the flag is clear, a count of
@@ -199,12 +245,14 @@ per clock, by the first rule that applies:
 n never passes 15, because an acquisition shift plus 15 reaches any tracking
 shift.
 
-Software restarts the gear with ``gear_restart`` when the converter or its DC
-offset changes, and the loops run at their acquisition shifts while the bit
-is set. The gear does not restart after a dropout or a fade, because the
-loops hold through both and the offset and imbalance belong to the converter,
-not to the signal. A shift field takes effect in the cycle in which it is
-seen. Once tracking, the gear stays there until a restart, so software can
+``i_restart`` is the ``start`` pulse of the dropout watchdog, so the gear
+restarts by itself after every dropout, because the input may come back from
+another converter or with another offset. Software restarts it with
+``gear_restart`` when the converter or its DC offset changes without a
+dropout, and the loops run at their acquisition shifts while the bit is set.
+The gear does not restart after a fade, because the loops hold through it and
+the offset and imbalance belong to the converter, not to the signal. A shift
+field takes effect in the cycle in which it is seen. Once tracking, the gear stays there until a restart, so software can
 change the tracking shifts at any time and they act at once. Acquisition
 shifts at or above the tracking shifts make the gear track from the first
 clock after reset or restart.

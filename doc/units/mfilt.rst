@@ -94,10 +94,12 @@ output. Override and freeze act in the cycle in which they are seen. The
 accumulator resets to 2^28 (unity gain). The loop gains and the stability
 limit are those of the front end's AGC with the same delay.
 
-As in the front end, a vector with
-``256 sum(y_i^2 + y_q^2) < L 2^7 agc_target`` is a fade and leaves the
-accumulator unchanged. ``o_fade`` is 1 from cycle c_o + 3 + log2 L of such a
-vector until the decision on the next vector, and 0 after reset. It holds the
+The fade flag, the settled flag and the hold count follow the rules of the
+front end's AGC (front-end chapter, Input level and fade) with T =
+``agc_target``. A faint vector of a settled loop is a fade and leaves the
+accumulator unchanged, and the flag clears after 2^16 clocks. ``o_fade`` is
+the fade flag, which takes the decision on the vector presented on ``o_vec``
+in cycle c_o from cycle c_o + 3 + log2 L, and is 0 after reset. It holds the
 timing loop's integrator (see the detector chapter), because a faded vector
 gives the detector nothing but noise to integrate.
 
@@ -130,9 +132,10 @@ Field              Width   Meaning                                              
 ``agc_target``     16 u    wanted output power, units of 2^7 LSB^2                2,048
 =================  ======  =====================================================  ======
 
-With all coefficients zero after reset the filter outputs zero. Every vector
-is then a fade, so the gain holds at unity and ``o_fade`` holds the timing
-loop until coefficients are written.
+With all coefficients zero after reset the filter outputs zero. The loop has
+not settled, so no vector is a fade, ``o_fade`` stays 0 and the gain winds up
+to its limit. Once coefficients are written and a signal arrives, the gain
+comes down to the target.
 
 Status and events
 -----------------

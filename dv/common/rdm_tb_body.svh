@@ -174,6 +174,7 @@ always @(posedge clk) begin
       LANES,
       int'(rst_n),
       128'(u_dut.u_top.u_front.i_cfg),
+      int'(u_dut.u_top.u_front.i_restart),
       int'(u_dut.u_top.u_front.i_valid),
       pack_vec(
         u_dut.u_top.u_front.i_vec

@@ -36,6 +36,7 @@ package rdm_tb_pkg;
   );
   import "DPI-C" function int rdm_dpi_phase_step_done();
   import "DPI-C" function void rdm_dpi_fade(input real gain);
+  import "DPI-C" function void rdm_dpi_level_step(input real gain);
   import "DPI-C" function real rdm_dpi_symbols_at(input real t);
   import "DPI-C" function longint rdm_dpi_frame_first_symbol(input longint number);
 
@@ -116,6 +117,7 @@ package rdm_tb_pkg;
     input int lanes,
     input int rst_n,
     input bit [127:0] cfg,
+    input int restart,
     input int valid,
     input bit [383:0] vec,
     output bit [383:0] out_vec

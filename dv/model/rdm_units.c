@@ -34,6 +34,40 @@ static int64_t clamp64(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo :
 
 static int log2_lanes(int lanes) { return lanes == 16 ? 4 : lanes == 8 ? 3 : lanes == 4 ? 2 : 1; }
 
+// Fade state of a gain loop for the clock after a decision. A faint vector (more than 24 dB
+// below the target) is a fade only once a vector has come within 12 dB of the target, and the
+// fade flag clears, leaving that settled state, after 2^16 clocks.
+#define FADE_HOLD_LAST 0xFFFF
+
+typedef struct {
+  int fade;
+  int settled;
+  int hold;
+} fade_state_t;
+
+static void fade_next(fade_state_t *f, int decided, int64_t power, int64_t target) {
+  fade_state_t n = *f;
+  if (f->fade) {
+    if (f->hold == FADE_HOLD_LAST) {
+      n.fade = 0;
+      n.settled = 0;
+      n.hold = 0;
+    } else {
+      n.hold = f->hold + 1;
+    }
+  }
+  if (decided) {
+    if (power * 256 < target) {
+      n.fade = n.settled;
+    } else {
+      n.fade = 0;
+      n.settled = n.settled || power * 16 >= target;
+      n.hold = 0;
+    }
+  }
+  *f = n;
+}
+
 // front end
 #define FRONT_FIELDS 19
 static const int front_widths[FRONT_FIELDS] = {1, 1, 4, 16, 16, 1, 1, 4, 16, 16,
@@ -57,7 +91,7 @@ static struct {
   int64_t gain;
   int64_t phase;
   int64_t agc;
-  int fade;
+  fade_state_t fade;
   int gear_step;
   int64_t gear_count;
   int gear_tracking;
@@ -66,8 +100,8 @@ static struct {
 
 static int top16s(int64_t acc) { return (int)(int16_t)(uint16_t)((uint64_t)acc >> 16); }
 
-int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const svBitVecVal *vec,
-                  svBitVecVal *out_vec) {
+int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int restart, int valid,
+                  const svBitVecVal *vec, svBitVecVal *out_vec) {
   int b = log2_lanes(lanes);
   int64_t t = fe.cycle;
   memset(out_vec, 0, 48);
@@ -111,12 +145,12 @@ int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
   // fade flag of the agc, from the power of the vector whose update falls in this cycle
   front_rec_t *ra = &fe.rec[(t - (9 + b) + RING) % RING];
   int64_t target = (int64_t)lanes * 128 * CF(F_AGC_TARGET, 0), power = 0;
-  if (t >= 9 + b && ra->valid) {
+  int decided = t >= 9 + b && ra->valid;
+  if (decided)
     for (int l = 0; l < lanes; l++)
       power += (int64_t)ra->y[l][0] * ra->y[l][0] + (int64_t)ra->y[l][1] * ra->y[l][1];
-    fe.fade = power * 256 < target;
-  }
-  int hold = fe.fade && !CF(F_AGC_OVERRIDE, 0) && !CF(F_AGC_FREEZE, 0);
+  fade_next(&fe.fade, decided, power, target);
+  int hold = fe.fade.fade && !CF(F_AGC_OVERRIDE, 0) && !CF(F_AGC_FREEZE, 0);
 
   // gear: shifts of the current step, which ends after 2^(dwell + step) updates, and tracking
   // kept until a restart
@@ -128,7 +162,7 @@ int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
   front_rec_t *rd = &fe.rec[(t - (1 + b) + RING) % RING];
   int gear_step_next = fe.gear_step, gear_tracking_next = fe.gear_tracking;
   int64_t gear_count_next = fe.gear_count;
-  if (CF(F_GEAR_RESTART, 0)) {
+  if (CF(F_GEAR_RESTART, 0) || restart) {
     gear_step_next = 0;
     gear_count_next = 0;
     gear_tracking_next = 0;
@@ -176,8 +210,7 @@ int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
   }
   if (CF(F_AGC_OVERRIDE, 0)) {
     agc_next = CF(F_AGC_GAIN, 0) * 65536;
-  } else if (!CF(F_AGC_FREEZE, 0) && t >= 9 + b && ra->valid && !fe.fade) {
-    // a vector more than 24 dB below the target is a fade and leaves the gain alone
+  } else if (!CF(F_AGC_FREEZE, 0) && decided && !fe.fade.fade) {
     agc_next = clamp64(fe.agc + floor_shift(target - power, (int)CF(F_AGC_SHIFT, 0)), 0, 0xFFFFFFFFll);
   }
 #undef CF
@@ -296,6 +329,7 @@ static struct {
   int hist[48][2];
   int64_t acc;
   int last_target;
+  fade_state_t fade;
   mfilt_rec_t rec[RING];
 } mf;
 
@@ -361,16 +395,19 @@ int rdm_dpi_mfilt(int lanes, int rst_n, const svBitVecVal *cfg, int valid, const
       for (int c = 0; c < 2; c++) rg->y[l][c] = (int)sat(floor_shift(g * rg->z[l][c] + (1 << 13), 14), 12);
   }
 
+  // the target is read one cycle before the shift, and a fade leaves the gain alone
   int64_t next = mf.acc;
   mfilt_rec_t *ra = &mf.rec[(t - (13 + b) + RING) % RING];
-  if (agc_override) {
-    next = (int64_t)agc_gain * 65536;
-  } else if (!agc_freeze && t >= 13 + b && ra->valid) {
-    // the target is read one cycle before the shift, and a fade leaves the gain alone
-    int64_t target = (int64_t)lanes * 128 * mf.last_target, power = 0;
+  int64_t target = (int64_t)lanes * 128 * mf.last_target, power = 0;
+  int decided = t >= 13 + b && ra->valid;
+  if (decided)
     for (int l = 0; l < lanes; l++)
       power += (int64_t)ra->y[l][0] * ra->y[l][0] + (int64_t)ra->y[l][1] * ra->y[l][1];
-    if (power * 256 >= target) next = clamp64(mf.acc + floor_shift(target - power, agc_shift), 0, 0xFFFFFFFFll);
+  fade_next(&mf.fade, decided, power, target);
+  if (agc_override) {
+    next = (int64_t)agc_gain * 65536;
+  } else if (!agc_freeze && decided && !mf.fade.fade) {
+    next = clamp64(mf.acc + floor_shift(target - power, agc_shift), 0, 0xFFFFFFFFll);
   }
   mf.acc = next;
   mf.last_target = agc_target;

@@ -41,14 +41,16 @@ package tb_frontend_pkg;
 
   // power loop shared by the wideband and in-band gain controls
   class agc_model;
+    localparam int HOLD_LAST = 65535;
     int     lanes;
     int     log_lanes;
     longint acc;
     bit     sat_now;
     longint power_at[longint];
     longint error_at[longint];
-    bit     fade_at[longint];
     bit     fade;
+    bit     settled;
+    int     hold;
 
     function new(int lanes);
       this.lanes = lanes;
@@ -60,9 +62,10 @@ package tb_frontend_pkg;
       acc = 64'd1 << 28;
       sat_now = 1'b0;
       fade = 1'b0;
+      settled = 1'b0;
+      hold = 0;
       power_at.delete();
       error_at.delete();
-      fade_at.delete();
     endfunction
 
     function int gain();
@@ -79,22 +82,47 @@ package tb_frontend_pkg;
 
     function void end_cycle(longint t, bit override_en, bit freeze, int load, int shift,
                             int target);
-      bit sat_next;
+      bit     sat_next;
+      bit     fade_next;
+      bit     settled_next;
+      int     hold_next;
+      longint wanted;
       sat_next = 1'b0;
       if (override_en) begin
         acc = longint'(load) << 16;
-      end else if (!freeze && error_at.exists(t) && !fade_at[t]) begin
+      end else if (!freeze && error_at.exists(t) && !fade) begin
         acc = clamp(acc + (error_at[t] >>> shift), 0, (64'd1 << 32) - 1, sat_next);
       end
       error_at.delete(t);
-      fade_at.delete(t);
-      // a vector 24 dB below the target holds the gain
+
+      // a faint vector holds the gain only from a settled loop, and the hold is bounded
+      fade_next = fade;
+      settled_next = settled;
+      hold_next = hold;
+      if (fade) begin
+        if (hold == HOLD_LAST) begin
+          fade_next = 1'b0;
+          settled_next = 1'b0;
+          hold_next = 0;
+        end else begin
+          hold_next = hold + 1;
+        end
+      end
       if (power_at.exists(t)) begin
-        error_at[t+1] = (longint'(target) << (7 + log_lanes)) - power_at[t];
-        fade = (power_at[t] << 8) < (longint'(target) << (7 + log_lanes));
-        fade_at[t+1] = fade;
+        wanted = longint'(target) << (7 + log_lanes);
+        error_at[t+1] = wanted - power_at[t];
+        if ((power_at[t] << 8) < wanted) begin
+          fade_next = settled_next;
+        end else begin
+          fade_next = 1'b0;
+          settled_next = settled_next || (power_at[t] << 4) >= wanted;
+          hold_next = 0;
+        end
         power_at.delete(t);
       end
+      fade = fade_next;
+      settled = settled_next;
+      hold = hold_next;
       sat_now = sat_next;
     endfunction
   endclass
@@ -196,7 +224,8 @@ package tb_frontend_pkg;
     endfunction
 
     // everything that happens in cycle t, after the outputs of cycle t were compared
-    function void step(longint t, bit valid, cplx_t vec[MAX_LANES], front_cfg_t cfg);
+    function void step(longint t, bit valid, cplx_t vec[MAX_LANES], front_cfg_t cfg,
+                       bit restart);
       bit sat_any;
       bit hold;
       bit update;
@@ -298,7 +327,7 @@ package tb_frontend_pkg;
       sat_any |= iq_phase.end_cycle(
           t, cfg.iq_override, cfg.iq_freeze || hold, cfg.iq_phase, iq_shift
       );
-      if (cfg.gear_restart) begin
+      if (cfg.gear_restart || restart) begin
         gear_step = 0;
         gear_count = 0;
         gear_tracking = 1'b0;

@@ -16,6 +16,7 @@ module tb_frontend_unit
 
   // front end
   front_cfg_t              front_cfg;
+  logic                    front_restart;
   logic                    front_in_valid;
   cplx_t       [LANES-1:0] front_in_vec;
   logic                    front_out_valid;
@@ -28,8 +29,9 @@ module tb_frontend_unit
   ) u_front (
       .i_clk  (i_clk),
       .i_rst_n(rst_n),
-      .i_cfg  (front_cfg),
-      .i_valid(front_in_valid),
+      .i_cfg    (front_cfg),
+      .i_restart(front_restart),
+      .i_valid  (front_in_valid),
       .i_vec  (front_in_vec),
       .o_valid(front_out_valid),
       .o_vec  (front_out_vec),
@@ -163,6 +165,7 @@ module tb_frontend_unit
   int         impulse_value;
   int         mfilt_sent;
   int         mfilt_fades;
+  int         front_fades;
 
   // observed results
   longint     front_sum_re;
@@ -307,7 +310,7 @@ module tb_frontend_unit
       mm.reset();
     end else begin
       for (int l = 0; l < MAX_LANES; l++) in_vec[l] = l < LANES ? front_in_vec[l] : '0;
-      fm.step(cycle, front_in_valid, in_vec, front_cfg);
+      fm.step(cycle, front_in_valid, in_vec, front_cfg, front_restart);
       for (int l = 0; l < MAX_LANES; l++) in_vec[l] = l < LANES ? derot_in_vec[l] : '0;
       dm.step(cycle, derot_in_valid, in_vec, derot_cfg, derot_fll, derot_rescale,
               int'(derot_shift));
@@ -363,6 +366,8 @@ module tb_frontend_unit
     if (longint'(front_stat.iq_gain) != fm.iq_gain.estimate()) fail("front iq_gain status");
     if (longint'(front_stat.iq_phase) != fm.iq_phase.estimate()) fail("front iq_phase status");
     if (int'(front_stat.agc_gain) != fm.agc.gain()) fail("front agc_gain status");
+    if (u_front.u_agc.o_fade !== fm.agc.fade) fail("front fade flag");
+    if (u_front.u_agc.o_fade) front_fades++;
     begin
       int dc_shift;
       int iq_shift;
@@ -552,6 +557,7 @@ module tb_frontend_unit
     dm = new(LANES);
     mm = new(LANES);
     front_in_valid = 1'b0;
+    front_restart = 1'b0;
     derot_in_valid = 1'b0;
     mfilt_in_valid = 1'b0;
     front_in_vec = '0;
@@ -779,6 +785,21 @@ module tb_frontend_unit
     front_cfg.gear_restart = 1'b0;
     wait_cycles(200);
     if (front_stat.gear_step != 1) fail("gear not at its second step 200 clocks after restart");
+
+    // a dropout restarts the gear from tracking, and it steps again at once
+    waited = 0;
+    while (!front_stat.gear_tracking && waited < 8000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (!front_stat.gear_tracking) fail("gear not tracking again after 8,000 clocks");
+    front_restart = 1'b1;
+    wait_cycles(1);
+    front_restart = 1'b0;
+    if (int'(front_stat.dc_shift) != acq || front_stat.gear_step != 0 || front_stat.gear_tracking)
+      fail("gear not at its first step after a dropout");
+    wait_cycles(200);
+    if (front_stat.gear_step != 1) fail("gear not at its second step 200 clocks after a dropout");
   endtask
 
   // front end: a fade seen by the running agc holds the dc and iq loops and the gear
@@ -883,6 +904,95 @@ module tb_frontend_unit
     wait_cycles(2);
     if (front_stat.agc_gain != 16'd12345) fail("agc override not applied");
     wait_cycles(50);
+  endtask
+
+  // output power over a window, relative to the target
+  task automatic front_level(int count, int target, output real ratio);
+    clear_observed();
+    wait_cycles(count);
+    ratio = real'(front_sum_power) / real'(front_samples) / (real'(target) * 128.0);
+  endtask
+
+  // front end: the weakest stated level (16 LSB rms) is acquired from reset without software
+  task automatic test_front_agc_weak();
+    real ratio;
+    set_defaults();
+    front_cfg.dc_freeze = 1'b1;
+    front_cfg.iq_freeze = 1'b1;
+    front_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
+    front_gen = GEN_DC_NOISE;
+    noise_amp = 19;
+    front_fades = 0;
+    apply_reset();
+    wait_cycles(500);
+    if (front_stat.agc_gain <= 16'd4096) fail("agc gain not rising from reset on a weak input");
+
+    // the loop has not settled until its output comes within 12 dB of the target
+    wait_cycles(3000);
+    if (front_fades != 0) fail($sformatf("%0d fade clocks on a weak input from reset", front_fades));
+    wait_cycles(9000);
+    if (front_stat.agc_gain != 16'hffff) fail("agc gain not at its limit on the weakest input");
+    front_level(2000, 2048, ratio);
+    expect_near("output power / target at 16 LSB rms in", ratio, 0.24, 0.03);
+
+    // a weak input 20 dB below the target reaches it
+    noise_amp = 60;
+    wait_cycles(12000);
+    front_level(2000, 2048, ratio);
+    expect_near("output power / target at 49 LSB rms in", ratio, 1.0, 0.03);
+    if (front_stat.agc_gain == 16'hffff) fail("agc gain still at its limit 20 dB below the target");
+  endtask
+
+  // front end: a real fade holds the gain, and a level step of -30 dB is acquired once the
+  // bounded hold has ended, then the step back
+  task automatic test_front_level_step();
+    real    ratio;
+    longint held;
+    set_defaults();
+    front_cfg.dc_freeze = 1'b1;
+    front_cfg.iq_freeze = 1'b1;
+    front_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
+    front_gen = GEN_DC_NOISE;
+    noise_amp = 2000;
+    apply_reset();
+    wait_cycles(4000);
+    front_level(2000, 2048, ratio);
+    expect_near("output power / target before the fade", ratio, 1.0, 0.03);
+
+    // a fade with valid high, shorter than the hold, once the pipeline has drained
+    front_gen = GEN_ZERO;
+    front_fades = 0;
+    wait_cycles(50);
+    held = longint'(front_stat.agc_gain);
+    wait_cycles(2950);
+    if (longint'(front_stat.agc_gain) != held) fail("agc gain moved during a fade");
+    if (front_fades < 2900) fail($sformatf("only %0d fade clocks in a fade of 3,000", front_fades));
+    front_gen = GEN_DC_NOISE;
+    wait_cycles(30);
+    front_level(1000, 2048, ratio);
+    expect_near("output power / target at once after the fade", ratio, 1.0, 0.03);
+
+    // level step of -30 dB: held while it looks like a fade, then acquired
+    noise_amp = 63;
+    front_fades = 0;
+    wait_cycles(50);
+    held = longint'(front_stat.agc_gain);
+    wait_cycles(59950);
+    if (longint'(front_stat.agc_gain) != held) fail("agc gain moved inside the fade hold");
+    wait_cycles(8000);
+    if (front_fades != 65536)
+      fail($sformatf("fade flag set for %0d clocks, 65,536 expected", front_fades));
+    wait_cycles(20000);
+    front_level(2000, 2048, ratio);
+    expect_near("output power / target 30 dB down", ratio, 1.0, 0.03);
+
+    // and back
+    noise_amp = 2000;
+    front_fades = 0;
+    wait_cycles(2000);
+    front_level(2000, 2048, ratio);
+    expect_near("output power / target back at the first level", ratio, 1.0, 0.03);
+    if (front_fades != 0) fail("fade flag set on the step back");
   endtask
 
   // front end: every saturation site counts
@@ -1182,11 +1292,7 @@ module tb_frontend_unit
   endtask
 
   // matched filter: in-band gain settles to the target
-  task automatic test_mfilt_agc();
-    real sum_square;
-    longint held;
-    set_defaults();
-    sum_square = 0.0;
+  task automatic set_mfilt_lowpass();
     for (int k = 0; k < 25; k++) begin
       real x;
       real h;
@@ -1195,6 +1301,12 @@ module tb_frontend_unit
       h = h * (0.54 + 0.46 * $cos(3.14159265358979 * real'(k - 24) / 25.0)) * 0.33;
       mfilt_cfg.coef[k] = COEF_W'(int'(h * 32768.0));
     end
+  endtask
+
+  task automatic test_mfilt_agc();
+    longint held;
+    set_defaults();
+    set_mfilt_lowpass();
     mfilt_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
     mfilt_cfg.agc_target = 16'd2048;
     mfilt_gen = GEN_DC_NOISE;
@@ -1233,6 +1345,39 @@ module tb_frontend_unit
     wait_cycles(2);
     if (mfilt_stat.gain != 16'd777) fail("in-band gain override not applied");
     wait_cycles(50);
+  endtask
+
+  // matched filter: a weak input from reset is acquired, where a faint first vector once held
+  // the gain at unity for good
+  task automatic test_mfilt_agc_weak();
+    real ratio;
+    real first;
+    set_defaults();
+    set_mfilt_lowpass();
+    mfilt_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
+    mfilt_gen = GEN_DC_NOISE;
+    noise_amp = 40;
+    mfilt_fades = 0;
+    apply_reset();
+    wait_cycles(60);
+    clear_observed();
+    wait_cycles(20);
+    first = real'(mfilt_sum_power) / real'(mfilt_samples) / (2048.0 * 128.0);
+    if (first > 1.0 / 256.0)
+      fail($sformatf("first outputs %f of the target, not more than 24 dB below it", first));
+
+    // A vector of four lanes can come within 12 dB of the target early, and faint vectors after
+    // it are then held, but the others still wind the gain up.
+    wait_cycles(3000);
+    if (mfilt_stat.gain < 16'd16384) fail("in-band gain below 4 after 3,000 clocks on a faint input");
+    wait_cycles(9000);
+    if (mfilt_stat.gain != 16'hffff) fail("in-band gain not at its limit on a faint input");
+    clear_observed();
+    wait_cycles(2000);
+    ratio = real'(mfilt_sum_power) / real'(mfilt_samples) / (2048.0 * 128.0);
+    expect_near("in-band output power gain from a faint start, dB", 10.0 * $log10(ratio / first),
+                20.0 * $log10(65535.0 / 4096.0), 1.0);
+    $display("L=%0d in-band fade clocks while acquiring: %0d", LANES, mfilt_fades);
   endtask
 
   task automatic test_mfilt_sat();
@@ -1336,6 +1481,9 @@ module tb_frontend_unit
       "front_sat": test_front_sat();
       "front_gear": test_front_gear();
       "front_fade_hold": test_front_fade_hold();
+      "front_agc_weak": test_front_agc_weak();
+      "front_level_step": test_front_level_step();
+      "mfilt_agc_weak": test_mfilt_agc_weak();
       "derot_rotate": test_derot_rotate();
       "derot_ramp": test_derot_ramp();
       "derot_sat": test_derot_sat();
