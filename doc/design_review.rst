@@ -429,3 +429,34 @@ Findings
        its data field as a structure error.
      - ``sync/cut_pilot_end``, ``sync/cut_pilot_after``,
        ``telemetry/ctrl_random_dropout_147m3``.
+   * - R29
+     - A signal that arrives more than 24 dB below the AGC target at the
+       present gain: from reset at 16 LSB RMS, or a step of the input level by
+       -30 dB in lock. Both AGCs took every such vector as a fade and held,
+       and the in-band loop held the timing integrator too, so the signal was
+       never acquired unless software overrode the gains.
+     - hang (no lock without software)
+     - A faint vector is a fade only once the loop has settled (a vector
+       within 12 dB of the target), and the fade flag clears after 2^16 clocks
+       together with the settled state, so the gain winds up again. The input
+       level range is stated in the interface specification.
+     - ``frontend/front_agc_weak``, ``frontend/front_level_step``,
+       ``frontend/mfilt_agc_weak``, ``frontend/front_agc`` (a real fade still
+       held), and ``ctrl_level_weak`` and ``ctrl_level_step`` of both builds.
+   * - R30
+     - A dropout that hands the input over to another converter, and a frame
+       of 256 data symbols at 37.5 Mbaud. The DC and IQ gear did not restart
+       after the dropout, and at decimation 2^5 the IQ loops at their reset
+       tracking shift of 12 wandered enough, with the line that the unique
+       word and header put at DC, to give 37.24 dB noiseless MER (gateway).
+     - target missed
+     - The gear restarts on the dropout watchdog's ``start``. At decimation
+       2^5 software sets ``iq_shift`` to 15. The line at DC (the mean of the
+       unique word and header over the frame) falls on the converter offset
+       at a carrier offset inside the DC notch and cannot be told from it,
+       so the front-end chapter states the MER limit it sets, and a shorter
+       data field or a less balanced unique word stays below 38 dB (README).
+     - ``frontend/front_gear`` (restart on a dropout), ``ctrl_dropout`` runs
+       (gear at its first step after each dropout),
+       ``ctrl_dropout_37m5_gear`` of both builds, and the
+       ``ctrl_rate_*_d256_*_noiseless`` runs of both builds.

@@ -62,6 +62,7 @@ tests drive each of them at its limit.
 ======================================  ==========================================
 condition                               limit
 ======================================  ==========================================
+input level, mean power per sample      256 LSB^2 (16 LSB RMS) to full scale
 DC offset                               5% of full scale on each rail
 IQ gain imbalance                       1 dB either way
 IQ phase imbalance                      5 degrees either way
@@ -71,6 +72,11 @@ Doppler rate                            10 kHz/s either way
 group delay (gateway)                   all-pass coefficient 0.3
 group delay (telemetry)                 all-pass coefficient 0.05 either way
 ======================================  ==========================================
+
+Every input level in the range is acquired without software, from reset, after
+a dropout and after a step of the level in mid-stream. A fade with valid high
+holds the gains for up to 2^16 clocks, and a level that stays down longer is
+then acquired (front-end chapter, Input level and fade).
 
 The Doppler rate covers a low Earth orbit pass at Ka-band (about 8 kHz/s at
 20 GHz for an orbit of 500 km at zenith). The derotator's ramp register removes
@@ -538,7 +544,10 @@ offset  register         bits     field               reset
 
 Register reset values: ``FRONT_CTRL`` 0x0040C0E0, ``FRONT_DC`` 0, ``FRONT_IQ`` 0,
 ``FRONT_AGC`` 0x08001000, ``FRONT_GEAR`` 0x00000BAA in the gateway build and
-0x00000DAA in the telemetry build.
+0x00000DAA in the telemetry build. At decimation 2^5 software sets ``iq_shift``
+to 15 (``FRONT_CTRL`` 0x0040F0E0), and the reset values serve every other rate
+(front-end chapter, Loop gains). The gear restarts by itself after a dropout,
+so ``gear_restart`` is needed only when the converter changes without one.
 
 Derotator
 ~~~~~~~~~

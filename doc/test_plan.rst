@@ -33,9 +33,11 @@ testbench          checks
 ``decim``          bit-exact output for 0 to 5 stages in both builds, valid patterns, flush,
                    reset, saturation, passband ripple and alias rejection with tones
 ``frontend``       DC, IQ and AGC loops, freeze and override, both gains held through a
-                   fade and the fade reported, the DC and IQ gear and its hold through a
-                   fade, derotation, ramp and its rescale, matched filter impulse
-                   response, saturation counts
+                   fade and the fade reported, the DC and IQ gear, its hold through a
+                   fade and its restart on a dropout, the weakest stated level from
+                   reset (both gains), a level step of -30 dB held for exactly 2^16
+                   clocks and then acquired, and the step back, derotation, ramp and its
+                   rescale, matched filter impulse response, saturation counts
 ``sync``           Golay decoding, search, lock, misses, loss of lock, slips, header failure
                    and mismatch, unique words of 16 to 64 symbols, pilots, noise, header
                    tags, dropouts in the unique word, header, data and pilots, cuts, bank
@@ -132,7 +134,12 @@ run                     checks
                         (gateway)
 ``fade``                a fade with valid high and recovery (R2)
 ``mer_r*``              noiseless MER with the matched-filter sets of roll-off 0.05, 0.10, 0.35
-``ctrl_rate_*``         rates and decimation factors, decimator bit-exact, timing error
+``ctrl_rate_*``         rates and decimation factors, decimator bit-exact, timing error;
+                        the ``_d256_*_noiseless`` runs measure the noiseless MER with data
+                        fields of 256 symbols at the lowest rate of each build, QPSK and 8PSK
+``ctrl_level_*``        the weakest stated input level (16 LSB RMS) from reset, and a step of
+                        the whole input by -30 dB in mid-stream and back, each followed by
+                        clean frames, with the two gains together moved by the step
 ``ctrl_corner``         strobes on a lane boundary and instants at the window wrap
 ``ctrl_commit``         rate commits in lock with and without a change of decimation, R4, R5,
                         back-to-back requests
@@ -140,7 +147,8 @@ run                     checks
                         a second step commit out of lock, and no return of the first step
                         (R7)
 ``ctrl_dropout``        dropouts in the unique word, header, data and pilots, during a stall,
-                        and R1
+                        and R1, each with the front-end gear back at its first step;
+                        ``ctrl_dropout_37m5_gear`` one dropout in the data at 37.5 Mbaud
 ``ctrl_dropout_dd*``    ``ctrl_dropout`` with ``EQ_CTRL.dd_shift`` 7 and 8 (gateway, R15)
 ``ctrl_r1_sweep``       R1 once for every ``dd_shift`` of its range (gateway) or once
                         (telemetry), with the equalizer in DD before each dropout and the

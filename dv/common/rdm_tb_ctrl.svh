@@ -36,6 +36,8 @@ localparam logic [15:0] ADDR_TED_CTRL = 16'h026C;
 localparam logic [15:0] ADDR_TED_LOCK = 16'h0270;
 localparam logic [15:0] ADDR_FRONT_DC_EST = 16'h0108;
 localparam logic [15:0] ADDR_FRONT_IQ_EST = 16'h010C;
+localparam logic [15:0] ADDR_FRONT_AGC_EST = 16'h0110;
+localparam logic [15:0] ADDR_MFILT_GAIN_EST = 16'h0118;
 localparam logic [15:0] ADDR_DEROT_FREQ_EST = 16'h0114;
 localparam logic [15:0] ADDR_DEROT_RAMP = 16'h0224;
 localparam logic [15:0] ADDR_DEROT_CTRL = 16'h0228;
@@ -76,6 +78,9 @@ localparam int CNT_SOFT_ABORT = 30;
 
 // converter sample rate of the build in samples per second
 localparam real CTL_CLOCK_HZ = 360.0e6;
+
+// FRONT_CTRL at decimation 2^5, the reset value with iq_shift 15 (front-end chapter)
+localparam logic [31:0] FRONT_CTRL_DECIM_32 = 32'h0040_F0E0;
 
 // run settings
 real ctl_baud;
@@ -164,6 +169,7 @@ task automatic ctl_program();
   ctl_program_rate(ctl_sps, ctl_stages, ctl_bnt);
   apb.write(ADDR_DROPOUT, 32'(ctl_dropout_limit));
   if (ctl_front_ctrl >= 0) apb.write(REG_FRONT_CTRL, 32'(ctl_front_ctrl));
+  else if (ctl_stages == 5) apb.write(REG_FRONT_CTRL, FRONT_CTRL_DECIM_32);
   if (ctl_ramp != 0) begin
     apb.write(ADDR_DEROT_RAMP, 32'(ctl_ramp));
     apb.write(ADDR_DEROT_CTRL, 32'h1);
@@ -211,7 +217,7 @@ endtask
 
 // channel and block brought up at the rate of the run, with the converter off during setup
 task automatic ctl_start(real baud_hz, int stages, real esn0, real bnt);
-  real level, noise;
+  real level, noise, level_db;
   ctl_baud = baud_hz;
   ctl_stages = stages;
   ctl_sps_in = CTL_CLOCK_HZ * real'(LANES) / baud_hz;
@@ -224,6 +230,7 @@ task automatic ctl_start(real baud_hz, int stages, real esn0, real bnt);
   @(posedge clk);
   noise = esn0 < 99.0 ? ctl_sps_in / (10.0 ** (esn0 / 10.0)) : 0.0;
   level = 512.0 / $sqrt(1.0 + noise);
+  if ($value$plusargs("level_db=%f", level_db)) level = level * 10.0 ** (level_db / 20.0);
   rdm_dpi_chan_set("sps", ctl_sps_in);
   rdm_dpi_chan_set("level", level);
   rdm_dpi_chan_set("esn0_db", esn0);
@@ -328,6 +335,7 @@ task automatic ctrl_run(string name, output bit found);
   ctl_defaults();
   case (name)
     "ctrl_rate": ctl_test_rate();
+    "ctrl_level": ctl_test_level();
     "ctrl_corner": ctl_test_corner();
     "ctrl_commit": ctl_test_commit();
     "ctrl_dropout": ctl_test_dropout();

@@ -115,6 +115,7 @@ task automatic ctl_defaults();
   ctl_measure = 1'b0;
   ctl_soft_on = LANES == TM_LANES;
   ctl_front_ctrl = -1;
+  void'($value$plusargs("front_ctrl=%h", ctl_front_ctrl));
   ctl_ramp = 0;
   if (test_name inside {"ctrl_dropout", "ctrl_irq", "ctrl_irq_rare", "ctrl_random", "ctrl_reset",
                         "ctrl_r1_sweep", "ctrl_first_check"})
@@ -306,7 +307,7 @@ endfunction
 task automatic ctl_test_dropout();
   string list[$];
   string where;
-  logic [31:0] cnt_before, cnt_after, abort_before, abort_after, status;
+  logic [31:0] cnt_before, cnt_after, abort_before, abort_after, status, gear;
   real baud;
   int stages, gap;
   baud = LANES == TM_LANES ? 600.0 : 2400.0;
@@ -347,6 +348,11 @@ task automatic ctl_test_dropout();
     @(negedge clk);
     if (u_dut.o_irq !== 1'b1) fail($sformatf("dropout in %s raised no interrupt", list[i]));
     @(posedge clk);
+    // the front-end gear restarts on the dropout and is back at its first step
+    apb.read(REG_FRONT_GEAR_STATE, gear);
+    if (gear[16] || gear[11:8] != 4'd0)
+      fail($sformatf("dropout in %s: front-end gear at step %0d, tracking %b", list[i], gear[11:8],
+                     gear[16]));
     ctl_frames(4, 20000.0);
     read_counter(CNT_DROPOUT, cnt_after);
     read_counter(CNT_OBUF_FRAME_ABORT, abort_after);
@@ -1668,4 +1674,65 @@ task automatic ctl_test_impair();
   if (slips_after != slips_before) fail("cycle slip after lock");
   if (mer < bound) fail($sformatf("mer %.2f dB below %.1f dB", mer, bound));
   ctl_check_counters();
+endtask
+
+// Input level: a start at the level of +level_db from reset, and a step of the whole input by
+// +level_step_db in mid-stream and back. The gains hold through the first 2^16 clocks of the
+// step as through a fade, then acquire, and clean frames follow each level once the gains have
+// had +settle_clocks to wind.
+task automatic ctl_test_level();
+  real baud, step_db, level_db, before_db, after_db;
+  int stages, front_gain, settle;
+  baud = LANES == TM_LANES ? 600.0 : 2400.0;
+  stages = 0;
+  step_db = -30.0;
+  settle = LANES == TM_LANES ? 120000 : 60000;
+  void'($value$plusargs("baud=%f", baud));
+  void'($value$plusargs("stages=%d", stages));
+  void'($value$plusargs("level_step_db=%f", step_db));
+  void'($value$plusargs("settle_clocks=%d", settle));
+  ctl_start(baud * 1e6, stages, esn0_db, ctl_bnt);
+  ctl_frames(3, 20000.0);
+  repeat (settle) @(posedge clk);
+  rdm_dpi_sb_clear();
+  ctl_frames(3, 0.0);
+  check_clean("first level", 3);
+  ctl_level_gains(before_db, front_gain);
+  // an input more than 24 dB below the nominal level takes the whole wideband gain
+  if ($value$plusargs("level_db=%f", level_db) && level_db < -24.0 && front_gain != 65535)
+    fail($sformatf("front gain %0d at a level of %.1f dB, not at its limit", front_gain, level_db));
+  if (step_db != 0.0) begin
+    rdm_dpi_level_step(10.0 ** (step_db / 20.0));
+    repeat (65536 + settle) @(posedge clk);
+    ctl_frames(3, 20000.0);
+    rdm_dpi_sb_clear();
+    ctl_frames(3, 0.0);
+    check_clean("after the level step", 3);
+    ctl_level_gains(after_db, front_gain);
+    if (after_db - before_db < -step_db - 1.5 || after_db - before_db > -step_db + 1.5)
+      fail($sformatf("gains moved by %.2f dB for a level step of %.1f dB", after_db - before_db,
+                     step_db));
+    rdm_dpi_level_step(1.0);
+    repeat (settle) @(posedge clk);
+    ctl_frames(3, 20000.0);
+    rdm_dpi_sb_clear();
+    ctl_frames(3, 0.0);
+    check_clean("after the step back", 3);
+    ctl_level_gains(after_db, front_gain);
+    if (after_db - before_db < -1.5 || after_db - before_db > 1.5)
+      fail($sformatf("gains %.2f dB off their first value after the step back",
+                     after_db - before_db));
+  end
+  ctl_check_counters();
+endtask
+
+// wideband and in-band gain together, in dB
+task automatic ctl_level_gains(output real gain_db, output int front_gain);
+  logic [31:0] front, inband;
+  apb.read(ADDR_FRONT_AGC_EST, front);
+  apb.read(ADDR_MFILT_GAIN_EST, inband);
+  front_gain = int'(front[15:0]);
+  gain_db = 20.0 * $log10(real'(front[15:0]) / 4096.0 * real'(inband[15:0]) / 4096.0);
+  $display("level: front gain %0d, in-band gain %0d, %.2f dB together", front[15:0], inband[15:0],
+           gain_db);
 endtask

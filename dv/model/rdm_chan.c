@@ -19,6 +19,7 @@ static double allpass_delay;
 static int64_t sample_index;
 static int64_t saturations;
 static double fade_gain = 1.0;
+static double level_gain = 1.0;
 
 // carrier phase step at one symbol of a later frame
 static int64_t step_frame = -1;
@@ -110,6 +111,7 @@ void rdm_chan_init(const rdm_chan_cfg_t *cfg, const rdm_frame_cfg_t *fcfg) {
   chan_symbol_errors = 0;
 
   fade_gain = 1.0;
+  level_gain = 1.0;
   step_frame = -1;
   step_time = -1.0;
   step_total = 0.0;
@@ -151,7 +153,7 @@ const rdm_tx_frame_t *rdm_chan_tx_frame(int64_t number) {
 }
 
 static int quantize(double x, double offset) {
-  double q = floor(x * chan.level + offset + 0.5);
+  double q = floor(x * chan.level * level_gain + offset + 0.5);
   if (q > 2047) {
     saturations++;
     return 2047;
@@ -293,6 +295,9 @@ int rdm_chan_phase_step_done(void) {
 }
 
 void rdm_chan_fade(double gain) { fade_gain = gain; }
+
+// a step of the whole converter input, signal and noise alike, ahead of its DC offset
+void rdm_chan_level_step(double gain) { level_gain = gain; }
 
 int64_t rdm_chan_frame_first_symbol(int64_t number) {
   const rdm_tx_frame_t *f = rdm_chan_tx_frame(number);

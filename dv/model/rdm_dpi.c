@@ -261,6 +261,7 @@ void rdm_dpi_phase_step(long long frame, int position, double radians) {
 int rdm_dpi_phase_step_done(void) { return rdm_chan_phase_step_done(); }
 
 void rdm_dpi_fade(double gain) { rdm_chan_fade(gain); }
+void rdm_dpi_level_step(double gain) { rdm_chan_level_step(gain); }
 
 long long rdm_dpi_frame_first_symbol(long long number) { return rdm_chan_frame_first_symbol(number); }
 

@@ -124,6 +124,7 @@ double rdm_chan_carrier_phase(double t);
 void rdm_chan_phase_step(int64_t frame, int position, double radians);
 int rdm_chan_phase_step_done(void);
 void rdm_chan_fade(double gain);
+void rdm_chan_level_step(double gain);
 int64_t rdm_chan_frame_first_symbol(int64_t number);
 const rdm_cpx_t *rdm_chan_symbol(int64_t k, int *field);
 

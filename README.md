@@ -70,8 +70,10 @@ a top-level run of a feature fails, it is in the known-issues list below.
 
 - Front end: DC removal, IQ gain and phase correction and wideband AGC, each with
   freeze and override, every saturation counted, and a gear that steps the DC
-  and IQ loops from fast acquisition shifts to slow tracking shifts, with the
-  loops held through a fade.
+  and IQ loops from fast acquisition shifts to slow tracking shifts after reset
+  and after every dropout, with the loops held through a fade for at most 2^16
+  clocks, so that input levels from 16 LSB RMS to full scale are acquired
+  without software.
 - Decimator: five bypassable polyphase halfband stages sized for their own rates,
   a gearbox back to L-sample vectors, counted saturations, flush on a change of
   decimation.
@@ -593,15 +595,21 @@ Weaknesses found by tests or by reading:
   dropout starts and the next frame starts exactly at the cut. The tracking
   loop keeps its frequency across a gap, and the carrier chapter states what
   each loop keeps.
-- The front end's gear does not restart after a dropout (software restarts it
-  with `FRONT_GEAR.restart`). With frames of 256 data symbols the repeated
-  unique word and header bias the DC and IQ loops, and the gateway at
-  37.5 Mbaud gives 37.24 dB. The blind IQ estimates settle about 0.8% in gain
-  and 0.4 degrees in phase off the exact correction with no imbalance when the
-  carrier phase is static, for the same reason.
-- Both AGCs take a vector more than 24 dB below the target as a fade and hold,
-  so a signal arriving that far below the target at the present gain is not
-  acquired until software overrides the gain.
+- The mean of the unique word and header over a frame is a line at DC. At a
+  carrier offset inside the DC loop's notch (every control test runs at none)
+  it falls on the converter offset, the DC loop removes it, and every symbol is
+  left off its point by that mean, which limits the noiseless MER at every rate
+  (front-end chapter, Loop gains). With the reset unique word the limit is
+  38.7 dB at 256 data symbols, and shorter data fields or less balanced unique
+  words or header codewords give less, whatever the shifts. The blind IQ
+  estimates also settle about 0.8% in gain and 0.4 degrees in phase off the
+  exact correction with no imbalance when the carrier phase is static, for the
+  same reason.
+- While a gain loop acquires a weak signal whose vectors vary widely in power
+  (four lanes of a narrow band), one vector within 12 dB of the target settles
+  the loop, and faint vectors after it are then held as fades. The other
+  vectors still wind the gain up, so acquisition is slowed, not stopped
+  (`frontend/mfilt_agc_weak` in the telemetry instance).
 - At a 0.05 roll-off the chain's noiseless MER (40.98 dB gateway, 41.60 dB
   telemetry) is below the 45 dB fixed-point budget, though above the 38 dB
   target. Not analysed.
