@@ -205,8 +205,9 @@ Findings
        in-band and clipped, and the timing integrator is kicked and settles
        over thousands of clocks.
      - target missed (MER after the fade)
-     - Both AGCs hold on a vector more than 24 dB below their target, and the
-       timing integrator holds while the in-band loop reports a fade. The
+     - Both AGCs hold on a vector more than 24 dB below their target (from a
+       settled loop and for at most 2^16 clocks, R29), and the timing
+       integrator holds while the in-band loop reports a fade. The
        front end's DC and IQ loops hold through a fade too and step down to
        slow tracking shifts after reset (R22). A loss after the fade remains
        outside the front end and is listed in the README.

@@ -125,12 +125,13 @@ is brought to ``agc_target`` by the AGC alone. Below that the AGC gain stops
 at its limit (just under 16), and the in-band gain of the matched filter,
 which follows the same rules, makes up the rest.
 
-The AGC compares the output power of each vector with the target in the same
-cycle as its error. A vector is faint when ``256 sum(y_i^2 + y_q^2) < L 2^7 T``
-(more than 24 dB below the target) and near when
-``16 sum(y_i^2 + y_q^2) >= L 2^7 T`` (no more than 12 dB below it). The loop
-keeps three registers, all cleared by reset: the fade flag, a settled flag
-and a 16-bit hold count. They change once per clock, in this order:
+The AGC compares the output power of the vector presented in cycle c with the
+target in cycle c + 8 + log2 L, with the T read for its error. A vector is
+faint when ``256 sum(y_i^2 + y_q^2) < L 2^7 T`` (more than 24 dB below the
+target) and near when ``16 sum(y_i^2 + y_q^2) >= L 2^7 T`` (no more than
+12 dB below it). The loop keeps three registers, all cleared by reset: the
+fade flag, a settled flag and a 16-bit hold count. They change once per
+clock, in this order, and the new values are held from the next cycle:
 
 1. While the fade flag is set, the hold count is incremented. A flag that has
    been set for 2^16 clocks (hold count 65,535) is cleared instead, together
@@ -145,10 +146,10 @@ set. So a fade with valid high holds the gain from a settled loop for up to
 left. Winding the gain up through a fade instead would bring the signal back
 too hot by the depth of the fade. A loop that has not settled, after reset or
 after a hold has run out, never takes a vector as a fade, so it winds the gain
-up from any level, and a level step of any depth is acquired at the latest
-2^16 clocks after it. Taking every faint vector as a fade, as a single compare
-would, locks a signal that arrives more than 24 dB below the target at the
-present gain out for good.
+up from any level, and after a level step of any depth it starts to wind at
+the latest 2^16 clocks after the step. Taking every faint vector as a fade,
+as a single compare would, locks a signal that arrives more than 24 dB below
+the target at the present gain out for good.
 
 The fade flag is read in cycle c + 9 + log2 L for the vector presented in
 cycle c, the cycle of its AGC update. In every cycle in which the flag is set
@@ -206,11 +207,11 @@ a frame of N symbols (the data and pilots average to zero), is a line at DC.
 At a carrier offset inside the DC loop's notch the line falls on the
 converter's offset, so the DC loop removes it with the offset however slow
 the loop is, and every symbol is left off its point by m. This limits the
-noiseless MER to about ``-20 log10 abs(m)`` at every rate. The reset unique
-word (``abs(sum(s_k))`` = 4.47) with a header codeword of weight 12 gives 38.7 dB at
-256 data symbols and 53.7 dB at 2,048. A shorter data field or a less
-balanced unique word or header codeword gives less, and the shifts cannot
-change it. The mean of the IQ statistics of these symbols depends on the
+noiseless MER to about ``-20 log10 abs(m)`` at every rate, once the DC loop
+has converged. The reset unique word (``abs(sum(s_k))`` = 4.47) with a header
+codeword of weight 12 gives 38.7 dB at 256 data symbols and 53.7 dB at 2,048.
+A shorter data field or a less balanced unique word or header codeword gives
+less, and the shifts cannot change it. The mean of the IQ statistics of these symbols depends on the
 carrier phase, so the IQ loops also settle with a small bias, which falls as
 the share of data symbols grows.
 

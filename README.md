@@ -213,10 +213,12 @@ final tree of this release; the others say when they were measured.
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
-| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.41 dB (gateway), 43.68 dB (telemetry); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.82 dB (gateway) and 39.40 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
+| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.32 dB (gateway), 43.73 dB (telemetry); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.91 dB (gateway) and 39.39 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
 | same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 40.16 dB (gateway), 44.09 dB (telemetry); the 10 kHz/s runs 40.49 and 40.49 dB (gateway, this release, measured outside the CI lists), 43.58 and 43.62 dB (telemetry, previous release) | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
-| noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 43.05 dB (gateway, 37.5 Mbaud) and 42.52 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
-| noiseless MER before and after a fade of 3,000 clocks with valid high | none stated (the run's bound is 1 dB) | 50.05 and 48.17 dB (gateway, a miss), 50.75 and 52.54 dB (telemetry) | `make test` (`fade`) |
+| noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 43.25 dB (gateway, 37.5 Mbaud) and 42.68 dB (telemetry, 9.375 Mbaud), with `FRONT_CTRL` programmed for decimation 2^5; 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test and before that programming | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
+| same with data fields of 256 symbols | at least 38 dB | gateway QPSK 38.35 dB and 8PSK 39.09 dB (37.5 Mbaud); telemetry QPSK 37.64 dB (a miss) and 8PSK 39.12 dB (9.375 Mbaud), QPSK 41.90 dB at 37.5 Mbaud (decimation 16, shorter than the DC loop's convergence) | `make test` (`ctrl_rate_*_d256_*_noiseless`) |
+| noiseless MER before and after a fade of 3,000 clocks with valid high | none stated (the run's bound is 1 dB) | 49.95 and 48.21 dB (gateway, a miss), 50.78 and 52.01 dB (telemetry) | `make test` (`fade`) |
+| input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | clean frames at every level; the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset, +30.29 dB after the step in both builds (the telemetry step run fails a counter check, see the known issues) | `make test` (`ctrl_level_weak`, `ctrl_level_step`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 45.00 dB | `make test` (`gateway/dr12`) |
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 46.13 dB and 34.27 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
 | noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.60, 48.58, 55.18 dB (telemetry); 40.98, 46.23, 50.71 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
@@ -474,7 +476,7 @@ Not built or not run:
 
 Failing runs and missed targets:
 - `gateway/fade` (design review R9 at the top level): frames after a fade with
-  valid high are clean, but the MER after it is 48.17 dB against 50.05 dB
+  valid high are clean, but the MER after it is 48.21 dB against 49.95 dB
   before it (the run's bound is 1 dB). Probes in a copy of the bench, which
   printed the MER of every 4-frame window for 60 windows after the fade, showed
   that the noiseless gateway MER moves between 47.5 and 49.8 dB without any
@@ -522,6 +524,25 @@ Failing runs and missed targets:
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.4 dB against 38 dB. `impair_all` runs at the limit.
+- `telemetry/ctrl_rate_9m375_k5_d256_qpsk_noiseless`: 37.64 dB against 38 dB.
+  With data fields of 256 symbols the mean of the reset unique word over the
+  frame, a line at DC that the DC loop takes with the converter offset at zero
+  carrier offset, limits the noiseless MER to 38.7 dB (front-end chapter), and
+  the chain's other losses take it below 38 dB. Tracking shifts of 15 for both
+  loops give 37.57 dB (the same run with `+front_ctrl=0040F0F0`). The gateway
+  measures 38.35 dB in the same case, and 8PSK 39.1 dB in both builds.
+- `gateway/ctrl_rate_37m5_k5_d16_qpsk_noiseless` (`make test-long`): the same
+  line with a data field of 16 symbols, about 30 dB by the front-end chapter's
+  rule. No loop shift can meet 38 dB for every legal data-field length and
+  unique word, because at zero carrier offset the line cannot be told from the
+  converter offset without knowing the frame. Holding the DC loop through the
+  unique word and header, with their timing from the synchronizer, is not
+  built.
+- `telemetry/ctrl_level_step`: the frames after the -30 dB step and after the
+  step back are clean and the gains move by 30.29 dB, but `CNT_TRACK_SLIP`
+  reads 2 against 1 event in the models, although the tracking section's
+  per-cycle boundary check, slip pulse included, matched in every cycle. The
+  cause is not analysed. The gateway run passes.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
