@@ -617,7 +617,7 @@ Weaknesses found by tests or by reading:
   loop keeps its frequency across a gap, and the carrier chapter states what
   each loop keeps.
 - The mean of the unique word and header over a frame is a line at DC. At a
-  carrier offset inside the DC loop's notch (every control test runs at none)
+  carrier offset inside the DC loop's notch (the rate runs have none)
   it falls on the converter offset, the DC loop removes it, and every symbol is
   left off its point by that mean, which limits the noiseless MER at every rate
   (front-end chapter, Loop gains). With the reset unique word the limit is
@@ -631,6 +631,14 @@ Weaknesses found by tests or by reading:
   the loop, and faint vectors after it are then held as fades. The other
   vectors still wind the gain up, so acquisition is slowed, not stopped
   (`frontend/mfilt_agc_weak` in the telemetry instance).
+- A fade with valid high that lasts longer than 2^16 clocks ends the hold, and
+  both gains wind up to their limit, so the signal comes back too hot, as every
+  fade did before the hold (design review R9). After a level step of -30 dB,
+  frames keep flowing through the hold and the wind-up with bit errors and no
+  abort flag: an earlier version of `ctrl_level_step` that took its frames
+  65,536 clocks after the step, with the gateway gains 16.9 dB into their
+  30 dB climb, saw 1,483 bit errors in 3 frames at Es/N0 20 dB. The run now
+  takes its frames once the gains have settled.
 - At a 0.05 roll-off the chain's noiseless MER (40.98 dB gateway, 41.60 dB
   telemetry) is below the 45 dB fixed-point budget, though above the 38 dB
   target. Not analysed.
