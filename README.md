@@ -205,10 +205,10 @@ final tree of this release; the others say when they were measured.
 |---|---|---|---|
 | noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 43.42 dB | `make test` (`gateway/eq_mer`) |
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry, this release), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
-| same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.377% (1.2 Gbaud, decimation 2), 0.347% (600 Mbaud), 0.334% (150 Mbaud, decimation 4), 0.181% (37.5 Mbaud, decimation 32, noiseless), 0.265% (9.375 Mbaud, decimation 32, noiseless) | `make test` (`ctrl_rate_*`) |
-| uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.054 and 0.041 dB (telemetry), -0.014 and 0.028 dB (gateway) | `make test` (`ber_short`) |
+| same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.378% (1.2 Gbaud, decimation 2), 0.346% (600 Mbaud), 0.333% (150 Mbaud, decimation 4), 0.181% (37.5 Mbaud, decimation 32, noiseless), 0.266% (9.375 Mbaud, decimation 32, noiseless) | `make test` (`ctrl_rate_*`) |
+| uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.051 and 0.042 dB (telemetry), -0.021 and 0.027 dB (gateway) | `make test` (`ber_short`) |
 | uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | gateway 0.130, 0.091, 0.057, 0.065, 0.040, 0.040, 0.032 and 0.034 dB at 1 to 8 dB; telemetry 0.094, 0.069, 0.039, 0.052, 0.028, 0.031, 0.018 and 0.034 dB; 489 frames a point, none lost or unmatched; `dr9_long` (1 dB alone) 0.130 dB (gateway) and 0.094 dB (telemetry); on 84872ed | `make test-long` (`ber_sweep`, `dr9_long`) |
-| uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.050 and 0.100 dB (telemetry); 0.136, 0.073 and 0.117 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
+| uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.121, 0.050 and 0.102 dB (telemetry); 0.136, 0.072 and 0.122 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
 | same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.080 dB (telemetry), 0.094 dB (gateway), 489 frames each, none lost or unmatched, on 84872ed | `make test-long` (`dr9_uw64_long`) |
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
@@ -219,9 +219,9 @@ final tree of this release; the others say when they were measured.
 | same with data fields of 256 symbols | at least 38 dB | gateway QPSK 38.35 dB and 8PSK 39.09 dB (37.5 Mbaud); telemetry QPSK 37.64 dB (a miss) and 8PSK 39.12 dB (9.375 Mbaud), QPSK 41.90 dB at 37.5 Mbaud (decimation 16, shorter than the DC loop's convergence) | `make test` (`ctrl_rate_*_d256_*_noiseless`) |
 | noiseless MER before and after a fade of 3,000 clocks with valid high | none stated (the run's bound is 1 dB) | 49.95 and 48.21 dB (gateway, a miss), 50.78 and 52.01 dB (telemetry) | `make test` (`fade`) |
 | input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | clean frames at every level; the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset, +30.29 dB after the step in both builds (the telemetry step run fails a counter check, see the known issues) | `make test` (`ctrl_level_weak`, `ctrl_level_step`) |
-| DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 45.00 dB | `make test` (`gateway/dr12`) |
-| equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 46.13 dB and 34.27 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
-| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.60, 48.58, 55.18 dB (telemetry); 40.98, 46.23, 50.71 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
+| DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 44.97 dB | `make test` (`gateway/dr12`) |
+| equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 45.97 dB and 34.28 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
+| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.59, 48.50, 54.91 dB (telemetry); 40.99, 46.07, 50.44 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
 | measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7% (this release); gateway at sps 4.8 +13% and worst alignment -19% (gateway, delay 0.2 samples) measured on the previous release, the sum form bit-exact since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
 | false search peaks on QPSK data without frames at Es/N0 1 dB, reset `search_thresh` (0xCC00), unique word of 16, 24 and 64 symbols | rare (the runs allow one in 500 searched words) | one in 1,120 searched words, none in 29,881, none in 29,881 | `make test` (`sync/false_peaks_uw16`, `_uw24`, `_uw64`) |
 | rms timing error and measured B_L*T with the per-clock average detector form (`TED_CTRL.average`, not the reset form), 20 dB | at most 1% of T, within 20% | telemetry rms 1.02%, 0.90%, 1.00% of T at 0, 100, 200 ppm, B_L*T +25%, +9%, +26% at 1e-2, 1e-3, 1e-4; gateway rms 0.35%, 0.30%, 0.32% of T, B_L*T -12%, +5%, +8% | `make test-loop` and `make test-long` (`*_avg`, table in `doc/units/ted.rst`) |
@@ -532,8 +532,8 @@ Failing runs and missed targets:
   loops give 37.57 dB (the same run with `+front_ctrl=0040F0F0`). The gateway
   measures 38.35 dB in the same case, and 8PSK 39.1 dB in both builds.
 - `gateway/ctrl_rate_37m5_k5_d16_qpsk_noiseless` (`make test-long`): the same
-  line with a data field of 16 symbols, about 30 dB by the front-end chapter's
-  rule. No loop shift can meet 38 dB for every legal data-field length and
+  line with a data field of 16 symbols: 31.99 dB (the front-end chapter's rule
+  gives about 30 dB). No loop shift can meet 38 dB for every legal data-field length and
   unique word, because at zero carrier offset the line cannot be told from the
   converter offset without knowing the frame. Holding the DC loop through the
   unique word and header, with their timing from the synchronizer, is not
@@ -639,7 +639,7 @@ Weaknesses found by tests or by reading:
   65,536 clocks after the step, with the gateway gains 16.9 dB into their
   30 dB climb, saw 1,483 bit errors in 3 frames at Es/N0 20 dB. The run now
   takes its frames once the gains have settled.
-- At a 0.05 roll-off the chain's noiseless MER (40.98 dB gateway, 41.60 dB
+- At a 0.05 roll-off the chain's noiseless MER (40.99 dB gateway, 41.59 dB
   telemetry) is below the 45 dB fixed-point budget, though above the 38 dB
   target. Not analysed.
 - The matched-filter coefficient widths have no margin. The fullest tap of the
