@@ -542,7 +542,11 @@ Failing runs and missed targets:
   step back are clean and the gains move by 30.29 dB, but `CNT_TRACK_SLIP`
   reads 2 against 1 event in the models, although the tracking section's
   per-cycle boundary check, slip pulse included, matched in every cycle. The
-  cause is not analysed. The gateway run passes.
+  counter also takes the feedforward stage's slip pulse (`rdm_carrier` ORs it
+  into `o_track_evt.slip`), and the bench's count of model events takes the
+  tracking section's slips only, so a feedforward slip during the transient
+  would explain it. This is reasoned from the RTL and the bench, not probed.
+  The gateway run passes.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
