@@ -544,9 +544,10 @@ Failing runs and missed targets:
   per-cycle boundary check, slip pulse included, matched in every cycle. The
   counter also takes the feedforward stage's slip pulse (`rdm_carrier` ORs it
   into `o_track_evt.slip`), and the bench's count of model events takes the
-  tracking section's slips only, so a feedforward slip during the transient
-  would explain it. This is reasoned from the RTL and the bench, not probed.
-  The gateway run passes.
+  tracking section's slips only. A probe in a copy of the bench showed one
+  feedforward slip pulse during the transient and one tracking slip, which
+  the model matched. The bench's count, in the carrier's part of the bench,
+  needs the feedforward slips as well. The gateway run passes.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
