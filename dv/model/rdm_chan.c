@@ -19,6 +19,7 @@ static double allpass_delay;
 static int64_t sample_index;
 static int64_t saturations;
 static double fade_gain = 1.0;
+static double level_set_gain = 1.0;
 
 // input level steps, each a gain on signal and noise from its converter sample on
 #define LEVEL_STEPS 8
@@ -120,6 +121,7 @@ void rdm_chan_init(const rdm_chan_cfg_t *cfg, const rdm_frame_cfg_t *fcfg) {
   fade_gain = 1.0;
   level_next = 0;
   level_now = 1.0;
+  level_set_gain = 1.0;
   step_frame = -1;
   step_time = -1.0;
   step_total = 0.0;
@@ -161,7 +163,7 @@ const rdm_tx_frame_t *rdm_chan_tx_frame(int64_t number) {
 }
 
 static int quantize(double x, double offset) {
-  double q = floor(x * chan.level + offset + 0.5);
+  double q = floor(x * chan.level * level_set_gain + offset + 0.5);
   if (q > 2047) {
     saturations++;
     return 2047;
@@ -328,6 +330,8 @@ void rdm_chan_level_clear(void) {
 }
 
 double rdm_chan_level_db(void) { return 20.0 * log10(level_now); }
+// a step of the whole converter input, signal and noise alike, ahead of its DC offset
+void rdm_chan_level_set(double gain) { level_set_gain = gain; }
 
 int64_t rdm_chan_frame_first_symbol(int64_t number) {
   const rdm_tx_frame_t *f = rdm_chan_tx_frame(number);

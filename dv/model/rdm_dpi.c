@@ -261,6 +261,7 @@ void rdm_dpi_phase_step(long long frame, int position, double radians) {
 int rdm_dpi_phase_step_done(void) { return rdm_chan_phase_step_done(); }
 
 void rdm_dpi_fade(double gain) { rdm_chan_fade(gain); }
+void rdm_dpi_level_set(double gain) { rdm_chan_level_set(gain); }
 
 int rdm_dpi_level_step(long long sample, double db) { return rdm_chan_level_step(sample, db); }
 

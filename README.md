@@ -70,8 +70,10 @@ a top-level run of a feature fails, it is in the known-issues list below.
 
 - Front end: DC removal, IQ gain and phase correction and wideband AGC, each with
   freeze and override, every saturation counted, and a gear that steps the DC
-  and IQ loops from fast acquisition shifts to slow tracking shifts, with the
-  loops held through a fade.
+  and IQ loops from fast acquisition shifts to slow tracking shifts after reset
+  and after every dropout, with the loops held through a fade for at most 2^16
+  clocks, so that input levels from 16 LSB RMS to full scale are acquired
+  without software.
 - Decimator: five bypassable polyphase halfband stages sized for their own rates,
   a gearbox back to L-sample vectors, counted saturations, flush on a change of
   decimation.
@@ -211,20 +213,22 @@ sum form and have not been measured again.
 | noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 43.42 dB | `make test` (`gateway/eq_mer`) |
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.364% of T (telemetry), 0.367% of T (gateway), average form; sum form 0.345% of T (telemetry), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
 | same at other rates and decimations | at most 1% of T | average form 0.389% (2.4 Gbaud), 0.374% (1.2 Gbaud, decimation 2), 0.357% (600 Mbaud), 0.361% (150 Mbaud, decimation 4), 0.235% (37.5 Mbaud, decimation 32, noiseless), 0.265% (9.375 Mbaud, decimation 32, noiseless); sum form 0.384%, 0.377%, 0.347%, 0.334%, 0.181%, 0.265% | `make test` (`ctrl_rate_*`) |
-| uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.054 and 0.041 dB (telemetry), -0.014 and 0.028 dB (gateway) | `make test` (`ber_short`) |
+| uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.051 and 0.042 dB (telemetry), -0.021 and 0.027 dB (gateway) | `make test` (`ber_short`) |
 | uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | gateway 0.130, 0.091, 0.057, 0.065, 0.040, 0.040, 0.032 and 0.034 dB at 1 to 8 dB; telemetry 0.094, 0.069, 0.039, 0.052, 0.028, 0.031, 0.018 and 0.034 dB; 489 frames a point, none lost or unmatched; `dr9_long` (1 dB alone) 0.130 dB (gateway) and 0.094 dB (telemetry); on 84872ed | `make test-long` (`ber_sweep`, `dr9_long`) |
-| uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.050 and 0.100 dB (telemetry); 0.136, 0.073 and 0.117 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
+| uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.121, 0.050 and 0.102 dB (telemetry); 0.136, 0.072 and 0.122 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
 | same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.080 dB (telemetry), 0.094 dB (gateway), 489 frames each, none lost or unmatched, on 84872ed | `make test-long` (`dr9_uw64_long`) |
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
-| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.41 dB (gateway), 43.68 dB (telemetry); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.82 dB (gateway) and 39.40 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
+| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.32 dB (gateway), 43.73 dB (telemetry); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.91 dB (gateway) and 39.39 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
 | same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 40.16 dB (gateway), 44.09 dB (telemetry); the 10 kHz/s runs 40.49 and 40.49 dB (gateway, this release, measured outside the CI lists), 43.58 and 43.62 dB (telemetry, previous release) | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
-| noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 42.65 dB (gateway, 37.5 Mbaud, 43.05 dB in the sum form) and 42.52 dB (telemetry, 9.375 Mbaud); 8PSK 43.55 dB (gateway) and 42.77 dB (telemetry), and in the sum form 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
-| noiseless MER before and after a fade of 3,000 clocks with valid high | none stated (the run's bound is 1 dB) | 50.05 and 48.17 dB (gateway, a miss), 50.75 and 52.54 dB (telemetry) | `make test` (`fade`) |
-| DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 45.00 dB | `make test` (`gateway/dr12`) |
-| equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 46.13 dB and 34.27 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
-| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.60, 48.58, 55.18 dB (telemetry); 40.98, 46.23, 50.71 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
+| noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 43.25 dB (gateway, 37.5 Mbaud) and 42.68 dB (telemetry, 9.375 Mbaud), with `FRONT_CTRL` programmed for decimation 2^5; 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test and before that programming | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
+| same with data fields of 256 symbols | at least 38 dB | gateway QPSK 38.35 dB and 8PSK 39.09 dB (37.5 Mbaud); telemetry QPSK 37.64 dB (a miss) and 8PSK 39.12 dB (9.375 Mbaud), QPSK 41.90 dB at 37.5 Mbaud (decimation 16, shorter than the DC loop's convergence) | `make test` (`ctrl_rate_*_d256_noiseless`) |
+| noiseless MER before and after a fade of 3,000 clocks with valid high | none stated (the run's bound is 1 dB) | 49.95 and 48.21 dB (gateway, a miss), 50.78 and 52.01 dB (telemetry) | `make test` (`fade`) |
+| input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | clean frames at every level; the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset, +30.29 dB after the step in both builds (the telemetry step run fails a counter check, see the known issues) | `make test` (`ctrl_gain_weak`, `ctrl_gain_step`) |
+| DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 44.97 dB | `make test` (`gateway/dr12`) |
+| equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 45.97 dB and 34.28 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
+| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.59, 48.50, 54.91 dB (telemetry); 40.99, 46.07, 50.44 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
 | measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB, sum detector form (`TED_CTRL.average` 0) | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7%; gateway at sps 4.8 +13%, telemetry at sps 3.2 +14% and at sps 4.8 +5% (this release); worst alignment -19% (gateway, delay 0.2 samples) measured on the previous release, the sum form bit-exact since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
 | false search peaks on QPSK data without frames at Es/N0 1 dB, reset `search_thresh` (0xCC00), unique word of 16, 24 and 64 symbols | rare (the runs allow one in 500 searched words) | one in 1,120 searched words, none in 29,881, none in 29,881 | `make test` (`sync/false_peaks_uw16`, `_uw24`, `_uw64`) |
 | rms timing error and measured B_L*T with the average detector form (`TED_CTRL.average` 1, the reset form), 20 dB | at most 1% of T, within 20% | telemetry rms 0.31%, 0.27%, 0.30% of T at 0, 100, 200 ppm, B_L*T +10%, +2%, +2% at 1e-2, 1e-3, 1e-4; gateway rms 0.34%, 0.26%, 0.30% of T, B_L*T -13%, +4%, +8%; with the per-vector count of the earlier average, telemetry rms 1.02%, 0.90%, 1.00% of T and B_L*T +25%, +9%, +26% | `make test-loop` (`jit_*_avg`, `bl_tm_20db_avg`, `bl_20db_avg`) and `make test-long` (`bl_*_avg`), table in `doc/units/ted.rst` |
@@ -522,7 +526,7 @@ Not built or not run:
 
 Failing runs and missed targets:
 - `gateway/fade` (design review R9 at the top level): frames after a fade with
-  valid high are clean, but the MER after it is 48.17 dB against 50.05 dB
+  valid high are clean, but the MER after it is 48.21 dB against 49.95 dB
   before it (the run's bound is 1 dB). Probes in a copy of the bench, which
   printed the MER of every 4-frame window for 60 windows after the fade, showed
   that the noiseless gateway MER moves between 47.5 and 49.8 dB without any
@@ -600,6 +604,30 @@ Failing runs and missed targets:
   clocks, and the same cases pass with three (`ctrl_reset_access`). Either the
   interface specification states the shortest reset or the design accepts one
   clock.
+- `telemetry/ctrl_rate_9m375_k5_d256_qpsk_noiseless`: 37.64 dB against 38 dB.
+  With data fields of 256 symbols the mean of the reset unique word over the
+  frame, a line at DC that the DC loop takes with the converter offset at zero
+  carrier offset, limits the noiseless MER to 38.7 dB (front-end chapter), and
+  the chain's other losses take it below 38 dB. Tracking shifts of 15 for both
+  loops give 37.57 dB (the same run with `+front_ctrl=0040F0F0`). The gateway
+  measures 38.35 dB in the same case, and 8PSK 39.1 dB in both builds.
+- `gateway/ctrl_rate_37m5_k5_d16_qpsk_noiseless` (`make test-long`): the same
+  line with a data field of 16 symbols: 31.99 dB (the front-end chapter's rule
+  gives about 30 dB). No loop shift can meet 38 dB for every legal data-field length and
+  unique word, because at zero carrier offset the line cannot be told from the
+  converter offset without knowing the frame. Holding the DC loop through the
+  unique word and header, with their timing from the synchronizer, is not
+  built.
+- `telemetry/ctrl_gain_step`: the frames after the -30 dB step and after the
+  step back are clean and the gains move by 30.29 dB, but `CNT_TRACK_SLIP`
+  reads 2 against 1 event in the models, although the tracking section's
+  per-cycle boundary check, slip pulse included, matched in every cycle. The
+  counter also takes the feedforward stage's slip pulse (`rdm_carrier` ORs it
+  into `o_track_evt.slip`), and the bench's count of model events takes the
+  tracking section's slips only. A probe in a copy of the bench showed one
+  feedforward slip pulse during the transient and one tracking slip, which
+  the model matched. The bench's count, in the carrier's part of the bench,
+  needs the feedforward slips as well. The gateway run passes.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
@@ -693,6 +721,30 @@ Weaknesses found by tests or by reading:
   model with dropouts, but the top-level dropout runs turn the unit boundary
   checks off.
 - At a 0.05 roll-off the chain's noiseless MER (40.98 dB gateway, 41.60 dB
+- The mean of the unique word and header over a frame is a line at DC. At a
+  carrier offset inside the DC loop's notch (the rate runs have none)
+  it falls on the converter offset, the DC loop removes it, and every symbol is
+  left off its point by that mean, which limits the noiseless MER at every rate
+  (front-end chapter, Loop gains). With the reset unique word the limit is
+  38.7 dB at 256 data symbols, and shorter data fields or less balanced unique
+  words or header codewords give less, whatever the shifts. The blind IQ
+  estimates also settle about 0.8% in gain and 0.4 degrees in phase off the
+  exact correction with no imbalance when the carrier phase is static, for the
+  same reason.
+- While a gain loop acquires a weak signal whose vectors vary widely in power
+  (four lanes of a narrow band), one vector within 12 dB of the target settles
+  the loop, and faint vectors after it are then held as fades. The other
+  vectors still wind the gain up, so acquisition is slowed, not stopped
+  (`frontend/mfilt_agc_weak` in the telemetry instance).
+- A fade with valid high that lasts longer than 2^16 clocks ends the hold, and
+  both gains wind up to their limit, so the signal comes back too hot, as every
+  fade did before the hold (design review R9). After a level step of -30 dB,
+  frames keep flowing through the hold and the wind-up with bit errors and no
+  abort flag: an earlier version of `ctrl_gain_step` that took its frames
+  65,536 clocks after the step, with the gateway gains 16.9 dB into their
+  30 dB climb, saw 1,483 bit errors in 3 frames at Es/N0 20 dB. The run now
+  takes its frames once the gains have settled.
+- At a 0.05 roll-off the chain's noiseless MER (40.99 dB gateway, 41.59 dB
   telemetry) is below the 45 dB fixed-point budget, though above the 38 dB
   target. Not analysed.
 - The matched-filter coefficient widths have no margin. The fullest tap of the
