@@ -1684,9 +1684,6 @@ import "DPI-C" function void rdm_dpi_level_clear();
 import "DPI-C" function real rdm_dpi_level_db();
 import "DPI-C" function longint rdm_dpi_chan_saturations();
 
-localparam logic [15:0] ADDR_FRONT_AGC_EST = 16'h0110;
-localparam logic [15:0] ADDR_MFILT_GAIN_EST = 16'h0118;
-
 // input level steps from +level_step=sample:dB,..., each a gain in dB on signal and noise
 // against the level of the run (the AGC target), from that converter sample on
 // A step at sample 0 sets the level from reset. A later step is moved to the middle of the
