@@ -6,9 +6,10 @@
 # measured here otherwise. The runs named in the table go first and the others follow shortest
 # first, by their times in that bench run. The first failing run kills the mutant; a survivor has
 # passed every run of its bench.
-# A survivor listed in equivalent.tsv passes only when eqy proves the mutated module
-# equivalent to the original. MUTANT_ONLY, an extended regular expression, keeps the rows whose
-# whole id it matches, and only their benches are run without mutants.
+# A survivor listed in equivalent.tsv passes only when a proof shows the mutated module
+# equivalent to the original: the row's own eqy or shell script in eqy/, or else a generic eqy
+# script. MUTANT_ONLY, an extended regular expression, keeps the rows whose whole id it matches,
+# and only their benches are run without mutants.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(mkdir -p "$1" && cd "$1" && pwd)
@@ -72,12 +73,19 @@ fi
 prove_equivalent() {
   local file=$1 copy=$2 id=$3 module pkgs gold gate
   # a row with a script of its own is proved by it, against links to the two trees
-  if [ -f "$root/dv/mutants/eqy/$id.eqy" ]; then
+  if [ -f "$root/dv/mutants/eqy/$id.eqy" ] || [ -f "$root/dv/mutants/eqy/$id.sh" ]; then
     mkdir -p "$copy/eqy"
     ln -s "$root" "$copy/eqy/gold"
     ln -s "$copy" "$copy/eqy/gate"
+  fi
+  if [ -f "$root/dv/mutants/eqy/$id.eqy" ]; then
     cp "$root/dv/mutants/eqy/$id.eqy" "$copy/eqy/proof.eqy"
     (cd "$copy/eqy" && eqy -f proof.eqy) && [ -f "$copy/eqy/proof/PASS" ]
+    return
+  fi
+  # a shell script passes only by its exit code, and runs under a time limit
+  if [ -f "$root/dv/mutants/eqy/$id.sh" ]; then
+    (cd "$copy/eqy" && timeout "${MUTANT_PROOF_TIMEOUT:-1200}" bash "$root/dv/mutants/eqy/$id.sh")
     return
   fi
   module=$(basename "$file" .sv)
@@ -138,7 +146,7 @@ run_one() {
   local verdict=0
   RUN_SHORT_FIRST="$out/base/$name/times" RUN_FIRST="$first" RUN_STOP=1 VERILATOR_JOBS=1 RUN_TIMEOUT=600 \
     "$copy/dv/scripts/run_unit.sh" "$copy/$test" "$copy/build/unit/$name" >"$copy/run.log" 2>&1 || verdict=1
-  # a survivor listed as equivalent must be proved so by eqy against the unchanged module
+  # a survivor listed as equivalent must be proved so against the unchanged module
   local proof=""
   if [ $verdict -eq 0 ] && [ -f "$equivalent" ] && cut -f1 "$equivalent" | grep -qx "$id"; then
     proof=fail
@@ -147,11 +155,11 @@ run_one() {
   # only the logs of the copy are kept, so the copies never fill the disk
   rm -rf "$copy/rtl" "$copy/dv" "$copy/sw" "$copy/build" "$copy/eqy"
   if [ "$proof" = pass ]; then
-    echo "EQUIVALENT $id $file:$line '$old' -> '$new' (survives $test, proved equivalent by eqy)"
+    echo "EQUIVALENT $id $file:$line '$old' -> '$new' (survives $test, proved equivalent)"
     return 0
   fi
   if [ $verdict -eq 0 ]; then
-    echo "SURVIVED $id $file:$line '$old' -> '$new' ($test$moved${proof:+, eqy did not prove it equivalent})"
+    echo "SURVIVED $id $file:$line '$old' -> '$new' ($test$moved${proof:+, the proof of equivalence did not pass})"
     return 1
   fi
   if grep -q "build failed" "$copy/run.log"; then
