@@ -112,7 +112,7 @@ EOF
 export -f prove_equivalent
 
 run_one() {
-  local id=$1
+  local id=$1 start=$SECONDS
   field() { awk -F'\t' -v id="$id" -v n="$1" '$1 == id { print $n }' "$table"; }
   local file line old new test first name
   file=$(field 3)
@@ -147,19 +147,21 @@ run_one() {
   RUN_SHORT_FIRST="$out/base/$name/times" RUN_FIRST="$first" RUN_STOP=1 VERILATOR_JOBS=1 RUN_TIMEOUT=600 \
     "$copy/dv/scripts/run_unit.sh" "$copy/$test" "$copy/build/unit/$name" >"$copy/run.log" 2>&1 || verdict=1
   # a survivor listed as equivalent must be proved so against the unchanged module
-  local proof=""
+  local proof="" proof_start proof_time=0
   if [ $verdict -eq 0 ] && [ -f "$equivalent" ] && cut -f1 "$equivalent" | grep -qx "$id"; then
     proof=fail
+    proof_start=$SECONDS
     if prove_equivalent "$file" "$copy" "$id" >"$copy/eqy.log" 2>&1; then proof=pass; fi
+    proof_time=$((SECONDS - proof_start))
   fi
   # only the logs of the copy are kept, so the copies never fill the disk
   rm -rf "$copy/rtl" "$copy/dv" "$copy/sw" "$copy/build" "$copy/eqy"
   if [ "$proof" = pass ]; then
-    echo "EQUIVALENT $id $file:$line '$old' -> '$new' (survives $test, proved equivalent)"
+    echo "EQUIVALENT $id $file:$line '$old' -> '$new' (survives $test, proved equivalent in $proof_time s, $((SECONDS - start)) s in all)"
     return 0
   fi
   if [ $verdict -eq 0 ]; then
-    echo "SURVIVED $id $file:$line '$old' -> '$new' ($test$moved${proof:+, the proof of equivalence did not pass})"
+    echo "SURVIVED $id $file:$line '$old' -> '$new' ($test$moved${proof:+, the proof of equivalence did not pass in $proof_time s}, $((SECONDS - start)) s)"
     return 1
   fi
   if grep -q "build failed" "$copy/run.log"; then
@@ -169,9 +171,9 @@ run_one() {
   local caught
   caught=$(awk '$1 == "FAIL" || $1 == "XPASS" { sub(/^[^\/]*\//, "", $2); print $2; exit }' "$copy/run.log")
   if [ -n "$first" ] && ! [[ "$caught" =~ ^($first)$ ]]; then
-    echo "KILLED $id $file:$line '$old' -> '$new' ($test, run $caught, the table names $first$moved)"
+    echo "KILLED $id $file:$line '$old' -> '$new' ($test, run $caught, the table names $first$moved, $((SECONDS - start)) s)"
   else
-    echo "KILLED $id $file:$line '$old' -> '$new' ($test, run $caught$moved)"
+    echo "KILLED $id $file:$line '$old' -> '$new' ($test, run $caught$moved, $((SECONDS - start)) s)"
   fi
   return 0
 }
