@@ -576,3 +576,116 @@ Not proved: the output buffer beyond the depths above and at its shipped size, t
 counts of cut frames beyond the empty layout, the upstream thresholds of a commit in lock,
 and that the switch is requested more than ``LANES`` strobes before its target, which the
 unit's own assertion checks in simulation.
+
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/run.sh``, in CI) applies each row of ``dv/mutants/mutants.tsv``
+(a one-line fault) to its own copy of the tree and runs the unit testbench named in the row,
+the row's catching run first, after that bench has passed without the fault. A row is killed by
+the first run that fails. A row whose bench passes every run is a survivor. It passes only when
+it is listed in ``dv/mutants/equivalent.tsv`` and its proof of equivalence passes, and otherwise
+fails the target unless it is waived in ``dv/mutants/waivers.tsv`` (at most two rows) or listed
+in ``dv/known_failures.txt``. A row that does not build, whose line is gone or whose bench fails
+without it fails the target. The target ends with ``mutants: N passed, N failed``, where passed
+counts the killed and the proved rows, and each verdict line gives the row's time, and the time
+of its proof.
+
+A proof passes only when its tool reports a pass, so a failed, undecided or timed-out proof
+fails the row. A row with a script in ``dv/mutants/eqy`` is proved by it, against the tree and
+the mutated copy: an ``.eqy`` script must leave eqy's ``PASS`` file, and a shell script must exit
+0 within ``MUTANT_PROOF_TIMEOUT`` (1,200 s). Other rows get a generic eqy script over the
+mutated module. The shell scripts build AIG miters with Yosys and prove them with ABC, because
+structural hashing merges the two copies' identical logic, which the SMT engines of eqy had to
+show equal bit by bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Row
+     - Why the fault changes no output
+     - Proof
+   * - M03
+     - ``fresh_r`` feeds only the assertion on ``i_place_valid``, which is compiled out under
+       ``SYNTHESIS``.
+     - ``M03.eqy``, with the branch and Horner submodules as blackboxes (they are the same
+       files in both trees), so that the partitioning stays short.
+   * - M18
+     - A window below 3 and a window of 3 or below are both clamped to 3.
+     - ``M18.eqy``.
+   * - M51
+     - With ``dist_r`` equal to ``LANES`` both branches give the same split.
+     - The generic eqy script.
+   * - M59
+     - For QPSK every point of the set is the same point, so the mutated member mask makes
+       the other points members in place of point 0, and the least metric over each half and
+       over both halves is unchanged.
+     - ``M59.sh`` ties ``i_mod`` to each of its four values in a wrapper
+       (``M59_case.sv``), for ``HAS_APSK`` 1 and 0, so that every point is a constant. The
+       eight cases cover every input. Each miter is proved by ABC's ``dprove`` (sequential
+       equivalence from the zero state, which covers every output from the sixth clock,
+       because the pipeline has no feedback and no reset).
+   * - M74, M115, M121
+     - Given in ``dv/mutants/equivalent.tsv``.
+     - Their own eqy scripts.
+   * - M122
+     - The mutated reset value adds one block to the run sum in the second clock after reset.
+       The first block of the next run overwrites the sum before any estimate, so ``o_valid``
+       and ``o_sat`` are the same, and ``o_est`` differs only while ``o_valid`` is low.
+       ``rdm_carrier_fll`` reads the estimate only in the clock after its valid (``pv_r``), and
+       the carrier testbench uses it only under ``est_valid``, so no test can see the
+       difference.
+     - ``M122.sh`` builds two miters from ``M122_miter.v`` with the block terms into the run
+       sums as free inputs, and both copies start from the same arbitrary state
+       (``aig_tie_init.py``). The first compares ``o_valid``, ``o_sat``, ``run_done`` and the
+       run sums at ``run_done``, with helper invariants over the original's block pipeline
+       (the mutated flags differ only right after reset, and before a block reaches the sum
+       every later block and run end follows a first block), proved by ``dprove``. The second
+       shows that a valid estimate follows a run done 17 clocks earlier and depends on the
+       run sums of that clock only, unrolled over 20 clocks from any state and proved by
+       ``iprove``. Together they give the same ``o_est`` whenever ``o_valid`` is high.
+
+No row is waived.
+
+Rows left the table when their line was rewritten, removed or did not build. Each is back with
+its first fault and id on the line that now does the same job, except where no such line
+exists. None of them was a survivor when it left: M04, M13, M26 and M44 were dropped when the
+lines were re-pointed, and M22 when its line was rewritten, while the known failures listed only
+M12 and the waivers M03 and M18. M14 left before any recorded run, and M111 and M112 never
+built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Row
+     - Line now
+     - Verdict
+   * - M04
+     - ``rdm_compact.sv``, the pending point's reset, which now also clears on a dropout
+       (``!i_rst_n`` to ``i_rst_n``)
+     - Killed by ``compact/full_gw``.
+   * - M13
+     - ``rdm_demap_sync_search.sv``, the pick of a pair in the search tree (the first ``&&``
+       to ``||``)
+     - Killed by ``sync/search_low``.
+   * - M14
+     - ``rdm_demap_sync_hdr.sv``, the header index less the header length (that ``-`` to
+       ``+``)
+     - Killed by ``sync/uw64_pilots``.
+   * - M22
+     - ``rdm_obuf.sv``, the pending write, now the count of the two-row write queue (one row
+       pending after reset)
+     - Killed by ``obuf/long_stall``.
+   * - M44
+     - ``rdm_eq_error.sv``, the output valid, now the last bit of the valid chain (set by
+       reset)
+     - Killed by ``eq/cma_dd_qpsk_gd``.
+   * - M26
+     - None. The vector sequence number it changed was removed from ``rdm_ictl``.
+     - Not in the table.
+   * - M111, M112
+     - ``rdm_carrier_slope.sv``, unchanged. The fault makes a cast width negative
+       (``HIGH_W - 17`` and ``LOW_W - 16`` at ``DELTA_W`` = 22).
+     - The copy does not build, so the rows stay out.

@@ -134,17 +134,18 @@ a top-level run of a feature fails, it is in the known-issues list below.
 ## Building and testing
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
-SymbiYosys with yices, eqy with bitwuzla, ccache, Python 3 with NumPy, SciPy and
-docutils, and a C compiler. `.ci/run` installs ccache and the Python packages,
-fails when any other tool is missing, and runs the CI targets on a clean clone in
-one `make -j` so that the mutants and proofs overlap the top-level runs.
+SymbiYosys with yices, eqy with bitwuzla, ABC (`yosys-abc`), ccache, Python 3
+with NumPy, SciPy and docutils, and a C compiler. `.ci/run` installs ccache and
+the Python packages, fails when any other tool is missing, and runs the CI
+targets on a clean clone in one `make -j` so that the mutants and proofs overlap
+the top-level runs.
 
 | command | what it does | where it runs |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang `-Weverything -Werror` on both builds, Verible formatting of `rtl/`, and every document parsed by docutils without a warning | CI |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net | CI |
 | `make test` | the C model's self-check and the SciPy filter check (`test-model`), every unit testbench, and the `runs` and `runs_ctrl` lists of the top-level testbenches of both builds | CI |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies) whose unit bench passes its own tests, the run named in the row first; a survivor has passed every run of its bench, and one listed in `dv/mutants/equivalent.tsv` passes only when eqy proves it equivalent; `MUTANT_ONLY`, a regular expression over row ids, keeps part of the table (for example `MUTANT_ONLY='M7[235]' make mutants`) | CI |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies) whose unit bench passes its own tests, the run named in the row first; a survivor has passed every run of its bench, and one listed in `dv/mutants/equivalent.tsv` passes only when its proof passes (the row's own eqy or shell script in `dv/mutants/eqy`, or else a generic eqy script); `MUTANT_ONLY`, a regular expression over row ids, keeps part of the table (for example `MUTANT_ONLY='M7[235]' make mutants`) | CI |
 | `make formal` | SymbiYosys on `rdm_ictl`, `rdm_ted`, `rdm_obuf`, `rdm_compact` and `rdm_commit` at small sizes, and the same properties as concurrent assertions in Verilator; every task is its own make job, so `make -j` runs them side by side, and `make formal-slow` is the output buffer and `rdm_ictl` proofs alone | CI |
 | `make formal-long` | the proofs too slow for CI: `rdm_ictl` placement and window sum at 16 lanes, and the commit in lock | outside CI |
 | `make coverage` | line and branch coverage of `rtl/*.sv` and the bins of the covergroups in `dv/coverage` over the CI runs of every testbench, with the exclusions of `dv/coverage/exclusions.tsv` (about 40 CPU minutes) | outside CI |
@@ -230,7 +231,7 @@ final tree of this release; the others say when they were measured.
 | line, branch and bin coverage, all CI runs merged | 90% each, every bin hit or listed | 99.0% lines (5,763 of 5,823), 96.7% branches (1,707 of 1,766), 233 of 258 bins hit, 10 excluded, 25 listed as missed, and the excluded `lock_loss_x_acquire` hit by a sample before the first reset (since masked), so the target is not met | `verilator_coverage` and `dv/coverage/report.py` on the merged databases |
 | formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records, at 3 rows, where the row pointers wrap short of a power of two, to 14 clocks, and at 3 rows split 2 and 1 over two RAM banks to 14 clocks; commit progress bounded to 30 clocks; the in-lock commit environment reaches the switch, the `ted` strobe, `other` and done within 10 clocks (cover task `reach`) | `make formal` |
 | formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; `rdm_ictl` placement at 16 lanes bounded to 7 clocks, the first two vectors after reset (1,852 s); commit in lock bounded to 10 clocks with the upstream latencies set to 0, which reaches the switch, the `ted` strobe and done (1,475 s); each run once on this release, the placement from a copy of the task file | `make formal-long` |
-| mutants | every one killed, at most two waived | of 140 rows, 132 killed and 4 proved equivalent (M51 by the runner's eqy proof, M74, M115 and M121 by their own eqy scripts), M03 and M18 waived, 2 survivors listed in the known issues; the whole table ran in the CI dry run of this release | `make mutants` |
+| mutants | every one killed, at most two waived | of 145 rows, 137 killed and 8 proved equivalent (M51 by the runner's generic eqy script, M03, M18, M74, M115 and M121 by their own eqy scripts, M59 and M122 by their own Yosys and ABC scripts), none waived and no survivor left; the nine rows changed for this table (M03, M04, M13, M14, M18, M22, M44, M59 and M122) ran on this tree (`mutants: 9 passed, 0 failed`), the other rows in the CI dry run of an earlier tree of this release | `make mutants` (its script `dv/mutants/run.sh` with `MUTANT_ONLY` for the nine rows) |
 
 ### Synthesis
 
@@ -410,6 +411,16 @@ Not built or not run:
   failed only the three gateway impairment runs of a bench change that was then
   reverted, and the control and impairment runs of both builds were run again
   on the final tree.
+  The rows changed for the present mutant table were measured by the script
+  behind `make mutants`, as
+  `MUTANT_ONLY='M03|M04|M13|M14|M18|M22|M44|M59|M122' MUTANT_JOBS=2
+  dv/mutants/run.sh build/mutants build/unit` after the unit benches of these
+  rows had passed (one core per row, on a loaded machine): 671 s for the nine
+  rows, which printed `mutants: 9 passed, 0 failed`. The proofs that replace
+  the two waivers and the two known survivors take 220 s (M03), 98 s (M18), 25
+  s (M59) and 52 s (M122) after their benches, and the five rows that came
+  back are killed in 32 to 155 s. The whole table on two cores was not run
+  again.
 - `make pnr` is not complete, so the target fails. Of the gateway units it
   names, only `rdm_dropout`, `rdm_commit` (earlier RTL) and
   `rdm_demap_sync_search` are routed, all with port delays from the ideal edge.
@@ -451,22 +462,22 @@ Not built or not run:
   measured on an earlier tree of this release. Every cover module now waits for
   the first reset, because the gateway bench's clock falls at time 0, and the
   figures were not measured again after that change.
-- Mutants: M59 (demapper metric) and M122 (FLL estimator block flag in reset)
-  survive and are listed in `dv/known_failures.txt`. M59 behaves the same in
-  operation, because every QPSK point of its set is the same point. An eqy
-  script that leaves the metric pipeline unmatched proved two of its five
-  outputs, but two others stayed undecided after 15 minutes, because the QPSK
-  case needs the products of eight point registers shown equal. M122 adds one
-  block to the FLL estimator's run sum in the second clock after a reset. The
-  first block of the next run overwrites it before any estimate, and
-  `rdm_carrier_fll` reads the estimate only under its valid, but while that
-  valid is low the estimate port follows the sum, so the difference has no
-  bound, and PDR over the estimator did not converge in 15 minutes. M74, M115
-  and M121 are proved equivalent by their own scripts in `dv/mutants/eqy`.
-  Every unit has at least four rows and one per 200 lines of its RTL;
-  `rdm_top`, the two build wrappers and the common package have none. Rows
-  whose line moved (M31, and M143, M145 and M146 after the coefficient range
-  check) are applied by the runner to the nearest matching line.
+- Mutants: no row is waived and none survives unproved. M03, M18, M59 and M122
+  pass every run of their benches and are proved equivalent by their own
+  scripts in `dv/mutants/eqy` (eqy for M03 and M18, Yosys and ABC for M59 and
+  M122, described in the test plan's mutant section), as are M51, M74, M115 and
+  M121. M122 changes the estimate port of `rdm_carrier_fll_est` while its valid
+  is low, so it is proved with `o_est` compared only while `o_valid` is high.
+  `rdm_carrier_fll` reads the estimate only in the clock after that valid
+  (`pv_r` at line 143 of `rdm_carrier_fll.sv`, used at lines 190, 214, 220 and
+  283), and no testbench reads it otherwise. The proofs of M59 and M122 rest on
+  a case split and on helper invariants written for today's `rdm_demap_metric`
+  and `rdm_carrier_fll_est`, so a change to either module can make them fail,
+  which fails the row. Every unit has at least four rows and one per 200 lines
+  of its RTL; `rdm_top`, the two build wrappers and the common package have
+  none. Rows whose line moved (M31, and M143, M145 and M146 after the
+  coefficient range check) are applied by the runner to the nearest matching
+  line.
 - The area savings of the carrier's CORDIC iterations paired per register stage
   and of narrower shared correlator trees (Area) are not made.
 
@@ -635,7 +646,9 @@ Weaknesses found by tests or by reading:
   HAxp5, XNOR2 and XOR2 arcs of the fast library are missing from the slow one
   (STA-1111), which may make BC timing of those cells inaccurate. Not analysed.
 - The mutant draw classifies lines by pattern, so control and data shares are
-  not exactly half each. Rows whose lines moved follow them; M04, M13, M22,
-  M26, M44, M111 and M112 left the table (line gone or no build).
+  not exactly half each. Rows whose lines moved follow them. M04, M13, M14, M22
+  and M44, which had left the table, are back on the lines that now do their
+  job and are killed. M26 stays out because its line was removed, and M111 and
+  M112 because their fault still does not build.
 - slang 11.0 on this machine has no `--strict-driver-checking`, so slang lint
   runs without it.
