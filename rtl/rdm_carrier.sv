@@ -64,6 +64,9 @@ module rdm_carrier
   logic                                  ff_slip;
   sym_tag_t    [ WORD_SYMS-1:0]          ff_tags;
   logic                                  confirmed;
+  logic                                  recheck;
+  logic                                  recheck_pass;
+  logic                                  recheck_fail;
 
   rdm_carrier_ff #(
       .WORD_PTS(WORD_PTS)
@@ -124,38 +127,58 @@ module rdm_carrier
       .o_freq         (o_fll_freq),
       .o_interp_en    (interp_en),
       .o_confirmed    (confirmed),
+      .o_recheck      (recheck),
+      .o_recheck_pass (recheck_pass),
+      .o_recheck_fail (recheck_fail),
       .o_stat         (o_fll_stat),
       .o_evt          (o_fll_evt)
   );
 
-  // frames with pilots started before the loop confirmed its frequency, closed as aborted
+  // frames started before the loop confirmed its frequency, closed as aborted
   // Their data follow a line extrapolated in the pull-in stage, which no reference can check,
-  // so they are marked at their start and the mark is put on their eof as it leaves.
+  // so they are marked at their start and the mark is put on their eof as it leaves. Frames
+  // started while the loop rechecks its frequency after a loss of lock hold a provisional mark,
+  // which the recheck either drops or makes final.
   logic [FRAME_IDS-1:0] unconfirmed_r;
   logic [FRAME_IDS-1:0] unconfirmed_nxt;
+  logic [FRAME_IDS-1:0] provisional_r;
+  logic [FRAME_IDS-1:0] provisional_nxt;
 
   always_comb begin
     unconfirmed_nxt = unconfirmed_r;
+    provisional_nxt = provisional_r;
     o_ff_tags       = ff_tags;
     for (int s = 0; s < WORD_SYMS; s++) begin
       if (o_ff_valid && ff_tags[s].eof) begin
-        o_ff_tags[s].aborted = ff_tags[s].aborted || unconfirmed_r[ff_tags[s].frame_id];
+        o_ff_tags[s].aborted = ff_tags[s].aborted || unconfirmed_r[ff_tags[s].frame_id]
+            || provisional_r[ff_tags[s].frame_id];
         unconfirmed_nxt[ff_tags[s].frame_id] = 1'b0;
+        provisional_nxt[ff_tags[s].frame_id] = 1'b0;
       end
     end
     for (int s = 0; s < WORD_SYMS; s++) begin
       if (i_valid && i_tags[s].sof) begin
-        unconfirmed_nxt[i_tags[s].frame_id] = i_fll_cfg.enable && !confirmed
-            && i_frame_cfg[i_tags[s].bank].pilot_en;
+        unconfirmed_nxt[i_tags[s].frame_id] = i_fll_cfg.enable && !confirmed;
+        provisional_nxt[i_tags[s].frame_id] = i_fll_cfg.enable && confirmed && recheck;
       end
+    end
+
+    // recheck result
+    if (recheck_fail) begin
+      unconfirmed_nxt = unconfirmed_nxt | provisional_nxt;
+    end
+    if (recheck_pass || recheck_fail) begin
+      provisional_nxt = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unconfirmed_r <= '0;
+      provisional_r <= '0;
     end else begin
       unconfirmed_r <= unconfirmed_nxt;
+      provisional_r <= provisional_nxt;
     end
   end
 
@@ -218,10 +241,16 @@ module rdm_carrier
   end
 
 `ifndef SYNTHESIS
-  // a frame is marked only at its start and only while the loop has not confirmed
+  // a frame is marked at its start while the loop has not confirmed, or by a failed recheck
   a_unconfirmed_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (unconfirmed_nxt & ~unconfirmed_r) != '0 |-> i_valid && i_fll_cfg.enable && !confirmed);
+    (unconfirmed_nxt & ~unconfirmed_r) != '0 |->
+      (i_valid && i_fll_cfg.enable && !confirmed) || recheck_fail);
+
+  // provisional marks are made only while a recheck is pending
+  a_provisional_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (provisional_nxt & ~provisional_r) != '0 |-> i_valid && recheck && !recheck_pass);
 
   // the derotator steering moves only while the loop is enabled
   a_fll_disabled :

@@ -23,6 +23,9 @@ module rdm_carrier_fll
     output logic signed [    FREQ_W-1:0]          o_freq,
     output logic                                  o_interp_en,
     output logic                                  o_confirmed,
+    output logic                                  o_recheck,
+    output logic                                  o_recheck_pass,
+    output logic                                  o_recheck_fail,
     output fll_stat_t                             o_stat,
     output fll_evt_t                              o_evt
 );
@@ -35,6 +38,10 @@ module rdm_carrier_fll
   localparam int COUNT_W = 2;
   localparam int LEAVE_COUNT_W = $clog2(FLL_LEAVE_RUNS);
   localparam int LEAVE_SUM_W = LIMIT_W + LEAVE_COUNT_W;
+  localparam int SETTLE_W = $clog2(FLL_SETTLE_WORDS + 1);
+  localparam logic [SETTLE_W-1:0] SETTLE_DONE = SETTLE_W'(FLL_SETTLE_WORDS);
+  // clocks after an update in which an estimate can still come from a run closed before it
+  localparam int BLANK_W = 5;
   localparam logic signed [FREQ_W-1:0] FREQ_MAX = signed'({1'b0, {(FREQ_W - 1) {1'b1}}});
   localparam logic signed [FREQ_W-1:0] FREQ_MIN = signed'({1'b1, {(FREQ_W - 1) {1'b0}}});
   localparam logic signed [RES_W-1:0] RES_MAX = signed'({1'b0, {(RES_W - 1) {1'b1}}});
@@ -48,6 +55,9 @@ module rdm_carrier_fll
   } stage_e;
 
   // pull-in estimator
+  logic                        settled;
+  logic                        pull_update;
+  logic                        est_use;
   logic                        est_valid;
   logic signed [FLL_EST_W-1:0] est;
   logic                        est_sat;
@@ -55,7 +65,8 @@ module rdm_carrier_fll
   rdm_carrier_fll_est u_est (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_abort      (i_dropout.start || i_dropout.active),
+      .i_abort      (i_dropout.start || i_dropout.active || pull_update),
+      .i_settled    (settled),
       .i_valid      (i_known_valid),
       .i_z_re       (i_known_re),
       .i_z_im       (i_known_im),
@@ -140,7 +151,7 @@ module rdm_carrier_fll
       tv_r       <= 1'b0;
       step_sat_r <= 1'b0;
     end else begin
-      pv_r <= est_valid;
+      pv_r <= est_use;
       tv_r <= i_adv_valid;
       step_sat_r <= (est_valid && (pull_wide > PULL_W'(FREQ_MAX) || pull_wide < PULL_W'(FREQ_MIN)))
                   || (i_adv_valid && (track_wide > TRACK_W'(FREQ_MAX)
@@ -305,26 +316,73 @@ module rdm_carrier_fll
     end
   end
 
+  // words since the last pull-in update or clear
+  // An estimate over words steered before the last update would count that update again, and
+  // with short frames the loop delay spans many estimates. So an update discards the open run
+  // and the estimates still in the pipeline, and a run opens only once the words have settled.
+  // Reset leaves the count settled, because the derotator has applied zero since reset.
+  logic [SETTLE_W-1:0] settle_r;
+  logic [ BLANK_W-1:0] blank_r;
+
+  assign pull_update = !cleared && !i_rescale && active && step_valid && stage_r == STAGE_PULL;
+  assign settled     = settle_r == SETTLE_DONE;
+  assign est_use     = est_valid && blank_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= SETTLE_DONE;
+      blank_r  <= '0;
+    end else begin
+      if (cleared || pull_update) begin
+        settle_r <= '0;
+      end else if (i_known_valid && !settled) begin
+        settle_r <= settle_r + SETTLE_W'(1'b1);
+      end
+      if (pull_update) begin
+        blank_r <= '1;
+      end else if (blank_r != '0) begin
+        blank_r <= blank_r - BLANK_W'(1'b1);
+      end
+    end
+  end
+
   // frequency confirmed by a tracking stage since reset, clear or enable low
-  // A loss of frame lock keeps it, because the frequency is kept and still fits the channel.
+  // After a loss of frame lock the first pull-in estimate rechecks it. The frequency is kept
+  // over the gap, and an estimate below twice the limit shows that it still fits the channel.
   logic confirmed_r;
+  logic recheck_r;
+  logic recheck_done;
+  logic recheck_fail;
   logic leave_far;
 
   assign leave_far = active && !i_rescale && !lost && leave_due_r && leave_over
                   && !i_cfg.track_only;
+  assign recheck_done = recheck_r && !cleared && !i_lock_loss && active && !i_rescale && pv_r;
+  assign recheck_fail = recheck_done && p_above_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       confirmed_r <= 1'b0;
-    end else if (cleared || leave_far) begin
-      confirmed_r <= 1'b0;
-    end else if (stage_r == STAGE_TRACK) begin
-      confirmed_r <= 1'b1;
+      recheck_r   <= 1'b0;
+    end else begin
+      if (cleared || leave_far || recheck_fail) begin
+        confirmed_r <= 1'b0;
+      end else if (stage_r == STAGE_TRACK) begin
+        confirmed_r <= 1'b1;
+      end
+      if (cleared || recheck_done) begin
+        recheck_r <= 1'b0;
+      end else if (i_lock_loss && confirmed_r) begin
+        recheck_r <= 1'b1;
+      end
     end
   end
 
   assign o_freq           = freq_r;
   assign o_confirmed      = confirmed_r;
+  assign o_recheck        = recheck_r;
+  assign o_recheck_pass   = recheck_done && !p_above_r;
+  assign o_recheck_fail   = recheck_fail;
   assign o_interp_en      = stage_r == STAGE_TRACK;
   assign o_stat.freq      = freq_r;
   assign o_stat.tracking  = stage_r == STAGE_TRACK;
@@ -359,6 +417,15 @@ module rdm_carrier_fll
   a_confirmed_leave :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     leave_far && !cleared |=> !confirmed_r && stage_r == STAGE_PULL);
+
+  // a recheck ends only by its estimate or a clear
+  a_recheck_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    recheck_r && !recheck_done && !cleared |=> recheck_r);
+
+  // the settle count stops at its bound
+  a_settle_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settle_r <= SETTLE_DONE);
 
   // the leave sum is kept only in the tracking stage
   a_leave_sum_tracking :

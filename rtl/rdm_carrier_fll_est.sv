@@ -5,6 +5,7 @@ module rdm_carrier_fll_est
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic                                  i_abort,
+    input  logic                                  i_settled,
     input  logic                                  i_valid,
     input  logic        [ WORD_SYMS-1:0][Z_W-1:0] i_z_re,
     input  logic        [ WORD_SYMS-1:0][Z_W-1:0] i_z_im,
@@ -98,9 +99,13 @@ module rdm_carrier_fll_est
       if (i_abort) begin
         run_open_r <= 1'b0;
       end else if (i_valid && i_sof_any) begin
+        // a data field shorter than a block puts the next frame start in the word that would
+        // close the run, so an in-step start closes it with the blocks so far
+        e1_end_r     <= run_open_r && i_sof_in_step && blocks_r != '0;
         // a frame that is not in step (the first after a search, or one started at a false
-        // peak) may be misplaced while timing settles, so it opens no run
-        run_open_r   <= i_sof_in_step;
+        // peak) may be misplaced while timing settles, so it opens no run, and neither does a
+        // frame that may hold words steered before the last pull-in update
+        run_open_r   <= i_sof_in_step && i_settled;
         start_lane_r <= i_sof_at;
         blocks_r     <= '0;
       end else if (i_valid && run_open_r) begin

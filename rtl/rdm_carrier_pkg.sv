@@ -43,6 +43,9 @@ package rdm_carrier_pkg;
   localparam int FLL_TRACK_RES_SHIFT = 9;
   localparam int FLL_PULL_RUNS = 2;
   localparam int FLL_LEAVE_RUNS = 64;
+  // words at the input before a pull-in update has reached them, the synchronizer's delay of
+  // 100 words and at most 42 words in the derotator to compactor path, with a margin
+  localparam int FLL_SETTLE_WORDS = 160;
 
   // slope used by a symbol
   typedef enum logic [1:0] {

@@ -188,11 +188,16 @@ Runs and blocks
 ~~~~~~~~~~~~~~~
 
 Run word 0 is the word that holds a symbol tagged ``sof``, in lane ``a_0``.
-That word opens a run and discards any run still open, but only when its
-frame is in step (see the feedforward section's reference rules). A frame that
-is not in step, the first after a search or one started at a false peak, may
-be misplaced while timing settles, so its word discards any open run and opens
-none. The run is cut into
+That word opens a run when its frame is in step (see the feedforward section's
+reference rules) and the words have settled since the last pull-in update
+(Settling). A frame that is not in step, the first after a search or one
+started at a false peak, may be misplaced while timing settles, so it opens no
+run. A run still open when the next frame starts is closed by the word of that
+start if that frame is in step, with the ``n`` full blocks found so far, and is
+discarded otherwise. A data field of a few symbols puts the next start in the
+very word that would examine the first block that is not full, and before this
+rule such runs were all discarded, so frames of 2 data symbols gave no estimate
+at all. The run is cut into
 blocks of 8 consecutive symbols from the ``sof`` symbol, so block ``i`` holds
 lanes ``a_0`` to 7 of run word ``i`` and lanes 0 to ``a_0 - 1`` of run word
 ``i + 1`` (all of run word ``i`` when ``a_0`` is 0). Block ``i`` is examined
@@ -203,7 +208,7 @@ blocks before it (saturated at 31) goes with it. So the symbols after the last
 full block never enter the estimate, and a header that did not decode closes
 the run at the end of the unique word. A run closed with ``n`` below 2 gives
 no estimate. A run open in a clock with ``i_dropout.start`` or
-``i_dropout.active`` set is discarded.
+``i_dropout.active`` set, or with a pull-in update of ``F``, is discarded.
 
 The block sum is ``B_i = (sum of z over the block) >>> 5``, 16-bit signed,
 which cannot overflow because ``|z| <= 2^16``.
@@ -278,6 +283,48 @@ do not reach), and
 
 Estimates are discarded, and ``F`` and the stage hold, while ``hold`` is set,
 while ``i_dropout.active`` is set, and while ``enable`` is clear.
+
+Settling
+~~~~~~~~
+
+A pull-in update reaches the words at the input of ``rdm_carrier`` only after
+the loop delay (below), which holds at most 142 words: the frame
+synchronizer's 100 words and at most 42 words ahead of it, at one word per
+clock. An estimate over words steered before an update counts that update a
+second time. With frames shorter than the delay the pull-in stage then
+overshoots and oscillates, as with 2 data symbols and a unique word of 16,
+where the delay spans ten frames. The loop therefore counts the words accepted
+since the last pull-in update or ``clear`` or ``enable`` low, and a frame opens
+a run only when that count has reached ``FLL_SETTLE_WORDS`` = 160 at its
+``sof`` word. Each pull-in update also discards the open run and the estimates
+still in the pipeline, which are dropped for the 31 clocks after it. Reset
+leaves the count settled, because the derotator has applied zero since its own
+reset. Tracking updates and rescales do not restart the count, so the tracking
+stage and its leave rule see every estimate. Frames of 1,700 symbols or more
+lose no estimate, because the next frame starts more than 160 words after the
+update of the previous one.
+
+Confirmation bound
+~~~~~~~~~~~~~~~~~~
+
+A settled estimate follows every pull-in update within ``L + 1,700`` symbols
+for frames of ``L`` symbols. That is the 160 words of the count (1,280
+symbols), at most one frame to the next start, the unique word and header of
+that frame with the block alignment (at most 168 symbols) and the 28 clocks
+from its closing word to the update (at most 187 symbols at 6.67 symbols per
+clock). Without noise each settled estimate is ``1 - g`` times the one before
+for the pull-in gain ``g``. With ``0.5 <= g <= 1.5`` and a residual within 2% of
+the symbol rate (83,886) the ninth and tenth estimates are below an
+``interp_limit`` of 512, so the loop reaches its tracking stage and confirms
+within ``10 (L + 1,700)`` symbols of the first frame in step, the second after
+a search. For the legal frames this is at most 18,140 symbols (unique word 16,
+2 data symbols, ``L`` = 114), 18,620 (unique word 64, 2 data symbols) and
+59,240 (unique word 64, N 2,048, P 32, ``L`` = 4,224). With pilots the armed
+switch can confirm earlier. The bound assumes estimates whose noise is well
+below ``interp_limit``. At low Es/N0 with a short unique word the stage switch
+waits for two estimates in a row below the limit (Stage switch), and the
+frames stay closed meanwhile. The loop bench measures the bound for the
+shortest frames (``fll_short_uw16``, ``fll_short_uw64``, ``fll_short_p32``).
 
 Loop delay
 ~~~~~~~~~~
@@ -473,38 +520,43 @@ Frames before a confirmed frequency
 
 The loop keeps a flag ``confirmed`` (``o_confirmed``). It is set in the clock
 after any clock in which the loop is in its tracking stage, and it is cleared
-by reset, by ``clear`` or ``enable`` low, and by the set rule that leaves
-tracking (in the clock of that switch). ``i_lock_loss`` does not clear it,
-because ``F`` is kept over a dropout and still fits the channel (Dropout).
+by reset, by ``clear`` or ``enable`` low, by the set rule that leaves tracking
+(in the clock of that switch) and by a failed recheck. ``i_lock_loss`` while
+``confirmed`` is set starts a recheck (``o_recheck``). ``F`` is kept over the
+gap, and the first pull-in estimate that the loop takes after it decides
+whether ``F`` still fits the channel. The recheck passes when that estimate
+has ``|r_p| < 2 interp_limit`` (``o_recheck_pass``) and fails otherwise
+(``o_recheck_fail``), which clears ``confirmed``. ``clear`` and ``enable`` low
+end a recheck without a result.
 
 ``rdm_carrier`` marks every frame whose ``sof`` symbol is on its inputs
-(``i_valid`` high) while ``enable`` is set, ``confirmed`` is 0 and
-``pilot_en`` is set in the bank of that symbol. The mark is kept by
-``frame_id``. When the ``eof`` symbol of a marked frame leaves the feedforward
-section, ``o_ff_tags`` carry it with ``aborted`` set and the mark is removed.
-A later ``sof`` with the same id replaces the mark with its own value. The
-feedforward section itself (``rdm_carrier_ff``) is unchanged by this rule, and
-the tracking section and the equalizer see the tag on their inputs.
+(``i_valid`` high) while ``enable`` is set. The mark is final when
+``confirmed`` is 0 and provisional when ``confirmed`` is 1 and a recheck is
+pending. Marks are kept by ``frame_id``, and a later ``sof`` with the same id
+replaces them. A passed recheck drops every provisional mark, and a failed one
+makes them final. When the ``eof`` symbol of a frame with either mark leaves
+the feedforward section, ``o_ff_tags`` carry it with ``aborted`` set and the
+marks are removed, so a frame that ends while its recheck is pending is closed.
+The feedforward section itself (``rdm_carrier_ff``) is unchanged by this rule,
+and the tracking section and the equalizer see the tag on their inputs. With
+``enable`` low no frame is marked.
 
-Such a frame is extrapolated from its unique word in the pull-in stage. Its
-slope comes from steps between pilot references that can wrap while the
+Such a frame is extrapolated in the pull-in stage from its unique word, or
+with pilots from steps between pilot references that can wrap while the
 residual exceeds the wrap rule, and neither the slip check nor the tracking
 section can then tell a good line from a wrong one. Before this rule, with
 pilots every 256 symbols and a carrier offset of 0.5% of the symbol rate
 (``ctrl_dropout_cfo``), frames of the first acquisition after reset left the
-block without ``aborted`` and matched no transmitted frame (two in the
-telemetry build, with 2,000 and 2,022 of 4,096 bits wrong, and four in the
-gateway build), and others were closed only by the slips of the tracking
-section. ``ctrl_dropout_cfo_unmatched`` of both
-builds fails on any such frame. The rule costs the frames with pilots of the
-first acquisition after reset or ``clear``, which are not in lock. With
-``enable`` low no frame is marked.
-
-Frames without pilots are not marked. With frames of 2 data symbols and no
-pilots the pull-in stage can last the whole run (``ctrl_dropout_short_qpsk``),
-while the few data symbols next to the header are still right. A frame
-without pilots that is extrapolated over a long data field at a large
-residual is therefore not closed by this rule.
+block without ``aborted`` and matched no transmitted frame, and without pilots
+at 1% (``ctrl_first_check_cfo1_unmatched``) four frames per build did.
+``ctrl_dropout_cfo_unmatched`` and ``ctrl_first_check_cfo1_unmatched`` of both
+builds fail on any such frame. The rule costs the frames of the first
+acquisition after reset or ``clear`` up to the confirmation bound, and after
+a dropout the frames of the next pull-in when the carrier moved by more than
+twice the limit during the gap (``ctrl_dropout_jump``). The first estimate
+after a gap has the noise of any pull-in estimate, so at low Es/N0 a recheck
+can fail with the carrier in place, and the frames then stay closed until the
+loop confirms again.
 
 Latency
 ~~~~~~~
@@ -528,6 +580,8 @@ Clocks are counted from the clock in which a word is on the inputs of
      - 1
    * - pull-in stage after ``i_lock_loss``
      - 1
+   * - estimates dropped after a pull-in update
+     - 31
    * - pull-in stage after the estimate that completes a set that leaves
      - 3
    * - ``fll_evt`` pulses
@@ -1156,7 +1210,9 @@ from both sides of it.
      - kept
      - dropped or reset
    * - frequency-locked loop
-     - ``F``, held while ``i_dropout.active`` is set, and ``confirmed``
+     - ``F``, held while ``i_dropout.active`` is set, the settle count, and
+       ``confirmed``, which the first pull-in estimate after ``i_lock_loss``
+       rechecks
      - the open pull-in run (discarded on ``start`` or ``active``), every
        update while ``active`` is set, and the tracking stage, which
        ``i_lock_loss`` ends with its counts, leave set and armed switch
@@ -1179,7 +1235,9 @@ from both sides of it.
        decision-directed updates wait for it
 
 ``F`` is kept because the carrier frequency moves little over a gap, so the
-pull-in stage starts near the answer. Its estimates still have to confirm
+pull-in stage starts near the answer. The first pull-in estimate after the gap
+rechecks it, and a carrier that moved by twice ``interp_limit`` or more
+withdraws ``confirmed`` (Frames before a confirmed frequency). Its estimates still have to confirm
 the residual before pilot interpolation returns, because no reference after
 the gap can be compared with one before it. The frames after the gap are
 therefore extrapolated from their unique words. The first one has an empty
@@ -1297,9 +1355,10 @@ run says otherwise.
        axis, checked against the bit-exact model only
    * - ``wrapper``
      - both builds of ``rdm_carrier``, 70% valid words, the loop's enable per
-       frame 0, 0, 1, 1, 0, 1, 1, 1 (pull-in with the first frame not in step,
+       frame 0, 0, 1, 1, 0, 0, 1, 1 (pull-in with the first frame not in step,
        tracking confirmed by a pilot reference of frame 1, a ``clear`` in
-       mid-frame 3, pull-in and tracking again)
+       mid-frame 3, frame 4 too soon after it to open a run, pull-in and
+       tracking again)
    * - ``wrapper_full``
      - as ``wrapper`` with a word every clock
    * - ``wrapper_reset``
@@ -1337,13 +1396,13 @@ unique word 64, N 1,200 and P 256 unless stated.
      - limit mean, rms
    * - ``fll_pull_pos``
      - +2% of the symbol rate, headers decoded from frame 1
-     - 6,920
-     - -4.3e-7, 1.9e-6
+     - 11,096
+     - -4.2e-7, 2.2e-6
      - 2e-5, 4e-5
    * - ``fll_pull_neg``
      - -2%, 70% valid words
-     - 6,600
-     - -1.7e-7, 2.0e-6
+     - 11,024
+     - 2.6e-6, 5.2e-6
      - 2e-5, 4e-5
    * - ``fll_pull_6db``
      - +1%, 6 dB, N 2,000, P 1,024
@@ -1353,38 +1412,38 @@ unique word 64, N 1,200 and P 256 unless stated.
    * - ``fll_uw_only``
      - +1.2%, headers never decoded, unique word 32, N 900, P 128,
        ``interp_limit`` 4,369
-     - 4,280
-     - -4.4e-7, 2.3e-6
+     - 6,784
+     - 1.9e-7, 2.1e-6
      - 4e-5, 8e-5
    * - ``fll_dropout``
      - -1.5%, ``i_dropout.active`` over the second half of frame 2 and the
        next unique word
-     - 8,120
-     - 9.1e-7, 2.3e-6
+     - 12,584
+     - 2.2e-6, 3.2e-6
      - 2e-5, 4e-5
    * - ``fll_rescale``
      - +1.8%, rescale by 2^-1 in frame 3
-     - 11,096 (first)
-     - -1.9e-7, 1.8e-6
+     - 17,048 (first)
+     - 1.8e-7, 2.2e-6
      - 2e-5, 4e-5
    * - ``fll_controls``
      - +1.6%, ``hold`` over frames 2 and 3, ``clear`` in the tracking stage
-       (frame 8), ``enable`` low in frame 16, three switches to tracking
-     - 10,184 (first)
-     - -7.2e-7, 2.0e-6
+       (frame 12), ``enable`` low in frame 24, three switches to tracking
+     - 12,584 (first)
+     - 1.1e-7, 2.2e-6
      - 2e-5, 4e-5
    * - ``fll_leave``
      - +1.2%, a carrier jump of +0.5% in frame 10 of the tracking stage, back
        to pull-in at the end of the first set of 64 estimates and to tracking
        again (three switches), 84 frames
-     - 6,632 (first)
-     - 2.4e-7, 2.4e-6
+     - 11,096 (first)
+     - -2.0e-6, 2.9e-6
      - 2e-5, 4e-5
    * - ``fll_lock_loss``
      - -0.8%, ``i_lock_loss`` in frame 9 of the tracking stage, back to
        pull-in and to tracking again (three switches)
-     - 6,008 (first)
-     - -4.9e-7, 2.7e-6
+     - 11,096 (first)
+     - 6.5e-7, 2.7e-6
      - 2e-5, 4e-5
    * - ``fll_noise_1db``
      - +2e-5, 1 dB, unique word 16, N 2,048, no pilots, 120 frames, the loop
@@ -1399,9 +1458,10 @@ unique word 64, N 1,200 and P 256 unless stated.
      - 2e-5, 4e-5
    * - ``fll_reset``
      - -1.7%, a reset in the tracking stage (frame 9) with words on the inputs,
-       then a word in the first clock after it, and a new pull-in
-     - 6,632 (before the reset)
-     - -6.9e-6, 1.4e-5
+       then a word in the first clock after it, and a new pull-in, 28 frames,
+       residual from frame 22
+     - 11,096 (before the reset)
+     - -1.4e-7, 1.9e-6
      - 2e-5, 4e-5
    * - ``fll_saturate``
      - open loop at +2% with ``pull_shift`` 0 and no pilots, ``F`` runs into
@@ -1417,25 +1477,46 @@ unique word 64, N 1,200 and P 256 unless stated.
      - 2e-5, 4e-5
    * - ``fll_uw_only_sync``
      - as ``fll_uw_only`` with the synchronizer's delay of 100 words and
-       ``interp_limit`` 2,730 (fails, see below)
-     - 16,800
-     - -3.5e-5, 9.0e-5
+       ``interp_limit`` 2,730
+     - 6,784
+     - -3.8e-9, 2.1e-6
      - 4e-5, 8e-5
+   * - ``fll_short_uw16``
+     - +1%, unique word 16, 2 data symbols, no pilots, the synchronizer's
+       delay, 300 frames, residual from frame 200, bound 18,140
+     - 5,720
+     - -1.4e-7, 2.4e-6
+     - 2e-5, 4e-5
+   * - ``fll_short_uw64``
+     - -1%, unique word 64, 2 data symbols, no pilots, the synchronizer's
+       delay, 200 frames, bound 18,620
+     - 5,968
+     - 7.4e-9, 1.5e-6
+     - 2e-5, 4e-5
+   * - ``fll_short_p32``
+     - +2%, unique word 16, N 64, P 32 (one pilot block), the synchronizer's
+       delay, 150 frames, bound 19,080
+     - 5,816
+     - -5.3e-7, 3.3e-6
+     - 2e-5, 4e-5
 
 In ``fll_pull_6db`` the loop pulls 1% of the symbol rate into the tracking
 stage within 10,216 symbols, inside the 20,000 symbols of the lock target, but
 this bench has no timing loop and no symbol-clock offset, so it does not
 measure that target.
 
-Every run except ``fll_pilots_p32`` and ``fll_uw_only_sync`` applies the
-steering after 40 clocks only, so they check the rules and not the loop delay
-of the chip. ``fll_pilots_p32`` failed with the gain of 0.2 per update at every
-spacing. ``fll_uw_only_sync`` fails: with frames of 157 words and the delay of
-100 words, the pull-in estimate of a frame partly measures words that were
-steered before the previous update, so the pull-in stage overshoots, and the
-tracking stage is reached at symbol 16,800 with a residual above its limits.
-A pull-in update that takes the frequency applied to the estimated run into
-account is not built.
+Every run except ``fll_pilots_p32``, ``fll_uw_only_sync`` and the
+``fll_short`` runs applies the steering after 40 clocks only, so they check the
+rules and not the loop delay of the chip. Their frames of 1,000 to 1,500
+symbols lose every other estimate to the settle count, which the chip needs
+for its delay and this bench does not, so they reach tracking later than
+before the count (6,920 symbols in ``fll_pull_pos`` then).
+``fll_pilots_p32`` failed with the gain of 0.2 per update at every spacing.
+``fll_uw_only_sync`` failed before the settle count, because a pull-in
+estimate of a frame of 157 words partly measured words steered before the
+previous update and the pull-in stage overshot. The bench models the settle
+count and the dropped estimates from this chapter, and each ``fll_short`` run
+fails if the tracking stage starts after its confirmation bound.
 
 The wrapper runs drive two instances of ``rdm_carrier`` with the same
 stimulus: the gateway build (16 points per word, ``HAS_EQ`` 1), whose

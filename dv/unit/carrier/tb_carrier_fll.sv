@@ -283,6 +283,8 @@ module tb_carrier_fll;
   int     lock_loss_frame;
   int     expect_changes;
   int     quiet_until;
+  // latest symbol of the switch to tracking, the bound of the carrier chapter
+  int     lock_limit;
 
   // bit-exact model of the pull-in estimator
   bit     run_open;
@@ -394,7 +396,7 @@ module tb_carrier_fll;
   endfunction
 
   // one word as the estimator sees it
-  function automatic void model_word(int first, bit abort, int rx_re[WORD_SYMS],
+  function automatic void model_word(int first, bit abort, bit settled, int rx_re[WORD_SYMS],
                                      int rx_im[WORD_SYMS]);
     longint z_re     [WORD_SYMS];
     longint z_im     [WORD_SYMS];
@@ -436,8 +438,15 @@ module tb_carrier_fll;
     if (abort) begin
       run_open = 1'b0;
     end else if (sof_lane >= 0) begin
-      // frames follow one another whole here, so every frame after the first is in step
-      run_open   = seen_sof;
+      // frames follow one another whole here, so every frame after the first is in step, and
+      // a start in the word that would close the run closes it
+      if (run_open && seen_sof && run_blocks >= 2) begin
+        longint angle;
+        angle = vector_angle(acc_re, acc_im);
+        expect_est.push_back((angle * lag_gain(run_blocks)) >>> 16);
+        expect_cycle.push_back(word_cycle);
+      end
+      run_open   = seen_sof && settled;
       seen_sof   = 1'b1;
       run_lane   = sof_lane;
       run_blocks = 0;
@@ -680,7 +689,7 @@ module tb_carrier_fll;
       longint limit;
       longint clip;
       limit           = longint'(fll_cfg.interp_limit);
-      model_pv        <= u_fll.est_valid;
+      model_pv        <= u_fll.est_valid && model_blank_now == 0;
       model_est       <= longint'(u_fll.est);
       model_tv        <= u_fll.i_adv_valid;
       model_track_res <= longint'(u_fll.i_adv_slope) >>> 9;
@@ -805,6 +814,7 @@ module tb_carrier_fll;
     lock_loss_frame      = -1;
     jump_by              = 0.0;
     expect_changes       = -1;
+    lock_limit           = -1;
     fll_cfg.enable       = 1'b1;
     fll_cfg.hold         = 1'b0;
     fll_cfg.clear        = 1'b0;
@@ -843,11 +853,11 @@ module tb_carrier_fll;
         settle_frames = 11;
       end
       "fll_controls": begin
-        // hold over frames 2 and 3, clear in frame 8 after the loop is tracking, enable low in
-        // frame 16
+        // hold over frames 2 and 3, clear in frame 12 after the loop is tracking, enable low in
+        // frame 24
         freq0         = 0.016;
-        frames        = 30;
-        settle_frames = 25;
+        frames        = 40;
+        settle_frames = 35;
         control_test  = 1'b1;
       end
       "fll_leave": begin
@@ -888,8 +898,8 @@ module tb_carrier_fll;
         // a reset in the tracking stage, with words on the inputs, then a word in the first clock
         freq0          = -0.017;
         reset_frame    = 9;
-        frames         = 20;
-        settle_frames  = 14;
+        frames         = 28;
+        settle_frames  = 22;
         expect_changes = 2;
       end
       "fll_saturate": begin
@@ -938,10 +948,91 @@ module tb_carrier_fll;
         track_mean_limit = 4.0e-5;
         track_rms_limit  = 8.0e-5;
       end
+      "fll_short_uw16": begin
+        // frames of 2 data symbols without pilots, so the next frame starts in the word that
+        // closes a run, and the loop delay spans ten frames
+        frame_cfg[0] = make_cfg(16, 2, 1'b0, 0);
+        frame_cfg[1] = frame_cfg[0];
+        freq0        = 0.01;
+        frames       = 300;
+        settle_frames = 200;
+        sync_words   = 100;
+        lock_limit   = 10 * (114 + 1700);
+      end
+      "fll_short_uw64": begin
+        frame_cfg[0] = make_cfg(64, 2, 1'b0, 0);
+        frame_cfg[1] = frame_cfg[0];
+        freq0        = -0.01;
+        frames       = 200;
+        settle_frames = 130;
+        sync_words   = 100;
+        lock_limit   = 10 * (162 + 1700);
+      end
+      "fll_short_p32": begin
+        // one pilot block in a frame of 64 data symbols
+        frame_cfg[0] = make_cfg(16, 64, 1'b1, 0);
+        frame_cfg[1] = frame_cfg[0];
+        freq0        = 0.02;
+        frames       = 150;
+        settle_frames = 100;
+        sync_words   = 100;
+        lock_limit   = 10 * (208 + 1700);
+      end
       default:        $fatal(1, "unknown scenario %s", scenario);
     endcase
     noise_sigma = amplitude / $sqrt(2.0 * $pow(10.0, snr_db / 10.0));
   endtask
+
+  // The model takes each word in the clock in which the estimator does, one clock after the
+  // inputs, with the loop's count of words since its last pull-in update. It is evaluated on
+  // the falling edge before that clock, when the inputs of the clock are settled.
+  typedef struct {
+    int first;
+    int re[WORD_SYMS];
+    int im[WORD_SYMS];
+  } model_word_t;
+  localparam int SETTLE_WORDS = 160;
+  localparam int BLANK_CLOCKS = 31;
+  model_word_t model_words[$];
+  int          model_settle;
+  int          model_blank;
+  int          model_blank_now;
+  bit          model_pull_update;
+
+  always @(negedge i_clk) begin
+    if (!i_rst_n) begin
+      model_settle    = SETTLE_WORDS;
+      model_blank     = 0;
+      model_blank_now = 0;
+      model_words.delete();
+    end else begin
+      bit abort;
+      model_pull_update = fll_cfg.enable && !fll_cfg.clear && !rescale && !fll_cfg.hold
+          && !dropout.active && model_pv && !model_track;
+      abort = dropout.start || dropout.active || model_pull_update;
+      if (known_valid) begin
+        if (model_words.size() == 0) begin
+          errors++;
+          $error("estimator input word without a word from the bench");
+        end else begin
+          model_word_t w;
+          w          = model_words.pop_front();
+          word_cycle = cycle - 1;
+          model_word(w.first, abort, model_settle == SETTLE_WORDS, w.re, w.im);
+        end
+      end else if (abort) begin
+        run_open = 1'b0;
+      end
+      if (!fll_cfg.enable || fll_cfg.clear || model_pull_update) begin
+        model_settle = 0;
+      end else if (known_valid && model_settle < SETTLE_WORDS) begin
+        model_settle++;
+      end
+      model_blank_now = model_blank;
+      if (model_pull_update) model_blank = BLANK_CLOCKS;
+      else if (model_blank > 0) model_blank--;
+    end
+  end
 
   // main
   initial begin
@@ -1062,9 +1153,9 @@ module tb_carrier_fll;
                      && (word - 1) * WORD_SYMS < frame_starts[frame] + 400;
         if (control_test) begin
           fll_cfg.hold   <= frame == 2 || frame == 3;
-          fll_cfg.clear  <= frame == 8 && word * WORD_SYMS < frame_starts[8] + 40;
-          fll_cfg.enable <= !(frame == 16 && word * WORD_SYMS < frame_starts[16] + 40);
-          if (fll_stat.tracking && frame == 8) tracked_before_clear = 1'b1;
+          fll_cfg.clear  <= frame == 12 && word * WORD_SYMS < frame_starts[12] + 40;
+          fll_cfg.enable <= !(frame == 24 && word * WORD_SYMS < frame_starts[24] + 40);
+          if (fll_stat.tracking && frame == 12) tracked_before_clear = 1'b1;
         end
         // rescale at the middle of a frame, between two estimates
         rescale <= 1'b0;
@@ -1104,9 +1195,13 @@ module tb_carrier_fll;
           end
         end
         if (lock_symbol < 0 && fll_stat.tracking) lock_symbol = word * WORD_SYMS;
-        // the model sees the dropout one clock later, as the estimator does
-        word_cycle = cycle + 1;
-        if (reset_left == 0) model_word(word * WORD_SYMS, abort, rx_re, rx_im);
+        if (reset_left == 0) begin
+          model_word_t w;
+          w.first = word * WORD_SYMS;
+          w.re    = rx_re;
+          w.im    = rx_im;
+          model_words.push_back(w);
+        end
         in_valid <= 1'b1;
         in_freq  <= 32'(applied);
         @(posedge i_clk);
@@ -1148,6 +1243,10 @@ module tb_carrier_fll;
         errors++;
         $error("controls: tracking before the clear %0d, %0d stage changes (3 expected)",
                tracked_before_clear, stage_changes);
+      end
+      if (lock_limit >= 0 && (lock_symbol < 0 || lock_symbol > lock_limit)) begin
+        errors++;
+        $error("tracking stage from symbol %0d, bound %0d", lock_symbol, lock_limit);
       end
       if (expect_track) begin
         real mean;
