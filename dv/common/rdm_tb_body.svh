@@ -423,6 +423,7 @@ function automatic void report_boundaries();
       b_sync_delay,
       b_sync_tags,
       b_carrier_tags,
+      b_mark,
       b_ff,
       b_eq,
       b_track,
@@ -430,6 +431,10 @@ function automatic void report_boundaries();
       m_obuf.check,
       m_soft.check
   };
+  carrier_tags_drain();
+  if (carrier_out_words.size() != 0)
+    b_carrier_tags.compare(1'b0, $sformatf("%0d words at the demapper input never checked",
+                                           carrier_out_words.size()));
   foreach (all[i]) begin
     all[i].report();
     if (all[i].mismatches != 0) fail($sformatf("%s boundary differs from its model", all[i].name));
@@ -736,13 +741,53 @@ typedef struct {
   logic [BEATS_W-1:0] beats;
 } tag_word_t;
 tag_word_t carrier_words[$];
+tag_word_t carrier_out_words[$];
 rdm_boundary b_carrier_tags = new("car-tag");
 longint carrier_aborts;
+// aborted flag of every end of frame that the tracking model puts out, in order
+bit carrier_eof_model[$];
+
+// The carrier may close a frame as aborted on its eof, on a slip or before its loop confirmed
+// the frequency. Every end of frame must carry the flag exactly as the tracking model put it
+// out, and the mark and feedforward models check the input of that model.
+function automatic void carrier_tags_check(tag_word_t w, tag_word_t out);
+  bit model_ok;
+  model_ok = 1'b1;
+  for (int s = 0; s < WORD_SYMS; s++)
+  if (w.tags[s].eof) begin
+    if (carrier_eof_model.size() == 0 || out.tags[s].aborted != carrier_eof_model.pop_front())
+      model_ok = 1'b0;
+    if (out.tags[s].aborted && !w.tags[s].aborted) begin
+      out.tags[s].aborted = 1'b0;
+      carrier_aborts++;
+    end
+  end
+  b_carrier_tags.compare(model_ok && w.tags == out.tags && w.beats == out.beats,
+                         $sformatf("cycle %0d tags or beats changed, or an abort flag differs from the model",
+                                   cycle));
+endfunction
+
+function automatic int carrier_eofs(tag_word_t w);
+  int n;
+  n = 0;
+  for (int s = 0; s < WORD_SYMS; s++) n += int'(w.tags[s].eof);
+  return n;
+endfunction
+
+// the tracking model's words of a clock are in from the next one, so the words wait
+function automatic void carrier_tags_drain();
+  while (carrier_out_words.size() != 0 && carrier_words.size() != 0
+         && carrier_eofs(carrier_words[0]) <= carrier_eof_model.size())
+    carrier_tags_check(carrier_words.pop_front(), carrier_out_words.pop_front());
+endfunction
 
 always @(posedge clk) begin
   if (!rst_n) begin
     carrier_words.delete();
+    carrier_out_words.delete();
+    carrier_eof_model.delete();
   end else if (units_on) begin
+    carrier_tags_drain();
     if (u_dut.u_top.u_sync.o_valid) begin
       tag_word_t w;
       w.tags  = u_dut.u_top.u_sync.o_tags;
@@ -750,22 +795,12 @@ always @(posedge clk) begin
       carrier_words.push_back(w);
     end
     if (u_dut.u_top.u_demap.i_valid) begin
-      if (carrier_words.size() == 0) begin
+      tag_word_t out;
+      out.tags  = u_dut.u_top.u_demap.i_tags;
+      out.beats = u_dut.u_top.u_demap.i_beats;
+      if (carrier_words.size() <= carrier_out_words.size())
         b_carrier_tags.compare(1'b0, $sformatf("cycle %0d word out with none in", cycle));
-      end else begin
-        tag_word_t w;
-        sym_tag_t [WORD_SYMS-1:0] seen;
-        w = carrier_words.pop_front();
-        seen = u_dut.u_top.u_demap.i_tags;
-        // the tracking section may close a slipped frame by setting aborted on its eof
-        for (int s = 0; s < WORD_SYMS; s++)
-        if (w.tags[s].eof && seen[s].aborted && !w.tags[s].aborted) begin
-          seen[s].aborted = 1'b0;
-          carrier_aborts++;
-        end
-        b_carrier_tags.compare(w.tags == seen && w.beats == u_dut.u_top.u_demap.i_beats,
-                               $sformatf("cycle %0d tags or beats changed", cycle));
-      end
+      else carrier_out_words.push_back(out);
     end
   end
 end
@@ -886,6 +921,8 @@ always @(posedge clk) begin
     if (rst_n) begin
       bit ok;
       if (ev != 0) begin
+        for (int s = 0; s < WORD_SYMS; s++)
+        if (tags_out[13*s+8]) carrier_eof_model.push_back(tags_out[13*s+7]);
         track_model_syms[track_model_count] = syms;
         for (int s = 0; s < WORD_SYMS; s++) track_model_sof[track_model_count][s] = tags_out[13*s+9];
         if (track_model_syms.exists(track_model_count - TRACK_KEEP)) begin
@@ -923,6 +960,39 @@ always @(posedge clk) begin
 end
 `endif
 
+// frames closed before the carrier loop confirmed its frequency, against the mark model fed
+// with the feedforward model's words and the loop's confirmed and recheck state
+`define RDM_TB_CAR u_dut.u_top.u_carrier
+rdm_boundary b_mark = new("car-mark");
+function automatic void carrier_mark_check(bit ff_mark_valid, bit [127:0] ff_mark_tags);
+  int in_sof, in_ids, out_eof, out_ids, added;
+  bit [127:0] want;
+  in_sof = 0;
+  in_ids = 0;
+  out_eof = 0;
+  out_ids = 0;
+  for (int s = 0; s < WORD_SYMS; s++) begin
+    in_sof |= int'(`RDM_TB_CAR.i_tags[s].sof) << s;
+    in_ids |= int'(`RDM_TB_CAR.i_tags[s].frame_id) << (4 * s);
+    out_eof |= int'(ff_mark_tags[13*s+8]) << s;
+    out_ids |= int'(ff_mark_tags[13*s+3+:4]) << (4 * s);
+  end
+  added = rdm_dpi_carrier_mark(int'(rst_n), int'(`RDM_TB_CAR.i_valid), in_sof, in_ids,
+                               int'(`RDM_TB_CAR.i_fll_cfg.enable),
+                               int'(`RDM_TB_CAR.u_fll.o_confirmed),
+                               int'(`RDM_TB_CAR.u_fll.o_recheck),
+                               int'(`RDM_TB_CAR.u_fll.o_recheck_pass),
+                               int'(`RDM_TB_CAR.u_fll.o_recheck_fail), int'(ff_mark_valid),
+                               out_eof, out_ids);
+  if (rst_n && ff_mark_valid) begin
+    want = ff_mark_tags;
+    for (int s = 0; s < WORD_SYMS; s++) if (added >> s & 1) want[13*s+7] = 1'b1;
+    b_mark.compare(`RDM_TB_CAR.o_ff_valid && pack_tags(`RDM_TB_CAR.o_ff_tags) == want,
+                   $sformatf("cycle %0d tags %h, model %h", cycle,
+                             pack_tags(`RDM_TB_CAR.o_ff_tags), want));
+  end
+endfunction
+
 // carrier feedforward section against its model, fed with the section's own inputs, and its
 // output words compared in order and at a fixed latency
 `define RDM_TB_FF u_dut.u_top.u_carrier.u_ff
@@ -930,6 +1000,8 @@ rdm_boundary b_ff = new("carrier");
 longint ff_latency;
 always @(posedge clk) begin
   if (units_on) begin
+    bit mark_valid;
+    bit [127:0] mark_tags;
     longint banks[10];
     bit [127:0] tags_in;
     bit out_valid;
@@ -965,6 +1037,7 @@ always @(posedge clk) begin
     out_pts = 512'(`RDM_TB_FF.o_pts);
     out_tags = pack_tags(`RDM_TB_FF.o_tags);
     out_beats = int'(`RDM_TB_FF.o_beats);
+    mark_valid = 1'b0;
     if (!rst_n) ff_latency = -1;
     if (rst_n && out_valid) begin
       bit [511:0] want_pts;
@@ -977,6 +1050,8 @@ always @(posedge clk) begin
         mask = WORD_PTS_TB == 16 ? '1 : {256'h0, {256{1'b1}}};
         latency = longint'(cycle) - rdm_dpi_ff_get("due");
         if (ff_latency < 0) ff_latency = latency;
+        mark_valid = 1'b1;
+        mark_tags = want_tags;
         // rot_sat also counts a gain saturation in the clock before, which the model does
         // not place in time, so the counts are compared until the first gain saturation
         b_ff.compare((out_pts & mask) == (want_pts & mask) && out_tags == want_tags
@@ -991,6 +1066,7 @@ always @(posedge clk) begin
                                out_pts & mask, want_pts & mask));
       end
     end
+    carrier_mark_check(mark_valid, mark_tags);
   end
 end
 

@@ -331,6 +331,7 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_corner": ctl_test_corner();
     "ctrl_commit": ctl_test_commit();
     "ctrl_dropout": ctl_test_dropout();
+    "ctrl_dropout_jump": ctl_test_dropout_jump();
     "ctrl_r1_sweep": ctl_test_r1_sweep();
     "ctrl_stall": ctl_test_stall();
     "ctrl_capture": ctl_test_capture();

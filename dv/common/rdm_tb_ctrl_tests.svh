@@ -117,7 +117,7 @@ task automatic ctl_defaults();
   ctl_front_ctrl = -1;
   ctl_ramp = 0;
   if (test_name inside {"ctrl_dropout", "ctrl_irq", "ctrl_irq_rare", "ctrl_random", "ctrl_reset",
-                        "ctrl_r1_sweep", "ctrl_first_check"})
+                        "ctrl_r1_sweep", "ctrl_first_check", "ctrl_dropout_jump"})
     ctl_dropout_limit = 1000;
   void'($value$plusargs("dropout_limit=%d", ctl_dropout_limit));
   if ($test$plusargs("no_probes")) probes_on = 1'b0;
@@ -375,6 +375,53 @@ task automatic ctl_test_dropout();
     rdm_dpi_sb_restart();
   end
   ctl_r1();
+endtask
+
+// A dropout during which the carrier moves beyond the FLL's pull-in range, made by a step of
+// the derotator frequency committed in the gap. The loop keeps its frequency over the gap, so
+// the first pull-in estimate after it must withdraw the confirmed frequency, and every frame of
+// the new pull-in must leave clean or aborted.
+task automatic ctl_test_dropout_jump();
+  real baud, jump, t;
+  int gap, after;
+  logic [31:0] freq;
+  logic [31:0] abort_before, abort_after;
+  baud = LANES == TM_LANES ? 600.0 : 2400.0;
+  jump = 0.015;
+  gap = 3000;
+  after = 3;
+  void'($value$plusargs("jump=%f", jump));
+  void'($value$plusargs("gap=%d", gap));
+  void'($value$plusargs("after_frames=%d", after));
+  obuf_check_on = 1'b0;
+  ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
+  ctl_frames(4, 20000.0);
+  rdm_dpi_sb_clear();
+  read_counter(CNT_OBUF_FRAME_ABORT, abort_before);
+  apb.read(REG_DEROT_FREQ, freq);
+  freq = freq + 32'($rtoi(jump / ctl_sps * 4294967296.0));
+  apb.write(REG_DEROT_FREQ, freq);
+  t = ctl_frame_sample(real'(rdm_dpi_samples()), uw_len + 96 + data_len / 2);
+  fork
+    ctl_dropout_at(t, gap);
+    begin
+      // out of frame lock in the gap, so the commit loads the frequency at once
+      while (!smp.hold_low) @(posedge clk);
+      repeat (gap / 2) @(posedge clk);
+      apb.write(REG_CTRL, CTRL_COMMIT);
+    end
+  join
+  ctl_frames_after_gap(after, 60000.0);
+  read_counter(CNT_OBUF_FRAME_ABORT, abort_after);
+  $display("carrier step of %.4f of the symbol rate in the gap: %0d frames clean, %0d aborted (counter %0d), %0d unmatched, %0d structure errors, %0d bit errors",
+           jump, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("aborted"), abort_after - abort_before,
+           rdm_dpi_sb_get("unmatched"), rdm_dpi_sb_get("structure_errors"),
+           rdm_dpi_sb_get("bit_errors"));
+  if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0
+      || rdm_dpi_sb_get("bit_errors") != 0)
+    fail("a frame after the carrier step is spliced, damaged or partial");
+  if (rdm_dpi_sb_get("aborted") == 0)
+    fail("no frame of the new pull-in was closed as aborted");
 endtask
 
 // R1: frame E ends before the dropout and leaves whole, frame F is cut, nothing is spliced
@@ -818,7 +865,8 @@ task automatic ctl_test_capture();
   if (!err) fail("capture window readable after a reset in mid-capture");
   ctl_program();
   rdm_dpi_sb_clear();
-  ctl_frames(4, 20000.0);
+  // the frames that start before the carrier loop confirms its frequency leave aborted
+  ctl_frames(5, 20000.0);
   check_clean("after the capture reset", 2);
 endtask
 
@@ -1043,7 +1091,8 @@ task automatic ctl_test_reset();
     endcase
     ctl_program();
     rdm_dpi_sb_clear();
-    ctl_frames(5, 20000.0);
+    // the frames that start before the carrier loop confirms its frequency leave aborted
+    ctl_frames(6, 20000.0);
     check_clean($sformatf("after the reset with %s", cases[i]), 3);
   end
 endtask

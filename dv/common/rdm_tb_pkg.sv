@@ -282,6 +282,21 @@ package rdm_tb_pkg;
     output bit [127:0] tags
   );
   import "DPI-C" function longint rdm_dpi_ff_get(input string key);
+  // frames that rdm_carrier closes before its loop confirmed the frequency
+  import "DPI-C" function int rdm_dpi_carrier_mark(
+    input int rst_n,
+    input int in_valid,
+    input int in_sof,
+    input int in_ids,
+    input int enable,
+    input int confirmed,
+    input int recheck,
+    input int recheck_pass,
+    input int recheck_fail,
+    input int out_valid,
+    input int out_eof,
+    input int out_ids
+  );
 
   // mismatch bookkeeping per unit boundary
   class rdm_boundary;

@@ -629,3 +629,48 @@ long long rdm_ff_get(const char *key) {
   if (!strcmp(key, "pending")) return ff.out_count;
   return -1;
 }
+
+// frames closed as aborted before the loop confirmed its frequency, as rdm_carrier marks them
+// The loop's confirmed and recheck state come from the design, because the loop has no model.
+// Per word, bit s of sof and eof is symbol s and frame ids sit at [4 s +: 4]. Returns the
+// aborted marks to add to the eof symbols of the output word.
+static uint16_t mark_final, mark_provisional;
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+int rdm_dpi_carrier_mark(int rst_n, int in_valid, int in_sof, int in_ids, int enable,
+                         int confirmed, int recheck, int recheck_pass, int recheck_fail,
+                         int out_valid, int out_eof, int out_ids) {
+  uint16_t final_next = mark_final, provisional_next = mark_provisional;
+  int added = 0;
+  if (!rst_n) {
+    mark_final = 0;
+    mark_provisional = 0;
+    return 0;
+  }
+  for (int s = 0; s < 8; s++) {
+    int id = (int)(((uint32_t)out_ids >> (4 * s)) & 15);
+    if (out_valid && (out_eof >> s & 1)) {
+      if ((mark_final | mark_provisional) >> id & 1) added |= 1 << s;
+      final_next &= (uint16_t)~(1u << id);
+      provisional_next &= (uint16_t)~(1u << id);
+    }
+  }
+  for (int s = 0; s < 8; s++) {
+    int id = (int)(((uint32_t)in_ids >> (4 * s)) & 15);
+    if (in_valid && (in_sof >> s & 1)) {
+      final_next = (uint16_t)((final_next & ~(1u << id)) | ((enable && !confirmed) ? 1u << id : 0));
+      provisional_next = (uint16_t)((provisional_next & ~(1u << id)) |
+                                    ((enable && confirmed && recheck) ? 1u << id : 0));
+    }
+  }
+  if (recheck_fail) final_next |= provisional_next;
+  if (recheck_pass || recheck_fail) provisional_next = 0;
+  mark_final = final_next;
+  mark_provisional = provisional_next;
+  return added;
+}
+#ifdef __cplusplus
+}
+#endif
