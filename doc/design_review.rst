@@ -402,10 +402,8 @@ Findings
      - The FLL keeps a confirmed flag, set in its tracking stage and cleared
        by reset, ``clear``, ``enable`` low and the leave rule, and the carrier
        closes as aborted every frame with pilots that starts before it is set.
-       Frames without pilots are not closed, and still leave unmatched
-       (known issue).
-     - ``ctrl_dropout_cfo_unmatched`` of both builds;
-       ``ctrl_first_check_cfo1_unmatched`` fails.
+       Frames without pilots were left out until R29.
+     - ``ctrl_dropout_cfo_unmatched`` of both builds.
    * - R27
      - A rate commit in lock at the layout of ``rdm_ictl``. The switch
        request entered at a port and ran through the withdrawal and the live
@@ -429,3 +427,57 @@ Findings
        its data field as a structure error.
      - ``sync/cut_pilot_end``, ``sync/cut_pilot_after``,
        ``telemetry/ctrl_random_dropout_147m3``.
+   * - R29
+     - The first acquisition after reset at 1% of the symbol rate without
+       pilots. Frames extrapolated from their unique word while the FLL pulled
+       in were not closed, and four frames per build left without the abort
+       flag and matched no transmitted frame.
+     - data corruption
+     - Every frame that starts before the FLL has confirmed its frequency is
+       closed as aborted, with or without pilots. The exception for frames
+       without pilots rested on R30.
+     - ``ctrl_first_check_cfo1_unmatched`` of both builds.
+   * - R30
+     - Frames of 2 data symbols without pilots. The next frame starts in the
+       word that would examine the first block that is not full, and that
+       start discarded the open run, so the FLL never formed a pull-in
+       estimate and stayed in pull-in for a whole run.
+     - loop never locks
+     - A start in step closes the open run with the full blocks found so far.
+     - ``carrier/fll_short_uw16``, ``fll_short_uw64``, ``fll_short_p32``,
+       ``ctrl_dropout_short_qpsk`` of both builds.
+   * - R31
+     - Frames shorter than the loop delay of about 142 words. A pull-in
+       estimate measured words steered before the previous update, so the
+       pull-in stage overshot (``carrier/fll_uw_only_sync``), and with frames
+       of 2 data symbols the delay spans ten estimates and the loop oscillates.
+     - loop never locks, target missed
+     - A run opens only 160 words after the last pull-in update, and each
+       update discards the open run and the estimates in the pipeline. The
+       carrier chapter states the confirmation bound that follows,
+       ``10 (L + 1,700)`` symbols for frames of ``L`` symbols.
+     - ``carrier/fll_uw_only_sync`` and the ``fll_short`` runs, each failing
+       past its bound.
+   * - R32
+     - A dropout during which the carrier moves beyond the pull-in range. A
+       loss of frame lock kept the confirmed frequency, so the frames of the
+       next pull-in were not closed.
+     - data corruption
+     - A loss of frame lock starts a recheck. Frames that start meanwhile hold
+       a provisional mark, and the first pull-in estimate after the gap drops
+       the marks when it lies below twice ``interp_limit`` and otherwise
+       makes them final and clears the confirmed flag.
+     - ``ctrl_dropout_jump`` of both builds (a step of 1.5% of the symbol rate
+       committed to the derotator in the gap), ``carrier/fll_lock_loss``.
+   * - R33
+     - The carrier's tag check in the top-level bench accepted an abort flag
+       added on any end of frame, so the frames closed on a slip or before a
+       confirmed frequency were checked by the scoreboard only.
+     - check missing
+     - A C model of the carrier's marks, fed with the feedforward model's
+       words and the loop's confirmed and recheck state, checks the tags
+       leaving the feedforward side, and each end of frame at the demapper
+       input must carry the abort flag exactly as the tracking model put it
+       out.
+     - the ``car-mark`` and ``car-tag`` boundaries of every top-level run
+       with the unit models on, ``ctrl_dropout_jump`` among them.

@@ -107,8 +107,8 @@ a top-level run of a feature fails, it is in the known-issues list below.
   the step predicted by the filtered unique-word slope, decision-directed tracking
   loop with a slicer per constellation, unique-word phase replacement, and
   cycle slips from either section counted and closing their frame as aborted,
-  and frames with pilots that start before the FLL has confirmed its frequency
-  closed as aborted.
+  and frames that start before the FLL has confirmed its frequency, or while it
+  rechecks it after a loss of frame lock, closed as aborted.
 - Equalizer (gateway): 16-tap T/2 filter, CMA then decision-directed block LMS
   with a delayed-LMS pipeline of 22 words, error sliced after the tracking
   rotation, lock gating, unique-word check with restart, freeze and tap readback
@@ -482,14 +482,6 @@ Failing runs and missed targets:
   start taps after the fade and is back in its DD state within one frame. So
   most of the measured loss is a drift of the chain's MER over the run, not the
   fade, and its cause is not analysed.
-- `ctrl_first_check_cfo1_unmatched` of both builds: without pilots, the frames
-  of the first acquisition at 1% of the symbol rate are extrapolated from their
-  unique word while the FLL pulls in, and four frames per build leave without
-  the abort flag and match no transmitted frame. Frames with pilots are closed
-  as aborted until the FLL has confirmed its frequency (carrier chapter). Frames
-  without pilots are not, because with frames of 2 data symbols the pull-in
-  stage can last a whole run while those frames are right
-  (`ctrl_dropout_short_qpsk`). A rule for frames without pilots is not built.
 - `telemetry/ctrl_random_24`, its segment 3 alone
   (`telemetry/ctrl_random_bit_error_30m7`, and `_units` with the unit models
   on) and that segment's step commit alone (`telemetry/ctrl_random_commit_30m7`):
@@ -508,10 +500,6 @@ Failing runs and missed targets:
   programmed bandwidth instead of half of it. The control tests keep the slope
   of roll-off 0.20 until the impairment MER is met at the programmed
   bandwidth.
-- `carrier/fll_uw_only_sync`: with the synchronizer's 100-word delay and frames
-  of 157 words a pull-in estimate partly measures words steered before the
-  previous update, so the pull-in stage overshoots and the tracking residual
-  (rms 9.0e-5 of the symbol rate) exceeds its limit of 8e-5.
 - The per-clock average detector form (`TED_CTRL.average`) misses the targets in
   the telemetry build: rms timing error 1.02% and 1.00% of T at 0 and 200 ppm
   (`loop/jit_tm_0ppm_avg`, `loop/jit_tm_200ppm_avg`) and measured B_L*T +25% at
@@ -548,15 +536,14 @@ Weaknesses found by tests or by reading:
 - Every top-level run prints the frames without the abort flag that matched no
   transmitted frame since its start, but only runs with `+no_unmatched` fail on
   them. Gateway `dr11` prints one.
-- The carrier's tag boundary in the top-level bench accepts an abort flag added
-  on any end of frame and counts it, so the frames that the tracking section
-  closes on a slip and those that the carrier closes before its frequency is
-  confirmed are checked by the scoreboard only, not against the model.
-- Frames with pilots that start before the FLL first reaches its tracking stage
-  after reset, `clear` or `enable` low are closed as aborted. A loss of frame
-  lock keeps the confirmed state, so if the carrier moves beyond the pull-in
-  range during a dropout, the frames of the next pull-in are not closed
-  (reasoned, not run).
+- The FLL rechecks its frequency after a loss of frame lock with the first
+  pull-in estimate after the gap. That estimate has the noise of any pull-in
+  estimate, so at low Es/N0 a recheck can fail with the carrier in place, and
+  the frames then stay closed as aborted until the loop confirms again. The
+  confirmation bound of the carrier chapter assumes estimates whose noise is
+  well below `interp_limit` and is not met at 1 dB with a unique word of 16
+  and no pilots. The top-level mark model takes the loop's confirmed and
+  recheck state from the design, because the loop has no C model.
 - Until the first MER window ends, the demapper scales its LLRs for the noise
   variance of 0 dB. With frames of 2 data symbols and the reset window
   (`mer_win` 10) that lasts 512 frames, and 8PSK LLRs at 20 dB are then 1 to 5
@@ -581,13 +568,11 @@ Weaknesses found by tests or by reading:
 - `sync/freq_step` fails when the synchronizer bench is built with
   Verilator's `-fno-inline` and passes with inlining, which points to an
   evaluation-order race in the bench or the RTL. Not analysed.
-- The FLL's pull-in estimate does not allow for the frequency applied during
-  the run it measures (`carrier/fll_uw_only_sync`). A probe with a pure
-  distance-weighted tracking gain showed the armed stage switch accepting a
-  tracking estimate measured against a frequency from before a `clear`. The
-  committed rule does not show it, and it has no test. The FLL with the unique
-  word alone (headers not decoded) cannot reach its tracking stage at pilot
-  spacing 1,024 at 6 dB.
+- A probe with a pure distance-weighted FLL tracking gain showed the armed
+  stage switch accepting a tracking estimate measured against a frequency from
+  before a `clear`. The committed rule does not show it, and it has no test.
+  The FLL with the unique word alone (headers not decoded) cannot reach its
+  tracking stage at pilot spacing 1,024 at 6 dB.
 - The feedforward reference chain links the first reference after a dropout
   to the last one before it only when the input returns in the clock after the
   dropout starts and the next frame starts exactly at the cut. The tracking
