@@ -468,7 +468,8 @@ Findings
        the marks when it lies below twice ``interp_limit`` and otherwise
        makes them final and clears the confirmed flag.
      - ``ctrl_dropout_jump`` of both builds (a step of 1.5% of the symbol rate
-       committed to the derotator in the gap), ``carrier/fll_lock_loss``.
+       committed to the derotator in the gap), ``carrier/fll_lock_loss`` (a
+       pass) and ``carrier/fll_lock_loss_jump`` (a fail).
    * - R33
      - The carrier's tag check in the top-level bench accepted an abort flag
        added on any end of frame, so the frames closed on a slip or before a

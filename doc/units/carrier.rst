@@ -1445,6 +1445,12 @@ unique word 64, N 1,200 and P 256 unless stated.
      - 11,096 (first)
      - 6.5e-7, 2.7e-6
      - 2e-5, 4e-5
+   * - ``fll_lock_loss_jump``
+     - as ``fll_lock_loss`` with a carrier jump of +1.2% at the loss of lock,
+       so the recheck fails, back to pull-in and to tracking again, 26 frames
+     - 11,096 (first)
+     - 2.8e-7, 1.5e-6
+     - 2e-5, 4e-5
    * - ``fll_noise_1db``
      - +2e-5, 1 dB, unique word 16, N 2,048, no pilots, 120 frames, the loop
        must never leave tracking (one switch), residual from frame 16
@@ -1516,7 +1522,10 @@ before the count (6,920 symbols in ``fll_pull_pos`` then).
 estimate of a frame of 157 words partly measured words steered before the
 previous update and the pull-in stage overshot. The bench models the settle
 count and the dropped estimates from this chapter, and each ``fll_short`` run
-fails if the tracking stage starts after its confirmation bound.
+fails if the tracking stage starts after its confirmation bound. Every run
+counts the recheck results, which must be one pass in ``fll_lock_loss``, one
+fail in ``fll_lock_loss_jump`` and none elsewhere, and a run that ends in the
+tracking stage must end with ``confirmed`` set.
 
 The wrapper runs drive two instances of ``rdm_carrier`` with the same
 stimulus: the gateway build (16 points per word, ``HAS_EQ`` 1), whose

@@ -116,6 +116,10 @@ module tb_carrier_fll;
   logic signed   [   FREQ_W-1:0]       fll_freq;
   fll_stat_t                           fll_stat;
   fll_evt_t                            fll_evt;
+  logic                                confirmed;
+  logic                                recheck;
+  logic                                recheck_pass;
+  logic                                recheck_fail;
 
   rdm_carrier_ff #(
       .WORD_PTS(WORD_PTS)
@@ -174,6 +178,10 @@ module tb_carrier_fll;
       .i_adv_near     (adv_near),
       .o_freq         (fll_freq),
       .o_interp_en    (interp_en),
+      .o_confirmed    (confirmed),
+      .o_recheck      (recheck),
+      .o_recheck_pass (recheck_pass),
+      .o_recheck_fail (recheck_fail),
       .o_stat         (fll_stat),
       .o_evt          (fll_evt)
   );
@@ -285,6 +293,10 @@ module tb_carrier_fll;
   int     quiet_until;
   // latest symbol of the switch to tracking, the bound of the carrier chapter
   int     lock_limit;
+  // results of the recheck after the loss of lock: none, a pass, or a fail
+  int     expect_recheck;
+  int     recheck_passes;
+  int     recheck_fails;
 
   // bit-exact model of the pull-in estimator
   bit     run_open;
@@ -815,6 +827,7 @@ module tb_carrier_fll;
     jump_by              = 0.0;
     expect_changes       = -1;
     lock_limit           = -1;
+    expect_recheck       = 0;
     fll_cfg.enable       = 1'b1;
     fll_cfg.hold         = 1'b0;
     fll_cfg.clear        = 1'b0;
@@ -876,6 +889,18 @@ module tb_carrier_fll;
         frames          = 18;
         settle_frames   = 14;
         expect_changes  = 3;
+        expect_recheck  = 1;
+      end
+      "fll_lock_loss_jump": begin
+        // the carrier moves by 1.2% at the loss of lock, so the recheck withdraws the frequency
+        freq0           = -0.008;
+        lock_loss_frame = 9;
+        jump_frame      = 9;
+        jump_by         = 0.012;
+        frames          = 26;
+        settle_frames   = 22;
+        expect_changes  = 3;
+        expect_recheck  = 2;
       end
       "fll_noise_1db": begin
         // noise alone must never send the loop back to pull-in
@@ -1034,6 +1059,14 @@ module tb_carrier_fll;
     end
   end
 
+  // recheck results
+  always @(posedge i_clk) begin
+    if (enabled && i_rst_n) begin
+      if (recheck_pass) recheck_passes++;
+      if (recheck_fail) recheck_fails++;
+    end
+  end
+
   // main
   initial begin
     int  word;
@@ -1050,6 +1083,8 @@ module tb_carrier_fll;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "";
     if (scenario.len() > 4 && scenario.substr(0, 3) == "fll_") begin
       errors               = 0;
+      recheck_passes       = 0;
+      recheck_fails        = 0;
       tracked_before_clear = 1'b0;
       quiet_until          = 0;
       jumped               = 1'b0;
@@ -1243,6 +1278,13 @@ module tb_carrier_fll;
         errors++;
         $error("controls: tracking before the clear %0d, %0d stage changes (3 expected)",
                tracked_before_clear, stage_changes);
+      end
+      $display("recheck: %0d passed, %0d failed, confirmed %0d at the end", recheck_passes,
+               recheck_fails, confirmed);
+      if (recheck_passes != int'(expect_recheck == 1) || recheck_fails != int'(expect_recheck == 2)
+          || (expect_track && !confirmed)) begin
+        errors++;
+        $error("recheck results or the confirmed flag differ from the scenario");
       end
       if (lock_limit >= 0 && (lock_symbol < 0 || lock_symbol > lock_limit)) begin
         errors++;
