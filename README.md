@@ -285,9 +285,9 @@ are not in them.
 | `rdm_dropout` | 84872ed | 252 | 33 | 0 | +1,625 | port `i_limit` to `armed_r` |
 
 Trees 84872ed, 693759a and ef372bd hold the final RTL of the units run on them,
-except `rdm_carrier_fll`, which later took the confirmed flag of the carrier
-chapter, and `rdm_carrier` own logic, which took the abort mark of frames
-started before it. With its two rotators, `rdm_carrier_track` comes to about
+except `rdm_carrier_fll`, which later took the confirmed flag, the settle
+count and the recheck of the carrier chapter, and `rdm_carrier` own logic,
+which took the abort marks of frames started before confirmation. With its two rotators, `rdm_carrier_track` comes to about
 521,400 cells and 60,800 um2. `rdm_eq` has no total, because its filter and
 update parts have no figure. `rdm_eq_filter` is one flat module of 512
 multipliers with no parts, and its technology mapping was stopped for lack of
@@ -428,7 +428,7 @@ Not built or not run:
   the final RTL: `rdm_eq_filter` (stopped for lack of memory), `rdm_eq_update`,
   `rdm_demap` (stopped after 20 minutes in technology mapping), `rdm_carrier_ff`,
   `rdm_interp`, `rdm_carrier_fll` and `rdm_carrier` own logic with the confirmed
-  flag, and the telemetry build whole.
+  flag, settle count and recheck, and the telemetry build whole.
 - Long runs: the BER sweep, the `dr9_*_long` runs and every long random seed
   were run on 84872ed, which differs from the final tree in the changes that
   this list and the design review describe. The 10^9-sample strobe count, the
