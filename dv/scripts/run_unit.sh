@@ -6,8 +6,9 @@
 # runs whose whole name it matches. RUN_SHORT_FIRST names a times file of an earlier build
 # ("run seconds" per line) and orders the runs by it, shortest first and unknown runs last.
 # RUN_FIRST then moves the runs it matches to the front, and
-# RUN_STOP=1 runs one at a time and stops at the first failure. The verdict is also written
-# to BUILD_DIR/status and the seconds of each run to BUILD_DIR/times.
+# RUN_STOP=1 runs one at a time and stops at the first failure. VERILATOR_EXTRA, split on
+# spaces, is added to the Verilator command after the bench's own options. The verdict is also
+# written to BUILD_DIR/status and the seconds of each run to BUILD_DIR/times.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 dir=$(cd "$1" && pwd)
@@ -56,6 +57,9 @@ if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
+# extra options from the caller, after the bench's own
+read -ra extra <<<"${VERILATOR_EXTRA:-}"
+
 # Unit benches are built without the DFG optimizer, whose temporaries are renumbered by a
 # one-line change. A bench with more than four rows in the mutant table is compiled in small files
 # and functions, so that a mutant recompiles only the few files around its line. The others are
@@ -78,7 +82,7 @@ esac
 mkdir -p "$out"
 build_start=$(date +%s)
 if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique "${flags[@]}" \
+    --x-assign unique --x-initial unique "${flags[@]}" "${extra[@]}" \
     -CFLAGS "-O1" --Mdir "$out/obj" -o "tb_$name" \
     -Irtl -Idv/common -I"${dir#"$root"/}" \
     --top-module "$top" -f "$dir/tb.f" >"$out/build.log" 2>&1; then
