@@ -197,7 +197,10 @@ module rdm_demap_sync_frame_check;
 
   initial clk = 1'b0;
 
-  initial begin
+  // Idle inputs are set by the process that runs the test, before the test, and not by an
+  // initial block of their own. Two processes writing at time 0 run in an order that the
+  // simulator chooses, and with -fno-inline the initial block ran after the test had set step.
+  task automatic idle();
     rst_n    = 1'b0;
     in_valid = 1'b0;
     in_flush = '0;
@@ -205,7 +208,7 @@ module rdm_demap_sync_frame_check;
     dropout  = '0;
     cut      = 1'b0;
     arm_hold = 1'b0;
-  end
+  endtask
   always #1 clk = ~clk;
 
   scenario sc;

@@ -27,10 +27,11 @@ module rdm_demap_sync_golay_check;
 
   initial clk = 1'b0;
 
-  initial begin
+  // set by the test process, like the frame check's idle inputs
+  task automatic idle();
     rst_n    = 1'b0;
     in_valid = 1'b0;
-  end
+  endtask
   always #1 clk = ~clk;
 
   // expected results in flight

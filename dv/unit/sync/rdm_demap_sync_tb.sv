@@ -17,6 +17,8 @@ module rdm_demap_sync_tb;
       test = "golay";
     end
     result = 1;
+    u_golay.idle();
+    u_frames.idle();
     if (test == "golay") begin
       u_golay.run(result);
     end else begin
