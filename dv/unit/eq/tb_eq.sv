@@ -385,10 +385,14 @@ module tb_eq;
       end
     end
     if (cycle > max_cycles) $fatal(1, "watchdog: no end after %0d cycles", max_cycles);
-    restarts += int'(evt.restart);
-    uw_restarts += int'(evt.uw_restart);
-    acc_sat_total += int'(evt.acc_sat);
-    tap_sat_total += int'(evt.tap_sat);
+    // Events are counted over the cycles compared with the model. Before the first reset edge
+    // the event register holds its random initial value, which differs from build to build.
+    if (cycle > 2) begin
+      restarts += int'(evt.restart);
+      uw_restarts += int'(evt.uw_restart);
+      acc_sat_total += int'(evt.acc_sat);
+      tap_sat_total += int'(evt.tap_sat);
+    end
     cycle++;
   end
 
