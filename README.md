@@ -152,6 +152,7 @@ one `make -j` so that the mutants and proofs overlap the top-level runs.
 | `make synth` | OpenROAD-flow synthesis (slang front end, `-noabc`, ASAP7 with the fakeram macros) and OpenSTA at the slow corner on data pins, one SDC at 360 MHz: `synth-gateway` unit by unit (the largest units as parts, `rdm_demap_sync` with only its correlator and coherent check blackboxed), `synth-telemetry` whole; `synth-whole-gateway` is the one-run flow | outside CI |
 | `make pnr` | the OpenROAD flow through routing (`PNR_ROUTE`) or detailed placement (`PNR_PLACE`) for the telemetry build whole and the gateway unit by unit, setup at WC and hold at BC read into one table by `syn/pnr_summary.py`, then the routed `rdm_commit` in Icarus from X (`pnr-gls`) | outside CI |
 | `make test-<unit>` | one unit testbench, for example `make test-ictl` | by hand |
+| `VERILATOR_EXTRA='-fno-inline' make test-sync` | the bench builds of a test target with further Verilator options, split on spaces and placed after the bench's own; unset, the builds are unchanged | by hand |
 
 The test command is `make test`. A run passes when it exits 0 and prints
 `TEST PASSED`. Every PASS, FAIL or KNOWN line gives the run's wall time, and a
@@ -176,6 +177,65 @@ each build, the impairment runs `impair_dc_iq`, `impair_ramp_stress` and
 rate of each build. Longer measurements, the sweeps around a fixed case, the
 second sign or length of a new check, and the 8PSK runs at the lowest rate are
 in the long lists.
+
+### Evaluation order
+
+A result that depends on the order in which the simulator runs the processes of
+one time step would not hold in silicon. Every unit testbench and both top-level
+testbenches were therefore also built with two Verilator options outside CI, and
+their CI lists (`runs`, and `runs_ctrl` at the top level) were run with each.
+`-fno-inline` keeps every module instance as a scope of its own, so the
+processes of different instances, initial blocks at time 0 among them, run in
+another order than in the flattened default build. `-fno-gate` keeps the
+intermediate assignments that the gate optimizer would substitute into their
+readers, so the combinational logic is ordered as another graph. In small cases
+with two processes writing one variable in the same time step, only
+`-fno-inline` changed the result. The other options tried (`-fno-gate`,
+`-fno-split`, `-fno-reorder`, `-fno-table`, `-fno-dfg`, `-fno-life`,
+`-fno-localize`, `-fno-combine`, `-fno-dedup`, `-fno-subst`, `-fno-merge-cond`,
+`-fno-const` and `--threads 2`) kept the default order, so no second option is
+known to reorder processes. Both option builds hold other variables than the
+default build, so the same `+verilator+seed` gives other random initial values,
+and a result that depends on state from before the reset shows as well.
+
+Two testbench faults were found this way and fixed. The synchronizer testbench
+set its idle inputs in an initial block of their own while the test process set
+the derotator step at the same time, and with `-fno-inline` the initial block
+ran second and cleared the step (`sync/freq_step`). The equalizer testbench
+summed its events from the first clock, when the event register still held its
+random initial value (12 `eq` runs). The RTL was read for the same patterns. In
+every `always_ff` block of `rtl/` the blocking assignments go to variables
+declared in that block, every function is automatic, and the RTL has no
+`always @`, no DPI call and no initial block other than parameter checks and
+the simulation-only check flag of the RAM wrapper.
+
+The table gives the runs passed, failed and listed as known failures (which
+fail in the default build too) on the final tree. The builds were made with
+`VERILATOR_EXTRA=<option> VERILATOR_JOBS=2 RUN_JOBS=2 TOP_JOBS=2 make -k
+BUILD=build/opt/<name> test-units test-top-gateway test-top-telemetry`, and the
+`-fno-inline` row of `eq` again with `make test-eq` after its fix.
+
+| bench | `-fno-inline` | `-fno-gate` |
+|---|---|---|
+| `dv/unit/carrier` | 36 passed, 0 failed, 1 known | 36 passed, 0 failed, 1 known |
+| `dv/unit/commit` | 12 passed, 0 failed | 12 passed, 0 failed |
+| `dv/unit/compact` | 10 passed, 0 failed | 10 passed, 0 failed |
+| `dv/unit/decim` | 11 passed, 0 failed | 11 passed, 0 failed |
+| `dv/unit/demap` | 14 passed, 0 failed | 14 passed, 0 failed |
+| `dv/unit/eq` | 19 passed, 0 failed | not run |
+| `dv/unit/frontend` | 16 passed, 0 failed | not run |
+| `dv/unit/ictl` | 8 passed, 0 failed | not run |
+| `dv/unit/interp` | 10 passed, 0 failed | not run |
+| `dv/unit/loop` | 18 passed, 0 failed, 3 known | not run |
+| `dv/unit/obuf` | 22 passed, 0 failed | not run |
+| `dv/unit/ram` | 1 passed, 0 failed | not run |
+| `dv/unit/ram_model` | 2 passed, 0 failed | not run |
+| `dv/unit/regs` | 2 passed, 0 failed | not run |
+| `dv/unit/sync` | 53 passed, 0 failed | not run |
+| `dv/unit/ted` | 2 passed, 0 failed | not run |
+| `dv/unit/track` | 20 passed, 0 failed | not run |
+| `dv/top/gateway` | 69 passed, 0 failed, 2 known | 69 passed, 0 failed, 2 known |
+| `dv/top/telemetry` | 58 passed, 0 failed, 1 known | 58 passed, 0 failed, 1 known |
 
 ## Repository
 
@@ -578,9 +638,11 @@ Weaknesses found by tests or by reading:
 - The top-level bench programs `search_thresh` 0x9000 unless a run sets it,
   below the reset value 0xCC00. The 17-symbol stall runs set the reset value,
   because 0x9000 takes false peaks on 8PSK data with that unique word.
-- `sync/freq_step` fails when the synchronizer bench is built with
-  Verilator's `-fno-inline` and passes with inlining, which points to an
-  evaluation-order race in the bench or the RTL. Not analysed.
+- Of the Verilator options tried, only `-fno-inline` changes the order of
+  processes, and only between processes of different module instances. A race
+  between two processes of one instance, such as two blocks of one testbench
+  module, keeps its order in every build that was run, so neither option build
+  would show it.
 - The FLL's pull-in estimate does not allow for the frequency applied during
   the run it measures (`carrier/fll_uw_only_sync`). A probe with a pure
   distance-weighted tracking gain showed the armed stage switch accepting a
