@@ -194,9 +194,10 @@ with two processes writing one variable in the same time step, only
 `-fno-split`, `-fno-reorder`, `-fno-table`, `-fno-dfg`, `-fno-life`,
 `-fno-localize`, `-fno-combine`, `-fno-dedup`, `-fno-subst`, `-fno-merge-cond`,
 `-fno-const` and `--threads 2`) kept the default order, so no second option is
-known to reorder processes. Both option builds hold other variables than the
-default build, so the same `+verilator+seed` gives other random initial values,
-and a result that depends on state from before the reset shows as well.
+known to reorder processes. The `-fno-inline` build also holds other
+variables than the default build, and with the same `+verilator+seed` it gave
+the equalizer's event register another random initial value, so a result that
+depends on state from before the reset can show as well.
 
 Two testbench faults were found this way and fixed. The synchronizer testbench
 set its idle inputs in an initial block of their own while the test process set
@@ -222,20 +223,27 @@ BUILD=build/opt/<name> test-units test-top-gateway test-top-telemetry`, and the
 | `dv/unit/compact` | 10 passed, 0 failed | 10 passed, 0 failed |
 | `dv/unit/decim` | 11 passed, 0 failed | 11 passed, 0 failed |
 | `dv/unit/demap` | 14 passed, 0 failed | 14 passed, 0 failed |
-| `dv/unit/eq` | 19 passed, 0 failed | not run |
-| `dv/unit/frontend` | 16 passed, 0 failed | not run |
-| `dv/unit/ictl` | 8 passed, 0 failed | not run |
-| `dv/unit/interp` | 10 passed, 0 failed | not run |
-| `dv/unit/loop` | 18 passed, 0 failed, 3 known | not run |
-| `dv/unit/obuf` | 22 passed, 0 failed | not run |
-| `dv/unit/ram` | 1 passed, 0 failed | not run |
-| `dv/unit/ram_model` | 2 passed, 0 failed | not run |
-| `dv/unit/regs` | 2 passed, 0 failed | not run |
-| `dv/unit/sync` | 53 passed, 0 failed | not run |
-| `dv/unit/ted` | 2 passed, 0 failed | not run |
-| `dv/unit/track` | 20 passed, 0 failed | not run |
+| `dv/unit/eq` | 19 passed, 0 failed | 19 passed, 0 failed |
+| `dv/unit/frontend` | 16 passed, 0 failed | 16 passed, 0 failed |
+| `dv/unit/ictl` | 8 passed, 0 failed | 8 passed, 0 failed |
+| `dv/unit/interp` | 10 passed, 0 failed | 10 passed, 0 failed |
+| `dv/unit/loop` | 18 passed, 0 failed, 3 known | 18 passed, 0 failed, 3 known |
+| `dv/unit/obuf` | 22 passed, 0 failed | 22 passed, 0 failed |
+| `dv/unit/ram` | 1 passed, 0 failed | 1 passed, 0 failed |
+| `dv/unit/ram_model` | 2 passed, 0 failed | 2 passed, 0 failed |
+| `dv/unit/regs` | 2 passed, 0 failed | 2 passed, 0 failed |
+| `dv/unit/sync` | 53 passed, 0 failed | 53 passed, 0 failed |
+| `dv/unit/ted` | 2 passed, 0 failed | 2 passed, 0 failed |
+| `dv/unit/track` | 20 passed, 0 failed | 20 passed, 0 failed |
 | `dv/top/gateway` | 69 passed, 0 failed, 2 known | 69 passed, 0 failed, 2 known |
 | `dv/top/telemetry` | 58 passed, 0 failed, 1 known | 58 passed, 0 failed, 1 known |
+
+The printed output of every run, apart from its run time, was also compared
+between the two option builds, and with the default build for both top-level
+benches and the `decim`, `eq`, `frontend` and `sync` benches. It is the same
+everywhere except in 10 `frontend` runs built with `-fno-inline`, which print
+other figures and pass (known issues). The other unit benches were not run in
+the default build for this comparison.
 
 ## Repository
 
@@ -643,6 +651,20 @@ Weaknesses found by tests or by reading:
   between two processes of one instance, such as two blocks of one testbench
   module, keeps its order in every build that was run, so neither option build
   would show it.
+- The front-end testbench draws its stimulus with `$urandom` in the driver
+  blocks of both instances at the same instant. Verilator 5.052 keeps one
+  generator for every process outside a class, where the language gives each
+  process its own, so the draws follow the order in which the blocks run. Built
+  with `-fno-inline`, 10 of the 16 `frontend` runs print other figures than in
+  the default build, and every run passes in both. `front_dc`, for example,
+  prints a converged DC estimate of 4799.058 (default) and 4799.504
+  (`-fno-inline`) against 4800 at 16 lanes. In a bench copy with a generator
+  for each drawing process, the output of all 16 runs was the same in the
+  default, `-fno-inline` and `-fno-gate` builds, but `front_iq` and
+  `derot_rescale` failed in all three: the telemetry instance's IQ phase
+  converged to -2713.3 against -2866.8 within 60, and its rescales did not
+  saturate R. Both runs therefore pass only for some random draws, and the
+  copy was not kept.
 - The FLL's pull-in estimate does not allow for the frequency applied during
   the run it measures (`carrier/fll_uw_only_sync`). A probe with a pure
   distance-weighted tracking gain showed the armed stage switch accepting a
