@@ -152,7 +152,7 @@ one `make -j` so that the mutants and proofs overlap the top-level runs.
 | `make synth` | OpenROAD-flow synthesis (slang front end, `-noabc`, ASAP7 with the fakeram macros) and OpenSTA at the slow corner on data pins, one SDC at 360 MHz: `synth-gateway` unit by unit (the largest units as parts, `rdm_demap_sync` with only its correlator and coherent check blackboxed), `synth-telemetry` whole; `synth-whole-gateway` is the one-run flow | outside CI |
 | `make pnr` | the OpenROAD flow through routing (`PNR_ROUTE`) or detailed placement (`PNR_PLACE`) for the telemetry build whole and the gateway unit by unit, setup at WC and hold at BC read into one table by `syn/pnr_summary.py`, then the routed `rdm_commit` in Icarus from X (`pnr-gls`) | outside CI |
 | `make test-<unit>` | one unit testbench, for example `make test-ictl` | by hand |
-| `VERILATOR_EXTRA='-fno-inline' make test-sync` | the bench builds of a test target with further Verilator options, split on spaces and placed after the bench's own; unset, the builds are unchanged | by hand |
+| `VERILATOR_EXTRA='-fno-inline' make test-sync` | the bench builds of a test target with further Verilator options, split on spaces and placed after the bench's own, with the builds unchanged when it is unset | by hand |
 
 The test command is `make test`. A run passes when it exits 0 and prints
 `TEST PASSED`. Every PASS, FAIL or KNOWN line gives the run's wall time, and a
