@@ -155,6 +155,7 @@ the top-level runs.
 | `make synth` | OpenROAD-flow synthesis (slang front end, `-noabc`, ASAP7 with the fakeram macros) and OpenSTA at the slow corner on data pins, one SDC at 360 MHz: `synth-gateway` unit by unit (the largest units as parts, `rdm_demap_sync` with only its correlator and coherent check blackboxed), `synth-telemetry` whole; `synth-whole-gateway` is the one-run flow | outside CI |
 | `make pnr` | the OpenROAD flow through routing (`PNR_ROUTE`) or detailed placement (`PNR_PLACE`) for the telemetry build whole and the gateway unit by unit, setup at WC and hold at BC read into one table by `syn/pnr_summary.py`, then the routed `rdm_commit` in Icarus from X (`pnr-gls`) | outside CI |
 | `make test-<unit>` | one unit testbench, for example `make test-ictl` | by hand |
+| `VERILATOR_EXTRA='-fno-inline' make test-sync` | the bench builds of a test target with further Verilator options, split on spaces and placed after the bench's own, with the builds unchanged when it is unset | by hand |
 
 The test command is `make test`. A run passes when it exits 0 and prints
 `TEST PASSED`. Every PASS, FAIL or KNOWN line gives the run's wall time, and a
@@ -182,6 +183,73 @@ runs and a dropout with data fields of 256 symbols at the lowest rate
 Longer measurements, the sweeps around a fixed case, the second sign or length
 of a new check, and the 8PSK runs at the lowest rate with frames of 2,048 data
 symbols are in the long lists.
+
+### Evaluation order
+
+A result that depends on the order in which the simulator runs the processes of
+one time step would not hold in silicon. Every unit testbench and both top-level
+testbenches were therefore also built with two Verilator options outside CI, and
+their CI lists (`runs`, and `runs_ctrl` at the top level) were run with each.
+`-fno-inline` keeps every module instance as a scope of its own, so the
+processes of different instances, initial blocks at time 0 among them, run in
+another order than in the flattened default build. `-fno-gate` keeps the
+intermediate assignments that the gate optimizer would substitute into their
+readers, so the combinational logic is ordered as another graph. In small cases
+with two processes writing one variable in the same time step, only
+`-fno-inline` changed the result. The other options tried (`-fno-gate`,
+`-fno-split`, `-fno-reorder`, `-fno-table`, `-fno-dfg`, `-fno-life`,
+`-fno-localize`, `-fno-combine`, `-fno-dedup`, `-fno-subst`, `-fno-merge-cond`,
+`-fno-const` and `--threads 2`) kept the default order, so no second option is
+known to reorder processes. The `-fno-inline` build also holds other
+variables than the default build, and with the same `+verilator+seed` it gave
+the equalizer's event register another random initial value, so a result that
+depends on state from before the reset can show as well.
+
+Two testbench faults were found this way and fixed. The synchronizer testbench
+set its idle inputs in an initial block of their own while the test process set
+the derotator step at the same time, and with `-fno-inline` the initial block
+ran second and cleared the step (`sync/freq_step`). The equalizer testbench
+summed its events from the first clock, when the event register still held its
+random initial value (12 `eq` runs). The RTL was read for the same patterns. In
+every `always_ff` block of `rtl/` the blocking assignments go to variables
+declared in that block, every function is automatic, and the RTL has no
+`always @`, no DPI call and no initial block other than parameter checks and
+the simulation-only check flag of the RAM wrapper.
+
+The table gives the runs passed, failed and listed as known failures (which
+fail in the default build too) on the final tree. The builds were made with
+`VERILATOR_EXTRA=<option> VERILATOR_JOBS=2 RUN_JOBS=2 TOP_JOBS=2 make -k
+BUILD=build/opt/<name> test-units test-top-gateway test-top-telemetry`, and the
+`-fno-inline` row of `eq` again with `make test-eq` after its fix.
+
+| bench | `-fno-inline` | `-fno-gate` |
+|---|---|---|
+| `dv/unit/carrier` | 36 passed, 0 failed, 1 known | 36 passed, 0 failed, 1 known |
+| `dv/unit/commit` | 12 passed, 0 failed | 12 passed, 0 failed |
+| `dv/unit/compact` | 10 passed, 0 failed | 10 passed, 0 failed |
+| `dv/unit/decim` | 11 passed, 0 failed | 11 passed, 0 failed |
+| `dv/unit/demap` | 14 passed, 0 failed | 14 passed, 0 failed |
+| `dv/unit/eq` | 19 passed, 0 failed | 19 passed, 0 failed |
+| `dv/unit/frontend` | 16 passed, 0 failed | 16 passed, 0 failed |
+| `dv/unit/ictl` | 8 passed, 0 failed | 8 passed, 0 failed |
+| `dv/unit/interp` | 10 passed, 0 failed | 10 passed, 0 failed |
+| `dv/unit/loop` | 18 passed, 0 failed, 3 known | 18 passed, 0 failed, 3 known |
+| `dv/unit/obuf` | 22 passed, 0 failed | 22 passed, 0 failed |
+| `dv/unit/ram` | 1 passed, 0 failed | 1 passed, 0 failed |
+| `dv/unit/ram_model` | 2 passed, 0 failed | 2 passed, 0 failed |
+| `dv/unit/regs` | 2 passed, 0 failed | 2 passed, 0 failed |
+| `dv/unit/sync` | 53 passed, 0 failed | 53 passed, 0 failed |
+| `dv/unit/ted` | 2 passed, 0 failed | 2 passed, 0 failed |
+| `dv/unit/track` | 20 passed, 0 failed | 20 passed, 0 failed |
+| `dv/top/gateway` | 69 passed, 0 failed, 2 known | 69 passed, 0 failed, 2 known |
+| `dv/top/telemetry` | 58 passed, 0 failed, 1 known | 58 passed, 0 failed, 1 known |
+
+The printed output of every run, apart from its run time, was also compared
+between the two option builds, and with the default build for both top-level
+benches and the `decim`, `eq`, `frontend` and `sync` benches. It is the same
+everywhere except in 10 `frontend` runs built with `-fno-inline`, which print
+other figures and pass (known issues). The other unit benches were not run in
+the default build for this comparison.
 
 ## Repository
 
@@ -684,9 +752,25 @@ Weaknesses found by tests or by reading:
 - The top-level bench programs `search_thresh` 0x9000 unless a run sets it,
   below the reset value 0xCC00. The 17-symbol stall runs set the reset value,
   because 0x9000 takes false peaks on 8PSK data with that unique word.
-- `sync/freq_step` fails when the synchronizer bench is built with
-  Verilator's `-fno-inline` and passes with inlining, which points to an
-  evaluation-order race in the bench or the RTL. Not analysed.
+- Of the Verilator options tried, only `-fno-inline` changes the order of
+  processes, and only between processes of different module instances. A race
+  between two processes of one instance, such as two blocks of one testbench
+  module, keeps its order in every build that was run, so neither option build
+  would show it.
+- The front-end testbench draws its stimulus with `$urandom` in the driver
+  blocks of both instances at the same instant. Verilator 5.052 keeps one
+  generator for every process outside a class, where the language gives each
+  process its own, so the draws follow the order in which the blocks run. Built
+  with `-fno-inline`, 10 of the 16 `frontend` runs print other figures than in
+  the default build, and every run passes in both. `front_dc`, for example,
+  prints a converged DC estimate of 4799.058 (default) and 4799.504
+  (`-fno-inline`) against 4800 at 16 lanes. In a bench copy with a generator
+  for each drawing process, the output of all 16 runs was the same in the
+  default, `-fno-inline` and `-fno-gate` builds, but `front_iq` and
+  `derot_rescale` failed in all three: the telemetry instance's IQ phase
+  converged to -2713.3 against -2866.8 within 60, and its rescales did not
+  saturate R. Both runs therefore pass only for some random draws, and the
+  copy was not kept.
 - A probe with a pure distance-weighted FLL tracking gain showed the armed
   stage switch accepting a tracking estimate measured against a frequency from
   before a `clear`. The committed rule does not show it, and it has no test.
