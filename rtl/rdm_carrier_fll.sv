@@ -390,12 +390,12 @@ module rdm_carrier_fll
   assign o_stat.residual  = residual_r;
 
 `ifndef SYNTHESIS
-  // the frequency moves only by an update, a rescale or a clear
+  // the frequency moves only by a reset, an update, a rescale or a clear
   a_freq_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       freq_r
   ) |-> $past(
-      cleared || i_rescale || (active && step_valid)
+      !i_rst_n || cleared || i_rescale || (active && step_valid)
   ));
 
   // a stage change needs its run of estimates, a loss of lock or the track-only bit
@@ -403,7 +403,7 @@ module rdm_carrier_fll
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       stage_r
   ) |-> $past(
-      pv_r || tv_r || leave_due_r || cleared || lost || i_cfg.track_only
+      !i_rst_n || pv_r || tv_r || leave_due_r || cleared || lost || i_cfg.track_only
   ));
 
   // estimates are at least a frame apart, so a set is judged before the next estimate

@@ -1984,7 +1984,8 @@ task automatic ctl_test_reset_access();
     apb.write(REG_IRQ_ENABLE, 32'h0);
     ctl_program();
     rdm_dpi_sb_clear();
-    ctl_frames(5, 20000.0);
+    // the frames that start before the carrier loop confirms its frequency leave aborted
+    ctl_frames(6, 20000.0);
     check_clean($sformatf("after the reset in case %s", cases[i]), 3);
   end
 endtask
