@@ -107,9 +107,33 @@ module rdm_demap_sync_corr
   end
 
   // correlator taps against the differential unique word
-  logic signed [SUM_W-1:0] tap_re [WORD_SYMS][TAPS];
-  logic signed [SUM_W-1:0] tap_im [WORD_SYMS][TAPS];
-  logic        [SUM_W-1:0] tap_mag[WORD_SYMS][TAPS];
+  // A negated tap is taken as its inverse, which is one less, and the count of inverted taps is
+  // added once in the second adder level. The terms then keep 12 bits and the trees stay narrow.
+  localparam int SUM4_W = Z_W + 2;
+  localparam int SUM16_W = Z_W + 4;
+  localparam int COUNT_W = $clog2(TAPS);
+
+  logic [TAPS-1:0] tap_live;
+  logic [TAPS-1:0] tap_flip;
+  logic [COUNT_W-1:0] flips_re;
+  logic [COUNT_W-1:0] flips_im;
+
+  always_comb begin
+    tap_live = '0;
+    tap_flip = '0;
+    flips_re = '0;
+    flips_im = '0;
+    for (int k = 1; k < TAPS; k++) begin
+      tap_live[k] = $unsigned(UW_LEN_W'(k)) < i_uw_len;
+      tap_flip[k] = !k[0] ^ i_uw[k] ^ i_uw[k-1];
+      flips_re += COUNT_W'(tap_live[k] && tap_flip[k]);
+      flips_im += COUNT_W'(tap_live[k] && !tap_flip[k]);
+    end
+  end
+
+  logic signed [Z_W-1:0] tap_re [WORD_SYMS][TAPS];
+  logic signed [Z_W-1:0] tap_im [WORD_SYMS][TAPS];
+  logic        [Z_W-1:0] tap_mag[WORD_SYMS][TAPS];
 
   always_comb begin
     for (int o = 0; o < WORD_SYMS; o++) begin
@@ -117,23 +141,10 @@ module rdm_demap_sync_corr
       tap_im[o][0]  = '0;
       tap_mag[o][0] = '0;
       for (int k = 1; k < TAPS; k++) begin
-        logic signed [SUM_W-1:0] re;
-        logic signed [SUM_W-1:0] im;
-        if (k[0]) begin
-          re = SUM_W'(zim_r[o+k]);
-          im = -SUM_W'(zre_r[o+k]);
-        end else begin
-          re = -SUM_W'(zim_r[o+k]);
-          im = SUM_W'(zre_r[o+k]);
-        end
-        if (i_uw[k] ^ i_uw[k-1]) begin
-          re = -re;
-          im = -im;
-        end
-        if ($unsigned(UW_LEN_W'(k)) < i_uw_len) begin
-          tap_re[o][k]  = re;
-          tap_im[o][k]  = im;
-          tap_mag[o][k] = SUM_W'(zmag_r[o+k]);
+        if (tap_live[k]) begin
+          tap_re[o][k]  = zim_r[o+k] ^ $signed({Z_W{tap_flip[k]}});
+          tap_im[o][k]  = zre_r[o+k] ^ $signed({Z_W{!tap_flip[k]}});
+          tap_mag[o][k] = zmag_r[o+k];
         end else begin
           tap_re[o][k]  = '0;
           tap_im[o][k]  = '0;
@@ -144,38 +155,54 @@ module rdm_demap_sync_corr
   end
 
   // adder trees, two levels per stage
-  logic signed [SUM_W-1:0] re4_r  [WORD_SYMS][TAPS/4];
-  logic signed [SUM_W-1:0] im4_r  [WORD_SYMS][TAPS/4];
-  logic        [SUM_W-1:0] mag4_r [WORD_SYMS][TAPS/4];
-  logic        [POS_W-1:0] pos4_r;
+  logic signed [ SUM4_W-1:0] re4_r       [WORD_SYMS][TAPS/4];
+  logic signed [ SUM4_W-1:0] im4_r       [WORD_SYMS][TAPS/4];
+  logic        [ SUM4_W-1:0] mag4_r      [WORD_SYMS][TAPS/4];
+  logic        [COUNT_W-1:0] flips_re4_r;
+  logic        [COUNT_W-1:0] flips_im4_r;
+  logic        [  POS_W-1:0] pos4_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int o = 0; o < WORD_SYMS; o++) begin
         for (int i = 0; i < TAPS / 4; i++) begin
-          re4_r[o][i] <= (tap_re[o][4*i] + tap_re[o][4*i+1]) + (tap_re[o][4*i+2] + tap_re[o][4*i+3]);
-          im4_r[o][i] <= (tap_im[o][4*i] + tap_im[o][4*i+1]) + (tap_im[o][4*i+2] + tap_im[o][4*i+3]);
-          mag4_r[o][i] <= (tap_mag[o][4*i] + tap_mag[o][4*i+1])
-              + (tap_mag[o][4*i+2] + tap_mag[o][4*i+3]);
+          re4_r[o][i] <= (SUM4_W'(tap_re[o][4*i]) + SUM4_W'(tap_re[o][4*i+1]))
+              + (SUM4_W'(tap_re[o][4*i+2]) + SUM4_W'(tap_re[o][4*i+3]));
+          im4_r[o][i] <= (SUM4_W'(tap_im[o][4*i]) + SUM4_W'(tap_im[o][4*i+1]))
+              + (SUM4_W'(tap_im[o][4*i+2]) + SUM4_W'(tap_im[o][4*i+3]));
+          mag4_r[o][i] <= (SUM4_W'(tap_mag[o][4*i]) + SUM4_W'(tap_mag[o][4*i+1]))
+              + (SUM4_W'(tap_mag[o][4*i+2]) + SUM4_W'(tap_mag[o][4*i+3]));
         end
       end
+      flips_re4_r <= flips_re;
+      flips_im4_r <= flips_im;
       pos4_r <= pos3_r;
     end
   end
 
-  logic signed [SUM_W-1:0] re5_r  [WORD_SYMS][TAPS/16];
-  logic signed [SUM_W-1:0] im5_r  [WORD_SYMS][TAPS/16];
-  logic        [SUM_W-1:0] mag5_r [WORD_SYMS][TAPS/16];
-  logic        [POS_W-1:0] pos5_r;
+  logic signed [SUM16_W-1:0] re5_r  [WORD_SYMS][TAPS/16];
+  logic signed [SUM16_W-1:0] im5_r  [WORD_SYMS][TAPS/16];
+  logic        [SUM16_W-1:0] mag5_r [WORD_SYMS][TAPS/16];
+  logic        [  POS_W-1:0] pos5_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int o = 0; o < WORD_SYMS; o++) begin
         for (int i = 0; i < TAPS / 16; i++) begin
-          re5_r[o][i] <= (re4_r[o][4*i] + re4_r[o][4*i+1]) + (re4_r[o][4*i+2] + re4_r[o][4*i+3]);
-          im5_r[o][i] <= (im4_r[o][4*i] + im4_r[o][4*i+1]) + (im4_r[o][4*i+2] + im4_r[o][4*i+3]);
-          mag5_r[o][i] <= (mag4_r[o][4*i] + mag4_r[o][4*i+1])
-              + (mag4_r[o][4*i+2] + mag4_r[o][4*i+3]);
+          logic signed [SUM16_W-1:0] extra_re;
+          logic signed [SUM16_W-1:0] extra_im;
+          extra_re = '0;
+          extra_im = '0;
+          if (i == 0) begin
+            extra_re = $signed(SUM16_W'(flips_re4_r));
+            extra_im = $signed(SUM16_W'(flips_im4_r));
+          end
+          re5_r[o][i] <= (SUM16_W'(re4_r[o][4*i]) + SUM16_W'(re4_r[o][4*i+1]))
+              + (SUM16_W'(re4_r[o][4*i+2]) + SUM16_W'(re4_r[o][4*i+3])) + extra_re;
+          im5_r[o][i] <= (SUM16_W'(im4_r[o][4*i]) + SUM16_W'(im4_r[o][4*i+1]))
+              + (SUM16_W'(im4_r[o][4*i+2]) + SUM16_W'(im4_r[o][4*i+3])) + extra_im;
+          mag5_r[o][i] <= (SUM16_W'(mag4_r[o][4*i]) + SUM16_W'(mag4_r[o][4*i+1]))
+              + (SUM16_W'(mag4_r[o][4*i+2]) + SUM16_W'(mag4_r[o][4*i+3]));
         end
       end
       pos5_r <= pos4_r;
@@ -190,9 +217,12 @@ module rdm_demap_sync_corr
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int o = 0; o < WORD_SYMS; o++) begin
-        re6_r[o]  <= (re5_r[o][0] + re5_r[o][1]) + (re5_r[o][2] + re5_r[o][3]);
-        im6_r[o]  <= (im5_r[o][0] + im5_r[o][1]) + (im5_r[o][2] + im5_r[o][3]);
-        mag6_r[o] <= (mag5_r[o][0] + mag5_r[o][1]) + (mag5_r[o][2] + mag5_r[o][3]);
+        re6_r[o] <= (SUM_W'(re5_r[o][0]) + SUM_W'(re5_r[o][1]))
+            + (SUM_W'(re5_r[o][2]) + SUM_W'(re5_r[o][3]));
+        im6_r[o] <= (SUM_W'(im5_r[o][0]) + SUM_W'(im5_r[o][1]))
+            + (SUM_W'(im5_r[o][2]) + SUM_W'(im5_r[o][3]));
+        mag6_r[o] <= (SUM_W'(mag5_r[o][0]) + SUM_W'(mag5_r[o][1]))
+            + (SUM_W'(mag5_r[o][2]) + SUM_W'(mag5_r[o][3]));
       end
       pos6_r <= pos5_r;
     end
