@@ -44,42 +44,75 @@ module rdm_mfilt_lane
     end
   end
 
-  // stages 3 to 7: tap sums
-  logic valid_re;
-  logic valid_im;
+  // stages 3 and 4: tap sums
+  // The sums need only two stages at this clock. The result waits three more stages, because
+  // the lane latency is part of the timing loop's delay budget.
+  localparam int GROUP = 7;
+  localparam int GROUPS = (MFILT_COEFS + GROUP - 1) / GROUP;
+  localparam int PART_W = PROD_W + $clog2(GROUP);
+  localparam int DELAY = 3;
 
-  rdm_front_sum #(
-      .COUNT(MFILT_COEFS),
-      .IN_W (PROD_W)
-  ) u_sum_re (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_prod_valid),
-      .i_terms(prod_re_2_r),
-      .o_valid(valid_re),
-      .o_sum  (o_sum_re)
-  );
+  logic signed [PART_W-1:0] part_re_3_r[GROUPS];
+  logic signed [PART_W-1:0] part_im_3_r[GROUPS];
 
-  rdm_front_sum #(
-      .COUNT(MFILT_COEFS),
-      .IN_W (PROD_W)
-  ) u_sum_im (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_prod_valid),
-      .i_terms(prod_im_2_r),
-      .o_valid(valid_im),
-      .o_sum  (o_sum_im)
-  );
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      logic signed [PART_W-1:0] part_re;
+      logic signed [PART_W-1:0] part_im;
+      part_re = '0;
+      part_im = '0;
+      for (int k = g * GROUP; k < (g + 1) * GROUP && k < MFILT_COEFS; k++) begin
+        part_re += PART_W'(prod_re_2_r[k]);
+        part_im += PART_W'(prod_im_2_r[k]);
+      end
+      part_re_3_r[g] <= part_re;
+      part_im_3_r[g] <= part_im;
+    end
+  end
 
-  assign o_valid = valid_re;
+  logic signed [SUM_W-1:0] sum_re_r[DELAY+1];
+  logic signed [SUM_W-1:0] sum_im_r[DELAY+1];
+
+  always_ff @(posedge i_clk) begin
+    logic signed [SUM_W-1:0] total_re;
+    logic signed [SUM_W-1:0] total_im;
+    total_re = '0;
+    total_im = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      total_re += SUM_W'(part_re_3_r[g]);
+      total_im += SUM_W'(part_im_3_r[g]);
+    end
+    sum_re_r[0] <= total_re;
+    sum_im_r[0] <= total_im;
+    for (int d = 1; d <= DELAY; d++) begin
+      sum_re_r[d] <= sum_re_r[d-1];
+      sum_im_r[d] <= sum_im_r[d-1];
+    end
+  end
+
+  // valid, stages 3 to 7
+  logic [DELAY+1:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[DELAY:0], i_prod_valid};
+    end
+  end
+
+  assign o_valid  = valid_r[DELAY+1];
+  assign o_sum_re = sum_re_r[DELAY];
+  assign o_sum_im = sum_im_r[DELAY];
 
 `ifndef SYNTHESIS
-  property p_sums_aligned;
-    @(posedge i_clk) disable iff (!i_rst_n) valid_re == valid_im;
+  property p_valid_known;
+    @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        o_valid
+    );
   endproperty
-  a_sums_aligned :
-  assert property (p_sums_aligned);
+  a_valid_known :
+  assert property (p_valid_known);
 `endif
 
 endmodule

@@ -70,6 +70,12 @@ n = vL to vL + L - 1, and the filter's group delay of 24 samples is part of
 the response, not of the latency. The history advances only on valid
 vectors, so gaps between vectors change nothing.
 
+Each lane registers its pair sums and then its products, and sums the
+products in two stages, the first over groups of seven terms. The sum then
+waits three clocks, because the timing loop's delay budget counts the lane at
+seven clocks. The tap sums are exact in the adder trees (31 bits after the
+first stage) and are kept at 33 bits.
+
 In-band gain
 ------------
 
