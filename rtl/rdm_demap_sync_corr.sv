@@ -108,9 +108,9 @@ module rdm_demap_sync_corr
 
   // correlator taps against the differential unique word
   // A negated tap is taken as its inverse, which is one less, and the count of inverted taps is
-  // added once in the second adder level. The terms then keep 12 bits and the trees stay narrow.
-  localparam int SUM4_W = Z_W + 2;
-  localparam int SUM16_W = Z_W + 4;
+  // added once in the second stage. The terms then keep 12 bits and the trees stay narrow.
+  localparam int SUM8_W = Z_W + 3;
+  localparam int SUM32_W = Z_W + 5;
   localparam int COUNT_W = $clog2(TAPS);
 
   logic [TAPS-1:0] tap_live;
@@ -154,10 +154,10 @@ module rdm_demap_sync_corr
     end
   end
 
-  // adder trees, two levels per stage
-  logic signed [ SUM4_W-1:0] re4_r       [WORD_SYMS][TAPS/4];
-  logic signed [ SUM4_W-1:0] im4_r       [WORD_SYMS][TAPS/4];
-  logic        [ SUM4_W-1:0] mag4_r      [WORD_SYMS][TAPS/4];
+  // adder trees, three levels in the first stage
+  logic signed [ SUM8_W-1:0] re4_r       [WORD_SYMS][TAPS/8];
+  logic signed [ SUM8_W-1:0] im4_r       [WORD_SYMS][TAPS/8];
+  logic        [ SUM8_W-1:0] mag4_r      [WORD_SYMS][TAPS/8];
   logic        [COUNT_W-1:0] flips_re4_r;
   logic        [COUNT_W-1:0] flips_im4_r;
   logic        [  POS_W-1:0] pos4_r;
@@ -165,13 +165,21 @@ module rdm_demap_sync_corr
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int o = 0; o < WORD_SYMS; o++) begin
-        for (int i = 0; i < TAPS / 4; i++) begin
-          re4_r[o][i] <= (SUM4_W'(tap_re[o][4*i]) + SUM4_W'(tap_re[o][4*i+1]))
-              + (SUM4_W'(tap_re[o][4*i+2]) + SUM4_W'(tap_re[o][4*i+3]));
-          im4_r[o][i] <= (SUM4_W'(tap_im[o][4*i]) + SUM4_W'(tap_im[o][4*i+1]))
-              + (SUM4_W'(tap_im[o][4*i+2]) + SUM4_W'(tap_im[o][4*i+3]));
-          mag4_r[o][i] <= (SUM4_W'(tap_mag[o][4*i]) + SUM4_W'(tap_mag[o][4*i+1]))
-              + (SUM4_W'(tap_mag[o][4*i+2]) + SUM4_W'(tap_mag[o][4*i+3]));
+        for (int i = 0; i < TAPS / 8; i++) begin
+          logic signed [SUM8_W-1:0] sum_re;
+          logic signed [SUM8_W-1:0] sum_im;
+          logic        [SUM8_W-1:0] sum_mag;
+          sum_re  = '0;
+          sum_im  = '0;
+          sum_mag = '0;
+          for (int k = 8 * i; k < 8 * i + 8; k++) begin
+            sum_re += SUM8_W'(tap_re[o][k]);
+            sum_im += SUM8_W'(tap_im[o][k]);
+            sum_mag += SUM8_W'(tap_mag[o][k]);
+          end
+          re4_r[o][i]  <= sum_re;
+          im4_r[o][i]  <= sum_im;
+          mag4_r[o][i] <= sum_mag;
         end
       end
       flips_re4_r <= flips_re;
@@ -180,29 +188,33 @@ module rdm_demap_sync_corr
     end
   end
 
-  logic signed [SUM16_W-1:0] re5_r  [WORD_SYMS][TAPS/16];
-  logic signed [SUM16_W-1:0] im5_r  [WORD_SYMS][TAPS/16];
-  logic        [SUM16_W-1:0] mag5_r [WORD_SYMS][TAPS/16];
+  logic signed [SUM32_W-1:0] re5_r  [WORD_SYMS][TAPS/32];
+  logic signed [SUM32_W-1:0] im5_r  [WORD_SYMS][TAPS/32];
+  logic        [SUM32_W-1:0] mag5_r [WORD_SYMS][TAPS/32];
   logic        [  POS_W-1:0] pos5_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int o = 0; o < WORD_SYMS; o++) begin
-        for (int i = 0; i < TAPS / 16; i++) begin
-          logic signed [SUM16_W-1:0] extra_re;
-          logic signed [SUM16_W-1:0] extra_im;
-          extra_re = '0;
-          extra_im = '0;
+        for (int i = 0; i < TAPS / 32; i++) begin
+          logic signed [SUM32_W-1:0] sum_re;
+          logic signed [SUM32_W-1:0] sum_im;
+          logic        [SUM32_W-1:0] sum_mag;
+          sum_re  = '0;
+          sum_im  = '0;
+          sum_mag = '0;
           if (i == 0) begin
-            extra_re = $signed(SUM16_W'(flips_re4_r));
-            extra_im = $signed(SUM16_W'(flips_im4_r));
+            sum_re = $signed(SUM32_W'(flips_re4_r));
+            sum_im = $signed(SUM32_W'(flips_im4_r));
           end
-          re5_r[o][i] <= (SUM16_W'(re4_r[o][4*i]) + SUM16_W'(re4_r[o][4*i+1]))
-              + (SUM16_W'(re4_r[o][4*i+2]) + SUM16_W'(re4_r[o][4*i+3])) + extra_re;
-          im5_r[o][i] <= (SUM16_W'(im4_r[o][4*i]) + SUM16_W'(im4_r[o][4*i+1]))
-              + (SUM16_W'(im4_r[o][4*i+2]) + SUM16_W'(im4_r[o][4*i+3])) + extra_im;
-          mag5_r[o][i] <= (SUM16_W'(mag4_r[o][4*i]) + SUM16_W'(mag4_r[o][4*i+1]))
-              + (SUM16_W'(mag4_r[o][4*i+2]) + SUM16_W'(mag4_r[o][4*i+3]));
+          for (int g = 4 * i; g < 4 * i + 4; g++) begin
+            sum_re += SUM32_W'(re4_r[o][g]);
+            sum_im += SUM32_W'(im4_r[o][g]);
+            sum_mag += SUM32_W'(mag4_r[o][g]);
+          end
+          re5_r[o][i]  <= sum_re;
+          im5_r[o][i]  <= sum_im;
+          mag5_r[o][i] <= sum_mag;
         end
       end
       pos5_r <= pos4_r;
@@ -217,12 +229,9 @@ module rdm_demap_sync_corr
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int o = 0; o < WORD_SYMS; o++) begin
-        re6_r[o] <= (SUM_W'(re5_r[o][0]) + SUM_W'(re5_r[o][1]))
-            + (SUM_W'(re5_r[o][2]) + SUM_W'(re5_r[o][3]));
-        im6_r[o] <= (SUM_W'(im5_r[o][0]) + SUM_W'(im5_r[o][1]))
-            + (SUM_W'(im5_r[o][2]) + SUM_W'(im5_r[o][3]));
-        mag6_r[o] <= (SUM_W'(mag5_r[o][0]) + SUM_W'(mag5_r[o][1]))
-            + (SUM_W'(mag5_r[o][2]) + SUM_W'(mag5_r[o][3]));
+        re6_r[o]  <= SUM_W'(re5_r[o][0]) + SUM_W'(re5_r[o][1]);
+        im6_r[o]  <= SUM_W'(im5_r[o][0]) + SUM_W'(im5_r[o][1]);
+        mag6_r[o] <= SUM_W'(mag5_r[o][0]) + SUM_W'(mag5_r[o][1]);
       end
       pos6_r <= pos5_r;
     end

@@ -157,8 +157,9 @@ the differential unique word d_k = s_k conj(s_(k-1)). The energy is
 C and E are exact 18-bit sums. Every term of C is one rail of z with its
 sign changed or not. A negated term is formed as the one's complement of its
 rail, which is one less, and the number of complemented terms is added once
-in the second adder level. The terms therefore keep 12 bits, and the adder
-trees are 14, 16 and 18 bits wide over their three stages. The peak metric is P(n) = M(C(n)) (18 bits),
+in the second stage of the adder trees. The terms therefore keep 12 bits, and
+the trees sum 8 terms to 15 bits, then 32 to 17 bits and all 64 to 18 bits
+over their three stages. The peak metric is P(n) = M(C(n)) (18 bits),
 and the candidate passes when
 
    P(n)[17:2] * 2^16 >= search_thresh * E(n)[17:2]
