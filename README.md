@@ -261,12 +261,12 @@ are not in them.
 
 | unit (gateway parameters) | tree | cells | area um2 | RAM macros | worst slack ps | worst path |
 |---|---|---|---|---|---|---|
-| `rdm_mfilt`, 16 lanes, from its parts | lanes 693759a, shared logic 358bfcb | 1,747,092 | 201,639 | 0 | +1,008 | lane: port `i_coef` to `prod_re_2_r` |
-| `rdm_mfilt_lane`, coefficients at their tap widths | 693759a | 99,580 | 11,524 | 0 | +1,008 | port `i_coef` to `prod_re_2_r` |
+| `rdm_mfilt`, 16 lanes, from its parts | lanes 759ba13, shared logic 358bfcb | 883,236 | 115,223 | 0 | +908 | lane: port `i_coef` to `prod_re_2_r` |
+| `rdm_mfilt_lane`, coefficients at their tap widths | 759ba13 | 45,589 | 6,123 | 0 | +908 | port `i_coef` to `prod_re_2_r` |
 | `rdm_interp` | earlier | 645,717 | 76,586 | 0 | +1,310 | |
 | `rdm_carrier_ff` | 67286ad, before the later reference changes | 451,451 | 73,734 | 6 | +857 | input tags to the tag stage (`u_tag/s1_z_re_r`) |
 | `rdm_carrier_track`, its two rotators blackboxed | 3de1df8 | 298,556 | 36,509 | 0 | +244 | configuration to the phase accumulator (`theta_r`) |
-| `rdm_demap_sync_corr` | 358bfcb | 342,805 | 38,716 | 0 | +930 | port `i_y` to the first-level sum `rr1_r` |
+| `rdm_demap_sync_corr` | 759ba13 | 199,706 | 24,740 | 0 | +750 | port `i_uw_len` to the count of inverted taps `flips_re4_r` |
 | `rdm_demap_sync_coh` (with `rdm_demap_sync_hdr`) | 358bfcb | 224,043 | 26,983 | 0 | +431 | port `i_dec_code` to `u_hdr/u_refine/group1_im_r` |
 | `rdm_decim` | 84872ed | 190,631 | 23,571 | 0 | +1,296 | port `i_vec` to `g_stage[1].u_stage/pre_im_1_r` |
 | `rdm_front` | 358bfcb | 269,496 | 30,350 | 0 | +727 | port to port, `i_cfg` to `o_stat`; +840 inside, to `u_dc_acc_im/acc_r` |
@@ -336,22 +336,53 @@ minutes in technology mapping at 5.2 GB.
 | `rdm_demap_llr` own logic | 3:59 | 2.32 |
 | `rdm_demap` own logic | 5:41 | 0.92 |
 
+The matched-filter lane and the correlator were run the same way, one run at a
+time, before and after each change of the Area section. The operator mapping
+is the flow's default (Kogge-Stone carry chains, multipliers as adder arrays),
+`-booth` (Booth multipliers and Brent-Kung carry chains, as `syn/config.mk` now
+sets for these two parts), `-booth` with the Kogge-Stone map given back
+(`-extra-map` of `lcu_kogge_stone.v`), Brent-Kung alone, or the flow's wrapped
+operators (`SYNTH_WRAPPED_OPERATORS=1`). Slack is the worst at WC before
+placement.
+
+| part | tree | operator mapping | cells | area um2 | worst slack ps | run time min:s | peak memory GB |
+|---|---|---|---|---|---|---|---|
+| `rdm_mfilt_lane` | bb4f8ca | default | 99,580 | 11,524.4 | +1,008.4 | 2:03 | 1.10 |
+| `rdm_mfilt_lane` | a6efa12 | default | 72,100 | 8,608.8 | +956.7 | 1:59 | 1.24 |
+| `rdm_mfilt_lane` | a6efa12 | `-booth`, Kogge-Stone | 69,913 | 8,290.4 | +946.5 | 1:25 | 1.02 |
+| `rdm_mfilt_lane` | a6efa12 | Brent-Kung, no Booth | 56,280 | 7,252.7 | +906.5 | 1:31 | 1.09 |
+| `rdm_mfilt_lane` | a6efa12 | wrapped operators | 54,783 | 7,298.9 | +902.1 | 4:20 | 0.32 |
+| `rdm_mfilt_lane` | 759ba13 | `-booth` | 45,589 | 6,123.4 | +908.2 | 1:42 | 0.87 |
+| `rdm_demap_sync_corr` | bb4f8ca | default | 342,805 | 38,715.8 | +930.4 | 11:11 | 5.33 |
+| `rdm_demap_sync_corr` | b4b6034 | default | 252,439 | 30,262.5 | +801.6 | 7:04 | 4.99 |
+| `rdm_demap_sync_corr` | b4b6034 | `-booth` | 208,972 | 26,291.1 | +794.5 | 4:11 | 4.02 |
+| `rdm_demap_sync_corr` | 759ba13 | `-booth` | 199,706 | 24,739.7 | +749.8 | 5:38 | 4.07 |
+
+The wrapped-operator run of the lane wrapped ten adders and no multiplier, so
+the Booth choice of that script did not apply to the products. Inside the lane
+on 759ba13, the two tap-sum stages have +1,619 and +1,838 ps of slack
+(OpenSTA on the run's netlist).
+
 ### Area
 
 The three largest blocks were broken down from the hierarchical statistics of
 their `make synth` runs and from Yosys's operator counts after coarse
-synthesis (`synth -run :fine`) on the same tree. The flow already maps every
-multiplier of 10 bits or more as a Booth multiplier, and all figures include it.
-Other adder architectures of the flow (`SYNTH_WRAPPED_ADDERS`) were not tried.
+synthesis (`synth -run :fine`) on the same tree. The matched-filter lane and
+the correlator were broken down again from their runs on bb4f8ca. The flow's
+default mapping builds every multiplier as an array of adders, because Yosys
+runs its `booth` pass only when asked, and every carry chain as a Kogge-Stone
+prefix adder. The earlier statement here that the flow already used Booth
+multipliers was wrong, since the synthesis logs of those runs hold no Booth
+pass.
 
 | block | what dominates | what the arithmetic does not need |
 |---|---|---|
-| `rdm_mfilt_lane`, one of 16 lanes (99,580 cells and 11,524 um2, 148,244 and 16,831 with 16-bit coefficients) | 50 signed multipliers of 13 by 10 to 15 bits, 48 pair adders of 13 bits and 48 tree adders of 29 to 33 bits | Each coefficient now has the width of its tap: 10 bits for taps 0 to 4, 11 for 5 to 13, 12 for 14 to 18, 13 for 19 to 21, 14 for 22 and 15 for 23 and 24, 292 bits instead of 400. The widths cover the least-squares sets of `dv/scripts/design_filters.py` and the truncated sets of the rate runs over roll-off 0.05 to 0.35 and 2.4 to 4.8 samples per symbol, and a write outside a tap's range gets PSLVERR. That saves 32.8% of the lane's cells and 31.5% of its area (`syn/synth.sh` on 84872ed and 693759a). |
+| `rdm_mfilt_lane`, one of 16 lanes (99,580 cells and 11,524 um2 on bb4f8ca, 45,589 and 6,123 on 759ba13) | On bb4f8ca, the 50 signed multipliers of 13 by 10 to 15 bits and the 48 pair adders made 76,806 cells, and the two tap-sum trees 22,774, of which 1,614 were flops, because every one of their five adder levels was registered. Flops were 3,496 cells and 11% of the area. | The coefficients have the width of their taps (10 to 15 bits, 292 bits instead of 400), which the register file enforces, and that saved 32.8% of the cells and 31.5% of the area (84872ed against 693759a). The products are now summed in two stages, over groups of seven and then over the four group sums, and the sum waits three clocks, so the lane keeps its seven clocks in the timing loop's budget. That leaves 2,399 flops and gives 72,100 cells. Booth multipliers with Brent-Kung carry chains (`-booth` in `syn/config.mk`) then give 45,589 cells and 6,123 um2, 54% fewer cells and 47% less area than bb4f8ca, at +908 ps. The same coefficient multiplies both rails, so its Booth digits could be formed once per tap instead of once per multiplier. That was not tried. |
 | `rdm_carrier_ff` (451,451 cells, 73,734 um2) | the 16 rotation CORDICs: 194,872 cells, 23,276 um2 (41% of the standard-cell area) and 14,672 flops, 917 a CORDIC | Each CORDIC registers x, y and the angle after every one of its 14 iterations, although an iteration is one 22-bit add and a mux. Two iterations a stage would halve those flops and shorten the sideband delay lines with the same arithmetic. The 22-bit working width is also above what the 12-bit output needs, but narrowing it changes the rounding. |
-| `rdm_demap_sync_corr` (343,000 cells) | the three tap trees (real, imaginary, magnitude) of 8 offsets x 63 taps, about 504 multi-operand adders of 18 bits, and 2,040 operand muxes of 18 bits; the 32 multipliers are a small share | The 12-bit terms need 14 bits after the first level and 16 after the second, not 18. Each tap negates its term before the mux, where an inversion and a count of inverted taps added once would give the same sum. The 8 magnitude sums cover overlapping windows of the same values, so one shared sum and the terms at each end would replace seven of the eight trees. |
+| `rdm_demap_sync_corr` (342,805 cells and 38,716 um2 on bb4f8ca, 199,706 and 24,740 on 759ba13) | On bb4f8ca, the three tap trees (real, imaginary, magnitude) of 8 offsets x 63 taps at 18 bits, with an 18-bit negation ahead of each real and imaginary term, and 14,828 flops (14% of the area), most of them the first tree stage and the 72-point product window. The 32 multipliers are a small share. | Each negated term is now the inverse of its 12-bit rail, which is one less, and the count of inverted live taps is added once. The terms keep 12 bits and the trees are 15, 17 and 18 bits wide. The first stage sums eight taps instead of four, which halves its registers at the same stage count (10,472 flops in all, from 14,828). With `-booth` this comes to 199,706 cells and 24,740 um2, 41.7% fewer cells and 36.1% less area, at +750 ps. Still open: the 8 magnitude sums cover overlapping windows of the same values, so prefix sums of the window and a selection by `uw_len` could replace most of the eight trees. That was not tried. |
 
-The matched-filter change is made. The other two are not, and each is listed in
-the known issues.
+The matched-filter and correlator changes are made. The carrier change is not,
+and it is listed in the known issues with the two ideas left open above.
 
 ### Layout
 
@@ -510,8 +541,9 @@ Not built or not run:
   `rdm_top`, the two build wrappers and the common package have none. Rows
   whose line moved (M31, and M143, M145 and M146 after the coefficient range
   check) are applied by the runner to the nearest matching line.
-- The area savings of the carrier's CORDIC iterations paired per register stage
-  and of narrower shared correlator trees (Area) are not made.
+- Not made (Area): the carrier's CORDIC iterations paired per register stage,
+  the correlator's magnitude sums shared through prefix sums of the window, and
+  Booth digits formed once per coefficient for both rails of a lane.
 
 Failing runs and missed targets:
 - `gateway/fade` (design review R9 at the top level): frames after a fade with
