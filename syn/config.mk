@@ -19,8 +19,8 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 0
 export ADDER_MAP_FILE =
 # The matched-filter lane and the correlator take Booth multipliers and the default
-# Brent-Kung carry chains in place of Kogge-Stone, which halves the lane. Their stages have
-# over 790 ps of slack. Every other unit keeps the flow's mapping, under which its figures
+# Brent-Kung carry chains in place of Kogge-Stone, which halves the lane. Both keep over
+# 740 ps of slack at WC. Every other unit keeps the flow's mapping, under which its figures
 # were taken.
 ifneq ($(filter $(SYNTH_TOP),rdm_mfilt_lane rdm_demap_sync_corr),)
 export SYNTH_OPERATIONS_ARGS ?= -booth

@@ -338,7 +338,7 @@ minutes in technology mapping at 5.2 GB.
 
 The matched-filter lane and the correlator were run the same way, one run at a
 time, before and after each change of the Area section. The operator mapping
-is the flow's default (Kogge-Stone carry chains, multipliers as adder arrays),
+is the flow's default (Kogge-Stone carry chains, no Booth recoding),
 `-booth` (Booth multipliers and Brent-Kung carry chains, as `syn/config.mk` now
 sets for these two parts), `-booth` with the Kogge-Stone map given back
 (`-extra-map` of `lcu_kogge_stone.v`), Brent-Kung alone, or the flow's wrapped
@@ -369,11 +369,10 @@ The three largest blocks were broken down from the hierarchical statistics of
 their `make synth` runs and from Yosys's operator counts after coarse
 synthesis (`synth -run :fine`) on the same tree. The matched-filter lane and
 the correlator were broken down again from their runs on bb4f8ca. The flow's
-default mapping builds every multiplier as an array of adders, because Yosys
-runs its `booth` pass only when asked, and every carry chain as a Kogge-Stone
-prefix adder. The earlier statement here that the flow already used Booth
-multipliers was wrong, since the synthesis logs of those runs hold no Booth
-pass.
+default mapping, under which every other row of the Synthesis table was taken,
+builds multipliers without Booth recoding (Yosys runs its `booth` pass only
+when asked, and the logs of those runs hold none) and every carry chain as a
+Kogge-Stone prefix adder.
 
 | block | what dominates | what the arithmetic does not need |
 |---|---|---|
