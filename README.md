@@ -357,11 +357,16 @@ placement.
 | `rdm_demap_sync_corr` | b4b6034 | default | 252,439 | 30,262.5 | +801.6 | 7:04 | 4.99 |
 | `rdm_demap_sync_corr` | b4b6034 | `-booth` | 208,972 | 26,291.1 | +794.5 | 4:11 | 4.02 |
 | `rdm_demap_sync_corr` | 759ba13 | `-booth` | 199,706 | 24,739.7 | +749.8 | 5:38 | 4.07 |
+| `rdm_demap_sync_corr` | 759ba13 | wrapped operators | 179,443 | 24,358.6 | -38,084.8, 10,171 endpoints failing | 11:59 | 0.71 |
 
-The wrapped-operator run of the lane wrapped ten adders and no multiplier, so
-the Booth choice of that script did not apply to the products. Inside the lane
+The wrapped-operator runs wrapped adders only (10 in the lane, 32 in the
+correlator) and no multiplier, so the Booth choice of that script did not
+apply to the products. In the correlator run, `i_en` reaches 10,170 register
+enables through one unbuffered inverter, which its mapping step leaves in
+place, so its slack is that of the unbuffered net and says nothing about the
+logic. The 1.5% of area it saves against `-booth` was not pursued. Inside the lane
 on 759ba13, the two tap-sum stages have +1,619 and +1,838 ps of slack
-(OpenSTA on the run's netlist).
+(OpenSTA on the run's netlist, a query outside the make targets).
 
 ### Area
 
