@@ -544,3 +544,12 @@ Findings
        out.
      - the ``car-mark`` and ``car-tag`` boundaries of every top-level run
        with the unit models on, ``ctrl_dropout_jump`` among them.
+   * - R38
+     - A reset of one clock in mid-traffic. The FLL's assertions on the
+       sources of a frequency or stage change compared the value after the
+       reset with the one before it and failed, although the reset itself
+       had made the change.
+     - false assertion failure
+     - A reset in the clock before counts as a source of the change in both
+       assertions.
+     - ``ctrl_reset_access_1clk`` of both builds.

@@ -626,8 +626,8 @@ Not built or not run:
   M121. M122 changes the estimate port of `rdm_carrier_fll_est` while its valid
   is low, so it is proved with `o_est` compared only while `o_valid` is high.
   `rdm_carrier_fll` reads the estimate only in the clock after that valid
-  (`pv_r` at line 143 of `rdm_carrier_fll.sv`, used at lines 190, 214, 220 and
-  283), and no testbench reads it otherwise. The proofs of M59 and M122 rest on
+  (`pv_r` in `rdm_carrier_fll.sv`, which
+  registers `o_valid` and gates every use of the estimate), and no testbench reads it otherwise. The proofs of M59 and M122 rest on
   a case split and on helper invariants written for today's `rdm_demap_metric`
   and `rdm_carrier_fll_est`, so a change to either module can make them fail,
   which fails the row. Every unit has at least four rows and one per 200 lines
@@ -672,65 +672,37 @@ Failing runs and missed targets:
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.4 dB against 38 dB. `impair_all` runs at the limit.
-- `ctrl_level_m30_noiseless` and `ctrl_level_m30_20db` of both builds (QPSK
-  from reset at 30 dB below the AGC target, 200 ppm, 1% carrier offset): both
-  AGCs take every vector as a fade and stay at unity gain, so the timing loop
-  runs far below its programmed gain. The timing lock bit is still set (at
-  116,460 symbols in the gateway, 35,944 in the telemetry build), frames leave
-  without the abort flag and with bit errors (326 bit errors in 4 frames during
-  the gateway's noiseless acquisition), and the timing error is rms 0.27628 T
-  (gateway) and 0.27698 T (telemetry) against 1% of T. Both runs of a build
-  give the same lock points and timing error, so the detector output does not
-  move the loop at this level. The runs at 20 dB below the target
-  (`ctrl_level_m20_20db`), inside the AGC's gain range, and the full-scale runs
-  (`ctrl_level_full_scale`) pass.
-- `ctrl_level_step_m30` of both builds (20 dB, the input stepped by -30 dB after
-  lock and back): after the step down both AGCs hold and the timing drifts with
-  the 200 ppm offset while the lock bits stay set (the gateway's timing lock
-  drops 213,909 symbols after the step). The frames of the 100 frame
-  periods after the step carry 56 bit errors (gateway) and 31 (telemetry), the
-  6 frames after that 145 and 41, and the timing error is 0.27649 T and
-  0.24571 T. After the step back timing lock returns within 4,107 symbols
-  (gateway) and 667 (telemetry), but the frames of that settling time leave
-  without the abort flag with 311 and 72 bit errors, and the frames after it
-  are clean.
-- `ctrl_rate_37m5_k5_qpsk_d256_noiseless` and `_8psk_` (gateway) and
-  `ctrl_rate_9m375_k5_qpsk_d256_noiseless` and `_8psk_` (telemetry): with data
-  fields of 256 symbols at the lowest symbol rate the noiseless MER is 36.87
-  and 37.92 dB (gateway) and 36.53 and 37.60 dB (telemetry) against 38 dB,
-  with every frame clean. The front end chapter gives the bias that the
-  repeated unique word and header leave in the DC and IQ loops as the cause at
-  this frame length. Not analysed further.
-- `ctrl_reset_access_1clk` of both builds: a reset of one clock in mid-traffic
-  trips the FLL's assertion `a_freq_source`. The interface specification
-  states no shortest reset, while the timing controller chapter requires three
-  clocks, and the same cases pass with three (`ctrl_reset_access`). Either the
-  interface specification states the shortest reset or the design accepts one
-  clock.
-- `telemetry/ctrl_rate_9m375_k5_d256_qpsk_noiseless`: 37.64 dB against 38 dB.
-  With data fields of 256 symbols the mean of the reset unique word over the
-  frame, a line at DC that the DC loop takes with the converter offset at zero
-  carrier offset, limits the noiseless MER to 38.7 dB (front-end chapter), and
-  the chain's other losses take it below 38 dB. Tracking shifts of 15 for both
-  loops give 37.57 dB (the same run with `+front_ctrl=0040F0F0`). The gateway
-  measures 38.35 dB in the same case, and 8PSK 39.1 dB in both builds.
+- `ctrl_level_step_m30` of both builds (20 dB, 200 ppm, the input stepped by
+  -30 dB after lock and back 100 frame periods later). The AGCs hold the step
+  as a fade for 2^16 clocks and then wind. In the gateway the timing error
+  against the true delay after the step down settles at a mean of 0.294 T
+  (rms 0.0045 T), and after the step back the frames of the settling time
+  leave without the abort flag with 462 bit errors; the frames after it are
+  clean and the timing error is 0.0036 T. In the telemetry build every frame
+  is clean, but `CNT_TRACK_SLIP` reads 8 against 2 in the models and
+  `CNT_TRACK_INT_SAT` 0x571 against 0x56e. The slip counter also takes the
+  feedforward stage's slip pulse (`rdm_carrier` ORs it into the tracking
+  events), which the bench's model count leaves out. The integrator
+  saturation difference is not analysed. The frontend runs of the same step
+  (`ctrl_gain_step`), which judge the gains and clean frames after each level
+  has settled, pass in both builds.
+- `ctrl_rate_37m5_k5_qpsk_d256_noiseless` (gateway) and
+  `ctrl_rate_9m375_k5_qpsk_d256_noiseless` (telemetry): with data fields of 256
+  symbols at the lowest symbol rate the noiseless QPSK MER over 12 frames is
+  37.79 dB (gateway) and 37.34 dB (telemetry) against 38 dB, with every frame
+  clean. The 8PSK runs of the same case measure 38.54 and 38.45 dB and pass.
+  The mean of the unique word and header over a frame is a line at DC that the
+  DC loop takes with the converter offset at zero carrier offset, which limits
+  the noiseless MER to about 38.7 dB with the reset unique word (front-end
+  chapter), and the chain's other losses take QPSK below 38 dB. Tracking
+  shifts of 15 for both loops gave 37.57 dB in the telemetry build.
 - `gateway/ctrl_rate_37m5_k5_d16_qpsk_noiseless` (`make test-long`): the same
   line with a data field of 16 symbols: 31.99 dB (the front-end chapter's rule
-  gives about 30 dB). No loop shift can meet 38 dB for every legal data-field length and
-  unique word, because at zero carrier offset the line cannot be told from the
-  converter offset without knowing the frame. Holding the DC loop through the
-  unique word and header, with their timing from the synchronizer, is not
-  built.
-- `telemetry/ctrl_gain_step`: the frames after the -30 dB step and after the
-  step back are clean and the gains move by 30.29 dB, but `CNT_TRACK_SLIP`
-  reads 2 against 1 event in the models, although the tracking section's
-  per-cycle boundary check, slip pulse included, matched in every cycle. The
-  counter also takes the feedforward stage's slip pulse (`rdm_carrier` ORs it
-  into `o_track_evt.slip`), and the bench's count of model events takes the
-  tracking section's slips only. A probe in a copy of the bench showed one
-  feedforward slip pulse during the transient and one tracking slip, which
-  the model matched. The bench's count, in the carrier's part of the bench,
-  needs the feedforward slips as well. The gateway run passes.
+  gives about 30 dB). No loop shift can meet 38 dB for every legal data-field
+  length and unique word, because at zero carrier offset the line cannot be
+  told from the converter offset without knowing the frame. Holding the DC loop
+  through the unique word and header, with their timing from the synchronizer,
+  is not built.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
