@@ -177,12 +177,12 @@ of both builds. These hold every run that covers a row of the design review,
 the short cases kept after fixes, the random seeds `ctrl_random_1` to `_4` of
 each build, the impairment runs `impair_dc_iq`, `impair_ramp_stress` and
 `impair_all` of both builds, the noiseless QPSK runs at the lowest symbol
-rate of each build, the input-level runs (`ctrl_level_*`), the QPSK and 8PSK
-runs and a dropout with data fields of 256 symbols at the lowest rate
+rate of each build, the input-level runs (`ctrl_level_*`, `ctrl_gain_*`), the
+QPSK run and a dropout with data fields of 256 symbols at the lowest rate
 (`*_d256*`), and the resets inside APB transfers (`ctrl_reset_access*`).
 Longer measurements, the sweeps around a fixed case, the second sign or length
-of a new check, and the 8PSK runs at the lowest rate with frames of 2,048 data
-symbols are in the long lists.
+of a new check, and the 8PSK runs at the lowest rate (frames of 2,048 and of
+256 data symbols) are in the long lists.
 
 ### Evaluation order
 
