@@ -130,8 +130,10 @@ run                     checks
 ``eq_*``                equalizer convergence on group-delay and echo channels, the 38 dB
                         noiseless 32APSK MER target, mode and freeze under traffic, reset
                         (gateway)
-``fade``                a fade with valid high and recovery (R2)
+``fade``                a fade with valid high and recovery (R2), the MER of 16 frames after it
+                        against the same frames of a reference pass without the fade
 ``mer_r*``              noiseless MER with the matched-filter sets of roll-off 0.05, 0.10, 0.35
+                        (``mer_r05`` at B_L*T 2e-4, ``mer_r05_table`` at the table's value)
 ``ctrl_rate_*``         rates and decimation factors, decimator bit-exact, timing error
 ``ctrl_corner``         strobes on a lane boundary and instants at the window wrap
 ``ctrl_commit``         rate commits in lock with and without a change of decimation, R4, R5,

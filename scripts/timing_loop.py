@@ -3,12 +3,15 @@
 
 The loop is modelled per clock with one vector per clock. The default is the
 2.4 Gbaud gateway (L = 16, sps 2.4); "timing_loop.py 4 2.4" gives the telemetry build.
+"timing_loop.py table" prints the self-noise analysis and the B_L*T to program for each
+modulation and roll-off (about four minutes).
 """
 import sys
 
 import numpy as np
 
-LANES = int(sys.argv[1]) if len(sys.argv) > 1 else 16
+TABLE = len(sys.argv) > 1 and sys.argv[1] == "table"
+LANES = int(sys.argv[1]) if len(sys.argv) > 1 and not TABLE else 16
 SPS = float(sys.argv[2]) if len(sys.argv) > 2 else 2.4
 INTERP_LAT = 10
 TED_STAGES = 9       # rdm_ted i_valid to o_corr
@@ -20,6 +23,8 @@ ZETA = 2.0
 BL_CORR = 5.5
 AVG_SHIFT = 10
 SMOOTH = 32 // LANES  # vectors in the proportional moving sum
+MER_TARGET = 38.0    # dB, noiseless, 32APSK
+MER_ALLOWANCE = 7.0  # dB between the target and the MER of the self-noise jitter alone
 
 
 def rc(t, beta):
@@ -46,6 +51,45 @@ def gardner_mid_slope(beta):
     def mean_e(delta):
         return np.sum(rc(-0.5 + delta - m, beta) * (rc(-1 - m, beta) - rc(-m, beta)))
     return -(mean_e(1e-4) - mean_e(-1e-4)) / 2e-4
+
+
+def constellation(name):
+    """Unit-energy points at the reset ring ratios of the demapper (0x2900, 0x4500)."""
+    quad = np.pi / 4 + np.pi / 2 * np.arange(4)
+    if name == "QPSK":
+        return np.exp(1j * quad)
+    if name == "8PSK":
+        return np.exp(1j * np.pi / 4 * np.arange(8))
+    g1, g2 = 0x2900 / 4096, 0x4500 / 4096
+    rings = [(1.0, quad), (g1, np.pi / 12 + np.pi / 6 * np.arange(12))]
+    if name == "32APSK":
+        rings.append((g2, np.pi / 8 * np.arange(16)))
+    pts = np.concatenate([r * np.exp(1j * ph) for r, ph in rings])
+    return pts / np.sqrt(np.mean(np.abs(pts) ** 2))
+
+
+def gardner_self_noise(beta, name, symbols=1 << 21, span=60, seed=1):
+    """Per-symbol Gardner error at zero timing error without noise: variance and
+    two-sided spectral density at zero frequency (sum of its autocorrelation), the
+    latter from the variance of block sums of 1,024 errors."""
+    rng = np.random.default_rng(seed)
+    pts = constellation(name)
+    a = pts[rng.integers(0, len(pts), symbols)]
+    taps = rc(np.arange(-span, span + 1) - 0.5, beta)
+    mid = np.convolve(a, taps)
+    k = np.arange(span + 1, symbols - span)
+    err = np.real(np.conj(mid[k + span]) * (a[k - 1] - a[k]))
+    blocks = len(err) // 1024
+    sums = err[:blocks * 1024].reshape(blocks, 1024).sum(axis=1)
+    return np.var(err), np.var(sums) / 1024
+
+
+def timing_isi(beta):
+    """Error power per unit timing error squared (in T) for unit-energy symbols."""
+    m = np.arange(-400, 401)
+    m = m[m != 0]
+    h = 1e-5
+    return np.sum(((rc(m + h, beta) - rc(m - h, beta)) / (2 * h)) ** 2)
 
 
 def pi_gains(blt, syms):
@@ -107,6 +151,39 @@ def noise_bw(gp, gi, ratio, n_inst, syms):
     return np.trapezoid(np.abs(h) ** 2, w) / (2 * np.pi) / syms
 
 
+def min_distance(pts):
+    d = np.abs(pts[:, None] - pts[None, :])
+    return np.min(d[d > 1e-9])
+
+
+def self_noise_table():
+    """Jitter of the detector's self-noise and the B_L*T to program for each modulation
+    and roll-off. A loop of noise bandwidth B_L passes 2 B_L T S(0) / kappa^2 of the
+    self-noise as timing jitter, and a timing error x (in T) costs x^2 timing_isi of MER.
+    The MER that the jitter alone must leave is the 32APSK target plus MER_ALLOWANCE, less
+    the advantage of the modulation's minimum distance over 32APSK. The B_L*T is the largest
+    of 1, 2 and 5 times a power of ten, at most 1e-3, that meets it."""
+    series = [1e-4, 2e-4, 5e-4, 1e-3]
+    ref = min_distance(constellation("32APSK")) ** 2
+    names = ("QPSK", "8PSK", "16APSK", "32APSK")
+    need = {n: MER_TARGET + MER_ALLOWANCE - 10 * np.log10(min_distance(constellation(n)) ** 2 / ref)
+            for n in names}
+    print("MER of the self-noise jitter alone at B_L*T 1e-3, and the B_L*T to program")
+    print("required: " + ", ".join(f"{n} {need[n]:.1f} dB" for n in names))
+    for beta in (0.05, 0.06, 0.07, 0.08, 0.09, 0.10, 0.11, 0.12, 0.15, 0.20, 0.35):
+        kappa = gardner_kappa(beta)
+        isi = timing_isi(beta)
+        cells = []
+        for name in names:
+            _, s0 = gardner_self_noise(beta, name, symbols=1 << 22, span=100)
+            var_1e3 = 2 * 1e-3 * s0 / kappa ** 2
+            mer_1e3 = -10 * np.log10(var_1e3 * isi)
+            blt = max([b for b in series if mer_1e3 + 10 * np.log10(1e-3 / b) >= need[name]],
+                      default=series[0])
+            cells.append(f"{name} {100 * np.sqrt(var_1e3):.3f}% {mer_1e3:.1f} dB {blt:g}")
+        print(f"  roll-off {beta:.2f} kappa {kappa:.3f}: " + ", ".join(cells))
+
+
 def main():
     syms = LANES / SPS
     n_inst = 2 * syms
@@ -135,4 +212,7 @@ def main():
 
 
 if __name__ == "__main__":
-    main()
+    if TABLE:
+        self_noise_table()
+    else:
+        main()

@@ -205,17 +205,22 @@ Programming
 -----------
 
 Software derives the registers from the loop noise bandwidth ``BLT`` (B_L
-times T, 1e-4 to 1e-2), the step H, the lanes L and the detector gain K:
+times T, 1e-4 to 1e-2), the step H, the lanes L, the roll-off and the detector
+gain K. Unless an application has its own reason for another value, ``BLT`` is
+taken from the table under Loop bandwidth for the modulation and roll-off.
 
-1. ``sps = 2 H``, symbols per vector ``v = L / sps``, instants per vector
-   ``n = 2 v``.
+1. ``sps = 2 H``, the samples per symbol after decimation, symbols per vector
+   ``v = L / sps``, instants per vector ``n = 2 v``.
 2. ``K`` is the detector gain of one symbol in units of ``e`` per sample of
    timing error,
    ``K = kappa * Es / (2^10 * sps)``, where ``Es`` is the mean on-time energy
    ``y.re^2 + y.im^2`` at the interpolator output and ``kappa`` is the slope
    of the Gardner S-curve per symbol period for unit ``Es`` with a
-   raised-cosine pulse (0.157, 0.314, 0.624 and 1.078 for roll-off 0.05,
-   0.10, 0.20 and 0.35, from ``scripts/timing_loop.py``).
+   raised-cosine pulse of the run's roll-off. It is 0.157, 0.314, 0.624 and
+   1.078 at roll-off 0.05, 0.10, 0.20 and 0.35 (``scripts/timing_loop.py``)
+   and is taken linearly between them, which is within 0.3% of the computed
+   slope. A slope of another roll-off scales the loop gain by the ratio of the
+   two slopes, so the slope of 0.20 at roll-off 0.10 halves the bandwidth.
 3. With damping ``zeta`` = 2, ``b = BLT * v / (1 + 5.5 BLT v)`` and
    ``theta = b / (zeta + 1 / (4 zeta))``,
    ``g_p = 4 zeta theta / (1 + 2 zeta theta + theta^2)`` and
@@ -230,6 +235,62 @@ times T, 1e-4 to 1e-2), the step H, the lanes L and the detector gain K:
    ``G = kp_mant * 2^(-16 - kp_exp) * K`` in the average form, the same
    product in both, and ``comp_sd`` holds the three signed powers of two
    nearest to G, taken greedily from the remainder.
+
+The top-level testbench derives the registers in this way for every run and
+for every segment of the random test, from the roll-off and the samples per
+symbol after decimation of that run, and it programs the bandwidth of the
+table unless the run sets ``+bnt``.
+
+Loop bandwidth
+~~~~~~~~~~~~~~
+
+Without noise the timing jitter is the Gardner self-noise that the loop
+passes. The error of one symbol at zero timing error has a spectral density
+``S(0)`` at zero frequency that is not zero, so a loop of noise bandwidth B_L
+leaves a jitter variance of ``2 BLT S(0) / kappa^2`` in T^2. A timing error
+``x`` (in T) costs ``x^2 sum_k p'(k)^2`` of MER, where ``p`` is the
+raised-cosine pulse. ``S(0)`` grows with the constellation's fourth moment and
+``kappa`` falls in proportion to the roll-off, so the jitter grows fast as the
+roll-off falls. ``scripts/timing_loop.py table`` computes ``S(0)`` from 2^22
+symbols of each constellation at the reset ring ratios and prints the MER that
+the jitter alone leaves at 1e-3.
+
+The bandwidth to program is the largest of 1, 2 and 5 times a power of ten, at
+most 1e-3, at which that MER is at least 45 dB for 32APSK, which is the noiseless
+target of 38 dB with 7 dB left for the rest of the chain. The other modulations
+need less by the ratio of their minimum distance to that of 32APSK, 41.4 dB for
+16APSK, 39.0 dB for 8PSK and 33.7 dB for QPSK. The 1e-3 ceiling is the
+bandwidth of the timing targets, at which a rate step committed in lock is
+absorbed fast enough. The random segment of ``ctrl_random_bit_error_30m7``
+(telemetry, 8PSK, roll-off 0.07, 20 dB) passes at 1e-3 and has a bit error after
+its step commit at 5e-4 (``+bnt=5e-4``, run by hand). A roll-off between two
+rows takes the row below it, and every roll-off from 0.12 up takes 1e-3.
+
+========  =====================================  =========================
+Roll-off  MER of the self-noise at 1e-3 (dB),    B_L*T to program,
+          QPSK, 8PSK, 16APSK, 32APSK             QPSK, 8PSK, 16APSK, 32APSK
+========  =====================================  =========================
+0.05      37.2, 37.3, 36.5, 35.9                 1e-3, 5e-4, 2e-4, 1e-4
+0.06      39.3, 39.3, 38.5, 37.9                 1e-3, 1e-3, 5e-4, 1e-4
+0.07      41.1, 41.1, 40.2, 39.6                 1e-3, 1e-3, 5e-4, 2e-4
+0.08      42.7, 42.7, 41.7, 41.1                 1e-3, 1e-3, 1e-3, 2e-4
+0.09      44.1, 44.1, 43.1, 42.4                 1e-3, 1e-3, 1e-3, 5e-4
+0.10      45.4, 45.4, 44.3, 43.6                 1e-3, 1e-3, 1e-3, 5e-4
+0.11      46.6, 46.6, 45.4, 44.7                 1e-3, 1e-3, 1e-3, 5e-4
+0.12      47.7, 47.7, 46.5, 45.7                 1e-3
+0.20      54.7, 54.7, 52.9, 51.8                 1e-3
+0.35      64.4, 64.5, 60.8, 59.3                 1e-3
+========  =====================================  =========================
+
+The rms jitter behind the MER at 1e-3 is 0.32% of T for QPSK and 0.40% of T
+for 32APSK at roll-off 0.10, and 0.12% and 0.17% of T at 0.20. The top-level
+runs print the jitter over their MER window. In the gateway build ``eq_mer``
+(32APSK, roll-off 0.10, 200 ppm) measures 0.31% of T at the table's 5e-4
+against 0.28% from the analysis, and 0.56% of T at 1e-3 (``+bnt=1e-3``, run by
+hand) against 0.40%, so the analysis underestimates the jitter at 1e-3 by
+about 40%. With roll-off 0.20 and QPSK the gateway measures 0.15% of T against
+0.12%. The table's 7 dB allowance covers this excess and the rest of the
+chain, whose noiseless MER is about 43 dB in ``eq_mer``.
 
 Loop analysis
 -------------

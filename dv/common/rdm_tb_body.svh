@@ -1063,7 +1063,37 @@ int unsigned coef[MFILT_COEFS];
 
 // loop registers from b_l*t, as software derives them
 real loop_bnt = 1e-3;
+bit loop_bnt_set;
+real loop_sps = 2.4;
 real rolloff = 0.2;
+
+// Gardner S-curve slope per T at unit energy, linear between the roll-offs of the timing chapter
+function automatic real gardner_slope(real alpha);
+  real a[4] = '{0.05, 0.10, 0.20, 0.35};
+  real s[4] = '{0.157, 0.314, 0.624, 1.078};
+  if (alpha <= a[0]) return s[0] * alpha / a[0];
+  for (int i = 1; i < 4; i++)
+  if (alpha <= a[i]) return s[i-1] + (s[i] - s[i-1]) * (alpha - a[i-1]) / (a[i] - a[i-1]);
+  return s[3];
+endfunction
+
+// b_l*t of the timing chapter's table by modulation and roll-off, unless the run sets one
+// rows 0.05 to 0.12 in steps of 0.01, a roll-off between two rows takes the row below
+real bnt_table[4][8] = '{
+    '{1e-3, 1e-3, 1e-3, 1e-3, 1e-3, 1e-3, 1e-3, 1e-3},
+    '{5e-4, 1e-3, 1e-3, 1e-3, 1e-3, 1e-3, 1e-3, 1e-3},
+    '{2e-4, 5e-4, 5e-4, 1e-3, 1e-3, 1e-3, 1e-3, 1e-3},
+    '{1e-4, 1e-4, 2e-4, 2e-4, 5e-4, 5e-4, 5e-4, 1e-3}
+};
+
+function automatic real program_bnt(int mod, real alpha);
+  int row;
+  if (loop_bnt_set) return loop_bnt;
+  row = int'($floor((alpha - 0.05) * 100.0 + 1e-6));
+  if (row < 0) row = 0;
+  if (row > 7) row = 7;
+  return bnt_table[mod&3][row];
+endfunction
 
 function automatic void mant_exp(real gain, output int mant, output int exponent);
   exponent = 0;
@@ -1092,17 +1122,18 @@ function automatic logic [31:0] signed_digits(real g);
 endfunction
 
 task automatic program_loop();
-  real sps, v, n, es, kappa, k, b, zeta, theta, den, gp, gi, kp, ki;
+  real sps, bnt, v, n, es, kappa, k, b, zeta, theta, den, gp, gi, kp, ki;
   int kp_mant, kp_exp, ki_mant, ki_exp;
-  sps = 2.4;
+  sps = loop_sps;
+  bnt = program_bnt(modulation, rolloff);
   v = real'(LANES) / sps;
   n = 2.0 * v;
   // on-time energy from the agc target, 3 fraction bits and the raised-cosine peak
   es = 2048.0 * 128.0 * 64.0 / (1.0 - rolloff / 4.0);
-  kappa = 0.624;
+  kappa = gardner_slope(rolloff);
   k = kappa * es / (1024.0 * sps);
   zeta = 2.0;
-  b = loop_bnt * v / (1.0 + 5.5 * loop_bnt * v);
+  b = bnt * v / (1.0 + 5.5 * bnt * v);
   theta = b / (zeta + 1.0 / (4.0 * zeta));
   den = 1.0 + 2.0 * zeta * theta + theta * theta;
   gp = 4.0 * zeta * theta / den;
@@ -1118,8 +1149,8 @@ task automatic program_loop();
             });
   // lock detector thresholds from the roll-off, on at 2^16 roll-off / 16, off at half that
   apb.write(REG_TED_LOCK, {16'(int'(65536.0 * rolloff / 32.0)), 16'(int'(65536.0 * rolloff / 16.0))});
-  $display("loop b_l*t %.1e: K %.1f, kp 0x%04h/%0d, ki 0x%04h/%0d", loop_bnt, k, kp_mant, kp_exp,
-           ki_mant, ki_exp);
+  $display("loop b_l*t %.1e at sps %.4f, roll-off %.2f: K %.1f, kp 0x%04h/%0d, ki 0x%04h/%0d", bnt,
+           sps, rolloff, k, kp_mant, kp_exp, ki_mant, ki_exp);
 endtask
 
 // carrier loops as software sets them from the samples per symbol and the pilot spacing
@@ -1600,6 +1631,34 @@ function automatic real report_mer(string what);
   return mer;
 endfunction
 
+// timing error of a mer window against the channel's true delay
+function automatic void report_window_timing(string what);
+  $display("%s %s: timing error rms %.5f T, mean %.5f T over %0d symbols", run_name, what,
+           rdm_dpi_timing_get("rms"), rdm_dpi_timing_get("mean"),
+           longint'(rdm_dpi_timing_get("count")));
+endfunction
+
+// mer and timing error of consecutive windows, to tell a drift of the chain from a change
+task automatic mer_windows(int windows, int frames);
+  real lo, hi;
+  lo = 1e9;
+  hi = -1e9;
+  for (int w = 0; w < windows; w++) begin
+    real mer;
+    rdm_dpi_mer_clear();
+    rdm_dpi_timing_clear();
+    wait_frames(frames, frame_cycles());
+    mer = rdm_dpi_mer_get("mer");
+    $display("%s window %0d of %0d frames: mer %.2f dB (gain fit %.2f, complex fit %.2f, phase %.3f degrees, worst frame %.2f), timing error rms %.5f T, mean %.5f T",
+             run_name, w, frames, mer, rdm_dpi_mer_get("mer_fit"), rdm_dpi_mer_get("mer_phase_fit"),
+             rdm_dpi_mer_get("phase_deg"), rdm_dpi_mer_get("mer_worst_frame"),
+             rdm_dpi_timing_get("rms"), rdm_dpi_timing_get("mean"));
+    if (mer < lo) lo = mer;
+    if (mer > hi) hi = mer;
+  end
+  $display("%s: %0d windows of %0d frames, mer %.2f to %.2f dB", run_name, windows, frames, lo, hi);
+endtask
+
 // acquisition from 200 ppm and 1% carrier offset at 6 dB, qpsk, pilots every 1,024
 task automatic test_acquire();
   real limit;
@@ -1672,12 +1731,29 @@ task automatic test_mer();
   wait_frames(10, frame_cycles());
   rdm_dpi_sb_restart();
   rdm_dpi_mer_clear();
+  rdm_dpi_timing_clear();
   mer_on = 1'b1;
+  timing_on = 1'b1;
   wait_frames(int'(frames), frame_cycles());
   mer_on = 1'b0;
+  timing_on = 1'b0;
   if ($test$plusargs("allow_errors")) check_delivered("mer run", frames - 1);
   else check_clean("mer run", frames - 1);
   mer = report_mer("mer");
+  report_window_timing("mer");
+  begin
+    int windows, window_frames;
+    windows = 0;
+    window_frames = 4;
+    void'($value$plusargs("window_frames=%d", window_frames));
+    if ($value$plusargs("mer_windows=%d", windows) && windows > 0) begin
+      mer_on = 1'b1;
+      timing_on = 1'b1;
+      mer_windows(windows, window_frames);
+      mer_on = 1'b0;
+      timing_on = 1'b0;
+    end
+  end
   begin
     logic [31:0] sats[6];
     int sites[6] = '{5, 6, 7, 21, 37, 41};
@@ -1839,22 +1915,20 @@ task automatic test_eq_converge();
   if (mer < bound) fail($sformatf("eq: mer %.2f dB below %.1f dB", mer, bound));
 endtask
 
-// r2, the signal fades with valid high and returns
-task automatic test_fade();
+// one pass of the fade run, the fade replaced by full gain in the reference pass
+task automatic fade_pass(longint fade, int window, bit faded, output real mer_before,
+                         output real mer_after, output int main_before, output int main_after);
   logic [31:0] taps[EQ_TAPS];
-  int main_before, main_after;
-  real mer_before, mer_after;
-  longint fade;
-  fade = 3000;
-  void'($value$plusargs("fade_cycles=%d", fade));
+  string tag;
+  tag = faded ? "" : "reference, ";
   wait_frames(12, frame_cycles());
   rdm_dpi_mer_clear();
   mer_on = 1'b1;
-  wait_frames(3, frame_cycles());
-  mer_before = report_mer("before the fade");
+  wait_frames(window, frame_cycles());
+  mer_before = report_mer({tag, "before the fade"});
   read_taps(taps);
   main_before = main_tap(taps);
-  rdm_dpi_fade(0.0);
+  rdm_dpi_fade(faded ? 0.0 : 1.0);
   repeat (fade) @(posedge clk);
   rdm_dpi_fade(1.0);
   rdm_dpi_sb_restart();
@@ -1862,7 +1936,7 @@ task automatic test_fade();
   wait_frames(12, frame_cycles());
 
   // frames may be lost while the loops settle again, but none is delivered damaged
-  $display("fade: recovery, %0d frames delivered, %0d lost, %0d bit errors, %0d unmatched",
+  $display("fade: %srecovery, %0d frames delivered, %0d lost, %0d bit errors, %0d unmatched", tag,
            rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("lost"), rdm_dpi_sb_get("bit_errors"),
            rdm_dpi_sb_get("unmatched"));
   if (rdm_dpi_sb_get("bit_errors") != 0 || rdm_dpi_sb_get("unmatched") != 0
@@ -1870,16 +1944,46 @@ task automatic test_fade();
     fail("fade: a damaged frame was delivered as good during recovery");
   rdm_dpi_sb_restart();
   rdm_dpi_mer_clear();
-  wait_frames(4, frame_cycles());
+  wait_frames(window, frame_cycles());
   mer_on = 1'b0;
-  check_clean("after the fade", 3);
-  mer_after = report_mer("after the fade");
+  check_clean({tag, "after the fade"}, window - 1);
+  mer_after = report_mer({tag, "after the fade"});
   read_taps(taps);
   main_after = main_tap(taps);
-  $display("%s: main tap %0d before and %0d after, mer %.2f and %.2f dB", run_name, main_before, main_after,
-           mer_before, mer_after);
+endtask
+
+// r2, the signal fades with valid high and returns
+// The noiseless MER drifts by about a decibel over the frames of the run without any fade, so
+// the MER after the fade is compared with that of the same frames in a reference pass, which
+// restarts the channel and the block and runs the same symbols without the fade.
+task automatic test_fade();
+  int main_before, main_after, ref_main_before, ref_main_after;
+  real mer_before, mer_after, ref_before, ref_after;
+  longint fade;
+  int window;
+  fade = 3000;
+  window = 16;
+  void'($value$plusargs("fade_cycles=%d", fade));
+  void'($value$plusargs("window_frames=%d", window));
+  fade_pass(fade, window, 1'b0, ref_before, ref_after, ref_main_before, ref_main_after);
+  smp.enable = 1'b0;
+  @(posedge clk);
+  rdm_dpi_start();
+  reset_block(10);
+  @(posedge clk);
+  program_block();
+  smp.enable = 1'b1;
+  fade_pass(fade, window, 1'b1, mer_before, mer_after, main_before, main_after);
+  $display("%s: main tap %0d before and %0d after, mer %.2f and %.2f dB", run_name, main_before,
+           main_after, mer_before, mer_after);
+  $display("%s: reference without the fade, main tap %0d and %0d, mer %.2f and %.2f dB", run_name,
+           ref_main_before, ref_main_after, ref_before, ref_after);
+  $display("%s: mer after the fade %.2f dB against %.2f dB on the same frames without it", run_name,
+           mer_after, ref_after);
+  if (ref_before != mer_before)
+    fail("fade: the passes differ before the fade, so the reference does not apply");
   if (main_after != main_before) fail("fade: the equalizer settled on another main tap");
-  if (mer_after < mer_before - 1.0) fail("fade: mer more than 1 dB worse after the fade");
+  if (mer_after < ref_after - 1.0) fail("fade: mer more than 1 dB below the reference after the fade");
 endtask
 
 // mode switch and tap freeze under traffic
@@ -1990,7 +2094,7 @@ initial begin
   // the channel builds its constellation from the register values themselves
   rdm_dpi_frame_set("ring1", longint'(ring1));
   rdm_dpi_frame_set("ring2", longint'(ring2));
-  void'($value$plusargs("bnt=%f", loop_bnt));
+  loop_bnt_set = $value$plusargs("bnt=%f", loop_bnt);
   void'($value$plusargs("sync_search=%h", sync_search));
   void'($value$plusargs("sync_check=%h", sync_check));
   rdm_dpi_frame_set("uw_len", uw_len);

@@ -116,7 +116,7 @@ task automatic ctl_program_loop(real sps, real bnt);
   v = real'(LANES) / sps;
   n = 2.0 * v;
   es = 2048.0 * 128.0 * 64.0 / (1.0 - rolloff / 4.0);
-  kappa = 0.624;
+  kappa = gardner_slope(rolloff);
   k = kappa * es / (1024.0 * sps);
   zeta = 2.0;
   b = bnt * v / (1.0 + 5.5 * bnt * v);
@@ -150,6 +150,7 @@ endfunction
 task automatic ctl_program_rate(real sps, int stages, real bnt);
   logic [33:0] step;
   step = ctl_step_value(sps);
+  loop_sps = sps;
   ctl_program_loop(sps, bnt);
   apb.write(REG_ICTL_STEP_LO, step[31:0]);
   apb.write(REG_ICTL_STEP_HI, {30'h0, step[33:32]});
@@ -217,6 +218,7 @@ task automatic ctl_start(real baud_hz, int stages, real esn0, real bnt);
   ctl_sps_in = CTL_CLOCK_HZ * real'(LANES) / baud_hz;
   ctl_sps = ctl_sps_in / real'(1 << stages);
   ctl_bnt = bnt;
+  loop_sps = ctl_sps;
   if (ctl_sps < 2.4 - 1e-9 || ctl_sps > 4.8 + 1e-9)
     fail($sformatf("run setup: %.3f samples per symbol after decimation by %0d", ctl_sps,
                    1 << stages));

@@ -107,7 +107,7 @@ always @(posedge clk) begin
 end
 
 task automatic ctl_defaults();
-  ctl_bnt = loop_bnt;
+  ctl_bnt = program_bnt(modulation, rolloff);
   // long enough that the drain before the counter check is no dropout
   ctl_dropout_limit = 65535;
   ctl_zero_gain = 1'b0;
@@ -1180,7 +1180,7 @@ task automatic ctl_test_random();
     $display("segment %0d: uw %0d, data %0d, pilots %0d code %0d, modulation %0d, rings %h %h, %.3f Mbaud, decimation %0d, roll-off %.2f, %0d events",
              g, uw_len, data_len, pilot_en, pilot_code, modulation, ring1, ring2, baud / 1e6,
              1 << stages, rolloff, events);
-    ctl_start(baud, stages, esn0, ctl_bnt);
+    ctl_start(baud, stages, esn0, program_bnt(modulation, rolloff));
     ctl_frame_log = 1'b1;
     ctl_log_mark();
     // the equalizer converges over a number of symbols, so short frames need more of them
@@ -1641,12 +1641,29 @@ task automatic ctl_test_impair();
   rdm_dpi_sb_restart();
   rdm_dpi_mer_clear();
   read_counter(CNT_TRACK_SLIP, slips_before);
+  rdm_dpi_timing_clear();
   mer_on = 1'b1;
+  ctl_measure = 1'b1;
   ctl_frames(frames, 0.0);
   mer_on = 1'b0;
+  ctl_measure = 1'b0;
   read_counter(CNT_TRACK_SLIP, slips_after);
   check_clean("after lock", frames - 1);
   mer = report_mer("impairments");
+  report_window_timing("impairments");
+  begin
+    int windows, window_frames;
+    windows = 0;
+    window_frames = 4;
+    void'($value$plusargs("window_frames=%d", window_frames));
+    if ($value$plusargs("mer_windows=%d", windows) && windows > 0) begin
+      mer_on = 1'b1;
+      ctl_measure = 1'b1;
+      mer_windows(windows, window_frames);
+      mer_on = 1'b0;
+      ctl_measure = 1'b0;
+    end
+  end
 
   // the front end's estimates against the correction that the channel needs
   apb.read(ADDR_FRONT_DC_EST, dc_est);

@@ -201,7 +201,7 @@ final tree of this release; the others say when they were measured.
 
 | figure | target | measured | make target (run) |
 |---|---|---|---|
-| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 43.42 dB | `make test` (`gateway/eq_mer`) |
+| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer, timing loop programmed from the roll-off and the B_L*T table of the timing chapter (5e-4) | at least 38 dB | 41.08 dB | `make test` (`gateway/eq_mer`) |
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.345% of T (telemetry, this release), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
 | same at other rates and decimations | at most 1% of T | 0.384% (2.4 Gbaud), 0.377% (1.2 Gbaud, decimation 2), 0.347% (600 Mbaud), 0.334% (150 Mbaud, decimation 4), 0.181% (37.5 Mbaud, decimation 32, noiseless), 0.265% (9.375 Mbaud, decimation 32, noiseless) | `make test` (`ctrl_rate_*`) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.054 and 0.041 dB (telemetry), -0.014 and 0.028 dB (gateway) | `make test` (`ber_short`) |
@@ -211,13 +211,13 @@ final tree of this release; the others say when they were measured.
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
-| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.41 dB (gateway), 43.68 dB (telemetry); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.82 dB (gateway) and 39.40 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
+| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.33 dB (gateway, B_L*T 5e-4), 41.60 dB (telemetry, 1e-3); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.79 dB (gateway) and 38.23 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
 | same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 40.16 dB (gateway), 44.09 dB (telemetry); the 10 kHz/s runs 40.49 and 40.49 dB (gateway, this release, measured outside the CI lists), 43.58 and 43.62 dB (telemetry, previous release) | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
 | noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 43.05 dB (gateway, 37.5 Mbaud) and 42.52 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
 | noiseless MER before and after a fade of 3,000 clocks with valid high | none stated (the run's bound is 1 dB) | 50.05 and 48.17 dB (gateway, a miss), 50.75 and 52.54 dB (telemetry) | `make test` (`fade`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 45.00 dB | `make test` (`gateway/dr12`) |
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 46.13 dB and 34.27 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
-| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.60, 48.58, 55.18 dB (telemetry); 40.98, 46.23, 50.71 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
+| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK, B_L*T 2e-4 at 0.05 and the table's 1e-3 at the others | none stated (budget 45 dB, runs' bound 38 dB) | 42.02, 43.60, 55.98 dB (telemetry); 41.71, 41.58, 51.63 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
 | measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7% (this release); gateway at sps 4.8 +13% and worst alignment -19% (gateway, delay 0.2 samples) measured on the previous release, the sum form bit-exact since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
 | false search peaks on QPSK data without frames at Es/N0 1 dB, reset `search_thresh` (0xCC00), unique word of 16, 24 and 64 symbols | rare (the runs allow one in 500 searched words) | one in 1,120 searched words, none in 29,881, none in 29,881 | `make test` (`sync/false_peaks_uw16`, `_uw24`, `_uw64`) |
 | rms timing error and measured B_L*T with the per-clock average detector form (`TED_CTRL.average`, not the reset form), 20 dB | at most 1% of T, within 20% | telemetry rms 1.02%, 0.90%, 1.00% of T at 0, 100, 200 ppm, B_L*T +25%, +9%, +26% at 1e-2, 1e-3, 1e-4; gateway rms 0.35%, 0.30%, 0.32% of T, B_L*T -12%, +5%, +8% | `make test-loop` and `make test-long` (`*_avg`, table in `doc/units/ted.rst`) |
@@ -471,17 +471,13 @@ Not built or not run:
   and of narrower shared correlator trees (Area) are not made.
 
 Failing runs and missed targets:
-- `gateway/fade` (design review R9 at the top level): frames after a fade with
-  valid high are clean, but the MER after it is 48.17 dB against 50.05 dB
-  before it (the run's bound is 1 dB). Probes in a copy of the bench, which
-  printed the MER of every 4-frame window for 60 windows after the fade, showed
-  that the noiseless gateway MER moves between 47.5 and 49.8 dB without any
-  fade, also with the equalizer taps frozen, and that 50.05 dB is the high end
-  of that spread. With the fade the windows measured 47.1 to 49.6 dB, about 0.2
-  to 0.6 dB below the same windows without it. The equalizer restarts from its
-  start taps after the fade and is back in its DD state within one frame. So
-  most of the measured loss is a drift of the chain's MER over the run, not the
-  fade, and its cause is not analysed.
+- `mer_r05_table` of both builds: the B_L*T table of the timing chapter keeps
+  1e-3 for QPSK at every roll-off, so that a rate step committed in lock is
+  absorbed quickly. At roll-off 0.05 the detector's self-noise then gives 1.1%
+  of T of jitter and a noiseless MER of 33.69 dB (gateway) and 34.61 dB
+  (telemetry), below the run's bound of 38 dB, though no target is stated for
+  QPSK. `mer_r05` programs 2e-4 to measure the matched-filter set (41.71 and
+  42.02 dB).
 - `ctrl_first_check_cfo1_unmatched` of both builds: without pilots, the frames
   of the first acquisition at 1% of the symbol rate are extrapolated from their
   unique word while the FLL pulls in, and four frames per build leave without
@@ -538,13 +534,18 @@ Weaknesses found by tests or by reading:
   with no frame close, falls back to the longest data field of the last 256
   frames. The top-level model of the output buffer checks beat counts against
   the layout for whole frames only, not for the real beats of a cut frame.
-- Every top-level test programs the timing loop with the detector slope of
-  roll-off 0.20 at every roll-off, and the tests that are not control tests
-  also with 2.4 samples per symbol at every rate, so at roll-off 0.10 the loop
-  runs at about half its programmed gain. The timing runs use roll-off 0.20,
-  where the slope is right, but the runs at other roll-offs (`eq_mer`, the
-  `mer_r*` and the impairment runs, for example) are measured with a loop of
-  another bandwidth than programmed.
+- The noiseless gateway MER drifts by about a decibel over a run without any
+  fade: in a noiseless QPSK run at roll-off 0.20, 40 windows of 4 frames
+  measure 47.62 to 50.26 dB and windows of 16 frames 48.50 to 49.81 dB
+  (`ctrl_impair` with `+esn0=100 +mer_windows=40`, run by hand). It is not
+  the timing loop, because with B_L*T 2e-4 the jitter falls from 0.15% to
+  0.03% of T and the windows still span 49.28 to 50.81 dB, and not the
+  equalizer's step, because a step four times smaller moves the level and not
+  the spread. The blind DC and IQ estimators cause part of it: with both
+  corrections overridden to zero the 4-frame windows span 47.87 to 49.64 dB
+  and the 16-frame windows 48.48 to 49.23 dB. The rest is not found. The
+  `fade` run therefore compares the MER after the fade with that of the same
+  frames in a reference pass without the fade.
 - Every top-level run prints the frames without the abort flag that matched no
   transmitted frame since its start, but only runs with `+no_unmatched` fail on
   them. Gateway `dr11` prints one.
@@ -602,9 +603,11 @@ Weaknesses found by tests or by reading:
 - Both AGCs take a vector more than 24 dB below the target as a fade and hold,
   so a signal arriving that far below the target at the present gain is not
   acquired until software overrides the gain.
-- At a 0.05 roll-off the chain's noiseless MER (40.98 dB gateway, 41.60 dB
-  telemetry) is below the 45 dB fixed-point budget, though above the 38 dB
-  target. Not analysed.
+- The telemetry `impair_all` run (8PSK, roll-off 0.10, all-pass 0.05) measures
+  38.23 dB at the table's 1e-3 against 38 dB, with 0.43% of T of timing jitter
+  against the 0.32% that the self-noise analysis gives. The analysis also
+  underestimates the gateway's jitter at 1e-3 by 40%, so the table's margin
+  near its row edges is smaller than its 7 dB allowance suggests.
 - The matched-filter coefficient widths have no margin. The fullest tap of the
   truncated sets checked reaches 0.973 of its range, so a set designed another
   way can be refused with PSLVERR.
