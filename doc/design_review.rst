@@ -429,3 +429,29 @@ Findings
        its data field as a structure error.
      - ``sync/cut_pilot_end``, ``sync/cut_pilot_after``,
        ``telemetry/ctrl_random_dropout_147m3``.
+   * - R29
+     - 8PSK at 30.7 Mbaud, roll-off 0.07, 20 dB, a step commit in lock
+       (telemetry random seed 119, segment 3). The top-level testbench
+       programmed the detector slope of roll-off 0.20 at every roll-off, so
+       the loop ran at a third of its gain, absorbed the step slowly and a
+       frame left with a bit error. At roll-off 0.10 the same error halved
+       the bandwidth of the 32APSK MER runs, whose figures no user following
+       the timing chapter would get.
+     - wrong programming, bit error
+     - The bench derives the slope from the run's roll-off and the samples
+       per symbol after decimation of every run and random segment, and it
+       programs the B_L*T that the timing chapter's table gives for the
+       modulation and roll-off, from the self-noise analysis of
+       ``scripts/timing_loop.py``.
+     - ``telemetry/ctrl_random_24``, ``ctrl_random_bit_error_30m7``,
+       ``_units`` and ``ctrl_random_commit_30m7``, ``eq_mer``, the
+       ``impair_*`` runs of both builds; ``mer_r05_table`` fails.
+   * - R30
+     - The ``fade`` run compared the MER of 4 frames after a fade with 3
+       frames before it, but the noiseless MER drifts by about a decibel
+       over a run without any fade, so the gateway run failed on the drift.
+     - false failure
+     - The run measures 16 frames before and after the fade and compares
+       the frames after it with the same frames of a reference pass that
+       restarts the channel and the block and leaves out the fade.
+     - ``fade`` of both builds.
