@@ -486,24 +486,6 @@ Failing runs and missed targets:
   without pilots are not, because with frames of 2 data symbols the pull-in
   stage can last a whole run while those frames are right
   (`ctrl_dropout_short_qpsk`). A rule for frames without pilots is not built.
-- `telemetry/ctrl_random_24`, its segment 3 alone
-  (`telemetry/ctrl_random_bit_error_30m7`, and `_units` with the unit models
-  on) and that segment's step commit alone (`telemetry/ctrl_random_commit_30m7`):
-  8PSK at 30.7 Mbaud, roll-off 0.07, 20 dB. The commit in lock sets a step
-  2^-13 samples per half-symbol off the channel's rate, and the first frame
-  after the switch delivers one bit error on a symbol that the ideal receiver
-  decides right. Every unit boundary matches its model. The control tests
-  program the timing loop with the detector slope of roll-off 0.20 at every
-  roll-off, so at 0.07 the loop runs at about a third of its programmed gain,
-  absorbs the step slowly, and the timing error (7.5% of T at its peak, in a
-  probe) pushes the symbol across a decision boundary. With the slope taken from
-  the roll-off as the timing chapter's programming rule says, all four runs and
-  every control run of both builds pass, but the gateway impairment runs at
-  roll-off 0.10 (`impair_dc_iq`, `impair_all`, `impair_ramp_stress`) measure
-  37.89, 37.46 and 37.88 dB against 38 dB, because their loop then runs at its
-  programmed bandwidth instead of half of it. The control tests keep the slope
-  of roll-off 0.20 until the impairment MER is met at the programmed
-  bandwidth.
 - `carrier/fll_uw_only_sync`: with the synchronizer's 100-word delay and frames
   of 157 words a pull-in estimate partly measures words steered before the
   previous update, so the pull-in stage overshoots and the tracking residual
