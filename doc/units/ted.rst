@@ -288,9 +288,13 @@ runs print the jitter over their MER window. In the gateway build ``eq_mer``
 (32APSK, roll-off 0.10, 200 ppm) measures 0.31% of T at the table's 5e-4
 against 0.28% from the analysis, and 0.56% of T at 1e-3 (``+bnt=1e-3``, run by
 hand) against 0.40%, so the analysis underestimates the jitter at 1e-3 by
-about 40%. With roll-off 0.20 and QPSK the gateway measures 0.15% of T against
-0.12%. The table's 7 dB allowance covers this excess and the rest of the
-chain, whose noiseless MER is about 43 dB in ``eq_mer``.
+about 40%. A noiseless QPSK ``mer`` run at roll-off 0.20 (run by hand)
+measures 0.15% of T in the gateway against 0.12%. The 7 dB allowance is meant
+to cover this excess and the rest of the chain, whose noiseless MER is about
+43 dB in ``eq_mer``. It is checked at roll-off 0.10 by ``eq_mer`` and the
+``impair_*`` runs and at 0.05 by ``mer_r05_table``, whose QPSK loop at 1e-3
+leaves 33.69 dB (gateway), enough for the QPSK need and below the testbench's
+bound of 38 dB. The other rows are not run at the top level.
 
 Loop analysis
 -------------
