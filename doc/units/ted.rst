@@ -294,7 +294,8 @@ to cover this excess and the rest of the chain, whose noiseless MER is about
 43 dB in ``eq_mer``. It is checked at roll-off 0.10 by ``eq_mer`` and the
 ``impair_*`` runs and at 0.05 by ``mer_r05_table``, whose QPSK loop at 1e-3
 leaves 33.69 dB (gateway), enough for the QPSK need and below the testbench's
-bound of 38 dB. The other rows are not run at the top level.
+bound of 38 dB. The other rows are exercised only by the random test, which
+checks the frames and not the MER.
 
 Loop analysis
 -------------
