@@ -445,7 +445,8 @@ Findings
        ``scripts/timing_loop.py``.
      - ``telemetry/ctrl_random_24``, ``ctrl_random_bit_error_30m7``,
        ``_units`` and ``ctrl_random_commit_30m7``, ``eq_mer``, the
-       ``impair_*`` runs of both builds; ``mer_r05_table`` fails.
+       ``impair_*`` runs of both builds; ``mer_r05_table`` and
+       ``telemetry/impair_all_neg`` fail.
    * - R30
      - The ``fade`` run compared the MER of 4 frames after a fade with 3
        frames before it, but the noiseless MER drifts by about a decibel

@@ -292,7 +292,9 @@ about 40%. A noiseless QPSK ``mer`` run at roll-off 0.20 (run by hand)
 measures 0.15% of T in the gateway against 0.12%. The 7 dB allowance is meant
 to cover this excess and the rest of the chain, whose noiseless MER is about
 43 dB in ``eq_mer``. It is checked at roll-off 0.10 by ``eq_mer`` and the
-``impair_*`` runs and at 0.05 by ``mer_r05_table``, whose QPSK loop at 1e-3
+``impair_*`` runs, of which ``telemetry/impair_all_neg`` (8PSK at 1e-3, the
+all-pass at its limit) misses 38 dB with 37.75 dB, and at 0.05 by
+``mer_r05_table``, whose QPSK loop at 1e-3
 leaves 33.69 dB (gateway), enough for the QPSK need and below the testbench's
 bound of 38 dB. The other rows are exercised only by the random test, which
 checks the frames and not the MER.

@@ -495,9 +495,18 @@ Failing runs and missed targets:
   (`loop/jit_tm_0ppm_avg`, `loop/jit_tm_200ppm_avg`) and measured B_L*T +25% at
   1e-2 and +26% at 1e-4 (`loop/bl_tm_20db_avg`, `loop/bl_tm_1e4_avg`). The
   reset value therefore selects the sum form, which meets both.
+- `telemetry/impair_all_neg` (long list): 8PSK at roll-off 0.10 with the
+  impairments of `impair_all` negated and an all-pass channel of -0.05, the
+  stated limit, measures 37.75 dB against 38 dB. The timing chapter's table
+  programs 1e-3 for 8PSK at roll-off 0.10, where the self-noise analysis gives
+  0.32% of T of jitter and the run measures 0.43%. A narrower loop would meet
+  the bound, but the same table row must absorb a step commit at 20 dB
+  (`ctrl_random_bit_error_30m7`, roll-off 0.07, fails at 5e-4), so no single
+  bandwidth per modulation and roll-off serves both. `telemetry/impair_all`
+  passes with 38.23 dB.
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
-  noiseless 8PSK MER is 32.4 dB against 38 dB. `impair_all` runs at the limit.
+  noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all` runs at the limit.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
@@ -587,11 +596,10 @@ Weaknesses found by tests or by reading:
 - Both AGCs take a vector more than 24 dB below the target as a fade and hold,
   so a signal arriving that far below the target at the present gain is not
   acquired until software overrides the gain.
-- The telemetry `impair_all` run (8PSK, roll-off 0.10, all-pass 0.05) measures
-  38.23 dB at the table's 1e-3 against 38 dB, with 0.43% of T of timing jitter
-  against the 0.32% that the self-noise analysis gives. The analysis also
-  underestimates the gateway's jitter at 1e-3 by 40%, so the table's margin
-  near its row edges is smaller than its 7 dB allowance suggests.
+- The self-noise analysis of the timing chapter underestimates the top-level
+  jitter at 1e-3 by about 40% (0.56% against 0.40% of T for 32APSK, 0.43%
+  against 0.32% for 8PSK, roll-off 0.10), so the bandwidth table's margin near
+  its row edges is smaller than its 7 dB allowance suggests.
 - The matched-filter coefficient widths have no margin. The fullest tap of the
   truncated sets checked reaches 0.973 of its range, so a set designed another
   way can be refused with PSLVERR.
