@@ -499,11 +499,13 @@ Failing runs and missed targets:
   impairments of `impair_all` negated and an all-pass channel of -0.05, the
   stated limit, measures 37.75 dB against 38 dB. The timing chapter's table
   programs 1e-3 for 8PSK at roll-off 0.10, where the self-noise analysis gives
-  0.32% of T of jitter and the run measures 0.43%. A narrower loop would meet
-  the bound, but the same table row must absorb a step commit at 20 dB
-  (`ctrl_random_bit_error_30m7`, roll-off 0.07, fails at 5e-4), so no single
-  bandwidth per modulation and roll-off serves both. `telemetry/impair_all`
-  passes with 38.23 dB.
+  0.32% of T of jitter and the run measures 0.43%. With `+bnt=5e-4` (run by
+  hand) it measures 38.26 dB. The table's 8PSK criterion, scaled from the
+  32APSK target by minimum distance, keeps 1e-3 down to roll-off 0.06 so that
+  a step commit at 20 dB is absorbed (`ctrl_random_bit_error_30m7`, roll-off
+  0.07, has a bit error at 5e-4), and it does not hold the 38 dB bound that the
+  testbench also applies to noiseless 8PSK. `telemetry/impair_all` passes with
+  38.23 dB.
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all` runs at the limit.
