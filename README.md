@@ -506,6 +506,11 @@ Failing runs and missed targets:
   0.07, has a bit error at 5e-4), and it does not hold the 38 dB bound that the
   testbench also applies to noiseless 8PSK. `telemetry/impair_all` passes with
   38.23 dB.
+- `gateway/ctrl_dropout_37m5` (long list, 37.5 Mbaud, decimation 32, gap of
+  30,000 clocks): "R1: frame E did not leave whole during the gap". It fails
+  at the same cycle on the tree before the loop-programming change, whose
+  registers for this run (roll-off 0.20, `+bnt=1e-2`) are unchanged. Not
+  analysed.
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all` runs at the limit.
