@@ -279,7 +279,7 @@ sum form and have not been measured again.
 
 | figure | target | measured | make target (run) |
 |---|---|---|---|
-| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer | at least 38 dB | 43.42 dB | `make test` (`gateway/eq_mer`) |
+| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer, timing loop programmed from the roll-off and the B_L*T table of the timing chapter (5e-4) | at least 38 dB | 41.08 dB | `make test` (`gateway/eq_mer`) |
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.364% of T (telemetry), 0.367% of T (gateway), average form; sum form 0.345% of T (telemetry), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
 | same at other rates and decimations | at most 1% of T | average form 0.389% (2.4 Gbaud), 0.374% (1.2 Gbaud, decimation 2), 0.357% (600 Mbaud), 0.361% (150 Mbaud, decimation 4), 0.235% (37.5 Mbaud, decimation 32, noiseless), 0.265% (9.375 Mbaud, decimation 32, noiseless); sum form 0.384%, 0.377%, 0.347%, 0.334%, 0.181%, 0.265% | `make test` (`ctrl_rate_*`) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.051 and 0.042 dB (telemetry), -0.021 and 0.027 dB (gateway) | `make test` (`ber_short`) |
@@ -289,15 +289,15 @@ sum form and have not been measured again.
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
-| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.32 dB (gateway), 43.73 dB (telemetry); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.91 dB (gateway) and 39.39 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
-| same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 40.16 dB (gateway), 44.09 dB (telemetry); the 10 kHz/s runs 40.49 and 40.49 dB (gateway, this release, measured outside the CI lists), 43.58 and 43.62 dB (telemetry, previous release) | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
-| noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 43.25 dB (gateway, 37.5 Mbaud) and 42.68 dB (telemetry, 9.375 Mbaud), with `FRONT_CTRL` programmed for decimation 2^5; 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test and before that programming | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
+| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.33 dB (gateway, B_L*T 5e-4), 41.60 dB (telemetry, 1e-3); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.79 dB (gateway) and 38.23 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
+| same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 39.93 dB (gateway, B_L*T 5e-4), 41.85 dB (telemetry, 1e-3); the 10 kHz/s runs 40.32 and 40.32 dB (gateway), 41.59 and 41.59 dB (telemetry) | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
+| noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 43.13 dB (gateway, 37.5 Mbaud) and 42.52 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
 | same with data fields of 256 symbols | at least 38 dB | gateway QPSK 38.35 dB and 8PSK 39.09 dB (37.5 Mbaud); telemetry QPSK 37.64 dB (a miss) and 8PSK 39.12 dB (9.375 Mbaud), QPSK 41.90 dB at 37.5 Mbaud (decimation 16, shorter than the DC loop's convergence) | `make test` (`ctrl_rate_*_d256_noiseless`) |
-| noiseless MER before and after a fade of 3,000 clocks with valid high | none stated (the run's bound is 1 dB) | 49.95 and 48.21 dB (gateway, a miss), 50.78 and 52.01 dB (telemetry) | `make test` (`fade`) |
+| noiseless MER of 16 frames after a fade of 3,000 clocks with valid high, against the same frames of a reference pass without the fade | none stated (the run's bound is 1 dB) | 47.89 against 48.55 dB (gateway), 49.77 against 50.58 dB (telemetry); 49.27 and 51.53 dB before the fade | `make test` (`fade`) |
 | input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | clean frames at every level; the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset, +30.29 dB after the step in both builds (the telemetry step run fails a counter check, see the known issues) | `make test` (`ctrl_gain_weak`, `ctrl_gain_step`) |
-| DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 44.97 dB | `make test` (`gateway/dr12`) |
-| equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 45.97 dB and 34.28 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
-| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK | none stated (budget 45 dB) | 41.59, 48.50, 54.91 dB (telemetry); 40.99, 46.07, 50.44 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
+| DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 45.00 dB | `make test` (`gateway/dr12`) |
+| equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 46.13 dB and 34.27 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
+| noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK, B_L*T 2e-4 at 0.05 and the table's 1e-3 at the others | none stated (budget 45 dB, runs' bound 38 dB) | 42.02, 43.60, 55.98 dB (telemetry); 41.71, 41.58, 51.63 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
 | measured B_L*T against 1e-2, 1e-3, 1e-4 programmed, 20 dB, sum detector form (`TED_CTRL.average` 0) | within 20% | telemetry +6%, +2%, +1%; gateway -13%, +4%, +7%; gateway at sps 4.8 +13%, telemetry at sps 3.2 +14% and at sps 4.8 +5% (this release); worst alignment -19% (gateway, delay 0.2 samples) measured on the previous release, the sum form bit-exact since | `make test-loop` and `make test-long` (`bl_*`, table in `doc/units/ted.rst`) |
 | false search peaks on QPSK data without frames at Es/N0 1 dB, reset `search_thresh` (0xCC00), unique word of 16, 24 and 64 symbols | rare (the runs allow one in 500 searched words) | one in 1,120 searched words, none in 29,881, none in 29,881 | `make test` (`sync/false_peaks_uw16`, `_uw24`, `_uw64`) |
 | rms timing error and measured B_L*T with the average detector form (`TED_CTRL.average` 1, the reset form), 20 dB | at most 1% of T, within 20% | telemetry rms 0.31%, 0.27%, 0.30% of T at 0, 100, 200 ppm, B_L*T +10%, +2%, +2% at 1e-2, 1e-3, 1e-4; gateway rms 0.34%, 0.26%, 0.30% of T, B_L*T -13%, +4%, +8%; with the per-vector count of the earlier average, telemetry rms 1.02%, 0.90%, 1.00% of T and B_L*T +25%, +9%, +26% | `make test-loop` (`jit_*_avg`, `bl_tm_20db_avg`, `bl_20db_avg`) and `make test-long` (`bl_*_avg`), table in `doc/units/ted.rst` |
@@ -640,38 +640,6 @@ Not built or not run:
   Booth digits formed once per coefficient for both rails of a lane.
 
 Failing runs and missed targets:
-- `gateway/fade` (design review R9 at the top level): frames after a fade with
-  valid high are clean, but the MER after it is 48.21 dB against 49.95 dB
-  before it (the run's bound is 1 dB). Probes in a copy of the bench, which
-  printed the MER of every 4-frame window for 60 windows after the fade, showed
-  that the noiseless gateway MER moves between 47.5 and 49.8 dB without any
-  fade, also with the equalizer taps frozen, and that 50.05 dB is the high end
-  of that spread. With the fade the windows measured 47.1 to 49.6 dB, about 0.2
-  to 0.6 dB below the same windows without it. The equalizer restarts from its
-  start taps after the fade and is back in its DD state within one frame. So
-  most of the measured loss is a drift of the chain's MER over the run, not the
-  fade, and its cause is not analysed.
-- `telemetry/ctrl_random_24`, its segment 3 alone
-  (`telemetry/ctrl_random_bit_error_30m7`, and `_units` with the unit models
-  on) and that segment's step commit alone (`telemetry/ctrl_random_commit_30m7`):
-  8PSK at 30.7 Mbaud, roll-off 0.07, 20 dB. The commit in lock sets a step
-  2^-13 samples per half-symbol off the channel's rate, and the first frame
-  after the switch delivers one bit error on a symbol that the ideal receiver
-  decides right. Every unit boundary matches its model. The control tests
-  program the timing loop with the detector slope of roll-off 0.20 at every
-  roll-off, so at 0.07 the loop runs at about a third of its programmed gain,
-  absorbs the step slowly, and the timing error (7.5% of T at its peak, in a
-  probe) pushes the symbol across a decision boundary. With the slope taken from
-  the roll-off as the timing chapter's programming rule says, all four runs and
-  every control run of both builds pass, but the gateway impairment runs at
-  roll-off 0.10 (`impair_dc_iq`, `impair_all`, `impair_ramp_stress`) measure
-  37.89, 37.46 and 37.88 dB against 38 dB, because their loop then runs at its
-  programmed bandwidth instead of half of it. The control tests keep the slope
-  of roll-off 0.20 until the impairment MER is met at the programmed
-  bandwidth.
-- `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
-  telemetry build's stated limit of 0.05 (interface specification), and the
-  noiseless 8PSK MER is 32.4 dB against 38 dB. `impair_all` runs at the limit.
 - `ctrl_level_step_m30` of both builds (20 dB, 200 ppm, the input stepped by
   -30 dB after lock and back 100 frame periods later). The AGCs hold the step
   as a fade for 2^16 clocks and then wind. In the gateway the timing error
@@ -703,6 +671,32 @@ Failing runs and missed targets:
   told from the converter offset without knowing the frame. Holding the DC loop
   through the unique word and header, with their timing from the synchronizer,
   is not built.
+- `mer_r05_table` of both builds: the B_L*T table of the timing chapter keeps
+  1e-3 for QPSK at every roll-off, so that a rate step committed in lock is
+  absorbed quickly. At roll-off 0.05 the detector's self-noise then gives 1.1%
+  of T of jitter and a noiseless MER of 33.69 dB (gateway) and 34.61 dB
+  (telemetry), below the run's bound of 38 dB, though no target is stated for
+  QPSK. `mer_r05` programs 2e-4 to measure the matched-filter set (41.71 and
+  42.02 dB).
+- `telemetry/impair_all_neg` (long list): 8PSK at roll-off 0.10 with the
+  impairments of `impair_all` negated and an all-pass channel of -0.05, the
+  stated limit, measures 37.75 dB against 38 dB. The timing chapter's table
+  programs 1e-3 for 8PSK at roll-off 0.10, where the self-noise analysis gives
+  0.32% of T of jitter and the run measures 0.43%. With `+bnt=5e-4` (run by
+  hand) it measures 38.26 dB. The table's 8PSK criterion, scaled from the
+  32APSK target by minimum distance, keeps 1e-3 down to roll-off 0.06 so that
+  a step commit at 20 dB is absorbed (`ctrl_random_bit_error_30m7`, roll-off
+  0.07, has a bit error at 5e-4), and it does not hold the 38 dB bound that the
+  testbench also applies to noiseless 8PSK. `telemetry/impair_all` passes with
+  38.23 dB.
+- `gateway/ctrl_dropout_37m5` (long list, 37.5 Mbaud, decimation 32, gap of
+  30,000 clocks): "R1: frame E did not leave whole during the gap". It fails
+  at the same cycle on the tree before the loop-programming change, whose
+  registers for this run (roll-off 0.20, `+bnt=1e-2`) are unchanged. Not
+  analysed.
+- `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
+  telemetry build's stated limit of 0.05 (interface specification), and the
+  noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all` runs at the limit.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
@@ -721,13 +715,20 @@ Weaknesses found by tests or by reading:
   with no frame close, falls back to the longest data field of the last 256
   frames. The top-level model of the output buffer checks beat counts against
   the layout for whole frames only, not for the real beats of a cut frame.
-- Every top-level test programs the timing loop with the detector slope of
-  roll-off 0.20 at every roll-off, and the tests that are not control tests
-  also with 2.4 samples per symbol at every rate, so at roll-off 0.10 the loop
-  runs at about half its programmed gain. The timing runs use roll-off 0.20,
-  where the slope is right, but the runs at other roll-offs (`eq_mer`, the
-  `mer_r*` and the impairment runs, for example) are measured with a loop of
-  another bandwidth than programmed.
+- The noiseless MER drifts by one to two decibels over a run without any fade.
+  In noiseless QPSK runs at roll-off 0.20 (`ctrl_impair` with `+esn0=100
+  +mer_windows=40`, run by hand), 40 windows of 4 frames measure 47.62 to
+  50.26 dB in the gateway and 48.49 to 51.67 dB in the telemetry build, and
+  windows of 16 frames 48.50 to 49.81 dB and 49.07 to 51.20 dB. Most of it
+  comes from the front end's blind DC and IQ estimators: with both
+  corrections overridden to zero (`+front_ctrl=0040C2E2`) the 16-frame windows
+  span 48.48 to 49.23 dB (gateway) and 51.21 to 51.87 dB (telemetry). It is not
+  the timing loop, because with B_L*T 2e-4 the jitter falls from 0.15% to
+  0.03% of T and the gateway windows still span 49.28 to 50.81 dB, and not the
+  equalizer's step, because a step four times smaller moves the level and not
+  the spread. The rest (about 1.8 dB over 4-frame windows with the corrections
+  overridden) is not found. The `fade` run therefore compares the MER after
+  the fade with that of the same frames in a reference pass without the fade.
 - Every top-level run prints the frames without the abort flag that matched no
   transmitted frame since its start, but only runs with `+no_unmatched` fail on
   them. Gateway `dr11` prints one.
@@ -808,7 +809,6 @@ Weaknesses found by tests or by reading:
   compared with the RTL. The detector testbench checks the RTL against its own
   model with dropouts, but the top-level dropout runs turn the unit boundary
   checks off.
-- At a 0.05 roll-off the chain's noiseless MER (40.98 dB gateway, 41.60 dB
 - The mean of the unique word and header over a frame is a line at DC. At a
   carrier offset inside the DC loop's notch (the rate runs have none)
   it falls on the converter offset, the DC loop removes it, and every symbol is
@@ -835,6 +835,10 @@ Weaknesses found by tests or by reading:
 - At a 0.05 roll-off the chain's noiseless MER (40.99 dB gateway, 41.59 dB
   telemetry) is below the 45 dB fixed-point budget, though above the 38 dB
   target. Not analysed.
+- The self-noise analysis of the timing chapter underestimates the top-level
+  jitter at 1e-3 by about 40% (0.56% against 0.40% of T for 32APSK, 0.43%
+  against 0.32% for 8PSK, roll-off 0.10), so the bandwidth table's margin near
+  its row edges is smaller than its 7 dB allowance suggests.
 - The matched-filter coefficient widths have no margin. The fullest tap of the
   truncated sets checked reaches 0.973 of its range, so a set designed another
   way can be refused with PSLVERR.
