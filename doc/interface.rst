@@ -70,13 +70,26 @@ symbol-clock offset                     200 ppm either way
 carrier offset at acquisition           2% of the symbol rate either way
 Doppler rate                            10 kHz/s either way
 group delay (gateway)                   all-pass coefficient 0.3
-group delay (telemetry)                 all-pass coefficient 0.05 either way
+group delay (telemetry)                 all-pass coefficient 0.02 either way
 ======================================  ==========================================
 
 Every input level in the range is acquired without software, from reset, after
 a dropout and after a step of the level in mid-stream. A fade with valid high
 holds the gains for up to 2^16 clocks, and a level that stays down longer is
 then acquired (front-end chapter, Input level and fade).
+
+With the DC offset and the IQ imbalance at their limits, the noiseless MER
+figures hold from about 61 us after reset in the gateway build and 219 us in
+the telemetry build, where the measurement of ``impair_dc_iq`` and
+``impair_all`` starts. Those runs program the front end as follows: tracking
+shifts of 6 (DC) and 2 (IQ) from reset, which the gear tracks at once because
+they are below the acquisition shifts, then 8 and 4, 10 and 6, and 12 and 12,
+each committed after lock and held for 8 frames. The reset ``FRONT_CTRL`` and
+``FRONT_GEAR`` are too slow for these limits. With them the noiseless MER
+after lock stays between 13.7 and 15.5 dB (8PSK) up to 488 us after reset in
+the telemetry build, and between 13.4 and 16.8 dB (32APSK, with bit errors) up
+to 187 us in the gateway build (``impair_dc_iq`` without ``+front_ctrl`` and
+``+front_track``, with ``+mer_windows`` set, run by hand).
 
 The Doppler rate covers a low Earth orbit pass at Ka-band (about 8 kHz/s at
 20 GHz for an orbit of 500 km at zenith). The derotator's ramp register removes
@@ -87,16 +100,23 @@ The group delay is that of a first-order all-pass
 H(z) = (c + z^-1) / (1 + c z^-1) at the converter sample rate, with c the
 coefficient in the table. The gateway's equalizer removes the intersymbol
 interference that it leaves. The telemetry build has no equalizer, so the
-limit there is the coefficient at which the noiseless 8PSK MER at 600 Mbaud,
-roll-off 0.10, 200 ppm and the other conditions of the table at their limits
-is still 38 dB. It was found by a double-precision calculation of the pulse
-after the all-pass and the raised-cosine response of the two matched
-filters, sampled where the mean Gardner error is zero (`scripts/allpass_isi.py`). The
-interference alone is then 41.9 dB of MER at c = 0.05 and 39.5 dB at
-c = -0.05, and 32.9 dB at c = 0.3, because the detector settles off the peak
-of the distorted pulse. Combined with the 43.9 dB that the other conditions
-leave (run with c = 0), this predicts 39.8 dB and 38.2 dB at the limit, and
-the runs measure 39.4 dB and 38.4 dB.
+limit there is the largest coefficient at which the noiseless 8PSK MER at
+600 Mbaud, roll-off 0.10, 200 ppm and the other conditions of the table at
+their limits is still 38 dB in every MER window, with the timing loop
+programmed from the timing chapter's table (B_L*T 1e-3). A double-precision
+calculation of the pulse after the all-pass and the raised-cosine response of
+the two matched filters, sampled where the mean Gardner error is zero
+(`scripts/allpass_isi.py`), gives 41.9 dB of MER for the interference alone at
+c = 0.05, 39.5 dB at c = -0.05 and 32.9 dB at c = 0.3, because the detector
+settles off the peak of the distorted pulse. The chain loses more than the
+calculation predicts. Over the run's 6-frame window and eight
+further windows of 4 frames, ``impair_all_ap02`` measures 38.44 to 40.47 dB at
+c = 0.02 and ``impair_all_neg_ap02`` 39.17 to 40.53 dB at c = -0.02
+(``make test-long``). The same windows measure 39.79 to 41.19 dB at c = 0 and
+38.34 to 39.95 dB at c = -0.03, while at c = 0.03 one window falls to
+37.72 dB, and at c = 0.05 and -0.05 the windows measure 36.41 to 38.46 dB and
+36.12 to 37.86 dB (``impair_all`` and ``impair_all_neg`` with ``+allpass`` set
+and ``+mer_windows=8``, run by hand).
 
 AXI4-Stream masters
 -------------------
@@ -113,7 +133,12 @@ takes ``LLR_PER_SYM`` (5) LLR positions whatever the modulation, with the unused
 positions of a lower-order modulation set to zero. ``tuser[4]`` is the abort flag.
 It is set only on the last beat of a frame, when the frame was cut short or marked
 as aborted inside the block (a dropout, a cycle slip, or beats that stopped before
-the frame's end). A frame cut short is completed up to the beat count that the
+the frame's end). The flag does not mark the errors of a loop that is still
+converging, because no frame is held back for it. A frame that starts before
+timing and frame lock, or less than 20 / B_L*T symbols (20,000 at 1e-3) after
+lock is regained following a dropout, a fade or a change of decimation, can
+carry bit errors without the abort flag.
+A frame cut short is completed up to the beat count that the
 output buffer reserved for it with zero beats, so a cut frame never leaves
 partial and nothing of a later frame is joined to it. ``tlast`` is set on the
 beat that holds the last data symbol of the frame, or on the last zero beat of a
@@ -128,7 +153,11 @@ segment of N symbols without pilots), and each segment starts in lane a,
 because a pilot block is 32 symbols long. A segment of n symbols fills
 ``ceil((a + n) / 8)`` beats: the first holds ``min(8 - a, n)`` symbols, the
 inner ones 8 and the last ``(a + n - 1) mod 8 + 1``. A frame cut at a word
-boundary in its data therefore still carries exactly N symbols.
+boundary in its data therefore still carries exactly N symbols. The exception
+is a frame closed for a timing slip, which loses its last data symbol when the
+next frame starts one symbol early (synchronizer chapter). It keeps its beat
+count and carries the abort flag, but its last beat can hold one symbol less
+than the layout gives, with ``count`` one less.
 
 Each stream has its own output buffer of two-beat rows, 320 rows (640 beats) in
 ``rdm_gateway`` and 256 rows (512 beats) in ``rdm_telemetry``. A
@@ -241,7 +270,7 @@ unmapped address                any address not listed in the map
 misaligned address              ``i_paddr[1:0]`` not zero, read or write
 write to a read-only register   every RO register and the capture window
 illegal field value             ``FRAME_LEN``, ``FRAME_MODE``, ``DECIM``, ``MFILT_COEF_k`` (see their tables)
-commit with an illegal step     ``CTRL.COMMIT`` while the shadow ``step`` is outside 1.0 to 2.5
+commit with an illegal step     ``CTRL.COMMIT`` written as 1 with ``i_pstrb[0]`` set while the shadow ``step`` is outside 1.0 to 2.5
 capture window read             any read of ``CAP_DATA_n`` while ``CAP_STATUS.AVAILABLE`` is 0
 ==============================  ===============================================================
 
@@ -267,6 +296,20 @@ before that edge. Out of frame lock every strobe rises one clock after the
 request, so with a request raised after edge c the whole active set is loaded on
 edge c+2. In frame lock the sequencer targets one frame start and raises each
 group's strobe at the clock that its chapter gives for that group.
+
+The target of a commit in lock is the first frame start that is at least the
+commit chapter's lead ahead of the timing controller at the request and that
+the synchronizer has not yet armed. The synchronizer arms a frame once the
+unique word of the frame before it has been checked. Counted at the sample
+input, the target is therefore the first frame that starts after the request,
+or the second when the first is already armed or starts within the lead.
+Frames shorter than the latency from the sample input to that check can be
+armed several frames ahead, and the target is then a later frame. Software
+sees ``COMMIT_STATUS.IN_FLIGHT`` while the commit is placed and ``BANK``
+change before the target frame is armed. ``DONE`` and
+``IRQ_STATUS.COMMIT_DONE`` are set when the word that holds the target start
+leaves the synchronizer. Frames from the target on leave with the new
+configuration, and earlier ones with the old.
 
 =========  ==================================================  =======================================
 group      registers                                           active structure

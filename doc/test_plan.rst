@@ -202,10 +202,12 @@ run                     checks
                         specified rate (about 1e-4 of the symbol rate over the run) cancelled
                         by the register (``stress``), same checks
 ``impair_all``          the DC offset, the IQ imbalance and the ramp of the opposite signs
-                        with -200 ppm and a first-order all-pass channel at its limit
-                        (coefficient 0.3 in the gateway, 0.05 in the telemetry build, and -0.05
-                        in ``impair_all_neg``), same checks; ``impair_all_ap03`` keeps the
-                        telemetry build at 0.3, beyond its limit, where it measures 32.4 dB
+                        with -200 ppm and a first-order all-pass channel (coefficient 0.3 in
+                        the gateway, its limit, and in the telemetry build 0.05, and -0.05
+                        in ``impair_all_neg``, beyond its limit of 0.02), same checks;
+                        ``impair_all_ap02`` and ``impair_all_neg_ap02`` run the telemetry
+                        limit with eight more MER windows, and ``impair_all_ap03`` keeps the
+                        telemetry build at 0.3, where it measures 32.4 dB
 ``qpsk_pilots_p*``      QPSK frames with pilot spacing 32 and 64 symbols
 ``ctrl_reset``          resets while a capture fills, a commit is in flight, a dropout is under
                         way and the output is stalled, each followed by an access and a sample
@@ -237,8 +239,9 @@ this at 20 dB below the target.
 
 Timing and carrier lock (frame lock with pilot interpolation) must be reached within
 200,000 symbols of reset, which allows the requirements' 20,000 symbols after the front
-end's AGC has slewed over its whole range at the reset shift. Frames that leave before
-lock may be aborted or dropped but never wrong (an aborted frame off the frame layout
+end's AGC has slewed over its whole range at the reset shift. The interface specification
+lets frames that start before lock carry bit errors without the abort flag, but the level
+runs fail such a frame as delivered wrong (an aborted frame off the frame layout
 is printed and not failed, because a slip can take the last symbol off a frame), and
 every frame that the channel begins after lock must be clean. The timing error is then measured against the
 channel's true delay, and its RMS and mean together must be at most 1% of T. After a

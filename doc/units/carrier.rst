@@ -1158,7 +1158,7 @@ Each point ``y`` (both rails, signed 16-bit) of a symbol is processed as follows
    registers.
 #. Iteration ``i`` = 0 to 13: when ``z >= 0``, ``x -= y >>> i``, ``y += x >>> i``
    and ``z -= atan_i``, otherwise ``x += y >>> i``, ``y -= x >>> i`` and
-   ``z += atan_i``.
+   ``z += atan_i``. Both updates use the values before the iteration.
 #. Output: ``(x + 2) >>> 2`` and ``(y + 2) >>> 2``, saturated to 16-bit signed.
 
 A rail counts once in ``rot_sat`` when it saturated in step 1 or in step 5.

@@ -9,6 +9,17 @@ decision-directed LMS (DD). They are updated once per word from the gradient
 summed over the word's symbols, through a delayed-LMS pipeline of 22 words. The
 telemetry build has no equalizer.
 
+The equalizer is specified for the group delay of the interface specification
+(a first-order all-pass with a coefficient of up to 0.3) and for a two-path
+echo of up to 0.2 of the main path at a delay of up to 1.5 symbols. From the
+start taps, with the reset values of ``EQ_CTRL`` and without noise, the chain
+reaches 45.73 dB of MER with QPSK on the all-pass of 0.3 within 25,900 symbols
+of reset (``eq_gd_qpsk``, DD after the first frame), and 34.26 dB with 32APSK
+on the echo of 0.2 at 1.5 symbols and 0.7 rad within 35,100 symbols
+(``eq_echo_32apsk``, DD after 5 frames). Both figures are measured over the
+last 3 frames of the runs. No MER target is stated for the echo, and 32APSK
+stays below 38 dB on it.
+
 The unit is built from the following files.
 
 .. list-table::
@@ -735,8 +746,8 @@ radius on the known fields) were:
 Every run matched the model exactly. In the chain (``dv/top/gateway``, runs
 ``eq_.*`` and ``fade`` with the reset values of ``EQ_CTRL`` and
 ``CARRIER_CTRL``), the equalizer boundary matched its model in
-every run, ``eq_mer`` measured 40.60 dB, ``eq_gd_qpsk`` 43.52 dB and
-``eq_echo_32apsk`` 33.90 dB (DD after 5 frames), and ``eq_modes`` and
+every run, ``eq_mer`` measured 40.80 dB, ``eq_gd_qpsk`` and
+``eq_echo_32apsk`` gave the figures at the top of this chapter, and ``eq_modes`` and
 ``eq_reset`` passed. With ``amp_enable`` 1, ``eq_echo_32apsk`` ends at
 27.6 dB, below its bound of 30 dB (Register settings).
 

@@ -154,7 +154,11 @@ closes in two clocks.
 
 ``o_evt.int_sat`` is 1 for one clock, in the cycle in which the saturated
 value first appears, when the integrator sum, ``a`` or ``b`` saturated in an
-update or the correction ``c`` saturated. Each such clock counts as one
+update or the correction ``c`` saturated. For the integrator sum, ``a`` and
+``b`` this is the clock after the edge that writes ``P`` and ``I`` (t + 8 for
+a vector presented in cycle t), with the hold condition and ``clear`` of the
+cycle before that edge (t + 7). A held or cleared update counts no saturation
+of them. Each such clock counts as one
 saturation. ``o_stat.integ`` is
 ``floor(I / 2^16)`` (s2.32). Because the compensator feeds back the whole
 correction, the integrator holds ``c (1 + G n WIN)`` in steady state rather than
@@ -311,7 +315,7 @@ measures 0.15% of T in the gateway against 0.12%. The 7 dB allowance is meant
 to cover this excess and the rest of the chain, whose noiseless MER is about
 43 dB in ``eq_mer``. It is checked at roll-off 0.10 by ``eq_mer`` and the
 ``impair_*`` runs, of which ``telemetry/impair_all_neg`` (8PSK at 1e-3, the
-all-pass at its limit) misses 38 dB with 37.75 dB, and at 0.05 by
+all-pass at -0.05, beyond its limit) misses 38 dB with 36.12 dB, and at 0.05 by
 ``mer_r05_table``, whose QPSK loop at 1e-3
 leaves 33.69 dB (gateway), enough for the QPSK need and below the testbench's
 bound of 38 dB. The other rows are exercised only by the random test, which

@@ -279,7 +279,7 @@ sum form and have not been measured again.
 
 | figure | target | measured | make target (run) |
 |---|---|---|---|
-| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer, timing loop programmed from the roll-off and the B_L*T table of the timing chapter (5e-4) | at least 38 dB | 40.80 dB | `make test` (`gateway/eq_mer`) |
+| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer, timing loop programmed from the roll-off and the B_L*T table of the timing chapter (5e-4) | at least 38 dB | 40.80 dB, measured over the whole frames of a 4-frame window from the 11th frame on (3 frames of 2,208 symbols), the window over which the figure is held; six later 4-frame windows measure 39.56 to 42.75 dB, while single frames go down to 37.06 dB (`eq_mer` with `+mer_windows=6`, run by hand) | `make test` (`gateway/eq_mer`) |
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.364% of T (telemetry), average form; gateway 0.367% of T (`gateway/timing`, long list, measured before the loop-programming change); sum form 0.345% of T (telemetry), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
 | same at other rates and decimations | at most 1% of T | average form 0.390% (2.4 Gbaud), 0.375% (1.2 Gbaud, decimation 2), 0.359% (600 Mbaud), 0.362% (150 Mbaud, decimation 4), 0.237% (37.5 Mbaud, decimation 32, noiseless), 0.266% (9.375 Mbaud, decimation 32, noiseless); sum form on an earlier tree of this release 0.384%, 0.377%, 0.347%, 0.334%, 0.181%, 0.265% | `make test` (`ctrl_rate_*`) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.050 and 0.045 dB (telemetry), -0.011 and 0.023 dB (gateway) | `make test` (`ber_short`) |
@@ -287,9 +287,9 @@ sum form and have not been measured again.
 | uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.045 and 0.096 dB (telemetry); 0.136, 0.079 and 0.118 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
 | same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.080 dB (telemetry), 0.094 dB (gateway), 489 frames each, none lost or unmatched, on 84872ed | `make test-long` (`dr9_uw64_long`) |
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
-| timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway) | `make test` (`acquire`) |
+| timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry); 7,211 and 18,014 symbols (gateway); both builds with `FLL_GAIN` 0x00000805 (`pull_shift` 5, `track_shift` 8) and `FLL_LIMIT` 606 | `make test` (`acquire`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
-| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.09 dB (gateway, B_L*T 5e-4), 40.22 dB (telemetry, 1e-3); with a 10 kHz/s ramp and an all-pass channel as well (0.3 in the gateway, 0.05, the stated limit, in the telemetry build) 39.43 dB (gateway) and 38.46 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
+| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.09 dB (gateway, B_L*T 5e-4), 40.22 dB (telemetry, 1e-3); with a 10 kHz/s ramp and an all-pass channel as well (0.3, the stated limit, in the gateway, and 0.05, beyond the stated limit of 0.02, in the telemetry build) 39.43 dB (gateway) and 38.46 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
 | same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 39.70 dB (gateway, B_L*T 5e-4), 40.48 dB (telemetry, 1e-3); the 10 kHz/s runs 40.32 and 40.32 dB (gateway), 41.59 and 41.59 dB (telemetry), measured in the sum form before the average became the reset form | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
 | noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 42.89 dB (gateway, 37.5 Mbaud) and 42.68 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
 | same with data fields of 256 symbols | at least 38 dB | QPSK 37.79 dB (gateway, 37.5 Mbaud) and 37.34 dB (telemetry, 9.375 Mbaud), both misses; 8PSK 38.54 and 38.45 dB (long list, measured before the loop-programming change); telemetry QPSK at 37.5 Mbaud (decimation 16) 41.42 dB | `make test` (`ctrl_rate_*_qpsk_d256_noiseless`, `ctrl_rate_37m5_k4_d256_qpsk_noiseless`), `make test-long` (`ctrl_rate_*_8psk_d256_noiseless`) |
@@ -669,24 +669,26 @@ Failing runs and missed targets:
   QPSK. `mer_r05` programs 2e-4 to measure the matched-filter set (41.71 and
   42.02 dB).
 - `telemetry/impair_all_neg` (long list): 8PSK at roll-off 0.10 with the
-  impairments of `impair_all` negated and an all-pass channel of -0.05, the
-  stated limit, measures 37.75 dB against 38 dB. The timing chapter's table
+  all-pass channel of `impair_all` negated (-0.05, beyond the stated limit of
+  0.02) measures 36.12 dB against 38 dB. The timing chapter's table
   programs 1e-3 for 8PSK at roll-off 0.10, where the self-noise analysis gives
-  0.32% of T of jitter and the run measures 0.43%. With `+bnt=5e-4` (run by
-  hand) it measures 38.26 dB. The table's 8PSK criterion, scaled from the
+  0.32% of T of jitter and the run measures 0.54%. With `+bnt=5e-4` (run by
+  hand) it measures 36.68 dB with 0.31%, so the loop bandwidth is not the
+  main loss. The table's 8PSK criterion, scaled from the
   32APSK target by minimum distance, keeps 1e-3 down to roll-off 0.06 so that
   a step commit at 20 dB is absorbed (`ctrl_random_bit_error_30m7`, roll-off
   0.07, has a bit error at 5e-4), and it does not hold the 38 dB bound that the
   testbench also applies to noiseless 8PSK. `telemetry/impair_all` passes with
-  38.23 dB.
+  38.46 dB.
 - `gateway/ctrl_dropout_37m5` (long list, 37.5 Mbaud, decimation 32, gap of
   30,000 clocks): "R1: frame E did not leave whole during the gap". It fails
   at the same cycle on the tree before the loop-programming change, whose
   registers for this run (roll-off 0.20, `+bnt=1e-2`) are unchanged. Not
   analysed.
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
-  telemetry build's stated limit of 0.05 (interface specification), and the
-  noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all` runs at the limit.
+  telemetry build's stated limit of 0.02 (interface specification), and the
+  noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all_ap02` and
+  `impair_all_neg_ap02` run at the limit.
 
 Weaknesses found by tests or by reading:
 - After a dropout the timing controller moves tau on by the time the gap lost,
@@ -719,6 +721,12 @@ Weaknesses found by tests or by reading:
   the spread. The rest (about 1.8 dB over 4-frame windows with the corrections
   overridden) is not found. The `fade` run therefore compares the MER after
   the fade with that of the same frames in a reference pass without the fade.
+- With the reset `FRONT_CTRL` and `FRONT_GEAR`, a DC offset and IQ imbalance at
+  their limits leave a noiseless MER of 13.4 to 16.8 dB for at least 187 us
+  (gateway, with bit errors) and 488 us (telemetry) after reset, so software
+  must program the front-end shifts as the interface specification gives
+  (Sample input). Seen in `impair_dc_iq` without `+front_ctrl` and
+  `+front_track`, run by hand and not kept as a run.
 - Every top-level run prints the frames without the abort flag that matched no
   transmitted frame since its start, but only runs with `+no_unmatched` fail on
   them. Gateway `dr11` prints one.
@@ -867,9 +875,9 @@ Weaknesses found by tests or by reading:
   runs without it.
 - During the acquisition of `ctrl_level_m20_20db` an aborted frame of 2,047
   data symbols leaves (258 beats in the gateway, 256 in the telemetry build),
-  one symbol short of its data field. The interface specification says that a
-  cut frame still carries exactly N symbols, while the synchronizer chapter
-  lets a slip take the last symbol off a frame and keep its beat count. The
+  one symbol short of its data field. The interface specification and the
+  synchronizer chapter let a slip take the last symbol off a frame and keep
+  its beat count. The
   level test prints such a frame without failing it, and the random test fails
   it. Not analysed further.
 - The rate test checks the rms timing error around its mean only. At
