@@ -58,6 +58,7 @@ module rdm_demap_sync_ctrl
 
   sync_state_e                  state_r;
   logic        [           3:0] miss_r;
+  logic        [           3:0] hdr_miss_r;
   logic        [FRAME_ID_W-1:0] next_id_r;
   logic        [FRAME_ID_W-1:0] last_id_r;
   logic        [  HDR_BITS-1:0] last_header_r;
@@ -76,6 +77,9 @@ module rdm_demap_sync_ctrl
 
   sync_state_e                  state_nxt;
   logic        [           3:0] miss_nxt;
+  logic        [           3:0] hdr_miss_nxt;
+  logic                         header_count;
+  logic                         header_lose;
   sync_evt_t                    evt;
   logic                         header_ok;
   logic                         header_match;
@@ -92,9 +96,16 @@ module rdm_demap_sync_ctrl
   assign header_ok = i_golay_ok && header_match;
   assign miss_limit = (i_miss_limit == '0) ? 4'd1 : i_miss_limit;
 
+  // Headers of flywheel frames count in lock, because a window that holds no unique word can
+  // still pass the check at a low check_thresh.
+  assign header_count = header_take && !i_head.ignore && !header_cut && !i_head.search
+      && state_r == SYNC_LOCK;
+
   always_comb begin
     state_nxt = state_r;
     miss_nxt = miss_r;
+    hdr_miss_nxt = hdr_miss_r;
+    header_lose = 1'b0;
     evt = '0;
     cancel = 1'b0;
     lose = 1'b0;
@@ -130,21 +141,31 @@ module rdm_demap_sync_ctrl
       end
     end
 
+    // header count in lock
+    if (header_count) begin
+      if (header_ok) begin
+        hdr_miss_nxt = '0;
+      end else if (hdr_miss_r + 4'd1 >= miss_limit) begin
+        header_lose   = 1'b1;
+        lose          = 1'b1;
+        evt.lock_loss = 1'b1;
+        state_nxt     = SYNC_SEARCH;
+      end else begin
+        hdr_miss_nxt = hdr_miss_r + 4'd1;
+      end
+    end
+
     // unique-word check at the flywheel position
-    if (i_check_take && !cancel) begin
-      if (i_check_ok) begin
+    if (i_check_take && !cancel && !header_lose) begin
+      if (i_check_ok && !i_check_slip) begin
         miss_nxt = '0;
         decide = 1'b1;
         decide_info.start = i_check_target;
         decide_info.bank = i_check_bank;
-        decide_info.slip = i_check_slip;
-        decide_info.refine = i_check_slip ? REFINE_NONE : REFINE_LOCK;
-        if (i_check_slip) begin
-          evt.slip      = 1'b1;
-          evt.slip_drop = 1'b1;
-        end
+        decide_info.refine = REFINE_LOCK;
       end else begin
-        evt.uw_miss = 1'b1;
+        evt.uw_miss = !i_check_ok;
+        evt.slip    = i_check_slip;
         if (miss_r + 4'd1 >= miss_limit) begin
           lose = 1'b1;
           if (state_r == SYNC_LOCK) begin
@@ -156,6 +177,10 @@ module rdm_demap_sync_ctrl
           decide = 1'b1;
           decide_info.start = i_check_target;
           decide_info.bank = i_check_bank;
+          decide_info.slip = i_check_slip;
+          if (i_check_slip) begin
+            evt.slip_drop = 1'b1;
+          end
         end
       end
     end
@@ -184,12 +209,17 @@ module rdm_demap_sync_ctrl
       evt.lock_gain = 1'b0;
       evt.lock_loss = state_r == SYNC_LOCK;
     end
+
+    if (state_nxt != SYNC_LOCK) begin
+      hdr_miss_nxt = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= SYNC_SEARCH;
       miss_r        <= '0;
+      hdr_miss_r    <= '0;
       next_id_r     <= '0;
       last_id_r     <= '0;
       last_header_r <= '0;
@@ -199,7 +229,8 @@ module rdm_demap_sync_ctrl
       hdr_done_r    <= '0;
     end else begin
       state_r <= state_nxt;
-      miss_r  <= miss_nxt;
+      miss_r <= miss_nxt;
+      hdr_miss_r <= hdr_miss_nxt;
       if (decide) begin
         next_id_r             <= next_id_r + 1'b1;
         last_id_r             <= next_id_r;
@@ -262,6 +293,9 @@ module rdm_demap_sync_ctrl
 `ifndef SYNTHESIS
   a_decision_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |=> !decide [* 8]);
+  a_header_lose_in_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_lose |-> state_r == SYNC_LOCK
+      && !cancel);
   a_cancel_in_acquire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel |-> state_r == SYNC_ACQUIRE);
 `endif

@@ -351,11 +351,16 @@ tie, and of two others the one with the lower e wins. Then:
    * - chosen candidate passes, at the target
      - starts at the target, decided by its header
      - miss count cleared
-   * - chosen candidate passes, one symbol off the target
+   * - chosen candidate passes one symbol off the target, and the miss
+       count plus one is below the limit
      - timing slip: starts at p + e and is dropped, and the previous frame
        is closed with ``aborted`` if it was accepted
-     - ``slip`` and ``slip_drop``, miss count cleared, all later predictions
-       move by the same symbol
+     - ``slip`` and ``slip_drop``, miss count incremented, all later
+       predictions move by the same symbol
+   * - chosen candidate passes one symbol off the target, and the miss
+       count plus one reaches the limit
+     - not placed
+     - ``slip``, ``lock_loss`` when in lock, state goes to search
    * - no pass, and the miss count plus one is below the limit
      - starts at the target, decided by its header
      - ``uw_miss``, miss count incremented
@@ -367,6 +372,28 @@ The limit is ``miss_limit``, and a value of 0 acts as 1. When the state
 returns to search (a stop), the armed frames are forgotten and the check
 engine is emptied as described above, so no result of a check that was
 outstanding at the stop is reported.
+
+In lock the headers keep a second count against the same limit. The header
+of every frame placed by the flywheel (at its target after a pass or a miss)
+that is not dropped by a slip, a failed acquisition or a cut adds one when
+it fails or mismatches, and ``frame_ok`` clears the count. When the count
+plus one reaches the limit, the state goes to search with ``lock_loss``, the
+flywheel stops as on a check at the limit, and a check result of the same
+clock is discarded. The count is cleared whenever the state is not lock. A
+header result is decided before a check result of the same clock.
+
+Both counts are needed because a window without a unique word can pass the
+check. At the reset ``check_thresh`` of one eighth, a window of noise, of
+data or of frames of another length passes at one of its three offsets most
+of the time, and a window inside a header, whose code bits repeat over four
+symbols, can pass at the target. Without the header count such a chain would
+clear its miss count on every pass and keep lock while delivering nothing.
+A chain that slips on every frame adds to the miss count and reaches the
+limit, and a chain that passes at its target sees its headers fail. Lock is
+therefore given up within about ``miss_limit`` frames of the frames going
+away or moving, whatever ``check_thresh`` is. A header at 1 dB fails far too
+rarely to reach the limit (the ``dr9`` runs require no header failure at
+all), so the frames in lock are still decided by their headers alone.
 
 A miss at low Es/N0 is normal operation and costs no data, because the frame
 is still placed and its header decides it. With ``check_thresh`` 0x8000 a
@@ -441,8 +468,11 @@ States
      - header of the found frame fails or mismatches
      - ``SYNC_SEARCH``
    * - ``SYNC_ACQUIRE`` or ``SYNC_LOCK``
-     - miss limit reached
+     - miss limit reached by a check
      - ``SYNC_SEARCH`` (``lock_loss`` only from lock)
+   * - ``SYNC_LOCK``
+     - miss limit reached by a header
+     - ``SYNC_SEARCH`` (``lock_loss``)
 
 Predicted frames are checked in the acquire state with the same rules as in
 lock. The header result of any frame found by the search decides the acquire
@@ -914,6 +944,19 @@ failure and no loss of lock. ``+amp=A`` sets the rail amplitude of a symbol
 (8,192 by default), and ``dr9_uw16_amp2048`` runs the 16-symbol case at
 2,048, near the level of the full chain at 1 dB, and ``dr9_uw16_amp512`` at
 512.
+
+The ``lost`` runs lock on QPSK frames at 25 dB (32-symbol unique word
+0x1ACFFC1D, 286 data symbols, no pilots) with the reset values of
+``SYNC_THRESH`` and ``SYNC_CTRL``, and then take the frames away from where
+the flywheel expects them. ``lost_fade`` replaces six frames by noise of the
+signal's power and resumes the frames three symbols early. ``lost_late``
+removes 49 data symbols from frame 6, so that every later target lies 49
+symbols into a frame, inside its header. ``lost_format`` flips the bank to a
+configuration with 519 data symbols, as the commit sequencer does, two and a
+half frames before the frames change to that length. The tags after the
+change are not compared with the frame-level model, but the synchronizer
+model must agree throughout. Each run requires a loss of lock after the
+change, a new lock, and at least three accepted frames in that lock.
 
 The ``false_peaks`` runs feed 30,000 words of QPSK data at Es/N0 1 dB without
 any frame, with the reset values of ``SYNC_THRESH`` and ``SYNC_CTRL``, and

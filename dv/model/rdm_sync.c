@@ -111,7 +111,7 @@ typedef struct {
   int64_t last_flush_word;
   int64_t cut_pos;
 
-  int state, miss, gain_index, w_hat, decided, last_header, frame_id;
+  int state, miss, hdr_miss, gain_index, w_hat, decided, last_header, frame_id;
 
   int fly_on;
   int64_t fly_next, arm_after, chain_at;
@@ -320,6 +320,7 @@ static void set_state(sync_t *m, int state) {
   if (m->state == ST_LOCK && state == ST_SEARCH) event(m, RDM_SYNC_LOCK_LOSS);
   if (m->state != ST_LOCK && state == ST_LOCK) event(m, RDM_SYNC_LOCK_GAIN);
   m->state = state;
+  if (state != ST_LOCK) m->hdr_miss = 0;
 }
 
 // a decided frame enters the tag queue and the header engine
@@ -576,11 +577,17 @@ static void check_outcome(sync_t *m, const window_t *r) {
   if (pass[chosen + 1] && at == k.target) {
     m->miss = 0;
     place(m, at, k.bank, &k.cfg, KIND_FLY, m->w_hat);
+  } else if (m->miss + 1 >= limit) {
+    // a slip counts as a miss, and neither is placed at the limit
+    event(m, pass[chosen + 1] ? RDM_SYNC_SLIP : RDM_SYNC_UW_MISS);
+    m->miss = 0;
+    set_state(m, ST_SEARCH);
+    stop_flywheel(m);
   } else if (pass[chosen + 1]) {
     // timing slip, the frame before is closed as aborted
     event(m, RDM_SYNC_SLIP);
     m->slip_drop_pending++;
-    m->miss = 0;
+    m->miss++;
     for (int i = m->nframes - 1; i >= 0; i--) {
       frame_t *p = &m->frames[i];
       if (p->start < at) {
@@ -590,15 +597,10 @@ static void check_outcome(sync_t *m, const window_t *r) {
     }
     shift_after(m, k.seq, (int)(at - k.target));
     place(m, at, k.bank, &k.cfg, KIND_SLIP, m->w_hat);
-  } else if (m->miss + 1 < limit) {
+  } else {
     event(m, RDM_SYNC_UW_MISS);
     m->miss++;
     place(m, k.target, k.bank, &k.cfg, KIND_MISS, m->w_hat);
-  } else {
-    event(m, RDM_SYNC_UW_MISS);
-    m->miss = 0;
-    set_state(m, ST_SEARCH);
-    stop_flywheel(m);
   }
 }
 
@@ -716,6 +718,19 @@ static void header_decide(sync_t *m, header_t *h) {
     f->hdr_known = 1;
     f->codeword = (uint32_t)info | ((uint32_t)times_b(info) << 12);
   }
+  // headers of flywheel frames in lock have a miss count of their own
+  if (f->kind != KIND_SEARCH && !f->mute && m->state == ST_LOCK) {
+    int limit = m->in->miss_limit == 0 ? 1 : m->in->miss_limit;
+    if (match) {
+      m->hdr_miss = 0;
+    } else if (m->hdr_miss + 1 < limit) {
+      m->hdr_miss++;
+    } else {
+      set_state(m, ST_SEARCH);
+      stop_flywheel(m);
+    }
+  }
+
   // a frame dropped with its chain makes no event, so it decides no acquisition either
   if (f->kind == KIND_SEARCH && !f->mute && m->state == ST_ACQUIRE) {
     if (match) {
@@ -880,13 +895,16 @@ static header_t *take_header(sync_t *m, int64_t seq, header_t *out) {
 }
 
 // decisions whose clock has come, in the order they were scheduled
+// Headers go ahead of a check of the same clock, because a header can stop the flywheel and
+// the check result is then discarded.
 static void run_actions(sync_t *m, int at_end) {
-  for (int pass = at_end; pass >= 0; pass--) {
+  for (int pass = 1; pass >= 0; pass--) {
   for (int i = 0; i < m->nactions; i++) {
     action_t a = m->actions[i];
     int late = a.type == ACT_REFINE || a.type == ACT_FOUND;
     if (a.due_clock < 0 || a.due_clock > m->clock || late != at_end) continue;
     if (at_end && a.low != pass) continue;
+    if (!at_end && (a.type == ACT_HEADER) != pass) continue;
     memmove(&m->actions[i], &m->actions[i + 1], (size_t)(m->nactions - i - 1) * sizeof(action_t));
     m->nactions--;
     i--;
@@ -1043,6 +1061,7 @@ long long rdm_sync_get(int inst, const char *key) {
   if (!strcmp(key, "w_hat")) return m->w_hat;
   if (!strcmp(key, "state")) return m->state;
   if (!strcmp(key, "miss")) return m->miss;
+  if (!strcmp(key, "hdr_miss")) return m->hdr_miss;
   if (!strcmp(key, "gain_index")) return m->gain_index;
   if (!strcmp(key, "words")) return m->words;
   fprintf(stderr, "rdm_sync_get: unknown key %s\n", key);

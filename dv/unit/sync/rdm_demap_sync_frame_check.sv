@@ -1051,12 +1051,215 @@ module rdm_demap_sync_frame_check;
     result = errors;
   endtask
 
+  // Frames that go away or move in lock, at the reset values of SYNC_THRESH and SYNC_CTRL.
+  // The tags in between are not defined, so only the events after the change, the
+  // recovery and the model are checked.
+  localparam int LOST_FRAMES = 36;
+  localparam int LOST_AT = 6;
+
+  bit          lost_run;
+  counts_t     lost_seen;
+  int          lost_ok_locked;
+  bit          lost_flip;
+  int          lost_flip_wait;
+
+  // bank 1 from the next armed frame on, as the commit sequencer flips it
+  always @(negedge clk) begin
+    if (rst_n && lost_flip) begin
+      if (lost_flip_wait > 0) begin
+        lost_flip_wait--;
+        if (lost_flip_wait == 1) bank = 1'b1;
+        if (lost_flip_wait == 0) begin
+          arm_hold  = 1'b0;
+          lost_flip = 1'b0;
+        end
+      end else if (gw_next_valid && !gw_arm) begin
+        arm_hold = 1'b1;
+        lost_flip_wait = 4;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lost_run && rst_n) begin
+      lost_seen.uw_miss += int'(gw_evt.uw_miss);
+      lost_seen.slip += int'(gw_evt.slip);
+      lost_seen.hdr_fail += int'(gw_evt.hdr_fail || gw_evt.hdr_mismatch);
+      lost_seen.lock_gain += int'(gw_evt.lock_gain);
+      lost_seen.lock_loss += int'(gw_evt.lock_loss);
+      if (gw_evt.lock_gain) lost_ok_locked = 0;
+      if (gw_evt.frame_ok && lost_seen.lock_loss != 0) lost_ok_locked++;
+      if (gw_evt !== tm_evt || gw_stat.state != tm_stat.state) begin
+        $display("builds disagree on events or state");
+        errors++;
+      end
+    end
+  end
+
+  task automatic lost(input string test, output int result);
+    lcg                  rng;
+    lcg                  gaps;
+    scenario             next;
+    rdm_regs_pkg::word_t thresh;
+    rdm_regs_pkg::word_t control;
+    int                  words;
+    int                  event_sym;
+    int                  switch_word;
+    frame_cfg_t          next_cfg;
+
+    errors = 0;
+    checking = 1'b0;
+    sc = new();
+    sc.fmt = '{uw_len: 32, data_len: 286, pilot_en: 1'b0, pilot_code: 0, modulation: 0};
+    sc.uw = 64'h0000_0000_1acf_fc1d;
+    sc.set_snr(25.0);
+    sc.add_frames(LOST_FRAMES);
+    sc.build(32'h1057 + 32'(test.len()));
+    rng = new(32'h0fad_e000 + 32'(test.len()));
+    event_sym = sc.gen_start[LOST_AT];
+    switch_word = -1;
+
+    case (test)
+      // noise in place of the signal for six frames, and the frames back three symbols early
+      "lost_fade": begin
+        int fade_end;
+        real sigma;
+        fade_end = sc.gen_start[LOST_AT+6];
+        sigma = sc.amp / $sqrt(2.0);
+        for (int t = event_sym; t < fade_end; t++) begin
+          sc.re[t] = rail(sigma * rng.gauss());
+          sc.im[t] = rail(sigma * rng.gauss());
+        end
+        repeat (3) begin
+          sc.re.delete(fade_end);
+          sc.im.delete(fade_end);
+        end
+      end
+      // a frame 49 symbols short, so that every later target lies in a header
+      "lost_late": begin
+        repeat (49) begin
+          sc.re.delete(event_sym + 200);
+          sc.im.delete(event_sym + 200);
+        end
+      end
+      // a new data length taken by the synchronizer 2.5 frames before the channel
+      "lost_format": begin
+        next = new();
+        next.fmt = sc.fmt;
+        next.fmt.data_len = 519;
+        next.uw = sc.uw;
+        next.lead_in = 0;
+        next.set_snr(25.0);
+        next.add_frames(LOST_FRAMES - LOST_AT);
+        next.build(32'h10f0);
+        sc.re = sc.re[0:event_sym-1];
+        sc.im = sc.im[0:event_sym-1];
+        foreach (next.re[i]) begin
+          sc.re.push_back(next.re[i]);
+          sc.im.push_back(next.im[i]);
+        end
+        switch_word = (event_sym - (5 * frame_length(sc.fmt)) / 2) / WORD_SYMS;
+        next_cfg = '{
+            uw_len: UW_LEN_W'(next.fmt.uw_len),
+            uw: next.uw,
+            data_len: DATA_LEN_W'(next.fmt.data_len),
+            pilot_en: next.fmt.pilot_en,
+            pilot_code: PILOT_CODE_W'(next.fmt.pilot_code),
+            modulation: mod_e'(next.fmt.modulation)
+        };
+      end
+      default: $fatal(1, "unknown lost test %s", test);
+    endcase
+
+    thresh  = rdm_regs_pkg::cfg_reset(rdm_regs_pkg::R_SYNC_THRESH);
+    control = rdm_regs_pkg::cfg_reset(rdm_regs_pkg::R_SYNC_CTRL);
+    cfg.search_thresh = thresh[15:0];
+    cfg.check_thresh  = thresh[31:16];
+    cfg.miss_limit    = control[3:0];
+    for (int b = 0; b < 2; b++) begin
+      frame_cfg[b].uw_len     = UW_LEN_W'(sc.fmt.uw_len);
+      frame_cfg[b].uw         = sc.uw;
+      frame_cfg[b].data_len   = DATA_LEN_W'(sc.fmt.data_len);
+      frame_cfg[b].pilot_en   = sc.fmt.pilot_en;
+      frame_cfg[b].pilot_code = PILOT_CODE_W'(sc.fmt.pilot_code);
+      frame_cfg[b].modulation = mod_e'(sc.fmt.modulation);
+    end
+    if (switch_word >= 0) frame_cfg[1] = next_cfg;
+    bank     = 1'b0;
+    step     = '0;
+    lost_flip = 1'b0;
+    lost_flip_wait = 0;
+    arm_hold = 1'b0;
+    in_flush = '0;
+    dropout  = '0;
+    cut      = 1'b0;
+    rst_n    = 1'b0;
+    in_valid = 1'b0;
+    in_freq  = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    lost_seen = '{default: 0};
+    lost_ok_locked = 0;
+    lost_run = 1'b0;
+    gaps = new(32'h4321);
+    words = sc.re.size() / WORD_SYMS;
+    for (int w = 0; w < words; w++) begin
+      sym_t [GW_WORD_PTS-1:0] gw_word;
+      sym_t [TM_WORD_PTS-1:0] tm_word;
+      while (gaps.next() % 4 == 0) begin
+        in_valid <= 1'b0;
+        @(posedge clk);
+      end
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        sym_t point;
+        point.re = SYM_W'(sc.re[w*WORD_SYMS+s]);
+        point.im = SYM_W'(sc.im[w*WORD_SYMS+s]);
+        gw_word[2*s] = point;
+        gw_word[2*s+1] = '0;
+        tm_word[s] = point;
+      end
+      if (w == switch_word) lost_flip = 1'b1;
+      if (w == event_sym / WORD_SYMS) begin
+        if (gw_stat.state != SYNC_LOCK) begin
+          $display("%s: no frame lock before the change", test);
+          errors++;
+        end
+        lost_run = 1'b1;
+      end
+      gw_pts   <= gw_word;
+      tm_pts   <= tm_word;
+      in_freq  <= FREQ_W'(w);
+      in_valid <= 1'b1;
+      @(posedge clk);
+    end
+    in_valid <= 1'b0;
+    repeat (20) @(posedge clk);
+    lost_run = 1'b0;
+
+    $display("%s: after the change %0d lock losses, %0d header failures, %0d unique-word misses, %0d slips, %0d lock gains, %0d frames accepted in the last lock",
+             test, lost_seen.lock_loss, lost_seen.hdr_fail, lost_seen.uw_miss, lost_seen.slip,
+             lost_seen.lock_gain, lost_ok_locked);
+    if (lost_seen.lock_loss == 0 || lost_seen.lock_gain == 0 || lost_ok_locked < 3
+        || gw_stat.state != SYNC_LOCK) begin
+      $display("%s: frame lock not given up and found again", test);
+      errors++;
+    end
+    errors += model_mismatches();
+    result = errors;
+  endtask
+
   task automatic run(input string test, output int result);
     lcg gaps;
     int words;
     if (test == "search_low") begin
       low_threshold = 1'b1;
       false_peaks(16, result);
+      return;
+    end
+    if (test.substr(0, 4) == "lost_") begin
+      lost(test, result);
       return;
     end
     if (test.substr(0, 11) == "false_peaks_") begin

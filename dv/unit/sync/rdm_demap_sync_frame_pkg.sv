@@ -443,13 +443,19 @@ package rdm_demap_sync_frame_pkg;
         end else if (shift != 0) begin
           if (shift > 1 || shift < -1)
             $fatal(1, "scenario: frame %0d is %0d symbols off", g, shift);
+          // a slip counts as a miss
           counts.slip++;
-          counts.slip_drop++;
-          if (placed[$].accepted) counts.slip_drop++;
-          place(gen_start[g], 1'b0, 1'b1);
-          header_bits(spec);
-          target = gen_start[g] + length;
-          misses = 0;
+          misses++;
+          if (misses >= miss_limit) begin
+            if (state == SYNC_LOCK) counts.lock_loss++;
+            state = SYNC_SEARCH;
+          end else begin
+            counts.slip_drop++;
+            if (placed[$].accepted) counts.slip_drop++;
+            place(gen_start[g], 1'b0, 1'b1);
+            header_bits(spec);
+            target = gen_start[g] + length;
+          end
         end else begin
           place(target, 1'b0, 1'b0);
           header_bits(spec);
