@@ -382,17 +382,18 @@ flywheel stops as on a check at the limit, and a check result of the same
 clock is discarded. The count is cleared whenever the state is not lock. A
 header result is decided before a check result of the same clock.
 
-Both counts are needed because a window without a unique word can pass the
-check. At the reset ``check_thresh`` of one eighth, a window of noise, of
+The second count is needed because a window without a unique word can pass
+the check. At the reset ``check_thresh`` of one eighth, a window of noise, of
 data or of frames of another length passes at one of its three offsets most
 of the time, and a window inside a header, whose code bits repeat over four
-symbols, can pass at the target. Without the header count such a chain would
-clear its miss count on every pass and keep lock while delivering nothing.
-A chain that slips on every frame adds to the miss count and reaches the
-limit, and a chain that passes at its target sees its headers fail. Lock is
-therefore given up within about ``miss_limit`` frames of the frames going
-away or moving, whatever ``check_thresh`` is. A header at 1 dB fails far too
-rarely to reach the limit (the ``dr9`` runs require no header failure at
+symbols, can pass at the target. A chain that slips on every frame reaches
+the limit through the miss count, and a chain that passes at its target
+reaches it through its failed headers. Without an accepted header, one of
+the two counts reaches a limit n by the n^2-th frame after the frames have
+gone or moved, whatever ``check_thresh`` is, plus the latency of the last
+header result. The longest sequence below both limits is n runs of n - 1
+slips separated by n - 1 passes at the target. A header at 1 dB fails far
+too rarely to reach the limit (the ``dr9`` runs require no header failure at
 all), so the frames in lock are still decided by their headers alone.
 
 A miss at low Es/N0 is normal operation and costs no data, because the frame

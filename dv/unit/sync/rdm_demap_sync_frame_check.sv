@@ -1112,6 +1112,11 @@ module rdm_demap_sync_frame_check;
     sc = new();
     sc.fmt = '{uw_len: 32, data_len: 286, pilot_en: 1'b0, pilot_code: 0, modulation: 0};
     sc.uw = 64'h0000_0000_1acf_fc1d;
+    // a 16-symbol window of noise rarely fails the check at one of its three offsets
+    if (test == "lost_fade") begin
+      sc.fmt.uw_len = 16;
+      sc.uw = 64'h0000_0000_0000_eb90;
+    end
     sc.set_snr(25.0);
     sc.add_frames(LOST_FRAMES);
     sc.build(32'h1057 + 32'(test.len()));
@@ -1120,7 +1125,7 @@ module rdm_demap_sync_frame_check;
     switch_word = -1;
 
     case (test)
-      // noise in place of the signal for six frames, and the frames back three symbols early
+      // noise of the signal's power for six frames, and the frames back three symbols early
       "lost_fade": begin
         int fade_end;
         real sigma;
