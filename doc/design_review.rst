@@ -580,3 +580,20 @@ Findings
        the frames after it with the same frames of a reference pass that
        restarts the channel and the block and leaves out the fade.
      - ``fade`` of both builds.
+   * - R41
+     - Frames gone or misplaced in lock at the reset ``check_thresh`` of one
+       eighth: a fade with the noise still on and valid high, a change of
+       frame structure committed while the channel switches at another
+       frame, or a chain placed 49 symbols late by a copy of a frame start
+       in user data. The check passes on noise, on data and on the repeated
+       code bits of a header, a pass off the target cleared the miss count
+       and a failed header did not count, so the synchronizer kept lock and
+       delivered nothing.
+     - hang, frames lost
+     - A slip counts as a miss. In lock the headers of flywheel frames keep
+       a second count against ``miss_limit`` that only an accepted header
+       clears, and either count at the limit returns the synchronizer to
+       search. Frames in lock are still accepted by their headers alone.
+     - ``lost_fade``, ``lost_late`` and ``lost_format`` of ``dv/unit/sync``,
+       ``ctrl_sync_lock_fade``, ``ctrl_sync_lock_format`` and
+       ``ctrl_sync_lock_late`` of the telemetry build.
