@@ -974,8 +974,12 @@ with the model instead of counting false peaks (it requires at least 20 hits).
 
    * - Run
      - Result
-   * - ``dv/unit/sync``, every line of ``runs`` (44 runs)
+   * - ``dv/unit/sync``, every line of ``runs`` (56 runs)
      - all pass, with no mismatch of w_hat, code bits or flywheel outputs
+   * - ``dv/unit/sync`` ``lost_fade``, ``lost_late``, ``lost_format``
+     - pass, one loss of lock after the change (after 5, 1 and 2 slips and
+       1, 5 and 4 failed headers) and at least 26 accepted frames in the
+       new lock
    * - ``dv/unit/sync`` ``false_peaks_uw16``, ``false_peaks_uw24``,
        ``false_peaks_uw64`` (1 dB, ``search_thresh`` 0xCC00)
      - 25 false peaks in 28,010 searched words (one in 1,120), none in 29,881
@@ -998,6 +1002,10 @@ with the model instead of counting false peaks (it requires at least 20 hits).
    * - ``dv/top/telemetry`` ``qpsk``, ``qpsk_uw16``, ``frames_8psk``,
        ``slip_8psk``, ``ctrl_dropout``, ``ctrl_commit``, ``ctrl_random_3``
      - pass
+   * - ``dv/top/telemetry`` ``ctrl_sync_lock_fade``, ``ctrl_sync_lock_format``,
+       ``ctrl_sync_lock_late`` (reset ``SYNC_THRESH`` and ``SYNC_CTRL``)
+     - pass, one loss of lock each (after 4, 6 and 0 slips and 1, 4 and 5
+       failed headers), then three clean frames begun after the change
    * - ``dv/top/telemetry`` ``dr9_uw16`` (80,000 symbols at 1 dB)
      - pass, 40 frames out, none lost or unmatched, no header failure, BER
        0.152 dB from theory (0.078 and 0.121 dB in ``dr9_uw32`` and

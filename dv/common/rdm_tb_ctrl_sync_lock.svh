@@ -73,7 +73,7 @@ endtask
 //   late   one frame shorter by 49 symbols, so the flywheel sits in the header after it
 task automatic ctl_test_sync_lock();
   string which;
-  real baud, bound;
+  real baud, bound, bound_symbols;
   int fade_clocks, ahead, new_len;
   longint n0;
   if (!$value$plusargs("case=%s", which)) which = "fade";
@@ -85,6 +85,8 @@ task automatic ctl_test_sync_lock();
   void'($value$plusargs("ahead=%d", ahead));
   new_len = data_len + 233;
   void'($value$plusargs("new_len=%d", new_len));
+  bound_symbols = 20000.0;
+  void'($value$plusargs("bound_symbols=%f", bound_symbols));
 
   // synchronizer thresholds at their reset values
   sync_check = 'h2000;
@@ -93,7 +95,7 @@ task automatic ctl_test_sync_lock();
   ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
   ctl_frames(4, 20000.0);
   // lock, carrier and timing acquisition after the event, with frames to spare
-  bound = 20000.0 * ctl_sps_in / real'(LANES) + 12.0 * real'(ctl_frame_clocks);
+  bound = bound_symbols * ctl_sps_in / real'(LANES) + 12.0 * real'(ctl_frame_clocks);
   sync_lock_mark();
 
   case (which)

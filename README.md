@@ -621,6 +621,11 @@ Not built or not run:
   Booth digits formed once per coefficient for both rails of a lane.
 
 Failing runs and missed targets:
+- `ctrl_sync_lock_fade_10k` (gateway, long list): after a fade of 10,000
+  clocks at 2.4 Gbaud with the noise on, the synchronizer gives up lock as
+  required, but timing lock is not regained within 20,000 symbols and 12
+  frames, so no clean frame arrives within the run's bound. Fades of 2,000 and
+  5,000 clocks recover. The cause, outside the synchronizer, was not analysed.
 - `ctrl_level_step_m30` of both builds (20 dB, 200 ppm, the input stepped by
   -30 dB after lock and back 100 frame periods later). The AGCs hold the step
   as a fade for 2^16 clocks and then wind. In the gateway the timing error
