@@ -29,6 +29,18 @@ module rdm_carrier_fll_est
   localparam int CORDIC_W = ACC_W + 3;
   localparam int COUNT_W = 5;
   localparam int KTAB_W = 18;
+  localparam int MAG1_W = Z_W;
+  localparam int MAG2_W = Z_W + 1;
+  localparam int MAG3_W = Z_W + 2;
+  localparam int MAG4_W = Z_W + 3;
+  localparam int LEVEL_W = BLOCK_W;
+  localparam int RUN_LEVEL_W = LEVEL_W + COUNT_W;
+  localparam int TEST_W = RUN_LEVEL_W + 3;
+  // A run counts as signal when its known symbols average at least 2^SIGNAL_FLOOR_LOG2 in
+  // |re| + |im| and its block sums keep COHERENT_NUM / 8 of that level.
+  localparam int SIGNAL_FLOOR_LOG2 = 6;
+  localparam int COHERENT_NUM = 5;
+  localparam int FLOOR_SHIFT = SIGNAL_FLOOR_LOG2 + 3 - BLOCK_SHIFT;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic signed [ACC_W-1:0] ACC_MAX = signed'({1'b0, {(ACC_W - 1) {1'b1}}});
   localparam logic signed [ACC_W-1:0] ACC_MIN = signed'({1'b1, {(ACC_W - 1) {1'b0}}});
@@ -174,6 +186,41 @@ module rdm_carrier_fll_est
     end
     b_re_r <= BLOCK_W'(sum_re >>> BLOCK_SHIFT);
     b_im_r <= BLOCK_W'(sum_im >>> BLOCK_SHIFT);
+  end
+
+  // symbol and block levels, |re| + |im|, alongside the block sums
+  function automatic logic [MAG1_W-1:0] abs_z(logic [Z_W-1:0] value);
+    abs_z = value[Z_W-1] ? -value : value;
+  endfunction
+
+  function automatic logic [LEVEL_W-1:0] abs_block(logic [BLOCK_W-1:0] value);
+    abs_block = value[BLOCK_W-1] ? -value : value;
+  endfunction
+
+  logic [ MAG2_W-1:0] m2_r           [4];
+  logic [ MAG3_W-1:0] m3_r           [2];
+  logic [ MAG4_W-1:0] mag_sum;
+  logic [LEVEL_W-1:0] level_r;
+  logic [LEVEL_W-1:0] level_pipe_r   [4];
+  logic [LEVEL_W-1:0] coherent_pipe_r[4];
+
+  assign mag_sum = MAG4_W'(m3_r[0]) + MAG4_W'(m3_r[1]);
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < 4; p++) begin
+      m2_r[p] <= MAG2_W'(abs_z(e1_re_r[2*p])) + MAG2_W'(abs_z(e1_im_r[2*p])) +
+          MAG2_W'(abs_z(e1_re_r[2*p+1])) + MAG2_W'(abs_z(e1_im_r[2*p+1]));
+    end
+    for (int p = 0; p < 2; p++) begin
+      m3_r[p] <= MAG3_W'(m2_r[2*p]) + MAG3_W'(m2_r[2*p+1]);
+    end
+    level_r            <= LEVEL_W'(mag_sum >> BLOCK_SHIFT);
+    level_pipe_r[0]    <= level_r;
+    coherent_pipe_r[0] <= abs_block(unsigned'(b_re_r)) + abs_block(unsigned'(b_im_r));
+    for (int m = 1; m < 4; m++) begin
+      level_pipe_r[m]    <= level_pipe_r[m-1];
+      coherent_pipe_r[m] <= coherent_pipe_r[m-1];
+    end
   end
 
   // lag window, kept as a running sum
@@ -341,6 +388,29 @@ module rdm_carrier_fll_est
     end
   end
 
+  // run levels, restarted with block 0 as the run sum
+  logic [RUN_LEVEL_W-1:0] run_coherent_r;
+  logic [RUN_LEVEL_W-1:0] run_level_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_coherent_r <= '0;
+      run_level_r    <= '0;
+    end else if (p2_block_r) begin
+      run_coherent_r <= (p2_first_r ? '0 : run_coherent_r) + RUN_LEVEL_W'(coherent_pipe_r[3]);
+      run_level_r    <= (p2_first_r ? '0 : run_level_r) + RUN_LEVEL_W'(level_pipe_r[3]);
+    end
+  end
+
+  // A run over a fade holds symbols at the arithmetic floor, or noise without a common phase,
+  // and the CORDIC would return an arbitrary angle for its sum. Such a run gives no estimate.
+  logic [TEST_W-1:0] floor_level;
+  logic              run_signal;
+
+  assign floor_level = TEST_W'(p2_count_r) << FLOOR_SHIFT;
+  assign run_signal = TEST_W'(run_level_r) >= floor_level
+      && (TEST_W'(run_coherent_r) << 3) >= TEST_W'(run_level_r) * TEST_W'(unsigned'(COHERENT_NUM));
+
   // angle of the run sum
   logic                       v_valid;
   logic signed [CORDIC_W-1:0] v_x;
@@ -349,7 +419,7 @@ module rdm_carrier_fll_est
   logic        [ COUNT_W-1:0] v_count_r[CORDIC_LAT];
   logic                       run_done;
 
-  assign run_done = p2_end_r && p2_count_r >= COUNT_W'(2'd2);
+  assign run_done = p2_end_r && p2_count_r >= COUNT_W'(2'd2) && run_signal;
 
   rdm_carrier_cordic #(
       .VECTORING(1'b1),

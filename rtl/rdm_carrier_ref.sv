@@ -36,6 +36,8 @@ module rdm_carrier_ref
   localparam int UW_FILT_SHIFT = 3;
   localparam logic signed [7:0] AMP_SHIFT_BASE = 8'sd16;
   localparam logic [POS_W-1:0] NEAR_DISTANCE = POS_W'(1) << FLL_NEAR_LOG2;
+  // 32 per symbol and rail, the level of the pull-in estimator's signal floor
+  localparam int REF_FLOOR_LOG2 = 5;
 
   // reference angle and magnitude
   logic signed [  MAG_W-1:0] vec_x;
@@ -64,13 +66,17 @@ module rdm_carrier_ref
       .o_valid(vec_valid)
   );
 
-  // A reference of zero magnitude has no phase. It is unlinked, and so is the next one, so it
-  // enters no slope, loop estimate or slip check.
-  logic      ref_zero;
-  logic      prev_zero_r;
-  ref_meta_t meta_in;
+  // A reference whose sum lies inside the floor on both rails has no usable phase, as over a
+  // fade. It is unlinked, and so is the next one, so it enters no slope, loop estimate or slip
+  // check.
+  logic                    ref_zero;
+  logic                    prev_zero_r;
+  logic signed [SUM_W-1:0] ref_floor;
+  ref_meta_t               meta_in;
 
-  assign ref_zero = i_ref_re == '0 && i_ref_im == '0;
+  assign ref_floor = signed'(SUM_W'(i_ref_meta.len) << REF_FLOOR_LOG2);
+  assign ref_zero = i_ref_re < ref_floor && i_ref_re > -ref_floor
+                 && i_ref_im < ref_floor && i_ref_im > -ref_floor;
 
   always_comb begin
     meta_in        = i_ref_meta;

@@ -232,8 +232,8 @@ restarts at zero with block 0. Because ``|B| <= 2^14``, ``|W| <= 2^16`` and a
 run holds at most 31 blocks, the sum stays below ``2^30`` and the saturation
 cannot act on legal inputs.
 
-When a run closes with ``n >= 2``, ``C`` goes to a vectoring CORDIC that
-follows the rules of the feedforward section's vectoring CORDIC (below) with
+When a run closes with ``n >= 2`` and carries signal (below), ``C`` goes to a
+vectoring CORDIC that follows the rules of the feedforward section's vectoring CORDIC (below) with
 35-bit registers, and its angle ``z`` read as 18-bit signed is ``A``, in
 ``2^-18`` cycle. For ``f`` cycles per symbol,
 ``A`` is about ``2^18 f m(n)``, where ``m(n)`` is the mean lag in symbols over
@@ -250,6 +250,26 @@ where ``num`` and ``den`` are the two sums above. ``K`` is a constant table
 (``K(2)`` = 131072, ``K(5)`` = 65536, ``K(20)`` = 53971). ``r_p`` is exact in
 20-bit signed arithmetic. The estimator is unambiguous up to about 2.5% of
 the symbol rate for runs of 5 blocks or more, and up to 6% for a run of 2.
+
+Every full block also forms the symbol level
+``V_i = (sum over the block of |z.re| + |z.im|) >> 5`` and the block level
+``H_i = |B_i.re| + |B_i.im|``. Their run sums ``V`` and ``H`` restart with
+block 0 as ``C`` does. The run carries signal when
+
+``V >= 16 n`` and ``8 H >= 5 V``
+
+(``SIGNAL_FLOOR_LOG2`` = 6 and ``COHERENT_NUM`` = 5 in ``rdm_carrier_fll_est``), and a run that does
+not gives no estimate. The first rule is a floor at a mean of 64 in
+``|z.re| + |z.im|`` per known symbol, about 40 dB below the known symbols of a
+signal at the AGC targets (``CARRIER_EST.AMP`` near 4,200). It rejects a silent
+fade, whose block sums sit at the floor of the shift, where the CORDIC would
+return an arbitrary angle. The second rule asks the block sums to keep 5/8 of the symbol level.
+Noise alone keeps about 0.35 of it, so a run over a fade that leaves noise at
+the signal level still passes in 2.3% of runs of 2 blocks, in 0.24% of runs of
+4 blocks and in none of 16 blocks. A signal at 6 dB always passes. At 1 dB the
+rule drops 1.3% of the runs of 2 blocks (2.7% at 2% of the symbol rate) and
+0.2% of the runs of 4 blocks. These rates come from a double-precision
+simulation of the two rules over 200,000 runs each.
 
 Tracking estimator
 ~~~~~~~~~~~~~~~~~~
@@ -799,8 +819,10 @@ of 32 entries indexed by ``g mod 32``. A pilot reference of a frame without
 interpolation (Line of each symbol) is formed and chained as any other, but it
 takes no number and is not written.
 
-A reference with ``S = 0`` on both rails has no phase, for example when the
-signal is absent with valid words still arriving. It is rejected. It is
+A reference whose sum lies inside the level floor on both rails,
+``|S.re| < 32 len`` and ``|S.im| < 32 len`` (``REF_FLOOR_LOG2`` = 5 in ``rdm_carrier_ref``), has no
+usable phase, for example when the signal is absent with valid words still
+arriving. It is rejected. It is
 treated as not linked, and so is the next reference, so it enters no step,
 slope, unique-word chain, loop estimate or slip check (a rejected unique-word
 reference empties the slope filter). Its entry is still written, with the
@@ -1117,7 +1139,7 @@ For every reference the unit forms, with the reciprocal ``r2``, ``n`` of ``M``:
 #. ``G = p >> (n - 3)``, or ``p << (3 - n)`` when ``n < 3``
 
 ``G`` above 65535 gives 65535 and counts one saturation in ``rot_sat`` in the
-clock of the table write, for a reference that is written. ``M`` is 0 only for a rejected reference. The vectoring gain ``K`` in ``M``
+clock of the table write, for a reference that is written. A rejected reference takes ``G_1`` whatever its ``M``. The vectoring gain ``K`` in ``M``
 cancels the gain of the rotation CORDIC, so a point leaves with
 ``|y| amp_target / (2 A)``, where ``A = |S| / (sqrt(2) len)`` is the mean
 amplitude of the known symbols. ``amp_target`` is therefore the wanted symbol

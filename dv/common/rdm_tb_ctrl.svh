@@ -328,6 +328,7 @@ task automatic ctl_measure_timing(int frames, real limit);
 endtask
 
 `include "rdm_tb_ctrl_tests.svh"
+`include "rdm_tb_ctrl_acquire.svh"
 
 task automatic ctrl_run(string name, output bit found);
   found = 1'b1;
@@ -355,6 +356,7 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_first_check": ctl_test_first_check();
     "ctrl_level": ctl_test_level();
     "ctrl_reset_access": ctl_test_reset_access();
+    "ctrl_acquire": ctl_test_acquire_case();
     default: found = 1'b0;
   endcase
   if (found) ctl_report();

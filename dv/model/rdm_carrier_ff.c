@@ -336,10 +336,11 @@ static void analyse(int64_t c, const int pts[][2], int word_pts, uint32_t freq, 
 
 // a reference reaches the table, with the inputs sampled 22, 23 and 26 clocks after its block
 static void form_ref(int64_t c, const ff_ref_in_t *r_in) {
-  // a reference of zero magnitude is unlinked, and so is the one after it
+  // a reference inside the level floor on both rails is unlinked, and so is the one after it
   ff_ref_in_t r_local = *r_in;
   const ff_ref_in_t *r = &r_local;
-  int zero = r_in->s_re == 0 && r_in->s_im == 0;
+  int64_t level_floor = (int64_t)r_in->len << 5;
+  int zero = llabs(r_in->s_re) < level_floor && llabs(r_in->s_im) < level_floor;
   r_local.linked = r_in->linked && !zero && !ff.prev_zero;
   ff.prev_zero = zero;
   if (zero) ff.zero_refs++;

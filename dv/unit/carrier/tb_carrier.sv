@@ -608,17 +608,19 @@ module tb_carrier;
         real center;
         real mag;
         bit  linked;
-        phi = $atan2(real'(acc_im), real'(acc_re)) / (2.0 * PI) +
+        bit  faint;
+        faint = acc_re < len * 32 && acc_re > -len * 32 && acc_im < len * 32 && acc_im > -len * 32;
+        phi = (faint ? 0.0 : $atan2(real'(acc_im), real'(acc_re)) / (2.0 * PI)) +
             real'(applied_center(k, len)) / 4294967296.0;
         center = 2.0 * k - len + 1;
         mag = $sqrt(real'(acc_re) * real'(acc_re) + real'(acc_im) * real'(acc_im));
-        linked = !gap && mag != 0.0 && !prev_zero;
-        prev_zero = mag == 0.0;
+        linked = !gap && !faint && !prev_zero;
+        prev_zero = faint;
         ref_phase.push_back(phi);
         ref_center.push_back(center);
         ref_uw.push_back(sym_field[k] == FLD_UW);
         ref_linked.push_back(linked);
-        ref_gain.push_back(amp_enable && mag != 0.0 ? amp_target / 2.0 * $sqrt(2.0) * len / mag : 1.0);
+        ref_gain.push_back(amp_enable && !faint ? amp_target / 2.0 * $sqrt(2.0) * len / mag : 1.0);
         ref_fwd.push_back(0.0);
         ref_fwd_ok.push_back(1'b0);
         if (count > 0 && linked) begin
@@ -1048,8 +1050,8 @@ module tb_carrier;
         longint advance;
         bit     slip;
         vectoring(acc_re, acc_im, z, mag);
-        // a reference of zero magnitude is unlinked, and so is the one after it
-        zero = acc_re == 0 && acc_im == 0;
+        // a reference inside the level floor on both rails is unlinked, and so is the one after it
+        zero = acc_re < len * 32 && acc_re > -len * 32 && acc_im < len * 32 && acc_im > -len * 32;
         // z back to 18 bits, then the applied phase at the centre added before the rounding
         z        = zero ? 0 : exact_raw_angle;
         phase    = ((z + (applied_center(k, len) >> 14) + 2) & 18'h3ffff) >> 2;

@@ -310,6 +310,8 @@ module tb_carrier_fll;
   longint hist_im          [        4];
   longint acc_re;
   longint acc_im;
+  longint run_coherent;
+  longint run_level;
   int     frame_k;
   int     uw_of_frame;
   longint expect_est       [        $];
@@ -378,11 +380,14 @@ module tb_carrier_fll;
     longint b_im;
     longint w_re;
     longint w_im;
-    b_re = 0;
-    b_im = 0;
+    longint level;
+    b_re  = 0;
+    b_im  = 0;
+    level = 0;
     for (int s = 0; s < WORD_SYMS; s++) begin
       b_re += z_re[s];
       b_im += z_im[s];
+      level += (z_re[s] < 0 ? -z_re[s] : z_re[s]) + (z_im[s] < 0 ? -z_im[s] : z_im[s]);
     end
     b_re = b_re >>> 5;
     b_im = b_im >>> 5;
@@ -391,9 +396,13 @@ module tb_carrier_fll;
         hist_re[d] = 0;
         hist_im[d] = 0;
       end
-      acc_re = 0;
-      acc_im = 0;
+      acc_re       = 0;
+      acc_im       = 0;
+      run_coherent = 0;
+      run_level    = 0;
     end
+    run_coherent += (b_re < 0 ? -b_re : b_re) + (b_im < 0 ? -b_im : b_im);
+    run_level += level >> 5;
     w_re   = hist_re[0] + hist_re[1] + hist_re[2] + hist_re[3];
     w_im   = hist_im[0] + hist_im[1] + hist_im[2] + hist_im[3];
     acc_re = clamp(acc_re + ((b_re * w_re + b_im * w_im) >>> 6), 32);
@@ -405,6 +414,11 @@ module tb_carrier_fll;
     hist_re[0] = b_re;
     hist_im[0] = b_im;
     if (run_blocks < 31) run_blocks++;
+  endfunction
+
+  // a run gives an estimate only above the level floor and with coherent block sums
+  function automatic bit run_signal();
+    return run_level >= longint'(run_blocks) * 16 && run_coherent * 8 >= run_level * 5;
   endfunction
 
   // one word as the estimator sees it
@@ -452,7 +466,7 @@ module tb_carrier_fll;
     end else if (sof_lane >= 0) begin
       // frames follow one another whole here, so every frame after the first is in step, and
       // a start in the word that would close the run closes it
-      if (run_open && seen_sof && run_blocks >= 2) begin
+      if (run_open && seen_sof && run_blocks >= 2 && run_signal()) begin
         longint angle;
         angle = vector_angle(acc_re, acc_im);
         expect_est.push_back((angle * lag_gain(run_blocks)) >>> 16);
@@ -483,7 +497,7 @@ module tb_carrier_fll;
       if (full) begin
         model_block(blk_re, blk_im);
       end else begin
-        if (run_blocks >= 2) begin
+        if (run_blocks >= 2 && run_signal()) begin
           longint angle;
           angle = vector_angle(acc_re, acc_im);
           expect_est.push_back((angle * lag_gain(run_blocks)) >>> 16);
