@@ -329,6 +329,7 @@ endtask
 
 `include "rdm_tb_ctrl_tests.svh"
 `include "rdm_tb_ctrl_sync_lock.svh"
+`include "rdm_tb_ctrl_acquire.svh"
 
 task automatic ctrl_run(string name, output bit found);
   found = 1'b1;
@@ -357,6 +358,7 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_level": ctl_test_level();
     "ctrl_reset_access": ctl_test_reset_access();
     "ctrl_sync_lock": ctl_test_sync_lock();
+    "ctrl_acquire": ctl_test_acquire_case();
     default: found = 1'b0;
   endcase
   if (found) ctl_report();
