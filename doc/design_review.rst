@@ -206,7 +206,7 @@ Findings
        over thousands of clocks.
      - target missed (MER after the fade)
      - Both AGCs hold on a vector more than 24 dB below their target (from a
-       settled loop and for at most 2^16 clocks, R29), and the timing
+       settled loop and for at most 2^13 clocks, R29), and the timing
        integrator holds while the in-band loop reports a fade. The
        front end's DC and IQ loops hold through a fade too and step down to
        slow tracking shifts after reset (R22). A loss after the fade remains
@@ -466,7 +466,7 @@ Findings
        never acquired unless software overrode the gains.
      - hang (no lock without software)
      - A faint vector is a fade only once the loop has settled (a vector
-       within 12 dB of the target), and the fade flag clears after 2^16 clocks
+       within 12 dB of the target), and the fade flag clears after 2^13 clocks
        together with the settled state, so the gain winds up again. The input
        level range is stated in the interface specification.
      - ``frontend/front_agc_weak``, ``frontend/front_level_step``,

@@ -75,7 +75,7 @@ group delay (telemetry)                 all-pass coefficient 0.05 either way
 
 Every input level in the range is acquired without software, from reset, after
 a dropout and after a step of the level in mid-stream. A fade with valid high
-holds the gains for up to 2^16 clocks, and a level that stays down longer is
+holds the gains for up to 2^13 clocks, and a level that stays down longer is
 then acquired (front-end chapter, Input level and fade).
 
 The Doppler rate covers a low Earth orbit pass at Ka-band (about 8 kHz/s at

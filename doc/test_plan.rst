@@ -35,7 +35,7 @@ testbench          checks
 ``frontend``       DC, IQ and AGC loops, freeze and override, both gains held through a
                    fade and the fade reported, the DC and IQ gear, its hold through a
                    fade and its restart on a dropout, the weakest stated level from
-                   reset (both gains), a level step of -30 dB held for exactly 2^16
+                   reset (both gains), a level step of -30 dB held for exactly 2^13
                    clocks and then acquired, and the step back, derotation, ramp and its
                    rescale, matched filter impulse response, saturation counts
 ``sync``           Golay decoding, search, lock, misses, loss of lock, slips, header failure

@@ -26,7 +26,10 @@ module rdm_front_agc
   localparam int FADE_SHIFT = 8;
   localparam int SETTLE_SHIFT = 4;
   localparam int FADE_W = ERR_W + FADE_SHIFT;
-  localparam int HOLD_W = 16;
+  // The in-band fade also holds the timing loop's integrator, and the timing drifts while a
+  // weakened signal is still there. The hold is therefore 2^13 clocks, enough to bridge a short
+  // fade, and short enough that a lasting level step is acquired before the timing moves far.
+  localparam int HOLD_W = 13;
   localparam int ACC_W = 32;
   localparam logic [ACC_W-1:0] ACC_RESET = {4'b0001, (ACC_W - 4)'(0)};
 

@@ -130,11 +130,11 @@ target in cycle c + 8 + log2 L, with the T read for its error. A vector is
 faint when ``256 sum(y_i^2 + y_q^2) < L 2^7 T`` (more than 24 dB below the
 target) and near when ``16 sum(y_i^2 + y_q^2) >= L 2^7 T`` (no more than
 12 dB below it). The loop keeps three registers, all cleared by reset: the
-fade flag, a settled flag and a 16-bit hold count. They change once per
+fade flag, a settled flag and a 13-bit hold count. They change once per
 clock, in this order, and the new values are held from the next cycle:
 
 1. While the fade flag is set, the hold count is incremented. A flag that has
-   been set for 2^16 clocks (hold count 65,535) is cleared instead, together
+   been set for 2^13 clocks (hold count 8,191) is cleared instead, together
    with the settled flag and the count.
 2. A faint vector then sets the fade flag to the settled flag, and any other
    vector clears the fade flag and the count and sets the settled flag if it
@@ -142,14 +142,21 @@ clock, in this order, and the new values are held from the next cycle:
 
 The AGC skips rule 3 of the loops in every cycle in which the fade flag is
 set. So a fade with valid high holds the gain from a settled loop for up to
-2^16 clocks (182 us at 360 MHz), and the signal comes back at the level it
+2^13 clocks (23 us at 360 MHz), and the signal comes back at the level it
 left. Winding the gain up through a fade instead would bring the signal back
 too hot by the depth of the fade. A loop that has not settled, after reset or
 after a hold has run out, never takes a vector as a fade, so it winds the gain
 up from any level, and after a level step of any depth it starts to wind at
-the latest 2^16 clocks after the step. Taking every faint vector as a fade,
+the latest 2^13 clocks after the step. Taking every faint vector as a fade,
 as a single compare would, locks a signal that arrives more than 24 dB below
 the target at the present gain out for good.
+
+The hold is kept short because the in-band loop's fade flag also holds the
+timing loop's integrator (Matched filter and in-band gain chapter). The rate that the timing
+loop then keeps carries its own noise, so with the signal still present the
+timing drifts for as long as the hold lasts. A hold of 2^13 clocks bridges a
+fade of a few thousand clocks, and a level step that outlasts it is acquired
+before that drift has grown to a noticeable part of a symbol.
 
 The fade flag is read in cycle c + 9 + log2 L for the vector presented in
 cycle c, the cycle of its AGC update. In every cycle in which the flag is set

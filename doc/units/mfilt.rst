@@ -103,7 +103,7 @@ limit are those of the front end's AGC with the same delay.
 The fade flag, the settled flag and the hold count follow the rules of the
 front end's AGC (front-end chapter, Input level and fade) with T =
 ``agc_target``. A faint vector of a settled loop is a fade and leaves the
-accumulator unchanged, and the flag clears after 2^16 clocks. ``o_fade`` is
+accumulator unchanged, and the flag clears after 2^13 clocks. ``o_fade`` is
 the fade flag, which takes the decision on the vector presented on ``o_vec``
 in cycle c_o from cycle c_o + 3 + log2 L, and is 0 after reset. It holds the
 timing loop's integrator (see the detector chapter), because a faded vector

@@ -36,8 +36,8 @@ static int log2_lanes(int lanes) { return lanes == 16 ? 4 : lanes == 8 ? 3 : lan
 
 // Fade state of a gain loop for the clock after a decision. A faint vector (more than 24 dB
 // below the target) is a fade only once a vector has come within 12 dB of the target, and the
-// fade flag clears, leaving that settled state, after 2^16 clocks.
-#define FADE_HOLD_LAST 0xFFFF
+// fade flag clears, leaving that settled state, after 2^13 clocks.
+#define FADE_HOLD_LAST 0x1FFF
 
 typedef struct {
   int fade;

@@ -41,7 +41,7 @@ package tb_frontend_pkg;
 
   // power loop shared by the wideband and in-band gain controls
   class agc_model;
-    localparam int HOLD_LAST = 65535;
+    localparam int HOLD_LAST = 8191;
     int     lanes;
     int     log_lanes;
     longint acc;

@@ -977,11 +977,11 @@ module tb_frontend_unit
     front_fades = 0;
     wait_cycles(50);
     held = longint'(front_stat.agc_gain);
-    wait_cycles(59950);
+    wait_cycles(7950);
     if (longint'(front_stat.agc_gain) != held) fail("agc gain moved inside the fade hold");
     wait_cycles(8000);
-    if (front_fades != 65536)
-      fail($sformatf("fade flag set for %0d clocks, 65,536 expected", front_fades));
+    if (front_fades != 8192)
+      fail($sformatf("fade flag set for %0d clocks, 8,192 expected", front_fades));
     wait_cycles(20000);
     front_level(2000, 2048, ratio);
     expect_near("output power / target 30 dB down", ratio, 1.0, 0.03);

@@ -71,7 +71,7 @@ a top-level run of a feature fails, it is in the known-issues list below.
 - Front end: DC removal, IQ gain and phase correction and wideband AGC, each with
   freeze and override, every saturation counted, and a gear that steps the DC
   and IQ loops from fast acquisition shifts to slow tracking shifts after reset
-  and after every dropout, with the loops held through a fade for at most 2^16
+  and after every dropout, with the loops held through a fade for at most 2^13
   clocks, so that input levels from 16 LSB RMS to full scale are acquired
   without software.
 - Decimator: five bypassable polyphase halfband stages sized for their own rates,
