@@ -227,7 +227,12 @@ word holding the last unique-word symbol       ``D`` in ``o_stat.uw_error``,
 word holding the last unique-word symbol       ``theta`` with ``D``, cycle t + 17
 ``theta``                                      ``o_phase`` and ``o_stat.phase``,
                                                same cycle
+word with ``i_valid``, a limited rotation      ``o_evt.int_sat``, cycle t + 5
+word with ``i_valid``, a limited ``f``         ``o_evt.int_sat``, cycle t + 11
+word on ``o_valid`` (cycle u), limited output  ``o_evt.int_sat``, cycle u + 2
 =============================================  ==================================
+
+``o_evt.int_sat`` is high for one cycle however many of these fall on it.
 
 ``o_stat.phase`` and ``o_phase`` are ``theta >> 16``, ``o_stat.freq`` is
 ``f >> 8``.

@@ -469,6 +469,10 @@ typedef struct {
   longint eq_restart, eq_uw_restart, eq_tap_sat, eq_acc_sat;
 } model_events_t;
 model_events_t model_events;
+// CNT_TRACK_SLIP counts the clocks in which the tracking section or the feedforward section
+// found a slip (carrier chapter), so the two models' slip clocks are merged here
+bit track_slip_clocks[longint];
+longint ff_slips_seen;
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -477,6 +481,7 @@ always @(posedge clk) begin
     m_soft.reset();
     rdm_dpi_dm_reset();
     model_events = '{default: 0};
+    track_slip_clocks.delete();
   end else if (probes_on) begin
     if (u_dut.u_top.u_demap.i_valid) begin
       dm_beat_t b;
@@ -937,15 +942,15 @@ always @(posedge clk) begin
       if (ok && ev != 0)
         ok = syms == 256'(`RDM_TB_TRACK_PROBE.o_syms) && tags_out == tags_dut
             && rdm_dpi_track_get("beats") == int'(`RDM_TB_TRACK_PROBE.o_beats);
-      model_events.track_slip += rdm_dpi_track_get("slip");
+      if (rdm_dpi_track_get("slip") != 0) track_slip_clocks[cycle] = 1'b1;
       model_events.track_slip_abort += rdm_dpi_track_get("slip_abort");
-      // int_sat is a one-clock pulse however many values were limited in the clock
-      model_events.track_int_sat += longint'(rdm_dpi_track_get("int_sat") != 0);
+      model_events.track_int_sat += longint'(rdm_dpi_track_get("int_sat"));
       ok = ok && rdm_dpi_track_get("phase") == int'(`RDM_TB_TRACK_PROBE.o_phase)
           && rdm_dpi_track_get("freq") == int'(`RDM_TB_TRACK_PROBE.o_stat.freq)
           && rdm_dpi_track_get("uw_error") == int'(`RDM_TB_TRACK_PROBE.o_stat.uw_error)
           && rdm_dpi_track_get("slip") == int'(`RDM_TB_TRACK_PROBE.o_evt.slip)
-          && rdm_dpi_track_get("slip_abort") == int'(`RDM_TB_TRACK_PROBE.o_evt.slip_abort);
+          && rdm_dpi_track_get("slip_abort") == int'(`RDM_TB_TRACK_PROBE.o_evt.slip_abort)
+          && rdm_dpi_track_get("int_sat") == int'(`RDM_TB_TRACK_PROBE.o_evt.int_sat);
       if (ev != 0 || `RDM_TB_TRACK_PROBE.o_valid || !ok)
         b_track.compare(ok, $sformatf(
                         "cycle %0d valid %0d/%0d phase %0d/%0d syms %h model %h",
@@ -1035,6 +1040,8 @@ always @(posedge clk) begin
         int'(`RDM_TB_FF.i_slip_en),
         int'(`RDM_TB_FF.i_slip_limit)
     ));
+    if (rst_n && rdm_dpi_ff_get("slips") != ff_slips_seen) track_slip_clocks[cycle] = 1'b1;
+    ff_slips_seen = rdm_dpi_ff_get("slips");
     out_valid = `RDM_TB_FF.o_valid;
     out_pts = 512'(`RDM_TB_FF.o_pts);
     out_tags = pack_tags(`RDM_TB_FF.o_tags);
@@ -1414,6 +1421,7 @@ task automatic check_model_counters();
   end
 `ifdef RDM_TB_TRACK_PROBE
   if (units_on) begin
+    model_events.track_slip = longint'(track_slip_clocks.num());
     model_check(cnt_addr(CNT_TRACK_SLIP), 0, 32, model_events.track_slip, "CNT_TRACK_SLIP");
     model_check(cnt_addr(CNT_TRACK_SLIP_ABORT), 0, 32, model_events.track_slip_abort,
                 "CNT_TRACK_SLIP_ABORT");

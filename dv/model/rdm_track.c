@@ -117,7 +117,8 @@ static struct {
   int uw_epoch;
   int uw_abort_slot, uw_abort_lane;
   int pending_slip_evt;
-  int int_sat;
+  // int_sat pulses still to come, bit k for k clocks on (latency table of the chapter)
+  uint32_t int_sat_due;
   // words leaving the line, by the clock of o_valid
   int64_t out_t[SLOTS];
   int out_slot[SLOTS];
@@ -216,7 +217,7 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
       }
       if (tr.k < 1 << 20) tr.k++;
     }
-    tr.int_sat += sat;
+    if (sat) tr.int_sat_due |= 1u << 5;
     if (has_uw) tr.j_uw = tr.j;
     int u = (int)(tr.seq_in % SLOTS);
     tr.upd_t[u] = t + 10;
@@ -264,7 +265,7 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
     }
     out->beats = w->beats;
     out->valid = 1;
-    tr.int_sat += sat;
+    if (sat) tr.int_sat_due |= 1u << 2;
     w->active = 0;
     tr.out_t[i] = -1;
   }
@@ -319,8 +320,9 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
       tr.apply_d = d;
     }
   }
-  out->int_sat = tr.int_sat + limited;
-  tr.int_sat = 0;
+  if (limited) tr.int_sat_due |= 1u << 1;
+  out->int_sat = (int)(tr.int_sat_due & 1u);
+  tr.int_sat_due >>= 1;
   if (!in->enable) {
     tr.theta = 0;
     tr.f = 0;
