@@ -580,3 +580,26 @@ Findings
        the frames after it with the same frames of a reference pass that
        restarts the channel and the block and leaves out the fade.
      - ``fade`` of both builds.
+   * - R41
+     - A step of the input level by -30 dB in lock at 2.4 Gbaud, back after
+       about 42,000 clocks. Both gain loops held the step as a fade for
+       2^16 clocks, longer than the low level lasted, and the in-band hold
+       kept the timing integrator at the rate it had. The timing drifted to
+       0.29 T off, and frames late in the hold left with bit errors and no
+       abort flag.
+     - data corruption
+     - The hold lasts 2^13 clocks, which still bridges the fade of R9, and
+       the gains then wind up to the new level (front-end chapter, Input
+       level and fade).
+     - ``frontend/front_level_step``, ``ctrl_level_step_m30`` of both builds
+       (the step down).
+   * - R42
+     - The step back of R41. The step falls in a frame header, and the data
+       of that frame arrive 30 dB above the level that the gains were set
+       for, so the front end's output clips on each rail ahead of the
+       derotator.
+     - data corruption
+     - None yet. No gain loop can follow within the symbols between the
+       header and the data, and no unit marks a frame built from clipped
+       vectors. The run is listed in the README's known issues.
+     - ``gateway/ctrl_level_step_m30`` (fails).

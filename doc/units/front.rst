@@ -158,6 +158,10 @@ timing drifts for as long as the hold lasts. A hold of 2^13 clocks bridges a
 fade of a few thousand clocks, and a level step that outlasts it is acquired
 before that drift has grown to a noticeable part of a symbol.
 
+A step up of the level is never held. The loop brings the level down at its
+own rate, and until then the output clips and each clipped sample counts in
+``agc_sat``. Frames built from clipped vectors are not marked.
+
 The fade flag is read in cycle c + 9 + log2 L for the vector presented in
 cycle c, the cycle of its AGC update. In every cycle in which the flag is set
 while ``agc_override`` and ``agc_freeze`` are both clear, the DC and IQ loops

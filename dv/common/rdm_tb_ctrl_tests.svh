@@ -2008,9 +2008,9 @@ task automatic ctl_test_reset_access();
 endtask
 
 // Input level: a start at the level of +level_db from reset, and a step of the whole input by
-// +level_step_db in mid-stream and back. The gains hold through the first 2^16 clocks of the
+// +level_step_db in mid-stream and back. The gains hold through the first 2^13 clocks of the
 // step as through a fade, then acquire, and clean frames follow each level once the gains have
-// had +settle_clocks to wind.
+// had 65,536 clocks and +settle_clocks more to wind.
 task automatic ctl_test_level_gain();
   real baud, step_db, level_db, before_db, after_db;
   int stages, front_gain, settle;
