@@ -206,7 +206,7 @@ Findings
        over thousands of clocks.
      - target missed (MER after the fade)
      - Both AGCs hold on a vector more than 24 dB below their target (from a
-       settled loop and for at most 2^16 clocks, R29), and the timing
+       settled loop and for at most 2^13 clocks, R29), and the timing
        integrator holds while the in-band loop reports a fade. The
        front end's DC and IQ loops hold through a fade too and step down to
        slow tracking shifts after reset (R22). A loss after the fade remains
@@ -466,7 +466,7 @@ Findings
        never acquired unless software overrode the gains.
      - hang (no lock without software)
      - A faint vector is a fade only once the loop has settled (a vector
-       within 12 dB of the target), and the fade flag clears after 2^16 clocks
+       within 12 dB of the target), and the fade flag clears after 2^13 clocks
        together with the settled state, so the gain winds up again. The input
        level range is stated in the interface specification.
      - ``frontend/front_agc_weak``, ``frontend/front_level_step``,
@@ -597,3 +597,25 @@ Findings
      - ``lost_fade``, ``lost_late`` and ``lost_format`` of ``dv/unit/sync``,
        ``ctrl_sync_lock_fade``, ``ctrl_sync_lock_format`` and
        ``ctrl_sync_lock_late`` of the telemetry build.
+     - A step of the input level by -30 dB in lock at 2.4 Gbaud, back after
+       about 42,000 clocks. Both gain loops held the step as a fade for
+       2^16 clocks, longer than the low level lasted, and the in-band hold
+       kept the timing integrator at the rate it had. The timing drifted to
+       0.29 T off, and frames late in the hold left with bit errors and no
+       abort flag.
+     - data corruption
+     - The hold lasts 2^13 clocks, which still bridges the fade of R9, and
+       the gains then wind up to the new level (front-end chapter, Input
+       level and fade).
+     - ``frontend/front_level_step``, ``ctrl_level_step_m30`` of both builds
+       (the step down).
+   * - R42
+     - The step back of R41. The step falls in a frame header, and the data
+       of that frame arrive 30 dB above the level that the gains were set
+       for, so the front end's output clips on each rail ahead of the
+       derotator.
+     - data corruption
+     - None yet. No gain loop can follow within the symbols between the
+       header and the data, and no unit marks a frame built from clipped
+       vectors. The run is listed in the README's known issues.
+     - ``gateway/ctrl_level_step_m30`` (fails).
