@@ -1547,9 +1547,11 @@ task automatic test_timing();
   repeat (vectors) @(posedge clk);
   timing_on = 1'b0;
   rms = rdm_dpi_timing_get("rms");
-  $display("%s: timing error after lock: rms %.5f T, mean %.5f T over %0d symbols (target rms 0.01 T)",
-           run_name, rms, rdm_dpi_timing_get("mean"), longint'(rdm_dpi_timing_get("count")));
-  $display("floating-point receiver: rms %.5f T", rdm_dpi_frx_get("timing_rms"));
+  $display("%s: timing error after lock against the true delay: rms %.5f T (deviation %.5f T, mean %.5f T) over %0d symbols (target rms 0.01 T)",
+           run_name, rms, rdm_dpi_timing_get("deviation"), rdm_dpi_timing_get("mean"),
+           longint'(rdm_dpi_timing_get("count")));
+  $display("floating-point receiver: deviation %.5f T, mean %.5f T", rdm_dpi_frx_get("timing_rms"),
+           rdm_dpi_frx_get("timing_mean"));
   $display("on-time energy at the detector %.4g, %.4g assumed for the loop registers",
            es_sum / real'(es_count > 0 ? es_count : 1),
            2048.0 * 128.0 * 64.0 / (1.0 - rolloff / 4.0));

@@ -320,11 +320,12 @@ task automatic ctl_measure_timing(int frames, real limit);
   ctl_wait_frames(frames);
   ctl_measure = 1'b0;
   rms = rdm_dpi_timing_get("rms");
-  $display("timing error at %.4g Mbaud, decimation %0d: rms %.5f T, mean %.5f T over %0d symbols",
-           ctl_baud / 1e6, 1 << ctl_stages, rms, rdm_dpi_timing_get("mean"),
-           longint'(rdm_dpi_timing_get("count")));
+  $display("timing error at %.4g Mbaud, decimation %0d, against the true delay: rms %.5f T (deviation %.5f T, mean %.5f T) over %0d symbols",
+           ctl_baud / 1e6, 1 << ctl_stages, rms, rdm_dpi_timing_get("deviation"),
+           rdm_dpi_timing_get("mean"), longint'(rdm_dpi_timing_get("count")));
   if (rdm_dpi_timing_get("count") < 500) fail("too few interpolation instants measured");
-  else if (rms > limit) fail($sformatf("rms timing error %.5f T above %.4f T", rms, limit));
+  else if (rms > limit)
+    fail($sformatf("rms timing error %.5f T against the true delay above %.4f T", rms, limit));
 endtask
 
 `include "rdm_tb_ctrl_tests.svh"

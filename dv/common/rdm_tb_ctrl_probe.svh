@@ -88,6 +88,70 @@ function automatic void ctl_bw_instant(real p);
                       (n - ctl_bw_at) ** 2 < span ** 2 ? 1 : 0);
 endfunction
 
+// converter sample of the decimator's first input after its last flush, and the matched-filter
+// input samples before its first output, so that instants are taken against the true delay
+longint ctl_input_index[$];
+longint ctl_flush_sample;
+longint ctl_flush_outputs;
+longint ctl_decim_outputs;
+int ctl_flush_stages;
+int ctl_stages_before;
+bit ctl_flush_open;
+bit ctl_flush_known;
+
+always @(posedge clk) begin
+  if (!rst_n || !u_dut.u_top.u_decim.i_rst_n) begin
+    ctl_input_index.delete();
+    ctl_decim_outputs = 0;
+    ctl_flush_outputs = 0;
+    ctl_flush_open = 1'b1;
+    ctl_flush_known = 1'b0;
+    ctl_flush_stages = int'(u_dut.u_top.u_decim.i_cfg.stages);
+    ctl_stages_before = ctl_flush_stages;
+  end else begin
+    bit flush;
+    flush = u_dut.u_top.u_decim.i_flush || int'(u_dut.u_top.u_decim.i_cfg.stages) != ctl_stages_before;
+    if (smp_if.valid) ctl_input_index.push_back(smp_if.index);
+    if (u_dut.u_top.u_decim.o_valid) ctl_decim_outputs++;
+    if (u_dut.u_top.u_decim.i_valid) begin
+      longint index;
+      index = ctl_input_index.size() != 0 ? ctl_input_index.pop_front() : -1;
+      if (!flush && ctl_flush_open) begin
+        ctl_flush_sample = index;
+        ctl_flush_known = index >= 0;
+        ctl_flush_open = 1'b0;
+      end
+    end
+
+    // the decimator's numbering runs on over a gap while the converter's does not
+    if (u_dut.u_top.u_regs.i_dropout.start) ctl_flush_known = 1'b0;
+
+    // the output of a flush cycle is kept and the input of that cycle is discarded
+    if (flush) begin
+      ctl_flush_open = 1'b1;
+      ctl_flush_known = 1'b0;
+      ctl_flush_outputs = ctl_decim_outputs;
+      ctl_flush_stages = int'(u_dut.u_top.u_decim.i_cfg.stages);
+    end
+    ctl_stages_before = int'(u_dut.u_top.u_decim.i_cfg.stages);
+  end
+end
+
+// matched-filter output n is decimator output n - 24, and decimator output s after the flush
+// is converter sample 2^k s - 8 (2^k - 1) after the first one taken
+function automatic void ctl_true_instant(real t);
+  real scale, s;
+  if (!ctl_flush_known) begin
+    b_place.compare(1'b0, $sformatf(
+                    "cycle %0d instant with no decimator input since the flush, or after a dropout",
+                    cycle));
+    return;
+  end
+  scale = real'(1 << ctl_flush_stages);
+  s = t - 24.0 - real'(ctl_flush_outputs * LANES);
+  rdm_dpi_instant(real'(ctl_flush_sample) + scale * s - 8.0 * (scale - 1.0));
+endfunction
+
 // placements: steps between instants, exact lane boundaries, timing error
 real ctl_prev_instant;
 bit ctl_prev_valid;
@@ -131,7 +195,7 @@ always @(posedge clk) begin
           if (int'(u_dut.u_top.u_ictl.o_base[j]) == LANES - 1) ctl_last_lane_instants++;
           if (((j & 1) ^ p.parity) == 0) begin
             ctl_onetime_strobes++;
-            if (ctl_measure) rdm_dpi_instant(t * real'(1 << ctl_stages));
+            if (ctl_measure) ctl_true_instant(t);
             if (ctl_bw_on) ctl_bw_instant(t);
           end
         end

@@ -555,7 +555,8 @@ void rdm_dpi_instant(double t) {
 
 void rdm_dpi_timing_clear(void) { te_count = 0; }
 
-// on-time errors in symbol periods, taken modulo a period around their circular mean
+// On-time errors in symbol periods, taken modulo a period around their circular mean. The rms
+// is against the true delay, so it holds the mean as well as the deviation about it.
 double rdm_dpi_timing_get(const char *key) {
   double c = 0.0, s = 0.0;
   for (int64_t i = 0; i < te_count; i++) {
@@ -573,9 +574,14 @@ double rdm_dpi_timing_get(const char *key) {
   if (!strcmp(key, "count")) return (double)te_count;
   if (!te_count) return -1.0;
   double mean = sum / te_count;
-  if (!strcmp(key, "rms")) return sqrt(sq / te_count - mean * mean);
-  if (!strcmp(key, "mean")) return te_offset + mean;
-  return -1.0;
+  double variance = sq / te_count - mean * mean;
+  double deviation = sqrt(variance > 0.0 ? variance : 0.0);
+  double offset = te_offset + mean;
+  if (!strcmp(key, "rms")) return sqrt(offset * offset + deviation * deviation);
+  if (!strcmp(key, "deviation")) return deviation;
+  if (!strcmp(key, "mean")) return offset;
+  fprintf(stderr, "rdm_dpi_timing_get: unknown key %s\n", key);
+  exit(2);
 }
 
 // transmitted point of a label at the 4096 scale, one rail

@@ -280,8 +280,8 @@ sum form and have not been measured again.
 | figure | target | measured | make target (run) |
 |---|---|---|---|
 | noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer, timing loop programmed from the roll-off and the B_L*T table of the timing chapter (5e-4) | at least 38 dB | 40.80 dB | `make test` (`gateway/eq_mer`) |
-| RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.364% of T (telemetry), average form; gateway 0.367% of T (`gateway/timing`, long list, measured before the loop-programming change); sum form 0.345% of T (telemetry), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
-| same at other rates and decimations | at most 1% of T | average form 0.390% (2.4 Gbaud), 0.375% (1.2 Gbaud, decimation 2), 0.359% (600 Mbaud), 0.362% (150 Mbaud, decimation 4), 0.237% (37.5 Mbaud, decimation 32, noiseless), 0.266% (9.375 Mbaud, decimation 32, noiseless); sum form on an earlier tree of this release 0.384%, 0.377%, 0.347%, 0.334%, 0.181%, 0.265% | `make test` (`ctrl_rate_*`) |
+| RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay, its mean included | at most 1% of T | 0.364% of T with a mean of 0.006% of T (`telemetry/timing`), 0.368% of T with a mean of -0.025% of T (`gateway/timing`, long list) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
+| same at other rates and decimations | at most 1% of T | 0.390% (2.4 Gbaud, `gateway/ctrl_rate_2g4`), 0.391% (1.2 Gbaud, decimation 2, `gateway/ctrl_rate_1g2_k1`), 0.359% (600 Mbaud, `telemetry/ctrl_rate_600m_k0`), 0.397% (150 Mbaud, decimation 4, `telemetry/ctrl_rate_150m_k2`), 0.243% (37.5 Mbaud, decimation 32, noiseless, `gateway/ctrl_rate_37m5_k5_qpsk_noiseless`) and 0.270% (9.375 Mbaud, decimation 32, noiseless, `telemetry/ctrl_rate_9m375_k5_qpsk_noiseless`), with means from -0.112% to 0.163% of T | `make test` (the runs named) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.050 and 0.045 dB (telemetry), -0.011 and 0.023 dB (gateway) | `make test` (`ber_short`) |
 | uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | gateway 0.130, 0.091, 0.057, 0.065, 0.040, 0.040, 0.032 and 0.034 dB at 1 to 8 dB; telemetry 0.094, 0.069, 0.039, 0.052, 0.028, 0.031, 0.018 and 0.034 dB; 489 frames a point, none lost or unmatched; `dr9_long` (1 dB alone) 0.130 dB (gateway) and 0.094 dB (telemetry); on 84872ed | `make test-long` (`ber_sweep`, `dr9_long`) |
 | uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.045 and 0.096 dB (telemetry); 0.136, 0.079 and 0.118 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
@@ -625,7 +625,7 @@ Failing runs and missed targets:
   -30 dB after lock and back 100 frame periods later). The AGCs hold the step
   as a fade for 2^16 clocks and then wind. In the gateway the timing error
   against the true delay after the step down settles at a mean of 0.294 T
-  (rms 0.0045 T), and after the step back the frames of the settling time
+  (deviation 0.0045 T about it), and after the step back the frames of the settling time
   leave without the abort flag with 462 bit errors; the frames after it are
   clean and the timing error is 0.0036 T. In the telemetry build every frame
   is clean, but `CNT_TRACK_SLIP` reads 8 against 2 in the models and
@@ -793,8 +793,8 @@ Weaknesses found by tests or by reading:
   where the window holds many of them. In the gateway build at sps 4.8 the
   window is two vectors of 3 or 4 symbols, the weights differ by up to 17%,
   and the measured B_L*T is +18% (`loop/bl_gw_sps48_avg`, +13% in the sum form)
-  and the noiseless rms timing error at 37.5 Mbaud 0.235% of T (0.181% in the
-  sum form).
+  and the noiseless rms timing error at 37.5 Mbaud is 0.243% of T
+  (`gateway/ctrl_rate_37m5_k5_qpsk_noiseless`).
 - The C model's clearing of the detector's count history on a dropout is not
   compared with the RTL. The detector testbench checks the RTL against its own
   model with dropouts, but the top-level dropout runs turn the unit boundary
@@ -872,8 +872,8 @@ Weaknesses found by tests or by reading:
   lets a slip take the last symbol off a frame and keep its beat count. The
   level test prints such a frame without failing it, and the random test fails
   it. Not analysed further.
-- The rate test checks the rms timing error around its mean only. At
-  decimation 32 the mean is -0.385 T in both builds while the noiseless MER is
-  36.5 to 37.9 dB, so it is an offset of the probe's reference and not a timing
-  error (not analysed). The level runs, at decimation 1, check the rms and the
-  mean together.
+- The control tests map each placement to converter samples through the
+  decimator's numbering from its last flush (decimator and matched-filter
+  chapters) and assume that every valid input vector reaches the decimator in
+  order. After a dropout that mapping no longer holds, so a timing measurement
+  that spans one fails instead of measuring.
