@@ -150,7 +150,13 @@ run                     checks
                         (R7)
 ``ctrl_dropout``        dropouts in the unique word, header, data and pilots, during a stall,
                         and R1, each with the front-end gear back at its first step;
-                        ``ctrl_dropout_37m5_gear`` one dropout in the data at 37.5 Mbaud
+                        ``ctrl_dropout_37m5_gear`` one dropout in the data at 37.5 Mbaud;
+                        ``ctrl_dropout_37m5`` (gateway) and ``ctrl_dropout_9m375``
+                        (telemetry) the whole list at the lowest rate of the build;
+                        ``ctrl_dropout_gap_rule`` and the ``_gap_rule`` runs of those two
+                        the whole list with every frame judged by ``+gap_rule``: a frame
+                        received whole before a dropout leaves clean and without the abort
+                        flag, and a later frame clean or aborted
 ``ctrl_dropout_dd*``    ``ctrl_dropout`` with ``EQ_CTRL.dd_shift`` 7 and 8 (gateway, R15)
 ``ctrl_r1_sweep``       R1 once for every ``dd_shift`` of its range (gateway) or once
                         (telemetry), with the equalizer in DD before each dropout and the

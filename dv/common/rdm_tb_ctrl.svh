@@ -329,6 +329,7 @@ task automatic ctl_measure_timing(int frames, real limit);
 endtask
 
 `include "rdm_tb_ctrl_tests.svh"
+`include "rdm_tb_ctrl_gap.svh"
 
 task automatic ctrl_run(string name, output bit found);
   found = 1'b1;

@@ -45,6 +45,14 @@ static int sb_verbose = 1;
 static int sb_resync;
 // unmatched frames since the start of the run, which no clear or restart forgets
 static int64_t sb_unmatched_run;
+// kind and transmitted frame of the last frames closed at the port, which no clear forgets
+#define SB_HISTORY 64
+enum { SB_CLEAN, SB_BIT_ERRORS, SB_ABORTED, SB_UNMATCHED, SB_STRUCTURE };
+static struct {
+  int kind;
+  int64_t number;
+} sb_history[SB_HISTORY];
+static int64_t sb_closed;
 
 // timing error record
 static double *te_err;
@@ -327,7 +335,14 @@ static int expected_counts(const rdm_tx_frame_t *f, int a, int *counts) {
   return n;
 }
 
+static void sb_record(int kind, int64_t number) {
+  sb_history[sb_closed % SB_HISTORY].kind = kind;
+  sb_history[sb_closed % SB_HISTORY].number = number;
+  sb_closed++;
+}
+
 static void sb_frame_done(int aborted) {
+  int64_t structure_before = sb.structure_errors;
   // the transmitted frame nearest in llr signs, later than the last one matched
   int64_t best = -1;
   int best_errors = 1 << 30;
@@ -353,6 +368,7 @@ static void sb_frame_done(int aborted) {
     // That frame is the one nearest in llr signs over the symbols before the cut (those with an
     // llr other than zero), and when none is near, the limit is the longest recent data field.
     const rdm_tx_frame_t *from = NULL;
+    int64_t from_number = -1;
     int from_errors = 0, from_compared = 0, longest = 0;
     int64_t oldest = rdm_chan_tx_frames() - 256;
     if (oldest < sb.last_number + 1) oldest = sb.last_number + 1;
@@ -369,6 +385,7 @@ static void sb_frame_done(int aborted) {
         for (int b = 0; b < nb; b++) e += (sb_llr[i][b] <= 0) != (f->bits[nb * i + b] != 0);
       }
       if (c > 0 && e <= nb * c / 4 && (!from || (int64_t)e * from_compared < (int64_t)from_errors * c)) {
+        from_number = n;
         from = f;
         from_errors = e;
         from_compared = c;
@@ -402,11 +419,13 @@ static void sb_frame_done(int aborted) {
       sb.abort_layout_errors++;
     }
     sb.aborted++;
+    sb_record(SB_ABORTED, from_number);
   } else if (sb_overflow || !match) {
     if (sb_verbose)
       fprintf(stderr, "scoreboard: frame with %d data symbols fits no transmitted frame\n",
               sb_symbols);
     sb.structure_errors++;
+    sb_record(SB_STRUCTURE, -1);
   } else {
     int nb = rdm_mod_bits(match->modulation);
 
@@ -436,6 +455,7 @@ static void sb_frame_done(int aborted) {
                 best_errors);
       sb.unmatched++;
       sb_unmatched_run++;
+      sb_record(SB_UNMATCHED, best);
     } else {
       if (sb.last_number >= 0 && !sb_resync) sb.lost += best - sb.last_number - 1;
       sb_resync = 0;
@@ -465,9 +485,26 @@ static void sb_frame_done(int aborted) {
       }
       for (int i = 0; i < sb_symbols; i++)
         for (int b = 0; b < nb; b++) sb.zero_llrs += sb_llr[i][b] == 0;
+      sb_record(sb.structure_errors != structure_before ? SB_STRUCTURE
+                : best_errors                           ? SB_BIT_ERRORS
+                                                        : SB_CLEAN,
+                best);
     }
   }
   sb_beats = sb_symbols = sb_overflow = 0;
+}
+
+// frames closed at the port since the start, and the kind and frame number of closed frame i
+long long rdm_dpi_sb_closed(void) { return sb_closed; }
+
+int rdm_dpi_sb_closed_kind(long long i) {
+  return i >= 0 && i < sb_closed && i >= sb_closed - SB_HISTORY ? sb_history[i % SB_HISTORY].kind
+                                                                 : -1;
+}
+
+long long rdm_dpi_sb_closed_number(long long i) {
+  return i >= 0 && i < sb_closed && i >= sb_closed - SB_HISTORY ? sb_history[i % SB_HISTORY].number
+                                                                 : -1;
 }
 
 // one llr beat off the port, with 1 returned when it closes a frame

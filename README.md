@@ -679,11 +679,30 @@ Failing runs and missed targets:
   0.07, has a bit error at 5e-4), and it does not hold the 38 dB bound that the
   testbench also applies to noiseless 8PSK. `telemetry/impair_all` passes with
   38.23 dB.
-- `gateway/ctrl_dropout_37m5` (long list, 37.5 Mbaud, decimation 32, gap of
-  30,000 clocks): "R1: frame E did not leave whole during the gap". It fails
-  at the same cycle on the tree before the loop-programming change, whose
-  registers for this run (roll-off 0.20, `+bnt=1e-2`) are unchanged. Not
-  analysed.
+- `gateway/ctrl_dropout_37m5` and `telemetry/ctrl_dropout_9m375` (long lists,
+  the lowest symbol rate of each build at decimation 32, 20 dB, frames of 736
+  symbols with pilots every 128, gaps of 30,000 clocks and the R1 gap of 3,000
+  clocks against a dropout limit of 1,000): a frame received whole before the
+  gap leaves with the abort flag. The dropout test allows no aborted frame for
+  a gap in the unique word or the header and one otherwise, and sees one more
+  in the unique word and the header (gateway) and in the unique word and 4
+  symbols before the end of the data (telemetry). R1 and the other positions
+  pass. The frame that leaves aborted is the one before the frame that the gap
+  hits, which was still in the chain at the cut, so this fits the carrier's
+  recheck of frames in flight after a loss of frame lock. The
+  `ctrl_dropout_*_gap_rule` runs of the same lines name the frames:
+
+  | run (gap position) | frames received whole | seen |
+  |---|---|---|
+  | `gateway/ctrl_dropout_37m5_gap_rule` (unique word of frame 9) | 5 to 8 | 5 to 7 clean, 8 aborted |
+  | same (header of frame 22) | 18 to 21 | 18 to 20 clean, 21 aborted |
+  | `telemetry/ctrl_dropout_9m375_gap_rule` (unique word of frame 9) | 5 to 8 | 5 to 7 clean, 8 aborted |
+  | same (4 symbols before the end of frame 52) | 49 to 51 | one aborted frame nearest 51 in LLR signs, then 52 aborted, 49 and 50 missing with no buffer drop counted after the gap (they may be drops of the stall before it) |
+
+  The expected result in every row is each frame received whole leaving clean.
+  The gateway row of the data end was measured before the rule pooled buffer
+  drops over gaps and is not listed.
+
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all` runs at the limit.
@@ -872,6 +891,14 @@ Weaknesses found by tests or by reading:
   lets a slip take the last symbol off a frame and keep its beat count. The
   level test prints such a frame without failing it, and the random test fails
   it. Not analysed further.
+- The dropout rule (`+gap_rule`) takes a frame as received whole when its last
+  symbol, the lookahead of the decimator, matched filter and interpolator, two
+  decimated vectors and one symbol period came in before the first lost sample. It
+  allows whole frames missing at the port only up to the frames that the output
+  buffer dropped in stalls, pooled over gaps because it cannot tell which frames
+  a stall dropped, and it names an aborted frame by the signs of its LLRs. No
+  CI run turns it on. At the top rate of each build it passes
+  (`ctrl_dropout_gap_rule`, long lists, 13 s gateway and 14 s telemetry).
 - The control tests map each placement to converter samples through the
   decimator's numbering from its last flush (decimator and matched-filter
   chapters) and assume that every valid input vector reaches the decimator in
