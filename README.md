@@ -280,8 +280,8 @@ sum form and have not been measured again.
 | figure | target | measured | make target (run) |
 |---|---|---|---|
 | noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer, timing loop programmed from the roll-off and the B_L*T table of the timing chapter (5e-4) | at least 38 dB | 40.80 dB, measured over the whole frames of a 4-frame window from the 11th frame on (3 frames of 2,208 symbols), the window over which the figure is held; six later 4-frame windows measure 39.56 to 42.75 dB, while single frames go down to 37.06 dB (`eq_mer` with `+mer_windows=6`, run by hand) | `make test` (`gateway/eq_mer`) |
-| RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay | at most 1% of T | 0.364% of T (telemetry), average form; gateway 0.367% of T (`gateway/timing`, long list, measured before the loop-programming change); sum form 0.345% of T (telemetry), 0.359% of T (gateway, previous release) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
-| same at other rates and decimations | at most 1% of T | average form 0.390% (2.4 Gbaud), 0.375% (1.2 Gbaud, decimation 2), 0.359% (600 Mbaud), 0.362% (150 Mbaud, decimation 4), 0.237% (37.5 Mbaud, decimation 32, noiseless), 0.266% (9.375 Mbaud, decimation 32, noiseless); sum form on an earlier tree of this release 0.384%, 0.377%, 0.347%, 0.334%, 0.181%, 0.265% | `make test` (`ctrl_rate_*`) |
+| RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay, its mean included | at most 1% of T | 0.364% of T with a mean of 0.006% of T (`telemetry/timing`), 0.368% of T with a mean of -0.025% of T (`gateway/timing`, long list) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
+| same at other rates and decimations | at most 1% of T | 0.390% (2.4 Gbaud, `gateway/ctrl_rate_2g4`), 0.391% (1.2 Gbaud, decimation 2, `gateway/ctrl_rate_1g2_k1`), 0.359% (600 Mbaud, `telemetry/ctrl_rate_600m_k0`), 0.397% (150 Mbaud, decimation 4, `telemetry/ctrl_rate_150m_k2`), 0.243% (37.5 Mbaud, decimation 32, noiseless, `gateway/ctrl_rate_37m5_k5_qpsk_noiseless`) and 0.270% (9.375 Mbaud, decimation 32, noiseless, `telemetry/ctrl_rate_9m375_k5_qpsk_noiseless`), with means from -0.112% to 0.163% of T | `make test` (the runs named) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.050 and 0.045 dB (telemetry), -0.011 and 0.023 dB (gateway) | `make test` (`ber_short`) |
 | uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | gateway 0.130, 0.091, 0.057, 0.065, 0.040, 0.040, 0.032 and 0.034 dB at 1 to 8 dB; telemetry 0.094, 0.069, 0.039, 0.052, 0.028, 0.031, 0.018 and 0.034 dB; 489 frames a point, none lost or unmatched; `dr9_long` (1 dB alone) 0.130 dB (gateway) and 0.094 dB (telemetry); on 84872ed | `make test-long` (`ber_sweep`, `dr9_long`) |
 | uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.045 and 0.096 dB (telemetry); 0.136, 0.079 and 0.118 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
@@ -639,7 +639,7 @@ Failing runs and missed targets:
   -30 dB after lock and back 100 frame periods later). The AGCs hold the step
   as a fade for 2^16 clocks and then wind. In the gateway the timing error
   against the true delay after the step down settles at a mean of 0.294 T
-  (rms 0.0045 T), and after the step back the frames of the settling time
+  (deviation 0.0045 T about it), and after the step back the frames of the settling time
   leave without the abort flag with 462 bit errors; the frames after it are
   clean and the timing error is 0.0036 T. In the telemetry build every frame
   is clean, but `CNT_TRACK_SLIP` reads 8 against 2 in the models and
@@ -708,11 +708,30 @@ Failing runs and missed targets:
   0.07, has a bit error at 5e-4), and it does not hold the 38 dB bound that the
   testbench also applies to noiseless 8PSK. `telemetry/impair_all` passes with
   38.46 dB.
-- `gateway/ctrl_dropout_37m5` (long list, 37.5 Mbaud, decimation 32, gap of
-  30,000 clocks): "R1: frame E did not leave whole during the gap". It fails
-  at the same cycle on the tree before the loop-programming change, whose
-  registers for this run (roll-off 0.20, `+bnt=1e-2`) are unchanged. Not
-  analysed.
+- `gateway/ctrl_dropout_37m5` and `telemetry/ctrl_dropout_9m375` (long lists,
+  the lowest symbol rate of each build at decimation 32, 20 dB, frames of 736
+  symbols with pilots every 128, gaps of 30,000 clocks and the R1 gap of 3,000
+  clocks against a dropout limit of 1,000): a frame received whole before the
+  gap leaves with the abort flag. The dropout test allows no aborted frame for
+  a gap in the unique word or the header and one otherwise, and sees one more
+  in the unique word and the header (gateway) and in the unique word and 4
+  symbols before the end of the data (telemetry). R1 and the other positions
+  pass. The frame that leaves aborted is the one before the frame that the gap
+  hits, which was still in the chain at the cut, so this fits the carrier's
+  recheck of frames in flight after a loss of frame lock. The
+  `ctrl_dropout_*_gap_rule` runs of the same lines name the frames:
+
+  | run (gap position) | frames received whole | seen |
+  |---|---|---|
+  | `gateway/ctrl_dropout_37m5_gap_rule` (unique word of frame 9) | 5 to 8 | 5 to 7 clean, 8 aborted |
+  | same (header of frame 22) | 18 to 21 | 18 to 20 clean, 21 aborted |
+  | `telemetry/ctrl_dropout_9m375_gap_rule` (unique word of frame 9) | 5 to 8 | 5 to 7 clean, 8 aborted |
+  | same (4 symbols before the end of frame 52) | 49 to 51 | one aborted frame nearest 51 in LLR signs, then 52 aborted, 49 and 50 missing with no buffer drop counted after the gap (they may be drops of the stall before it) |
+
+  The expected result in every row is each frame received whole leaving clean.
+  The gateway row of the data end was measured before the rule pooled buffer
+  drops over gaps and is not listed.
+
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.02 (interface specification), and the
   noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all_ap02` and
@@ -829,8 +848,8 @@ Weaknesses found by tests or by reading:
   where the window holds many of them. In the gateway build at sps 4.8 the
   window is two vectors of 3 or 4 symbols, the weights differ by up to 17%,
   and the measured B_L*T is +18% (`loop/bl_gw_sps48_avg`, +13% in the sum form)
-  and the noiseless rms timing error at 37.5 Mbaud 0.235% of T (0.181% in the
-  sum form).
+  and the noiseless rms timing error at 37.5 Mbaud is 0.243% of T
+  (`gateway/ctrl_rate_37m5_k5_qpsk_noiseless`).
 - The C model's clearing of the detector's count history on a dropout is not
   compared with the RTL. The detector testbench checks the RTL against its own
   model with dropouts, but the top-level dropout runs turn the unit boundary
@@ -912,8 +931,16 @@ Weaknesses found by tests or by reading:
   its beat count. The
   level test prints such a frame without failing it, and the random test fails
   it. Not analysed further.
-- The rate test checks the rms timing error around its mean only. At
-  decimation 32 the mean is -0.385 T in both builds while the noiseless MER is
-  36.5 to 37.9 dB, so it is an offset of the probe's reference and not a timing
-  error (not analysed). The level runs, at decimation 1, check the rms and the
-  mean together.
+- The dropout rule (`+gap_rule`) takes a frame as received whole when its last
+  symbol, the lookahead of the decimator, matched filter and interpolator, two
+  decimated vectors and one symbol period came in before the first lost sample. It
+  allows whole frames missing at the port only up to the frames that the output
+  buffer dropped in stalls, pooled over gaps because it cannot tell which frames
+  a stall dropped, and it names an aborted frame by the signs of its LLRs. No
+  CI run turns it on. At the top rate of each build it passes
+  (`ctrl_dropout_gap_rule`, long lists, 13 s gateway and 14 s telemetry).
+- The control tests map each placement to converter samples through the
+  decimator's numbering from its last flush (decimator and matched-filter
+  chapters) and assume that every valid input vector reaches the decimator in
+  order. After a dropout that mapping no longer holds, so a timing measurement
+  that spans one fails instead of measuring.
