@@ -78,11 +78,15 @@ Dropout
    already received whole still leave normally. Only the frame being received is
    tagged as aborted. The output buffer drops it if it was not admitted, and
    otherwise completes it up to its reserved beat count with zero LLRs, ``tlast``
-   and the abort flag.
+   and the abort flag. The synchronizer marks the loss of frame lock on the first
+   word received after the cut, and the carrier loop and the equalizer react to it
+   when that word reaches them, so the frames received whole before the gap are
+   processed with the state they were received under.
 
 Equalizer adaptation
    The equalizer adapts only while timing lock and frame lock hold. On the loss
-   of either it reloads the centre-tap start and returns to CMA. After
+   of either it reloads the centre-tap start and returns to CMA, after a dropout
+   with the first word received after the cut. After
    convergence the unique word is checked at its tagged position on the
    equalizer output, and a mismatch restarts the adaptation, because CMA is blind
    to a delay of whole T/2 positions.

@@ -580,3 +580,16 @@ Findings
        the frames after it with the same frames of a reference pass that
        restarts the channel and the block and leaves out the fade.
      - ``fade`` of both builds.
+   * - R41
+     - A dropout a few symbols into a frame, with frames shorter than the
+       synchronizer's output delay, or 32APSK through an echo with the
+       equalizer in DD. The carrier loop rechecked its frequency and the
+       equalizer restarted at the cut, while the frames received whole were
+       still in the output delay and the carrier's line, so those frames
+       left aborted or with bit errors.
+     - data loss, data corruption
+     - The synchronizer marks the loss of frame lock on the first word
+       received after the cut, and the carrier loop and the equalizer react
+       when that word reaches them.
+     - ``ctrl_dropout_inflight`` of both builds, ``eq/dropout_hold``,
+       ``carrier/wrapper``.

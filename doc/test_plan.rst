@@ -150,7 +150,13 @@ run                     checks
                         (R7)
 ``ctrl_dropout``        dropouts in the unique word, header, data and pilots, during a stall,
                         and R1, each with the front-end gear back at its first step;
-                        ``ctrl_dropout_37m5_gear`` one dropout in the data at 37.5 Mbaud
+                        ``ctrl_dropout_37m5_gear`` one dropout in the data at 37.5 Mbaud;
+                        ``ctrl_dropout_inflight`` a dropout a few symbols into a frame while
+                        several frames received whole are in the synchronizer's delay and the
+                        carrier's line, in the gateway 32APSK through an echo with the
+                        equalizer in DD, and those frames leave clean and without the abort
+                        flag (R41); ``ctrl_dropout_inflight_uw24`` the gateway case at symbol
+                        24
 ``ctrl_dropout_dd*``    ``ctrl_dropout`` with ``EQ_CTRL.dd_shift`` 7 and 8 (gateway, R15)
 ``ctrl_r1_sweep``       R1 once for every ``dd_shift`` of its range (gateway) or once
                         (telemetry), with the equalizer in DD before each dropout and the

@@ -17,6 +17,7 @@ module rdm_carrier
     input  logic                          i_rescale,
     input  logic signed   [          3:0] i_rescale_shift,
     input  logic                          i_lock_loss,
+    input  logic                          i_loss_mark,
     input  logic                          i_valid,
     input  sym_t          [ WORD_PTS-1:0] i_pts,
     input  logic          [   FREQ_W-1:0] i_freq,
@@ -28,6 +29,7 @@ module rdm_carrier
     output sym_t          [ WORD_PTS-1:0] o_ff_pts,
     output sym_tag_t      [WORD_SYMS-1:0] o_ff_tags,
     output logic          [  BEATS_W-1:0] o_ff_beats,
+    output logic                          o_ff_loss_mark,
     input  logic                          i_eq_valid,
     input  sym_t          [WORD_SYMS-1:0] i_eq_syms,
     input  sym_tag_t      [WORD_SYMS-1:0] i_eq_tags,
@@ -47,6 +49,10 @@ module rdm_carrier
 
   localparam int PTS_PER_SYM = WORD_PTS / WORD_SYMS;
   localparam int FRAME_IDS = 1 << FRAME_ID_W;
+  localparam int LOSSES = 2;
+  localparam int LOSS_COUNT_W = $clog2(LOSSES + 1);
+  // more sequence numbers than words the section can hold
+  localparam int LOSS_SEQ_W = $clog2(2 * DELAY_WORDS);
 
   // feedforward section
   logic                                  interp_en;
@@ -182,6 +188,47 @@ module rdm_carrier
     end
   end
 
+  // dropout losses of lock through the feedforward section
+  // The section passes every word once and in order, so a loss marked on an input word is given
+  // out with the output word of the same sequence number. Losses come at least one acquisition
+  // apart, so no more than two are in the section at once.
+  logic [  LOSS_SEQ_W-1:0] in_seq_r;
+  logic [  LOSS_SEQ_W-1:0] out_seq_r;
+  logic [  LOSS_SEQ_W-1:0] loss_seq_r   [LOSSES];
+  logic [LOSS_COUNT_W-1:0] loss_count_r;
+  logic                    loss_push;
+  logic                    loss_pop;
+
+  assign loss_push = i_valid && i_loss_mark;
+  assign loss_pop  = o_ff_valid && loss_count_r != '0 && out_seq_r == loss_seq_r[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_seq_r     <= '0;
+      out_seq_r    <= '0;
+      loss_count_r <= '0;
+    end else begin
+      if (i_valid) begin
+        in_seq_r <= in_seq_r + 1'b1;
+      end
+      if (o_ff_valid) begin
+        out_seq_r <= out_seq_r + 1'b1;
+      end
+      loss_count_r <= loss_count_r + LOSS_COUNT_W'(loss_push) - LOSS_COUNT_W'(loss_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (loss_pop) begin
+      loss_seq_r[0] <= loss_seq_r[1];
+    end
+    if (loss_push) begin
+      loss_seq_r[1'(loss_count_r-LOSS_COUNT_W'(loss_pop))] <= in_seq_r;
+    end
+  end
+
+  assign o_ff_loss_mark = loss_pop;
+
   // tracking section input, from the equalizer or the on-time points
   logic                     track_valid;
   sym_t     [WORD_SYMS-1:0] track_syms;
@@ -251,6 +298,13 @@ module rdm_carrier
   a_provisional_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (provisional_nxt & ~provisional_r) != '0 |-> i_valid && recheck && !recheck_pass);
+
+  // a dropout loss leaves the section with a word, and the loss queue never overflows
+  a_loss_with_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ff_loss_mark |-> o_ff_valid);
+  a_loss_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    loss_push |-> loss_count_r < LOSS_COUNT_W'(unsigned'(LOSSES)) || loss_pop);
 
   // the derotator steering moves only while the loop is enabled
   a_fll_disabled :

@@ -26,6 +26,8 @@ module rdm_demap_sync
     output sym_tag_t   [WORD_SYMS-1:0] o_tags,
     output logic       [  BEATS_W-1:0] o_beats,
     output logic       [WORD_SYMS-1:0] o_flush,
+    output logic                       o_loss_mark,
+    output logic                       o_lock_loss,
     output logic       [         31:0] o_out_sym,
     output logic                       o_next_valid,
     output logic       [         31:0] o_next_sym,
@@ -593,6 +595,47 @@ module rdm_demap_sync
       .o_evt       (o_evt)
   );
 
+  // loss of lock for the units behind the output delay
+  // A dropout ends frame lock at the cut, while the words received before it are still in the
+  // delay. Its loss is therefore marked on the first word received after the cut and given out
+  // with that word. Any other loss of lock is given out at once.
+  logic loss_mark_r;
+  logic loss_mark_out;
+  logic loss_now_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loss_mark_r <= 1'b0;
+    end else if (i_dropout.start && evt.lock_loss) begin
+      loss_mark_r <= 1'b1;
+    end else if (i_valid) begin
+      loss_mark_r <= 1'b0;
+    end
+  end
+
+  rdm_demap_sync_delay #(
+      .WIDTH(1),
+      .DELAY(OUT_DELAY)
+  ) u_loss_line (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_valid),
+      .i_data (loss_mark_r),
+      .o_data (loss_mark_out)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_loss_mark <= 1'b0;
+      loss_now_r  <= 1'b0;
+    end else begin
+      o_loss_mark <= i_valid && filled && loss_mark_out;
+      loss_now_r  <= evt.lock_loss && !i_dropout.start;
+    end
+  end
+
+  assign o_lock_loss = loss_now_r || o_loss_mark;
+
   // flywheel view for the commit sequencer
   function automatic logic [31:0] extend(input logic [POS_W-1:0] position);
     logic [POS_W-1:0] offset;
@@ -627,6 +670,10 @@ module rdm_demap_sync
   ) > 16);
   a_lock_loss_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.lock_loss |-> o_stat.state == SYNC_SEARCH);
+  a_dropout_loss_with_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loss_mark |-> o_valid);
+  a_lock_loss_with_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) loss_now_r |-> o_evt.lock_loss);
   a_lock_loss_from_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.lock_loss |-> $past(
       state_r

@@ -15,6 +15,7 @@ module rdm_eq
     input  logic        [    CNT_W-1:0] i_mer_err,
     input  logic                        i_mer_done,
     input  dropout_t                    i_dropout,
+    input  logic                        i_loss_mark,
     input  logic signed [         15:0] i_track_phase,
     input  logic                        i_valid,
     input  sym_t        [ WORD_PTS-1:0] i_pts,
@@ -126,7 +127,9 @@ module rdm_eq
       .i_cfg           (i_cfg),
       .i_timing_lock   (i_timing_lock),
       .i_frame_lock    (i_frame_lock),
+      .i_dropout_start (i_dropout.start),
       .i_dropout_active(i_dropout.active),
+      .i_loss_mark     (i_valid && i_loss_mark),
       .i_mer_sig       (i_mer_sig),
       .i_mer_err       (i_mer_err),
       .i_mer_done      (i_mer_done),
@@ -225,12 +228,12 @@ module rdm_eq
       .o_fail     (uw_fail)
   );
 
-  // only the ring ratios of the demapper settings and the dropout level matter here
+  // only the ring ratios of the demapper settings matter here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_inputs = ^{i_demap_cfg, i_dropout.start};
+  assign unused_inputs = ^i_demap_cfg;
 
   // events and status
   eq_evt_t evt_r;

@@ -7,7 +7,9 @@ module rdm_eq_ctrl
     input  eq_cfg_t             i_cfg,
     input  logic                i_timing_lock,
     input  logic                i_frame_lock,
+    input  logic                i_dropout_start,
     input  logic                i_dropout_active,
+    input  logic                i_loss_mark,
     input  logic    [CNT_W-1:0] i_mer_sig,
     input  logic    [CNT_W-1:0] i_mer_err,
     input  logic                i_mer_done,
@@ -27,6 +29,20 @@ module rdm_eq_ctrl
   localparam int SHIFTED_W = CNT_W + 64;
   localparam int FRESH_W = $clog2(DLMS_WORDS);
   localparam logic [FRESH_W-1:0] FRESH_FULL = FRESH_W'(DLMS_WORDS - 1);
+
+  // frame lock held for the words received before a dropout
+  // A dropout ends frame lock at the cut, while the words of the frames received whole before it
+  // have still to pass. The lock is held for them and falls with the first word received after
+  // the cut, even when the synchronizer has locked again by then, so that the restart acts there.
+  logic held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_loss_mark) begin
+      held_r <= 1'b0;
+    end else if (i_dropout_start && i_frame_lock) begin
+      held_r <= 1'b1;
+    end
+  end
 
   // registered control inputs
   eq_cfg_t cfg_r;
@@ -49,7 +65,7 @@ module rdm_eq_ctrl
     end else begin
       cfg_r          <= i_cfg;
       timing_r       <= i_timing_lock;
-      frame_r        <= i_frame_lock;
+      frame_r        <= (i_frame_lock || held_r) && !i_loss_mark;
       dropout_r      <= i_dropout_active;
       restart_prev_r <= cfg_r.restart;
       timing_prev_r  <= timing_r;
@@ -125,6 +141,8 @@ module rdm_eq_ctrl
 `ifndef SYNTHESIS
   a_no_write_after_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_req |=> !o_write_ok);
+  a_dropout_loss_restarts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loss_mark && frame_r |=> o_load);
   a_uw_is_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_uw_fail |-> o_load);
 `endif

@@ -377,6 +377,8 @@ module rdm_top
   logic     [  BEATS_W-1:0] sync_beats;
   logic     [         31:0] sync_out_sym;
   logic     [WORD_SYMS-1:0] sync_flush;
+  logic                     sync_loss_mark;
+  logic                     sync_lock_loss;
   logic                     sync_next_valid;
   logic     [         31:0] sync_next_sym;
   logic     [         13:0] sync_frame_len;
@@ -407,6 +409,8 @@ module rdm_top
       .o_tags      (sync_tags),
       .o_beats     (sync_beats),
       .o_flush     (sync_flush),
+      .o_loss_mark (sync_loss_mark),
+      .o_lock_loss (sync_lock_loss),
       .o_out_sym   (sync_out_sym),
       .o_next_valid(sync_next_valid),
       .o_next_sym  (sync_next_sym),
@@ -461,6 +465,7 @@ module rdm_top
   sym_t        [ WORD_PTS-1:0] ff_pts;
   sym_tag_t    [WORD_SYMS-1:0] ff_tags;
   logic        [  BEATS_W-1:0] ff_beats;
+  logic                        ff_loss_mark;
   logic                        eq_valid;
   sym_t        [WORD_SYMS-1:0] eq_syms;
   sym_tag_t    [WORD_SYMS-1:0] eq_tags;
@@ -482,7 +487,8 @@ module rdm_top
       .i_dropout      (dropout),
       .i_rescale      (commit_rescale),
       .i_rescale_shift(commit_rescale_shift),
-      .i_lock_loss    (sync_evt.lock_loss),
+      .i_lock_loss    (sync_lock_loss),
+      .i_loss_mark    (sync_loss_mark),
       .i_valid        (sync_valid),
       .i_pts          (sync_pts),
       .i_freq         (sync_freq),
@@ -494,6 +500,7 @@ module rdm_top
       .o_ff_pts       (ff_pts),
       .o_ff_tags      (ff_tags),
       .o_ff_beats     (ff_beats),
+      .o_ff_loss_mark (ff_loss_mark),
       .i_eq_valid     (eq_valid),
       .i_eq_syms      (eq_syms),
       .i_eq_tags      (eq_tags),
@@ -526,6 +533,7 @@ module rdm_top
         .i_mer_err    (demap_stat.mer_err),
         .i_mer_done   (demap_evt.mer_done),
         .i_dropout    (dropout),
+        .i_loss_mark  (ff_loss_mark),
         .i_track_phase(track_phase),
         .i_valid      (ff_valid),
         .i_pts        (ff_pts),
@@ -545,12 +553,14 @@ module rdm_top
     sym_t        [ WORD_PTS-1:0] unused_ff_pts;
     sym_tag_t    [WORD_SYMS-1:0] unused_ff_tags;
     logic        [  BEATS_W-1:0] unused_ff_beats;
+    logic                        unused_loss_mark;
     logic signed [         15:0] unused_track_phase;
     eq_cfg_t                     unused_eq_cfg;
     assign unused_ff_valid    = ff_valid;
     assign unused_ff_pts      = ff_pts;
     assign unused_ff_tags     = ff_tags;
     assign unused_ff_beats    = ff_beats;
+    assign unused_loss_mark   = ff_loss_mark;
     assign unused_track_phase = track_phase;
     assign unused_eq_cfg      = eq_cfg;
     /* verilator lint_on UNUSEDSIGNAL */

@@ -89,7 +89,13 @@ section.
    * - ``i_lock_loss``
      - in
      - 1 bit
-     - the frame synchronizer left frame lock (its ``lock_loss`` event)
+     - the frame synchronizer left frame lock (its ``o_lock_loss``), after a
+       dropout with the first word received after the cut
+   * - ``i_loss_mark``
+     - in
+     - 1 bit
+     - with ``i_valid``, the word is the first received after a dropout that
+       ended frame lock
    * - ``i_valid``, ``i_pts``, ``i_freq``, ``i_tags``, ``i_beats``
      - in
      - as ``rdm_carrier_ff``
@@ -106,6 +112,10 @@ section.
      - out
      - as ``rdm_carrier_ff``
      - phase-corrected words, to the equalizer
+   * - ``o_ff_loss_mark``
+     - out
+     - 1 bit
+     - with ``o_ff_valid``, the output word carries the mark of ``i_loss_mark``
    * - ``i_eq_valid``, ``i_eq_syms``, ``i_eq_tags``, ``i_eq_beats``
      - in
      - 8 x ``sym_t`` and sideband
@@ -1198,7 +1208,19 @@ Dropout
 A dropout reaches the unit in three ways: ``i_dropout`` from the dropout
 watchdog, the flush words that the compactor pushes through the chain (zero
 points tagged ``FLD_NONE`` after the cut), and ``i_lock_loss`` when the frame
-synchronizer was in frame lock. The first frame after the gap is found by a
+synchronizer was in frame lock. ``i_lock_loss`` then comes with the first word
+received after the cut (``i_loss_mark``), so the frames received whole before
+the gap, which are still in the synchronizer's output delay at the cut, reach
+the unit before it. They are not marked for the recheck and keep the
+tracking stage's pilot interpolation.
+
+The feedforward section passes every word once and in order. The unit numbers
+its input and output words modulo 512, more than the section can hold, keeps
+the numbers of up to two marked input words and sets ``o_ff_loss_mark`` with
+the output word of the same number. Two dropouts that end frame lock are at
+least one acquisition apart (about 90 words, the flush words and the words of
+the unique word and header decode after the gap), so no third mark is ever
+held, and an assertion checks it. The first frame after the gap is found by a
 search, so it is not in step. Each loop keeps the state that still describes
 the channel after the gap and drops the state that would join measurements
 from both sides of it.

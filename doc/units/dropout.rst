@@ -63,12 +63,21 @@ Unit                  Reaction
 ``rdm_demap_sync``    ``start`` cuts every frame in progress (see the synchronizer
                       chapter), returns the state to search and pulses
                       ``lock_loss`` if the state was lock. No frame is searched for
-                      while ``active`` is high.
+                      while ``active`` is high. A loss of lock at the cut is marked
+                      on the first word received after it (``o_loss_mark``).
 ``rdm_compact``       Emits its partial word and then flush words, see its chapter.
+``rdm_carrier``       The loop leaves tracking and starts its recheck when the marked
+                      word reaches the unit's inputs, and the mark is passed on with
+                      that word at the output of the feedforward section.
+``rdm_eq``            Frame lock is held from ``start`` until the marked word reaches
+                      the unit, and the restart is made there.
 ====================  ==============================================================
 
 The frames that were received whole before the gap leave the synchronizer
-whole, pushed out by the compactor's flush words. The frame that the gap
+whole, pushed out by the compactor's flush words. They are still in the
+synchronizer's output delay and in the carrier's delay line at the cut, so the
+carrier loop and the equalizer treat them with the state they were received
+under, and none of them is marked for the recheck. The frame that the gap
 crosses leaves with ``eof`` and ``aborted`` on its last symbol before the cut,
 so the output buffer completes it with the abort flag or drops it.
 
@@ -98,3 +107,16 @@ frame, dropouts of 1,061 and 1,064 clocks at five other positions, one in
 32APSK and one at 600 Mbaud, with the unit models compared at every boundary.
 Every frame delivered after re-acquisition must match its transmitted frame
 with no bit error, or carry the abort flag.
+
+The ``ctrl_dropout_inflight`` runs stop the input for 6,000 clocks, with
+``DROPOUT`` at its reset value and frames of 579 symbols, so that several
+frames received whole are in the synchronizer's output delay and the carrier's
+line at the cut. The telemetry run is noiseless QPSK stopped at symbol 24 of a
+frame. The gateway run is noiseless 32APSK through an echo of 0.2 at one
+symbol, with the equalizer in decision-directed adaptation before the gap, and
+stopped at symbol 48. Every frame received whole must leave matched, without a
+bit error and without the abort flag, and the testbench checks that each mark
+is made on the first word received after the cut as it leaves the synchronizer
+and the feedforward section. ``ctrl_dropout_inflight_uw24`` stops the gateway
+run at symbol 24 and fails, because the last frame before the cut then ends
+too close to the cut for the equalizer (README, Known issues).

@@ -70,7 +70,13 @@ Ports
    * - ``i_dropout``
      - in
      - ``dropout_t``
-     - input dropout, ``active`` stops adaptation
+     - input dropout, ``active`` stops adaptation and ``start`` holds the
+       frame lock
+   * - ``i_loss_mark``
+     - in
+     - 1 bit
+     - with ``i_valid``, the word is the first received after a dropout that
+       ended frame lock (``o_ff_loss_mark`` of the carrier recovery)
    * - ``i_track_phase``
      - in
      - 16-bit signed
@@ -141,7 +147,14 @@ Pipeline timing
 All cycles below are relative to ``T`` of the word. ``i_cfg`` (except
 ``tap_sel``), ``i_timing_lock``, ``i_frame_lock`` and ``i_dropout.active`` are
 registered once, so a rule that reads one of them "as registered in cycle
-``c``" uses its value on the port in cycle ``c - 1``. ``i_mer_*``,
+``c``" uses its value on the port in cycle ``c - 1``. The frame lock on the
+port is taken as 1 from the cycle after one with ``i_dropout.start`` and
+``i_frame_lock`` both high up to the next cycle with ``i_valid`` and
+``i_loss_mark`` high, and as 0 in that cycle whatever ``i_frame_lock`` is.
+The words received before the cut, which are still on their way to the unit,
+are therefore treated as in frame lock, and the restart on its falling edge
+comes with the first word received after the cut, also when the synchronizer
+has locked again by then. ``i_mer_*``,
 ``i_frame_cfg``, ``i_demap_cfg``, ``i_track_phase`` and ``i_cfg.tap_sel`` are
 used as they are on the ports.
 
@@ -656,6 +669,10 @@ which switches before CMA has turned the constellation, and the reset value
      - falling timing lock, falling frame lock, a dropout, two ``restart``
        edges, every third frame ends with an ``aborted`` symbol
      - at least 4 restarts
+   * - ``dropout_hold``
+     - two dropouts that end frame lock, with the first word after the cut
+       marked 70 words later, frame lock back before the mark on the second
+     - no restart before a mark, one restart at each
    * - ``uw_slip``, ``uw_slip_early``
      - one symbol inserted into (removed from) the channel after DD
        convergence, so the output is one symbol late (early) against its tags
@@ -674,7 +691,7 @@ on the known fields and not rerun since, MER 21.1 dB for QPSK at 20 dB and 35.3
 to 36.1 dB for 32APSK at 35 dB). The MER is measured over
 the last 600 words (800 for ``mixed_banks_pilots``, 1,000 for
 ``apsk_phase_ramp``, 1,500 for ``noiseless_apsk_echo``). The results of
-``dv/scripts/run_unit.sh dv/unit/eq`` (19 runs, all passing, with the unit
+``dv/scripts/run_unit.sh dv/unit/eq`` (20 runs, all passing, with the unit
 radius on the known fields) were:
 
 .. list-table::
@@ -725,6 +742,9 @@ radius on the known fields) were:
    * - ``lock_restart``
      - 24.3
      - 4 (0)
+   * - ``dropout_hold``
+     - 24.6
+     - 2 (0)
    * - ``uw_slip``
      - not aligned by design
      - 14 (14)

@@ -77,6 +77,14 @@ Ports
    * - ``o_tags``, ``o_beats``
      - out
      - tags of the 8 output symbols and the beat count of the word
+   * - ``o_loss_mark``
+     - out
+     - with ``o_valid``, the output word is the first received after a
+       dropout that ended frame lock
+   * - ``o_lock_loss``
+     - out
+     - loss of frame lock for the units after the synchronizer:
+       ``o_loss_mark`` after a dropout, otherwise with ``lock_loss``
    * - ``o_out_sym``
      - out
      - symbol number of the first output symbol without a flush flag, or of
@@ -641,6 +649,14 @@ dropout). In the same clock the state returns to search, ``lock_loss`` pulses
 if the state was lock, the flywheel stops and outstanding checks are
 discarded, as on a loss of lock. A check, search or lock event decided in the
 same clock is dropped.
+
+When ``i_dropout.start`` ends frame lock, the first word received after that
+clock is marked. The mark travels through a one-bit line beside the output
+delay and sets ``o_loss_mark`` with that word on the outputs, and
+``o_lock_loss`` is high in the same clock instead of with ``lock_loss``. The
+frames received whole before the gap are still in the output delay at the cut,
+so the units after the synchronizer see the loss of lock only after their
+last word.
 
 Every frame placed before the cut is handled against C:
 

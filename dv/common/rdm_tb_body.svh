@@ -838,7 +838,9 @@ always @(posedge clk) begin
       longint'(`RDM_TB_EQ_PROBE.i_mer_sig),
       longint'(`RDM_TB_EQ_PROBE.i_mer_err),
       int'(`RDM_TB_EQ_PROBE.i_mer_done),
+      int'(`RDM_TB_EQ_PROBE.i_dropout.start),
       int'(`RDM_TB_EQ_PROBE.i_dropout.active),
+      int'(`RDM_TB_EQ_PROBE.i_loss_mark),
       int'(`RDM_TB_EQ_PROBE.i_track_phase),
       syms,
       tags_out

@@ -328,6 +328,7 @@ task automatic ctl_measure_timing(int frames, real limit);
 endtask
 
 `include "rdm_tb_ctrl_tests.svh"
+`include "rdm_tb_ctrl_inflight.svh"
 
 task automatic ctrl_run(string name, output bit found);
   found = 1'b1;
@@ -343,6 +344,7 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_commit": ctl_test_commit();
     "ctrl_dropout": ctl_test_dropout();
     "ctrl_dropout_jump": ctl_test_dropout_jump();
+    "ctrl_dropout_inflight": ctl_test_dropout_inflight();
     "ctrl_r1_sweep": ctl_test_r1_sweep();
     "ctrl_stall": ctl_test_stall();
     "ctrl_capture": ctl_test_capture();

@@ -229,7 +229,9 @@ package rdm_tb_pkg;
     input longint mer_sig,
     input longint mer_err,
     input int mer_done,
+    input int dropout_start,
     input int dropout_active,
+    input int loss_mark,
     input int track_phase,
     output bit [255:0] out_syms,
     output bit [127:0] out_tags

@@ -671,7 +671,8 @@ int rdm_dpi_eq(int rst_n, int valid, const svBitVecVal *pts, const svBitVecVal *
                const svBitVecVal *cfg, int mod0, int mod1, int uw_len0, int uw_len1,
                long long uw0, long long uw1, int ring1, int ring2, int timing_lock,
                int frame_lock, long long mer_sig, long long mer_err, int mer_done,
-               int dropout_active, int track_phase, svBitVecVal *out_syms,
+               int dropout_start, int dropout_active, int loss_mark, int track_phase,
+               svBitVecVal *out_syms,
                svBitVecVal *out_tags) {
   rdm_eq_in_t in;
   memset(&in, 0, sizeof(in));
@@ -697,7 +698,9 @@ int rdm_dpi_eq(int rst_n, int valid, const svBitVecVal *pts, const svBitVecVal *
   in.mer_sig = (uint32_t)mer_sig;
   in.mer_err = (uint32_t)mer_err;
   in.mer_done = mer_done;
+  in.dropout_start = dropout_start;
   in.dropout_active = dropout_active;
+  in.loss_mark = loss_mark;
   in.track_phase = track_phase;
   int v = rdm_eq_clock(rst_n, &in, &eq_out);
   put_word(v, eq_out.syms, eq_out.tags, out_syms, out_tags);

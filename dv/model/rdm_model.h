@@ -212,7 +212,7 @@ typedef struct {
   int timing_lock, frame_lock;
   uint32_t mer_sig, mer_err;
   int mer_done;
-  int dropout_active;
+  int dropout_start, dropout_active, loss_mark;
   int mode, freeze, restart, cma_shift, dd_shift, mer_shift, cma_radius, tap_sel;
   int modulation[2], uw_len[2];
   uint64_t uw[2];

@@ -1381,6 +1381,10 @@ module tb_carrier;
   track_cfg_t                      track_cfg;
   demap_cfg_t                      demap_cfg;
   logic                            wg_ff_valid;
+  logic                            wg_ff_loss_mark;
+  logic                            wt_ff_loss_mark;
+  // a dropout's loss mark on one input word in 97, and on every clock without a word
+  logic                            in_loss_mark;
   sym_t          [GW_WORD_PTS-1:0] wg_ff_pts;
   sym_tag_t      [  WORD_SYMS-1:0] wg_ff_tags;
   logic          [    BEATS_W-1:0] wg_ff_beats;
@@ -1430,6 +1434,7 @@ module tb_carrier;
       .i_rescale      (1'b0),
       .i_rescale_shift(4'sd0),
       .i_lock_loss    (1'b0),
+      .i_loss_mark    (in_loss_mark),
       .i_valid        (in_valid),
       .i_pts          (in_pts_gw),
       .i_freq         (in_freq),
@@ -1441,6 +1446,7 @@ module tb_carrier;
       .o_ff_pts       (wg_ff_pts),
       .o_ff_tags      (wg_ff_tags),
       .o_ff_beats     (wg_ff_beats),
+      .o_ff_loss_mark (wg_ff_loss_mark),
       .i_eq_valid     (wg_eq_valid),
       .i_eq_syms      (wg_eq_syms),
       .i_eq_tags      (wg_eq_tags),
@@ -1479,6 +1485,7 @@ module tb_carrier;
       .i_rescale      (1'b0),
       .i_rescale_shift(4'sd0),
       .i_lock_loss    (1'b0),
+      .i_loss_mark    (in_loss_mark),
       .i_valid        (in_valid),
       .i_pts          (in_pts_tm),
       .i_freq         (in_freq),
@@ -1490,6 +1497,7 @@ module tb_carrier;
       .o_ff_pts       (wt_ff_pts),
       .o_ff_tags      (wt_ff_tags),
       .o_ff_beats     (wt_ff_beats),
+      .o_ff_loss_mark (wt_ff_loss_mark),
       .i_eq_valid     (1'b1),
       .i_eq_syms      (wt_eq_junk),
       .i_eq_tags      (wg_eq_tags),
@@ -1598,6 +1606,10 @@ module tb_carrier;
           errors++;
           $error("gateway wrapper word %0d in cycle %0d, beats %0d", w, cycle, wg_ff_beats);
         end
+        if (wg_ff_loss_mark != (w % 97 == 50)) begin
+          errors++;
+          $error("gateway wrapper word %0d with loss mark %0d", w, wg_ff_loss_mark);
+        end
         for (int s = 0; s < WORD_SYMS; s++) begin
           int k;
           k = w * WORD_SYMS + s;
@@ -1618,6 +1630,10 @@ module tb_carrier;
         if (cycle != in_cycle[w+DELAY_WORDS] + OUT_LAT || wt_ff_beats != BEATS_W'(word_beats[w])) begin
           errors++;
           $error("telemetry wrapper word %0d in cycle %0d, beats %0d", w, cycle, wt_ff_beats);
+        end
+        if (wt_ff_loss_mark != (w % 97 == 50)) begin
+          errors++;
+          $error("telemetry wrapper word %0d with loss mark %0d", w, wt_ff_loss_mark);
         end
         for (int s = 0; s < WORD_SYMS; s++) begin
           int k;
@@ -1980,10 +1996,12 @@ module tb_carrier;
   task automatic drive_words(int count, bit record);
     for (int w = 0; w < count; w++) begin
       while (int'(rng_next() % 100) >= valid_percent) begin
-        in_valid <= 1'b0;
+        in_valid     <= 1'b0;
+        in_loss_mark <= 1'b1;
         @(posedge i_clk);
       end
-      in_valid <= 1'b1;
+      in_valid     <= 1'b1;
+      in_loss_mark <= w % 97 == 50;
       in_beats <= BEATS_W'(word_beats[w]);
       for (int s = 0; s < WORD_SYMS; s++) begin
         int k;
@@ -2023,6 +2041,7 @@ module tb_carrier;
     tol_rel  = 2.0e-3;
     cycle    = 0;
     in_valid = 1'b0;
+    in_loss_mark = 1'b0;
     in_freq  = '0;
     interp_en = 1'b1;
     in_tags  = '0;

@@ -45,6 +45,9 @@ module tb_eq;
   logic        [      CNT_W-1:0] mer_err;
   logic                          mer_done;
   dropout_t                      dropout;
+  logic                          loss_mark;
+  bit                            loss_mark_next = 1'b0;
+  bit                            cut_open = 1'b0;
   logic signed [           15:0] track_phase;
   logic                          in_valid;
   sym_t        [GW_WORD_PTS-1:0] in_pts;
@@ -71,6 +74,7 @@ module tb_eq;
       .i_mer_err    (mer_err),
       .i_mer_done   (mer_done),
       .i_dropout    (dropout),
+      .i_loss_mark  (loss_mark),
       .i_track_phase(track_phase),
       .i_valid      (in_valid),
       .i_pts        (in_pts),
@@ -324,7 +328,9 @@ module tb_eq;
     mi.mer_sig = mer_sig;
     mi.mer_err = mer_err;
     mi.mer_done = mer_done;
+    mi.dropout_start = dropout.start;
     mi.dropout_active = dropout.active;
+    mi.loss_mark = loss_mark;
     mi.track_phase = track_phase;
     mi.valid = in_valid;
     for (int i = 0; i < GW_WORD_PTS; i++) begin
@@ -389,6 +395,7 @@ module tb_eq;
     // the event register holds its random initial value, which differs from build to build.
     if (cycle > 2) begin
       restarts += int'(evt.restart);
+      if (evt.restart && cut_open) fail("restart before the first word received after the cut");
       uw_restarts += int'(evt.uw_restart);
       acc_sat_total += int'(evt.acc_sat);
       tap_sat_total += int'(evt.tap_sat);
@@ -465,6 +472,9 @@ module tb_eq;
 
   task automatic drive_word(bit valid);
     in_valid = valid && next_word < words_total;
+    loss_mark = loss_mark_next && in_valid;
+    if (in_valid) loss_mark_next = 1'b0;
+    if (loss_mark) cut_open = 1'b0;
     if (in_valid) begin
       for (int i = 0; i < GW_WORD_PTS; i++) begin
         in_pts[i].re = SYM_W'(pt_re[next_word*GW_WORD_PTS+i]);
@@ -584,6 +594,7 @@ module tb_eq;
     mer_err = '0;
     mer_done = 1'b0;
     dropout = '0;
+    loss_mark = 1'b0;
     track_phase = 16'(int'($floor(phase_deg / 360.0 * 65536.0 + 0.5)));
     in_valid = 1'b0;
     in_pts = '0;
@@ -672,6 +683,32 @@ module tb_eq;
         cfg.restart = 1'b0;
         run_until(words_total);
       end
+      "dropout": begin
+        cfg.mode = EQ_AUTO;
+        run_until(lock_word);
+        timing_lock = 1'b1;
+        frame_lock  = 1'b1;
+        for (int d = 0; d < 2; d++) begin
+          run_until(next_word + 400);
+          // the cut ends frame lock, and the words received before it still arrive
+          dropout.start  = 1'b1;
+          dropout.active = 1'b1;
+          cut_open       = 1'b1;
+          cycle_drive(rate);
+          dropout.start = 1'b0;
+          frame_lock    = 1'b0;
+          run_until(next_word + 30);
+          dropout.active = 1'b0;
+          run_until(next_word + 20);
+          // on the second pass the lock is back before the first word after the cut arrives
+          frame_lock = d == 1;
+          run_until(next_word + 20);
+          loss_mark_next = 1'b1;
+          run_until(next_word + 100);
+          frame_lock = 1'b1;
+        end
+        run_until(words_total);
+      end
       "saturate": begin
         run_until(lock_word);
         timing_lock = 1'b1;
@@ -710,6 +747,11 @@ module tb_eq;
         end
         "lock": begin
           if (restarts < 4) fail($sformatf("%0d restarts, expected at least 4", restarts));
+        end
+        "dropout": begin
+          if (restarts - uw_restarts != 2)
+            fail($sformatf("%0d restarts besides the unique-word ones, one per marked word expected",
+                           restarts - uw_restarts));
         end
         "saturate": begin
           if (acc_sat_total == 0) fail("no accumulator saturation seen");

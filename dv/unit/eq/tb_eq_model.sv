@@ -17,7 +17,9 @@ package tb_eq_model_pkg;
     logic [CNT_W-1:0]   mer_sig;
     logic [CNT_W-1:0]   mer_err;
     logic               mer_done;
+    logic               dropout_start;
     logic               dropout_active;
+    logic               loss_mark;
     logic signed [15:0] track_phase;
     logic               valid;
     int                 pts_re[PTS];
@@ -187,6 +189,7 @@ package tb_eq_model_pkg;
     // registered control inputs
     eq_cfg_t cfg_r;
     bit timing_r, frame_r, dropout_r, restart_prev_r, timing_prev_r, frame_prev_r;
+    bit held_r;
     int fresh_r;
     bit done_r, pass_r;
     logic [95:0] shifted_r;
@@ -239,6 +242,7 @@ package tb_eq_model_pkg;
       restart_prev_r = 0;
       timing_prev_r = 0;
       frame_prev_r = 0;
+      held_r = 0;
       fresh_r = 0;
       done_r = 0;
       pass_r = 0;
@@ -529,7 +533,10 @@ package tb_eq_model_pkg;
         frame_prev_r = frame_r;
         cfg_r = in.cfg;
         timing_r = in.timing_lock;
-        frame_r = in.frame_lock;
+        // frame lock held from a dropout's cut to the first word received after it
+        frame_r = (in.frame_lock || held_r) && !(in.valid && in.loss_mark);
+        if (in.valid && in.loss_mark) held_r = 0;
+        else if (in.dropout_start && in.frame_lock) held_r = 1;
         dropout_r = in.dropout_active;
         uw_fail_r = fail_c;
       end

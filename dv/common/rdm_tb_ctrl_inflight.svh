@@ -1,0 +1,191 @@
+// frames in flight at a dropout
+
+// Each dropout that ends frame lock must be marked on the first word received after the cut, as
+// that word leaves the synchronizer and again as it leaves the carrier's feedforward section.
+// Words are counted at both ends of each section, so a mark is checked against the index of the
+// word it was made for.
+rdm_boundary b_loss = new("loss-mark");
+longint ctl_sync_in;
+longint ctl_sync_out;
+longint ctl_car_in;
+longint ctl_car_out;
+longint ctl_sync_due[$];
+longint ctl_car_due[$];
+longint ctl_sync_marks;
+longint ctl_car_marks;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ctl_sync_in  = 0;
+    ctl_sync_out = 0;
+    ctl_car_in   = 0;
+    ctl_car_out  = 0;
+    ctl_sync_due.delete();
+    ctl_car_due.delete();
+  end else begin
+    // synchronizer
+    if (u_dut.u_top.u_sync.i_dropout.start && u_dut.u_top.u_sync.o_stat.lock)
+      ctl_sync_due.push_back(ctl_sync_in + longint'(u_dut.u_top.u_sync.i_valid));
+    if (u_dut.u_top.u_sync.o_loss_mark) begin
+      b_loss.compare(u_dut.u_top.u_sync.o_valid && ctl_sync_due.size() != 0
+                     && ctl_sync_due[0] == ctl_sync_out,
+                     $sformatf("cycle %0d synchronizer word %0d marked, %0d due", cycle,
+                               ctl_sync_out, ctl_sync_due.size() != 0 ? ctl_sync_due[0] : -1));
+      if (ctl_sync_due.size() != 0) void'(ctl_sync_due.pop_front());
+      ctl_sync_marks++;
+    end else if (u_dut.u_top.u_sync.o_valid && ctl_sync_due.size() != 0
+                 && ctl_sync_due[0] == ctl_sync_out) begin
+      b_loss.compare(1'b0, $sformatf("cycle %0d synchronizer word %0d left without its mark",
+                                     cycle, ctl_sync_out));
+      void'(ctl_sync_due.pop_front());
+    end
+    if (u_dut.u_top.u_sync.i_valid) ctl_sync_in++;
+    if (u_dut.u_top.u_sync.o_valid) ctl_sync_out++;
+
+    // carrier feedforward section
+    if (u_dut.u_top.u_carrier.i_valid && u_dut.u_top.u_carrier.i_loss_mark)
+      ctl_car_due.push_back(ctl_car_in);
+    if (u_dut.u_top.u_carrier.o_ff_loss_mark) begin
+      b_loss.compare(u_dut.u_top.u_carrier.o_ff_valid && ctl_car_due.size() != 0
+                     && ctl_car_due[0] == ctl_car_out,
+                     $sformatf("cycle %0d feedforward word %0d marked, %0d due", cycle,
+                               ctl_car_out, ctl_car_due.size() != 0 ? ctl_car_due[0] : -1));
+      if (ctl_car_due.size() != 0) void'(ctl_car_due.pop_front());
+      ctl_car_marks++;
+    end else if (u_dut.u_top.u_carrier.o_ff_valid && ctl_car_due.size() != 0
+                 && ctl_car_due[0] == ctl_car_out) begin
+      b_loss.compare(1'b0, $sformatf("cycle %0d feedforward word %0d left without its mark",
+                                     cycle, ctl_car_out));
+      void'(ctl_car_due.pop_front());
+    end
+    if (u_dut.u_top.u_carrier.i_valid) ctl_car_in++;
+    if (u_dut.u_top.u_carrier.o_ff_valid) ctl_car_out++;
+  end
+end
+
+// A dropout a few symbols into a frame, with the DROPOUT register at its reset value. The frames
+// received whole before the gap are still in the synchronizer's output delay and the carrier's
+// line when the cut is made, and each of them must leave matched, clean and without the abort
+// flag. In the gateway the equalizer is first brought to decision-directed adaptation on the
+// channel of the run.
+task automatic ctl_test_dropout_inflight();
+  real baud, after, period, t;
+  int cut_sym, gap, settle, after_frames, eq_frames;
+  longint cut_frame, first_frame, watched, limit, late, late_errors;
+  longint matched[$];
+  longint matched_errors[$];
+  logic [31:0] abort_before, abort_after, restart_before, restart_after, state;
+  bit watching;
+  baud = LANES == TM_LANES ? 600.0 : 2400.0;
+  cut_sym = 24;
+  gap = 6000;
+  settle = 40000;
+  after_frames = 2;
+  eq_frames = 400;
+  void'($value$plusargs("baud=%f", baud));
+  void'($value$plusargs("cut_sym=%d", cut_sym));
+  void'($value$plusargs("gap=%d", gap));
+  void'($value$plusargs("settle_syms=%d", settle));
+  void'($value$plusargs("after_frames=%d", after_frames));
+  void'($value$plusargs("eq_frames=%d", eq_frames));
+  ctl_dropout_limit = 4096;
+  obuf_check_on = 1'b0;
+  ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
+  ctl_frames(4, 20000.0);
+
+  // decision-directed equalizer
+  if (LANES == GW_LANES) begin
+    state = 0;
+    for (int i = 0; i < eq_frames && !state[0]; i++) begin
+      ctl_frames(1, 0.0);
+      apb.read(REG_EQ_STATE, state);
+    end
+    $display("inflight: EQ_STATE 0x%08h after %0d frames", state, llr_sink.frames);
+    if (!state[0]) fail("inflight: the equalizer did not reach decision-directed adaptation");
+  end
+  ctl_frames(settle / rdm_dpi_frame_length() + 1, 0.0);
+
+  // the cut, a few symbols into the next frame that starts
+  rdm_dpi_sb_clear();
+  first_frame = rdm_dpi_sb_get("last_number") + 1;
+  read_counter(CNT_OBUF_FRAME_ABORT, abort_before);
+  read_counter(CNT_EQ_RESTART, restart_before);
+  after = real'(rdm_dpi_samples());
+  period = rdm_ctrl_symbol_period() * real'(rdm_dpi_frame_length());
+  cut_frame = longint'($floor((after - rdm_ctrl_symbol_time(0)) / period)) + 1;
+  t = rdm_ctrl_symbol_time(cut_frame * rdm_dpi_frame_length() + cut_sym);
+  $display("inflight: input stops at symbol %0d of frame %0d, frames %0d to %0d received whole",
+           cut_sym, cut_frame, first_frame, cut_frame - 1);
+
+  // matched frames and their bit errors, from before the cut until frames begun after the gap
+  // are out
+  watching = 1'b1;
+  fork
+    begin
+      longint count, bit_errors;
+      count = rdm_dpi_sb_get("frames");
+      bit_errors = rdm_dpi_sb_get("bit_errors");
+      while (watching) begin
+        @(posedge clk);
+        if (rdm_dpi_sb_get("frames") != count) begin
+          count = rdm_dpi_sb_get("frames");
+          matched.push_back(rdm_dpi_sb_get("last_number"));
+          matched_errors.push_back(rdm_dpi_sb_get("bit_errors") - bit_errors);
+          bit_errors = rdm_dpi_sb_get("bit_errors");
+        end
+      end
+    end
+  join_none
+  ctl_dropout_at(t, gap);
+  limit = longint'(after_frames + 2) * ctl_frame_clocks + longint'(60000.0 * ctl_sps_in / real'(LANES));
+  late = 0;
+  while (late < after_frames && limit > 0) begin
+    @(posedge clk);
+    limit--;
+    late = 0;
+    foreach (matched[i]) if (matched[i] > cut_frame) late++;
+  end
+  watching = 1'b0;
+  @(posedge clk);
+  read_counter(CNT_OBUF_FRAME_ABORT, abort_after);
+  read_counter(CNT_EQ_RESTART, restart_after);
+
+  // results
+  // The frames begun after the gap are counted for the re-acquisition only. In the gateway their
+  // equalizer starts again from CMA, so their bit errors are printed and not judged here.
+  watched = 0;
+  late_errors = 0;
+  foreach (matched[i]) begin
+    if (matched[i] >= first_frame && matched[i] < cut_frame && matched_errors[i] == 0) watched++;
+    if (matched[i] > cut_frame) late_errors += matched_errors[i];
+  end
+  $display("inflight: %0d of %0d frames received whole matched without a bit error, %0d begun after the gap with %0d bit errors, %0d aborted (counter %0d), %0d unmatched, %0d structure errors",
+           watched, cut_frame - first_frame, late, late_errors, rdm_dpi_sb_get("aborted"),
+           abort_after - abort_before, rdm_dpi_sb_get("unmatched"),
+           rdm_dpi_sb_get("structure_errors"));
+  $display("inflight: %0d equalizer restarts, %0d marks at the synchronizer and %0d at the feedforward section",
+           restart_after - restart_before, ctl_sync_marks, ctl_car_marks);
+  for (longint n = first_frame; n < cut_frame; n++) begin
+    int errors_of;
+    errors_of = -1;
+    foreach (matched[i]) if (matched[i] == n) errors_of = int'(matched_errors[i]);
+    if (errors_of != 0)
+      fail($sformatf("inflight: frame %0d, received whole before the gap, %s", n,
+                     errors_of < 0 ? "did not leave matched" :
+                     $sformatf("left with %0d bit errors", errors_of)));
+  end
+  if (late < after_frames) fail("inflight: no re-acquisition after the gap");
+  if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0)
+    fail("inflight: a frame left spliced or partial");
+  // a frame cut before its data is never admitted at the output buffer
+  if (rdm_dpi_sb_get("aborted") > (cut_sym < uw_len + 96 ? 0 : 1))
+    fail($sformatf("inflight: %0d frames aborted", rdm_dpi_sb_get("aborted")));
+  if (longint'(abort_after - abort_before) != rdm_dpi_sb_get("aborted"))
+    fail($sformatf("inflight: %0d aborted frames at the port, counter %0d",
+                   rdm_dpi_sb_get("aborted"), abort_after - abort_before));
+  b_loss.report();
+  if (b_loss.mismatches != 0 || ctl_sync_marks == 0 || ctl_car_marks == 0
+      || ctl_sync_due.size() != 0 || ctl_car_due.size() != 0)
+    fail("inflight: the loss of lock was not marked on the first word after the cut");
+  ctl_check_counters();
+endtask

@@ -131,7 +131,8 @@ a top-level run of a feature fails, it is in the known-issues list below.
   `sw/rdm_regs.h`.
 - Dropout watchdog: the pending vector is discarded, the loops hold, the chain is
   flushed, the frame being received is cut and frames received whole are
-  delivered whole.
+  delivered whole. The loss of frame lock is marked on the first word after the
+  cut, and the carrier loop and the equalizer react when that word reaches them.
 
 ## Building and testing
 
@@ -684,6 +685,17 @@ Failing runs and missed targets:
   at the same cycle on the tree before the loop-programming change, whose
   registers for this run (roll-off 0.20, `+bnt=1e-2`) are unchanged. Not
   analysed.
+- `gateway/ctrl_dropout_inflight_uw24` (noiseless 32APSK through an echo of
+  0.2 at one symbol, equalizer in DD, input stopped at symbol 24 of a frame):
+  the frame before the cut ends 24 symbols before the stop and leaves without
+  the abort flag with bit errors on its last two data symbols (3 bits). The
+  same run stopped at symbol 31 or 40 leaves every frame received whole clean,
+  and so does the run without the echo. The symbols lost at the stop (the
+  discarded vector and the spans of the matched filter and interpolators)
+  likely leave fewer real symbols after that frame than the equalizer's taps
+  reach, so its last symbols are filtered with flush zeros, while the
+  synchronizer passes a frame that ends before the cut unchanged. This was not
+  traced symbol by symbol.
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.05 (interface specification), and the
   noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all` runs at the limit.
@@ -722,6 +734,15 @@ Weaknesses found by tests or by reading:
 - Every top-level run prints the frames without the abort flag that matched no
   transmitted frame since its start, but only runs with `+no_unmatched` fail on
   them. Gateway `dr11` prints one.
+- In the gateway `ctrl_dropout_inflight` runs (32APSK through an echo), the
+  frames after re-acquisition leave without the abort flag and with bit errors
+  (111 over the first three in the run stopped at symbol 48) while the
+  equalizer converges again from CMA, as the first frames after reset do. The run judges only the frames received whole
+  before the gap.
+- The tracking section holds its phase while `i_dropout.active` is set and its
+  anchor is cleared by `start`, both in the clock of the dropout, so the frames
+  received whole that pass it during the flush are tracked with a held phase.
+  No run has shown an error from it.
 - The FLL rechecks its frequency after a loss of frame lock with the first
   pull-in estimate after the gap. That estimate has the noise of any pull-in
   estimate, so at low Es/N0 a recheck can fail with the carrier in place, and
