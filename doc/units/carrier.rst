@@ -1212,15 +1212,7 @@ synchronizer was in frame lock. ``i_lock_loss`` then comes with the first word
 received after the cut (``i_loss_mark``), so the frames received whole before
 the gap, which are still in the synchronizer's output delay at the cut, reach
 the unit before it. They are not marked for the recheck and keep the
-tracking stage's pilot interpolation.
-
-The feedforward section passes every word once and in order. The unit numbers
-its input and output words modulo 512, more than the section can hold, keeps
-the numbers of up to two marked input words and sets ``o_ff_loss_mark`` with
-the output word of the same number. Two dropouts that end frame lock are at
-least one acquisition apart (about 90 words, the flush words and the words of
-the unique word and header decode after the gap), so no third mark is ever
-held, and an assertion checks it. The first frame after the gap is found by a
+tracking stage's pilot interpolation. The first frame after the gap is found by a
 search, so it is not in step. Each loop keeps the state that still describes
 the channel after the gap and drops the state that would join measurements
 from both sides of it.
@@ -1286,6 +1278,15 @@ the feedforward section leaves, which a short gap does not change while the
 frames on both sides are interpolated. The frames extrapolated after a gap
 can leave a different residual, which the loop then pulls in at its own
 bandwidth.
+
+The feedforward section passes every word once and in order. The unit numbers
+its input and output words modulo 512, more than the section can hold, keeps
+the numbers of up to two marked input words and sets ``o_ff_loss_mark`` with
+the output word of the same number. Two dropouts that end frame lock are
+separated by at least the flush words of the first and a new acquisition (the
+unique word, the header and its decode), about 90 words, while the section
+holds about 175 words, so a third mark is not expected. An assertion checks
+that none is lost.
 
 Verification
 ------------

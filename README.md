@@ -646,15 +646,6 @@ Failing runs and missed targets:
   the noiseless MER to about 38.7 dB with the reset unique word (front-end
   chapter), and the chain's other losses take QPSK below 38 dB. Tracking
   shifts of 15 for both loops gave 37.57 dB in the telemetry build.
-- `gateway/ctrl_dropout_37m5_d256` and `telemetry/ctrl_dropout_9m375_d256`
-  (dropout in the data field at the lowest rate, data fields of 256 symbols):
-  every frame is clean or aborted, none is unmatched, but two frames leave
-  aborted where the dropout test allows one. The second is the frame that
-  starts after the gap. After a loss of frame lock the carrier marks the frames
-  that start before its first pull-in estimate, and at this frame length that
-  frame ends before the estimate can clear its mark, so it leaves aborted as
-  the carrier chapter's recheck rule states. The test's limit of one aborted
-  frame predates that rule and was not changed.
 - `gateway/ctrl_rate_37m5_k5_d16_qpsk_noiseless` (`make test-long`): the same
   line with a data field of 16 symbols: 31.99 dB (the front-end chapter's rule
   gives about 30 dB). No loop shift can meet 38 dB for every legal data-field
@@ -739,6 +730,11 @@ Weaknesses found by tests or by reading:
   (111 over the first three in the run stopped at symbol 48) while the
   equalizer converges again from CMA, as the first frames after reset do. The run judges only the frames received whole
   before the gap.
+- The carrier holds the loss marks of at most two dropouts inside its
+  feedforward section. The bound rests on reasoning (two dropouts that end
+  frame lock are at least the flush and a new acquisition apart, about 90
+  words, and the section holds about 175), and only the assertion
+  `a_loss_room` checks it; no run places two such dropouts that close.
 - The tracking section holds its phase while `i_dropout.active` is set and its
   anchor is cleared by `start`, both in the clock of the dropout, so the frames
   received whole that pass it during the flush are tracked with a held phase.
