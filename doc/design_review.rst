@@ -597,6 +597,7 @@ Findings
      - ``lost_fade``, ``lost_late`` and ``lost_format`` of ``dv/unit/sync``,
        ``ctrl_sync_lock_fade``, ``ctrl_sync_lock_format`` and
        ``ctrl_sync_lock_late`` of the telemetry build.
+   * - R42
      - A step of the input level by -30 dB in lock at 2.4 Gbaud, back after
        about 42,000 clocks. Both gain loops held the step as a fade for
        2^16 clocks, longer than the low level lasted, and the in-band hold
@@ -609,8 +610,8 @@ Findings
        level and fade).
      - ``frontend/front_level_step``, ``ctrl_level_step_m30`` of both builds
        (the step down).
-   * - R42
-     - The step back of R41. The step falls in a frame header, and the data
+   * - R43
+     - The step back of R42. The step falls in a frame header, and the data
        of that frame arrive 30 dB above the level that the gains were set
        for, so the front end's output clips on each rail ahead of the
        derotator.
@@ -619,3 +620,16 @@ Findings
        header and the data, and no unit marks a frame built from clipped
        vectors. The run is listed in the README's known issues.
      - ``gateway/ctrl_level_step_m30`` (fails).
+   * - R44
+     - A dropout a few symbols into a frame, with frames shorter than the
+       synchronizer's output delay, or 32APSK through an echo with the
+       equalizer in DD. The carrier loop rechecked its frequency and the
+       equalizer restarted at the cut, while the frames received whole were
+       still in the output delay and the carrier's line, so those frames
+       left aborted or with bit errors.
+     - data loss, data corruption
+     - The synchronizer marks the loss of frame lock on the first word
+       received after the cut, and the carrier loop and the equalizer react
+       when that word reaches them.
+     - ``ctrl_dropout_inflight`` of both builds, ``eq/dropout_hold``,
+       ``carrier/wrapper``.

@@ -156,7 +156,13 @@ run                     checks
                         ``ctrl_dropout_gap_rule`` and the ``_gap_rule`` runs of those two
                         the whole list with every frame judged by ``+gap_rule``: a frame
                         received whole before a dropout leaves clean and without the abort
-                        flag, and a later frame clean or aborted
+                        flag, and a later frame clean or aborted;
+                        ``ctrl_dropout_inflight`` a dropout a few symbols into a frame while
+                        several frames received whole are in the synchronizer's delay and the
+                        carrier's line, in the gateway 32APSK through an echo with the
+                        equalizer in DD, and those frames leave clean and without the abort
+                        flag (R44); ``ctrl_dropout_inflight_uw24`` the gateway case at symbol
+                        24
 ``ctrl_dropout_dd*``    ``ctrl_dropout`` with ``EQ_CTRL.dd_shift`` 7 and 8 (gateway, R15)
 ``ctrl_r1_sweep``       R1 once for every ``dd_shift`` of its range (gateway) or once
                         (telemetry), with the equalizer in DD before each dropout and the

@@ -131,7 +131,8 @@ a top-level run of a feature fails, it is in the known-issues list below.
   `sw/rdm_regs.h`.
 - Dropout watchdog: the pending vector is discarded, the loops hold, the chain is
   flushed, the frame being received is cut and frames received whole are
-  delivered whole.
+  delivered whole. The loss of frame lock is marked on the first word after the
+  cut, and the carrier loop and the equalizer react when that word reaches them.
 
 ## Building and testing
 
@@ -673,15 +674,6 @@ Failing runs and missed targets:
   the noiseless MER to about 38.7 dB with the reset unique word (front-end
   chapter), and the chain's other losses take QPSK below 38 dB. Tracking
   shifts of 15 for both loops gave 37.57 dB in the telemetry build.
-- `gateway/ctrl_dropout_37m5_d256` and `telemetry/ctrl_dropout_9m375_d256`
-  (dropout in the data field at the lowest rate, data fields of 256 symbols):
-  every frame is clean or aborted, none is unmatched, but two frames leave
-  aborted where the dropout test allows one. The second is the frame that
-  starts after the gap. After a loss of frame lock the carrier marks the frames
-  that start before its first pull-in estimate, and at this frame length that
-  frame ends before the estimate can clear its mark, so it leaves aborted as
-  the carrier chapter's recheck rule states. The test's limit of one aborted
-  frame predates that rule and was not changed.
 - `gateway/ctrl_rate_37m5_k5_d16_qpsk_noiseless` (`make test-long`): the same
   line with a data field of 16 symbols: 31.99 dB (the front-end chapter's rule
   gives about 30 dB). No loop shift can meet 38 dB for every legal data-field
@@ -732,6 +724,17 @@ Failing runs and missed targets:
   The gateway row of the data end was measured before the rule pooled buffer
   drops over gaps and is not listed.
 
+- `gateway/ctrl_dropout_inflight_uw24` (noiseless 32APSK through an echo of
+  0.2 at one symbol, equalizer in DD, input stopped at symbol 24 of a frame):
+  the frame before the cut ends 24 symbols before the stop and leaves without
+  the abort flag with bit errors on its last two data symbols (3 bits). The
+  same run stopped at symbol 31 or 40 leaves every frame received whole clean,
+  and so does the run without the echo. The symbols lost at the stop (the
+  discarded vector and the spans of the matched filter and interpolators)
+  likely leave fewer real symbols after that frame than the equalizer's taps
+  reach, so its last symbols are filtered with flush zeros, while the
+  synchronizer passes a frame that ends before the cut unchanged. This was not
+  traced symbol by symbol.
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.02 (interface specification), and the
   noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all_ap02` and
@@ -777,6 +780,20 @@ Weaknesses found by tests or by reading:
 - Every top-level run prints the frames without the abort flag that matched no
   transmitted frame since its start, but only runs with `+no_unmatched` fail on
   them. Gateway `dr11` prints one.
+- In the gateway `ctrl_dropout_inflight` runs (32APSK through an echo), the
+  frames after re-acquisition leave without the abort flag and with bit errors
+  (111 over the first three in the run stopped at symbol 48) while the
+  equalizer converges again from CMA, as the first frames after reset do. The run judges only the frames received whole
+  before the gap.
+- The carrier holds the loss marks of at most two dropouts inside its
+  feedforward section. The bound rests on reasoning (two dropouts that end
+  frame lock are at least the flush and a new acquisition apart, about 90
+  words, and the section holds about 175), and only the assertion
+  `a_loss_room` checks it; no run places two such dropouts that close.
+- The tracking section holds its phase while `i_dropout.active` is set and its
+  anchor is cleared by `start`, both in the clock of the dropout, so the frames
+  received whole that pass it during the flush are tracked with a held phase.
+  No run has shown an error from it.
 - The FLL rechecks its frequency after a loss of frame lock with the first
   pull-in estimate after the gap. That estimate has the noise of any pull-in
   estimate, so at low Es/N0 a recheck can fail with the carrier in place, and
