@@ -56,14 +56,17 @@ module rdm_commit
   localparam int HOLD_W = $clog2(HOLD_VECTORS + 1);
   localparam int UP_LAT = FRONT_LAT + DECIM_BASE_LAT + DECIM_STAGE_LAT * DECIM_STAGES
       + DEROT_LAT + MFILT_LAT;
-  localparam int REMAIN_LAT = 1;
-  localparam logic [31:0] LEAD = $unsigned((UP_LAT + 4 + REMAIN_LAT) * LANES);
-  localparam logic [THRESH_W-1:0] MFILT_AT = $unsigned(THRESH_W'((MFILT_LAT + REMAIN_LAT) * LANES));
-  localparam logic [THRESH_W-1:0] DEROT_AT = $unsigned(
-      THRESH_W'((MFILT_LAT + DEROT_LAT + REMAIN_LAT) * LANES)
-  );
+  // A placement on the ports reaches the units four clocks later, through the remain and
+  // samples registers, the apply register and the load of the active set in rdm_regs. The
+  // derotator reads its settings in the clock of its vector, one clock before the matched
+  // filter and the first stage of the front end, so its threshold takes one vector more.
+  localparam int APPLY_LAT = 4;
+  localparam int DEROT_EARLY = 1;
+  localparam logic [31:0] LEAD = $unsigned((UP_LAT + 5) * LANES);
+  localparam int MFILT_CLOCKS = MFILT_LAT + APPLY_LAT;
+  localparam int DEROT_CLOCKS = MFILT_LAT + DEROT_LAT + APPLY_LAT + DEROT_EARLY;
   localparam logic [THRESH_W-1:0] FRONT_AT = $unsigned(
-      THRESH_W'((MFILT_LAT + DEROT_LAT + FRONT_LAT + DECIM_BASE_LAT + REMAIN_LAT) * LANES)
+      THRESH_W'((MFILT_LAT + DEROT_LAT + FRONT_LAT + DECIM_BASE_LAT + APPLY_LAT) * LANES)
   );
   localparam logic [THRESH_W-1:0] DECIM_STEP = $unsigned(THRESH_W'(DECIM_STAGE_LAT * LANES));
   localparam int SYM_COUNT_W = $clog2(WORD_SYMS + 1);
@@ -147,8 +150,15 @@ module rdm_commit
   assign remain = left_strobes[31] ? '0
       : (|left_strobes[31:REM_W]) ? {REM_W{1'b1}} : left_strobes[REM_W-1:0];
   assign stages = i_decim_active.stages;
-  assign mfilt_at = MFILT_AT >> stages;
-  assign derot_at = DEROT_AT >> stages;
+
+  // With 2^k clocks per vector the first vector that a unit takes with the new set is the first
+  // one at or after the given clock count, so the count is rounded up to whole vectors.
+  function automatic logic [THRESH_W-1:0] whole_vectors(input int clocks, input logic [2:0] k);
+    return THRESH_W'(((clocks + (1 << k) - 1) >> k) * LANES);
+  endfunction
+
+  assign mfilt_at = whole_vectors(MFILT_CLOCKS, stages);
+  assign derot_at = whole_vectors(DEROT_CLOCKS, stages);
   assign front_at = (FRONT_AT + DECIM_STEP * THRESH_W'(stages)) >> stages;
 
   // samples left, floor(remain * H), one stage after the remain stage

@@ -190,19 +190,28 @@ written after the request, and no instant is lost or repeated.
 Upstream. In every clock c the unit registers r = 2P + K - (``i_strobe_cnt`` +
 ``i_count``), limited to 0 to 2^20 - 1, and in clock c + 1 it registers the
 samples left, S = floor(r * ``i_step_active`` / 2^32), which the thresholds
-compare in clock c + 2. The extra clock of the r register is counted in the
-thresholds and in LEAD. With k the active stages, a group applies when
+compare in clock c + 2. A group that passes its threshold in clock c + 2 is
+strobed in clock c + 3, and ``rdm_regs`` loads its active set at the end of
+that clock, so a placement reaches the units 4 clocks (APPLY_LAT) after it is
+on the ports. The matched filter and the first stage of the front end read
+their settings one clock after their vector, and the derotator reads them in
+the clock of its vector, so its threshold counts one clock more. With k the
+active stages, a group applies when
 
-- ``mfilt``: S <= floor((MFILT_LAT + 1) * LANES / 2^k),
-- ``derot``: S <= floor((MFILT_LAT + DEROT_LAT + 1) * LANES / 2^k),
+- ``mfilt``: S <= ceil((MFILT_LAT + 4) / 2^k) * LANES,
+- ``derot``: S <= ceil((MFILT_LAT + DEROT_LAT + 5) / 2^k) * LANES,
 - ``front`` and ``decim``: S <= floor((MFILT_LAT + DEROT_LAT + FRONT_LAT +
-  DECIM_BASE_LAT + 1 + k DECIM_STAGE_LAT) * LANES / 2^k),
+  DECIM_BASE_LAT + 4 + k DECIM_STAGE_LAT) * LANES / 2^k),
 
 and every upstream group left applies with ``i_switch_done``. The thresholds
 act from the second clock of the flight on, because S in the first one can
-still belong to a candidate that the search replaced. The samples
-left are predicted with the step without the loop correction, so a unit
-switches within one vector of the vector that holds the target strobe.
+still belong to a candidate that the search replaced. The samples left are
+predicted with the step without the loop correction. The derotator and
+matched-filter thresholds are rounded up to whole vectors of 2^k clocks, so
+with evenly spaced vectors these units take the new set from the vector that
+holds the target strobe or from the one after it. LEAD stays
+above the front-end threshold with the flight's first clocks added, so no
+group passes its threshold at the start of a flight.
 
 Bank. While the bank group is left and ``i_next_sym`` equals P, the unit
 holds ``o_arm_hold`` high, so the synchronizer arms no frame. In the first
@@ -301,9 +310,13 @@ a commit after a dropout (see its chapter).
 Inside ``rdm_top``, the top-level ``ctrl_commit`` run of both builds commits
 step changes in lock through the real synchronizer and controller and checks
 that the step changes exactly at a frame start, within the lead, and never
-reverts. It passes in both builds. Not run:
-the exactness of a rate switch through the upstream units, whose switching
-vector is not compared.
+reverts. The ``ctrl_commit_vector`` run of both builds (``_k2`` at decimation
+4) commits a new step, matched-filter set and derotator frequency in lock, and
+requires the derotator and the matched filter to take the new setting from
+the vector that holds the target strobe or the one next to it. The vectors are
+counted at the units' inputs and compared with the controller's placements,
+and the bit-exactness of the captured symbols across the switch is not
+compared. The front-end and decimator groups are not measured there.
 
 Synthesized alone with the gateway parameters (``syn/synth.sh gateway OUT
 rdm_commit``, tree ef372bd, ASAP7 slow corner, data pins, before placement),

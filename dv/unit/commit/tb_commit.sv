@@ -252,6 +252,11 @@ module tb_commit;
     return (longint'(latency) * LANES) >> stages;
   endfunction
 
+  // the matched-filter and derotator thresholds in whole vectors
+  function automatic longint vector_threshold(input int latency, input int stages);
+    return ((longint'(latency) + (longint'(1) << stages) - 1) >> stages) * LANES;
+  endfunction
+
   always @(posedge clk) begin
     #0.2;
     if (rst_n && watch_upstream && (apply.front || apply.derot || apply.mfilt) && !switch_done) begin
@@ -262,17 +267,17 @@ module tb_commit;
       strobes = 2 * (longint'(switch_strobe) / 2) - placed;
       samples = (strobes * longint'(step_active)) >>> 32;
       if (apply.mfilt) begin
-        check(samples <= threshold(10 + 1, k),
+        check(samples <= vector_threshold(10 + 4, k),
               $sformatf("mfilt applied %0d samples before the switch", samples));
         upstream_seen++;
       end
       if (apply.derot) begin
-        check(samples <= threshold(10 + 11 + 1, k),
+        check(samples <= vector_threshold(10 + 11 + 5, k),
               $sformatf("derot applied %0d samples before the switch", samples));
         upstream_seen++;
       end
       if (apply.front) begin
-        check(samples <= threshold(10 + 11 + 6 + 1 + 1 + 6 * k, k),
+        check(samples <= threshold(10 + 11 + 6 + 1 + 4 + 6 * k, k),
               $sformatf("front applied %0d samples before the switch", samples));
         check(apply.decim, "decim group not applied with the front group");
         upstream_seen++;
