@@ -16,13 +16,11 @@ module rdm_demap_sync
     input  sym_t       [ WORD_PTS-1:0] i_pts,
     input  logic       [WORD_SYMS-1:0] i_flush,
     input  logic       [   FREQ_W-1:0] i_freq,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the applied frequency takes the top bits of the step
     input  logic       [   STEP_W-1:0] i_step,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                       o_valid,
     output sym_t       [ WORD_PTS-1:0] o_pts,
     output logic       [   FREQ_W-1:0] o_freq,
+    output logic       [   STEP_W-1:0] o_step,
     output sym_tag_t   [WORD_SYMS-1:0] o_tags,
     output logic       [  BEATS_W-1:0] o_beats,
     output logic       [WORD_SYMS-1:0] o_flush,
@@ -562,6 +560,7 @@ module rdm_demap_sync
       .i_pos       (pos_r - OUT_BACK),
       .i_pts       (i_pts),
       .i_freq      (i_freq),
+      .i_step      (i_step),
       .i_flush     (i_flush),
       .i_push      (record_valid),
       .i_start     (decision_r.start),
@@ -586,6 +585,7 @@ module rdm_demap_sync
       .o_valid     (o_valid),
       .o_pts       (o_pts),
       .o_freq      (o_freq),
+      .o_step      (o_step),
       .o_flush     (o_flush),
       .o_tags      (o_tags),
       .o_beats     (o_beats),

@@ -17,6 +17,7 @@ module rdm_demap_sync_out
     input  logic      [     POS_W-1:0] i_pos,
     input  sym_t      [  WORD_PTS-1:0] i_pts,
     input  logic      [    FREQ_W-1:0] i_freq,
+    input  logic      [    STEP_W-1:0] i_step,
     input  logic      [ WORD_SYMS-1:0] i_flush,
     input  logic                       i_push,
     input  logic      [     POS_W-1:0] i_start,
@@ -41,6 +42,7 @@ module rdm_demap_sync_out
     output logic                       o_valid,
     output sym_t      [  WORD_PTS-1:0] o_pts,
     output logic      [    FREQ_W-1:0] o_freq,
+    output logic      [    STEP_W-1:0] o_step,
     output logic      [ WORD_SYMS-1:0] o_flush,
     output sym_tag_t  [ WORD_SYMS-1:0] o_tags,
     output logic      [   BEATS_W-1:0] o_beats,
@@ -48,14 +50,15 @@ module rdm_demap_sync_out
     output sync_evt_t                  o_evt
 );
 
-  localparam int WORD_W = WORD_PTS * 2 * SYM_W + FREQ_W + WORD_SYMS;
+  localparam int WORD_W = WORD_PTS * 2 * SYM_W + FREQ_W + STEP_W + WORD_SYMS;
   localparam int SYM_COUNT_W = $clog2(WORD_SYMS + 1);
   localparam int OWED_W = 5;
   localparam logic [OWED_W-1:0] OWED_LIMIT = OWED_W'(16);
 
-  // word delay line, the flush flags travel with the word
+  // word delay line, the flush flags and the timing step travel with the word
   sym_t [WORD_PTS-1:0] out_pts;
   logic [FREQ_W-1:0] out_freq;
+  logic [STEP_W-1:0] out_step;
   logic [WORD_SYMS-1:0] out_flush;
 
   rdm_demap_sync_delay #(
@@ -65,8 +68,8 @@ module rdm_demap_sync_out
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_valid),
-      .i_data ({i_pts, i_freq, i_flush}),
-      .o_data ({out_pts, out_freq, out_flush})
+      .i_data ({i_pts, i_freq, i_step, i_flush}),
+      .o_data ({out_pts, out_freq, out_step, out_flush})
   );
 
   // tags
@@ -140,6 +143,7 @@ module rdm_demap_sync_out
     if (i_valid) begin
       o_pts     <= out_pts;
       o_freq    <= out_freq;
+      o_step    <= out_step;
       o_tags    <= tags;
       o_beats   <= i_filled ? beats : '0;
       o_out_sym <= out_sym_r;

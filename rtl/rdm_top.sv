@@ -373,6 +373,7 @@ module rdm_top
   logic                     sync_valid;
   sym_t     [ WORD_PTS-1:0] sync_pts;
   logic     [   FREQ_W-1:0] sync_freq;
+  logic     [   STEP_W-1:0] sync_step;
   sym_tag_t [WORD_SYMS-1:0] sync_tags;
   logic     [  BEATS_W-1:0] sync_beats;
   logic     [         31:0] sync_out_sym;
@@ -404,6 +405,7 @@ module rdm_top
       .o_valid     (sync_valid),
       .o_pts       (sync_pts),
       .o_freq      (sync_freq),
+      .o_step      (sync_step),
       .o_tags      (sync_tags),
       .o_beats     (sync_beats),
       .o_flush     (sync_flush),
@@ -486,7 +488,7 @@ module rdm_top
       .i_valid        (sync_valid),
       .i_pts          (sync_pts),
       .i_freq         (sync_freq),
-      .i_step         (ictl_cfg.step),
+      .i_step         (sync_step),
       .i_tags         (sync_tags),
       .i_beats        (sync_beats),
       .o_fll_freq     (fll_freq),

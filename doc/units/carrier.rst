@@ -97,7 +97,8 @@ section.
    * - ``i_step``
      - in
      - ``STEP_W`` bits
-     - the timing loop's active half-symbol step (``ictl_cfg.step``)
+     - the timing loop's half-symbol step that the word met at the
+       synchronizer's input (``rdm_demap_sync`` ``o_step``)
    * - ``o_fll_freq``
      - out
      - ``FREQ_W`` bits, signed
@@ -643,8 +644,8 @@ Ports
    * - ``i_step``
      - in
      - ``STEP_W`` bits
-     - half-symbol step of the timing loop (``ictl_cfg.step``), top 18 bits
-       used
+     - half-symbol step of the timing loop that travelled with the word
+       (``rdm_demap_sync`` ``o_step``), top 18 bits used
    * - ``i_tags``
      - in
      - 8 x ``sym_tag_t``
@@ -1188,9 +1189,10 @@ restart rules keep.
 The applied phase treats the derotator frequency as constant over each word
 and over each reference block (the frequency of its ending word). A frequency
 step inside a reference block, or a Doppler ramp, leaves a small error of the
-block's anchor, which the next references absorb. ``i_step`` is sampled with
-each word, so after a rate change the words still in the line keep the applied
-phase that was formed with the old step.
+block's anchor, which the next references absorb. The step on ``i_step``
+travels with each word through the synchronizer's output delay, so after a
+rate change every word that was formed at the old rate, in the synchronizer or
+in the unit's own line, keeps the applied phase of the old step.
 
 Dropout
 -------

@@ -71,7 +71,7 @@ Ports
    * - ``i_step``
      - in
      - the timing loop's active half-symbol step (``ictl_cfg.step``)
-   * - ``o_valid``, ``o_pts``, ``o_freq``, ``o_flush``
+   * - ``o_valid``, ``o_pts``, ``o_freq``, ``o_step``, ``o_flush``
      - out
      - the input word 100 words earlier, with its flush flags
    * - ``o_tags``, ``o_beats``
@@ -119,7 +119,8 @@ and ``o_valid`` is asserted in the following clock. ``o_out_sym`` of an output
 word is the number of symbols without a flush flag in all earlier output words
 since reset, and ``o_flush`` is 0 while ``o_valid`` is low. ``o_valid`` stays low for
 the first 100 words after reset, while the delay line fills, and no frame is
-searched for during that time. ``o_freq`` is ``i_freq`` of the same word.
+searched for during that time. ``o_freq`` and ``o_step`` are ``i_freq`` and
+``i_step`` of the same word.
 The latency from ``i_valid`` of word n to ``o_valid`` of word n is therefore
 100 words plus one clock, whatever the valid pattern. The output delay leaves
 the header decision of every frame at least 4 words ahead of its first

@@ -720,6 +720,7 @@ rdm_tb_sync_check #(
     .i_out_valid(u_dut.u_top.u_sync.o_valid),
     .i_out_pts  (u_dut.u_top.u_sync.o_pts),
     .i_out_freq (u_dut.u_top.u_sync.o_freq),
+    .i_out_step (u_dut.u_top.u_sync.o_step),
     .i_out_tags (u_dut.u_top.u_sync.o_tags),
     .i_out_beats(u_dut.u_top.u_sync.o_beats),
     .i_out_flush(u_dut.u_top.u_sync.o_flush),

@@ -21,6 +21,7 @@ module rdm_tb_sync_check
     input logic                       i_out_valid,
     input sym_t       [ WORD_PTS-1:0] i_out_pts,
     input logic       [   FREQ_W-1:0] i_out_freq,
+    input logic       [   STEP_W-1:0] i_out_step,
     input sym_tag_t   [WORD_SYMS-1:0] i_out_tags,
     input logic       [  BEATS_W-1:0] i_out_beats,
     input logic       [WORD_SYMS-1:0] i_out_flush,
@@ -55,7 +56,7 @@ module rdm_tb_sync_check
     input longint step,
     output bit [511:0] out_pts,
     output bit [103:0] out_tags,
-    output longint vals[26]
+    output longint vals[27]
   );
   import "DPI-C" function longint rdm_dpi_sync_get(
     input int inst,
@@ -81,6 +82,7 @@ module rdm_tb_sync_check
   localparam int VAL_W_HAT = 23;
   localparam int VAL_HEADER_VALID = 24;
   localparam int VAL_HEADER_CODE = 25;
+  localparam int VAL_STEP = 26;
 
   // items pair up in the same clock
   localparam longint SLACK_CLOCKS = 0;
@@ -120,7 +122,7 @@ module rdm_tb_sync_check
 
   bit [511:0] want_pts;
   bit [103:0] want_tags;
-  longint want[26];
+  longint want[27];
   bit started;
   bit trace;
 
@@ -238,16 +240,18 @@ module rdm_tb_sync_check
         ok = i_out_valid == (want[VAL_VALID] != 0);
         if (ok && i_out_valid)
           ok = (512'(i_out_pts) & mask) == (want_pts & mask) && i_out_freq == want[VAL_FREQ]
-              && i_out_flush == want[VAL_FLUSH] && i_out_sym == want[VAL_OUT_SYM];
+              && i_out_step == STEP_W'(want[VAL_STEP]) && i_out_flush == want[VAL_FLUSH] && i_out_sym == want[VAL_OUT_SYM];
         if (!ok)
           mismatch($sformatf(
-                   "clock %0d word %0d valid %0d/%0d freq %h/%h flush %h/%h out_sym %0d/%0d",
+                   "clock %0d word %0d valid %0d/%0d freq %h/%h step %h/%h flush %h/%h out_sym %0d/%0d",
                    clock,
                    words,
                    i_out_valid,
                    want[VAL_VALID],
                    i_out_freq,
                    want[VAL_FREQ],
+                   i_out_step,
+                   STEP_W'(want[VAL_STEP]),
                    i_out_flush,
                    want[VAL_FLUSH],
                    i_out_sym,

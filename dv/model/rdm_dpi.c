@@ -850,6 +850,7 @@ int rdm_dpi_sync(int inst, int rst_n, const svBitVecVal *cfg, const long long *b
   vals[23] = out.w_hat;
   vals[24] = out.hdr_valid;
   vals[25] = out.hdr_code;
+  vals[26] = (long long)out.step;
   return out.valid;
 }
 

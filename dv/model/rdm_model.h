@@ -308,6 +308,7 @@ typedef struct {
   int valid;
   int pts[16][2];
   uint32_t freq;
+  uint64_t step;
   int flush;
   rdm_eq_tag_t tags[8];
   int beats;

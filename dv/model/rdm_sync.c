@@ -32,6 +32,7 @@ typedef struct {
   int on[8][2];
   int pts[16][2];
   uint32_t freq;
+  uint64_t step;
   int flush;
   int v;
   int bank, search_thresh;
@@ -950,6 +951,7 @@ void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out) {
       if (!((in->flush >> s) & 1)) nonflush++;
     }
     wd->freq = in->freq;
+    wd->step = in->step;
     wd->flush = in->flush;
     wd->v = applied(in->freq, in->step);
     wd->bank = in->bank & 1;
@@ -997,6 +999,7 @@ void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out) {
       m->regs.valid = 1;
       memcpy(m->regs.pts, ow->pts, sizeof(m->regs.pts));
       m->regs.freq = ow->freq;
+      m->regs.step = ow->step;
       m->regs.flush = ow->flush;
       m->regs.out_sym = m->out_sym;
       tag_word(m, wk, &m->regs);

@@ -23,6 +23,7 @@ module rdm_demap_sync_frame_check;
   logic                         gw_valid;
   sym_t       [GW_WORD_PTS-1:0] gw_out_pts;
   logic       [     FREQ_W-1:0] gw_freq;
+  logic       [     STEP_W-1:0] gw_step;
   sym_tag_t   [  WORD_SYMS-1:0] gw_tags;
   logic       [    BEATS_W-1:0] gw_beats;
   sync_stat_t                   gw_stat;
@@ -38,6 +39,7 @@ module rdm_demap_sync_frame_check;
   logic                         tm_valid;
   sym_t       [TM_WORD_PTS-1:0] tm_out_pts;
   logic       [     FREQ_W-1:0] tm_freq;
+  logic       [     STEP_W-1:0] tm_step;
   sym_tag_t   [  WORD_SYMS-1:0] tm_tags;
   logic       [    BEATS_W-1:0] tm_beats;
   sync_stat_t                   tm_stat;
@@ -69,6 +71,7 @@ module rdm_demap_sync_frame_check;
       .o_valid    (gw_valid),
       .o_pts      (gw_out_pts),
       .o_freq     (gw_freq),
+      .o_step     (gw_step),
       .o_tags     (gw_tags),
       .o_beats    (gw_beats),
       .o_flush    (gw_out_flush),
@@ -101,6 +104,7 @@ module rdm_demap_sync_frame_check;
       .o_valid    (tm_valid),
       .o_pts      (tm_out_pts),
       .o_freq     (tm_freq),
+      .o_step     (tm_step),
       .o_tags     (tm_tags),
       .o_beats    (tm_beats),
       .o_flush    (tm_out_flush),
@@ -136,6 +140,7 @@ module rdm_demap_sync_frame_check;
       .i_out_valid(gw_valid),
       .i_out_pts  (gw_out_pts),
       .i_out_freq (gw_freq),
+      .i_out_step (gw_step),
       .i_out_tags (gw_tags),
       .i_out_beats(gw_beats),
       .i_out_flush(gw_out_flush),
@@ -173,6 +178,7 @@ module rdm_demap_sync_frame_check;
       .i_out_valid(tm_valid),
       .i_out_pts  (tm_out_pts),
       .i_out_freq (tm_freq),
+      .i_out_step (tm_step),
       .i_out_tags (tm_tags),
       .i_out_beats(tm_beats),
       .i_out_flush(tm_out_flush),
