@@ -67,6 +67,8 @@ module rdm_carrier
   logic                                  recheck;
   logic                                  recheck_pass;
   logic                                  recheck_fail;
+  logic        [FRAME_ID_W-1:0]          last_id_r;
+  logic        [FRAME_ID_W-1:0]          last_id_nxt;
 
   rdm_carrier_ff #(
       .WORD_PTS(WORD_PTS)
@@ -156,11 +158,19 @@ module rdm_carrier
         provisional_nxt[ff_tags[s].frame_id] = 1'b0;
       end
     end
+    last_id_nxt = last_id_r;
     for (int s = 0; s < WORD_SYMS; s++) begin
       if (i_valid && i_tags[s].sof) begin
         unconfirmed_nxt[i_tags[s].frame_id] = i_fll_cfg.enable && !confirmed;
         provisional_nxt[i_tags[s].frame_id] = i_fll_cfg.enable && confirmed && recheck;
+        last_id_nxt = i_tags[s].frame_id;
       end
+    end
+
+    // A clear reaches the derotator with the start of its target frame, so the rest of that
+    // frame is derotated without the loop frequency. The last frame started is marked too.
+    if (i_fll_cfg.enable && i_fll_cfg.clear) begin
+      unconfirmed_nxt[last_id_r] = 1'b1;
     end
 
     // recheck result
@@ -176,9 +186,11 @@ module rdm_carrier
     if (!i_rst_n) begin
       unconfirmed_r <= '0;
       provisional_r <= '0;
+      last_id_r     <= '0;
     end else begin
       unconfirmed_r <= unconfirmed_nxt;
       provisional_r <= provisional_nxt;
+      last_id_r     <= last_id_nxt;
     end
   end
 
@@ -245,7 +257,8 @@ module rdm_carrier
   a_unconfirmed_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (unconfirmed_nxt & ~unconfirmed_r) != '0 |->
-      (i_valid && i_fll_cfg.enable && !confirmed) || recheck_fail);
+      (i_valid && i_fll_cfg.enable && !confirmed) || recheck_fail
+      || (i_fll_cfg.enable && i_fll_cfg.clear));
 
   // provisional marks are made only while a recheck is pending
   a_provisional_start :

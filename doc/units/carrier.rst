@@ -542,6 +542,14 @@ The feedforward section itself (``rdm_carrier_ff``) is unchanged by this rule,
 and the tracking section and the equalizer see the tag on their inputs. With
 ``enable`` low no frame is marked.
 
+``clear`` acts on the derotator at once, while the words of the last frame
+whose ``sof`` has passed the unit are still in the synchronizer's output
+delay. In every clock with ``enable`` and ``clear`` set, the unit therefore
+also gives a final mark to that frame (the ``frame_id`` of the last ``sof``
+on its inputs, 0 after reset). A commit in lock applies ``clear`` two clocks
+after the start of its target frame has passed, so the target frame is closed
+as aborted along with the frames after it.
+
 Such a frame is extrapolated in the pull-in stage from its unique word, or
 with pilots from steps between pilot references that can wrap while the
 residual exceeds the wrap rule, and neither the slip check nor the tracking

@@ -982,6 +982,7 @@ function automatic void carrier_mark_check(bit ff_mark_valid, bit [127:0] ff_mar
   end
   added = rdm_dpi_carrier_mark(int'(rst_n), int'(`RDM_TB_CAR.i_valid), in_sof, in_ids,
                                int'(`RDM_TB_CAR.i_fll_cfg.enable),
+                               int'(`RDM_TB_CAR.i_fll_cfg.clear),
                                int'(`RDM_TB_CAR.u_fll.o_confirmed),
                                int'(`RDM_TB_CAR.u_fll.o_recheck),
                                int'(`RDM_TB_CAR.u_fll.o_recheck_pass),

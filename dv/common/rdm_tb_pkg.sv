@@ -291,6 +291,7 @@ package rdm_tb_pkg;
     input int in_sof,
     input int in_ids,
     input int enable,
+    input int clear,
     input int confirmed,
     input int recheck,
     input int recheck_pass,
