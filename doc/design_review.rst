@@ -580,3 +580,41 @@ Findings
        the frames after it with the same frames of a reference pass that
        restarts the channel and the block and leaves out the fade.
      - ``fade`` of both builds.
+   * - R41
+     - A step and matched-filter commit in lock at one vector per clock. The
+       commit sequencer counted one clock between a placement on its ports
+       and the switch of an upstream unit, but the samples-left and apply
+       registers and the load in ``rdm_regs`` make it four, so the matched
+       filter took the new set 4 vectors and the derotator 5 vectors after
+       the vector that held the target instant.
+     - rate switch off its frame start
+     - The thresholds count the four clocks, and the derotator one vector
+       more because it reads its settings in the clock of its vector. The
+       matched-filter and derotator thresholds are rounded up to whole
+       vectors at 2^k clocks per vector.
+     - ``ctrl_commit_vector`` and ``ctrl_commit_vector_k2`` of both builds,
+       ``commit/upstream_thresholds``.
+   * - R42
+     - A change of decimation committed in lock at a carrier offset of 0.47%
+       of the symbol rate with the FLL held. The carrier formed the applied
+       frequency of the words still in the synchronizer's output delay with
+       the new step, although they had been derotated at the old sample rate,
+       so a frame received whole before the commit left without ``aborted``
+       and matched no transmitted frame.
+     - damaged frame not flagged
+     - The synchronizer carries the timing step of each word through its
+       output delay (``o_step``), and the carrier takes it from there.
+     - ``ctrl_commit_decim_hold`` of both builds, and the ``sync`` boundary
+       (``o_step`` against the model) in every top-level run and in
+       ``dv/unit/sync``.
+   * - R43
+     - An FLL clear committed in lock at a carrier offset of 0.8% with frames
+       of 2,496 symbols. The clear applied after the start of its target
+       frame had passed the carrier unmarked, while the derotator dropped the
+       loop frequency at once for the later part of that frame, which left
+       with about 1,300 bit errors and without ``aborted``.
+     - damaged frame not flagged
+     - While ``enable`` and ``clear`` are set, the carrier also gives a final
+       mark to the last frame started at its input.
+     - ``ctrl_commit_fll_clear`` of both builds, with the ``car-mark``
+       boundary.

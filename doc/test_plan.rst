@@ -148,6 +148,15 @@ run                     checks
 ``ctrl_commit_lost``    a step commit in lock, frame lock lost by a fade before its target,
                         a second step commit out of lock, and no return of the first step
                         (R7)
+``ctrl_commit_vector``  step and matched-filter commits in lock requested from 150 clocks
+                        before to 30 clocks after a frame start enters the port, with the
+                        vectors at which the derotator and the matched filter take the new
+                        set against the vector that holds the target instant (R41);
+                        ``_k2`` at decimation 4
+``ctrl_commit_*``       ``_decim_hold`` a change of decimation in lock at a carrier offset of
+                        0.47% with the FLL held (R42), ``_fll_clear`` an FLL clear committed
+                        in lock at 0.8% with frames of 2,496 symbols (R43), neither with a
+                        damaged frame that leaves without ``aborted``
 ``ctrl_dropout``        dropouts in the unique word, header, data and pilots, during a stall,
                         and R1, each with the front-end gear back at its first step;
                         ``ctrl_dropout_37m5_gear`` one dropout in the data at 37.5 Mbaud

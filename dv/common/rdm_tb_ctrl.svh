@@ -328,6 +328,7 @@ task automatic ctl_measure_timing(int frames, real limit);
 endtask
 
 `include "rdm_tb_ctrl_tests.svh"
+`include "rdm_tb_ctrl_commit_lock.svh"
 
 task automatic ctrl_run(string name, output bit found);
   found = 1'b1;
@@ -341,6 +342,9 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_level_gain": ctl_test_level_gain();
     "ctrl_corner": ctl_test_corner();
     "ctrl_commit": ctl_test_commit();
+    "ctrl_commit_vector": ctl_test_commit_vector();
+    "ctrl_commit_decim_hold": ctl_test_commit_decim_hold();
+    "ctrl_commit_fll_clear": ctl_test_commit_fll_clear();
     "ctrl_dropout": ctl_test_dropout();
     "ctrl_dropout_jump": ctl_test_dropout_jump();
     "ctrl_r1_sweep": ctl_test_r1_sweep();
