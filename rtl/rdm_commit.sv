@@ -153,12 +153,17 @@ module rdm_commit
 
   // With 2^k clocks per vector the first vector that a unit takes with the new set is the first
   // one at or after the given clock count, so the count is rounded up to whole vectors.
-  function automatic logic [THRESH_W-1:0] whole_vectors(input int clocks, input logic [2:0] k);
-    return THRESH_W'(((clocks + (1 << k) - 1) >> k) * LANES);
+  localparam logic [THRESH_W-1:0] LANES_W = $unsigned(THRESH_W'(LANES));
+
+  function automatic logic [THRESH_W-1:0] whole_vectors(input logic [THRESH_W-1:0] clocks,
+                                                        input logic [2:0] k);
+    logic [THRESH_W-1:0] vectors;
+    vectors = (clocks + (THRESH_W'(1'b1) << k) - THRESH_W'(1'b1)) >> k;
+    return vectors * LANES_W;
   endfunction
 
-  assign mfilt_at = whole_vectors(MFILT_CLOCKS, stages);
-  assign derot_at = whole_vectors(DEROT_CLOCKS, stages);
+  assign mfilt_at = whole_vectors($unsigned(THRESH_W'(MFILT_CLOCKS)), stages);
+  assign derot_at = whole_vectors($unsigned(THRESH_W'(DEROT_CLOCKS)), stages);
   assign front_at = (FRONT_AT + DECIM_STEP * THRESH_W'(stages)) >> stages;
 
   // samples left, floor(remain * H), one stage after the remain stage
