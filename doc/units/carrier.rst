@@ -103,7 +103,8 @@ section.
    * - ``i_step``
      - in
      - ``STEP_W`` bits
-     - the timing loop's active half-symbol step (``ictl_cfg.step``)
+     - the timing loop's half-symbol step that the word met at the
+       synchronizer's input (``rdm_demap_sync`` ``o_step``)
    * - ``o_fll_freq``
      - out
      - ``FREQ_W`` bits, signed
@@ -577,6 +578,14 @@ The feedforward section itself (``rdm_carrier_ff``) is unchanged by this rule,
 and the tracking section and the equalizer see the tag on their inputs. With
 ``enable`` low no frame is marked.
 
+``clear`` acts on the derotator at once, while the words of the last frame
+whose ``sof`` has passed the unit are still in the synchronizer's output
+delay. In every clock with ``enable`` and ``clear`` set, the unit therefore
+also gives a final mark to that frame (the ``frame_id`` of the last ``sof``
+on its inputs, 0 after reset). A commit in lock applies ``clear`` two clocks
+after the start of its target frame has passed, so the target frame is closed
+as aborted along with the frames after it.
+
 Such a frame is extrapolated in the pull-in stage from its unique word, or
 with pilots from steps between pilot references that can wrap while the
 residual exceeds the wrap rule, and neither the slip check nor the tracking
@@ -679,8 +688,8 @@ Ports
    * - ``i_step``
      - in
      - ``STEP_W`` bits
-     - half-symbol step of the timing loop (``ictl_cfg.step``), top 18 bits
-       used
+     - half-symbol step of the timing loop that travelled with the word
+       (``rdm_demap_sync`` ``o_step``), top 18 bits used
    * - ``i_tags``
      - in
      - 8 x ``sym_tag_t``
@@ -1226,9 +1235,10 @@ restart rules keep.
 The applied phase treats the derotator frequency as constant over each word
 and over each reference block (the frequency of its ending word). A frequency
 step inside a reference block, or a Doppler ramp, leaves a small error of the
-block's anchor, which the next references absorb. ``i_step`` is sampled with
-each word, so after a rate change the words still in the line keep the applied
-phase that was formed with the old step.
+block's anchor, which the next references absorb. The step on ``i_step``
+travels with each word through the synchronizer's output delay, so after a
+rate change every word that was formed at the old rate, in the synchronizer or
+in the unit's own line, keeps the applied phase of the old step.
 
 Dropout
 -------

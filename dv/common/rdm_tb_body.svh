@@ -725,6 +725,7 @@ rdm_tb_sync_check #(
     .i_out_valid(u_dut.u_top.u_sync.o_valid),
     .i_out_pts  (u_dut.u_top.u_sync.o_pts),
     .i_out_freq (u_dut.u_top.u_sync.o_freq),
+    .i_out_step (u_dut.u_top.u_sync.o_step),
     .i_out_tags (u_dut.u_top.u_sync.o_tags),
     .i_out_beats(u_dut.u_top.u_sync.o_beats),
     .i_out_flush(u_dut.u_top.u_sync.o_flush),
@@ -988,6 +989,7 @@ function automatic void carrier_mark_check(bit ff_mark_valid, bit [127:0] ff_mar
   end
   added = rdm_dpi_carrier_mark(int'(rst_n), int'(`RDM_TB_CAR.i_valid), in_sof, in_ids,
                                int'(`RDM_TB_CAR.i_fll_cfg.enable),
+                               int'(`RDM_TB_CAR.i_fll_cfg.clear),
                                int'(`RDM_TB_CAR.u_fll.o_confirmed),
                                int'(`RDM_TB_CAR.u_fll.o_recheck),
                                int'(`RDM_TB_CAR.u_fll.o_recheck_pass),

@@ -333,6 +333,7 @@ endtask
 `include "rdm_tb_ctrl_acquire.svh"
 `include "rdm_tb_ctrl_gap.svh"
 `include "rdm_tb_ctrl_inflight.svh"
+`include "rdm_tb_ctrl_commit_lock.svh"
 
 task automatic ctrl_run(string name, output bit found);
   found = 1'b1;
@@ -346,6 +347,9 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_level_gain": ctl_test_level_gain();
     "ctrl_corner": ctl_test_corner();
     "ctrl_commit": ctl_test_commit();
+    "ctrl_commit_vector": ctl_test_commit_vector();
+    "ctrl_commit_decim_hold": ctl_test_commit_decim_hold();
+    "ctrl_commit_fll_clear": ctl_test_commit_fll_clear();
     "ctrl_dropout": ctl_test_dropout();
     "ctrl_dropout_jump": ctl_test_dropout_jump();
     "ctrl_dropout_inflight": ctl_test_dropout_inflight();
