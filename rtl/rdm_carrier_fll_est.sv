@@ -492,6 +492,10 @@ module rdm_carrier_fll_est
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w2_block_r |-> (w2_win_re_r <= WIN_LIMIT && w2_win_re_r >= -WIN_LIMIT
                     && w2_win_im_r <= WIN_LIMIT && w2_win_im_r >= -WIN_LIMIT));
+
+  // a run end leaves the products stage only behind one entering it
+  a_end_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_end_r |-> $past(p1_end_r));
 `endif
 
 endmodule

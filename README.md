@@ -543,27 +543,20 @@ weakness found by a test or by reading, with its reason. Failing runs are listed
 in `dv/known_failures.txt` so that they are reported without failing CI.
 
 Not built or not run:
-- Mutant M123 (`p2_end_r` reset to 1 in `rdm_carrier_fll_est`) survives the
-  carrier bench since the run signal test was added: the run levels are reset
-  to zero, so the spurious run end after reset gives no estimate. A pipeline
-  assertion on the end flag would catch it and was not added.
 - Gateway `ctrl_acquire_s24_mp` (2.4 samples per symbol, +200 ppm, -1%,
   roll-off 0.35, 6 dB) reaches carrier lock at 20,219 symbols, above the
   20,000 of the target. The pull-in estimates at 6 dB are noisy enough that
   the stage switch waits for a frame in which one of them arms it. The other
   11 gateway channels lock within 15,907 symbols.
-- CI time on two cores, measured on an otherwise idle machine: `.ci/run` on a
-  clean clone of 2e46b94 with an empty HOME and compiler cache, pinned with
-  `taskset -c 0,1`, ended after 1,959 s. Two new top-level runs failed there
-  (the 256-symbol dropout runs, since listed), and make then started no further
-  goals, so the mutant rows did not run. `make mutants` alone, pinned the same
-  way on the same clone, then took 1,423 s, with every unit bench run again
-  first, and printed `mutants: 145 passed, 0 failed`. The two add up to
-  3,382 s, below the 3,600 s limit but with little margin; a whole run that
-  overlaps the mutants with the top-level runs, as CI does, was not measured.
-  `.ci/run` now passes `-k` to make, so a failing goal no longer stops the
-  others. The final tree differs from 2e46b94 in the known-failure list, that
-  flag and documents.
+- CI time on two cores was not measured on this release. The last
+  measurement, on an earlier tree pinned with `taskset -c 0,1` on an otherwise
+  idle machine, took 1,959 s for every goal but the mutants and 1,423 s for
+  `make mutants` alone, 3,382 s together against the 3,600 s limit. This
+  release adds about 30 top-level CI runs (`ctrl_sync_lock_*`,
+  `ctrl_fade_silent`, `ctrl_acquire_s24_mp`, `ctrl_dropout_inflight*`,
+  `ctrl_commit_vector*`, `ctrl_commit_decim_hold`, `ctrl_commit_fll_clear`)
+  of 1 to 30 s each at eight cores, so the two-core limit may now be
+  exceeded. `.ci/run` was run once on the final merge on eight cores.
 - `make pnr` is not complete, so the target fails. Of the gateway units it
   names, only `rdm_dropout`, `rdm_commit` (earlier RTL) and
   `rdm_demap_sync_search` are routed, all with port delays from the ideal edge.
@@ -741,6 +734,29 @@ Failing runs and missed targets:
   `impair_all_neg_ap02` run at the limit.
 
 Weaknesses found by tests or by reading:
+- After a second change of decimation committed in lock with the FLL held,
+  the six following frames leave aborted in both builds
+  (`ctrl_commit_decim_hold`, which therefore requires no clean frames after
+  it). The cause was not found.
+- The timing step that a word carries to the carrier is the one in force when
+  it enters the synchronizer, so a few words around a step switch in lock
+  carry a step slightly off. An FLL disable committed in lock splits its
+  target frame as a clear did, and no frame is marked while the FLL is off;
+  neither is tested.
+- The front-end thresholds of the commit sequencer still round down and are
+  measured against the first front-end stage only. The front-end and
+  decimator group switch instants are not measured by a run, and the
+  matched-filter and derotator switch is checked by counting vectors at
+  their inputs, not bit-exact through the capture.
+- The FLL's signal test still passes a fade that leaves noise at the signal
+  level in about 2% of 2-block and 0.2% of 4-block pull-in runs, and during
+  acquisition a misplaced first frame can give a random estimate in 0.2 to
+  0.9% of 4-block runs (rates from a simulation of the rule, not from a run).
+- The dropout's lock-loss mark passes the carrier's feedforward section in a
+  queue of two. Two dropouts closer than that queue allows are excluded by
+  reasoning and an assertion only; no run places them. The tracking section
+  still holds its phase from the clock of the dropout.
+- `rdm_demap_sync.sv` is about 680 lines, above the 600-line split guide.
 - After a dropout the timing controller moves tau on by the time the gap lost,
   with a step averaged over about 16,384 placements. A clock offset reaches that
   average only about 16,384 vectors after lock or a step change, and over gaps
