@@ -56,7 +56,6 @@ module rdm_carrier_fll
 
   // pull-in estimator
   logic                        settled;
-  logic                        acquiring;
   logic                        pull_update;
   logic                        est_use;
   logic                        est_valid;
@@ -68,7 +67,6 @@ module rdm_carrier_fll
       .i_rst_n      (i_rst_n),
       .i_abort      (i_dropout.start || i_dropout.active || pull_update),
       .i_settled    (settled),
-      .i_acquiring  (acquiring),
       .i_valid      (i_known_valid),
       .i_z_re       (i_known_re),
       .i_z_im       (i_known_im),
@@ -357,7 +355,6 @@ module rdm_carrier_fll
   logic recheck_fail;
   logic leave_far;
 
-  assign acquiring = !confirmed_r;
   assign leave_far = active && !i_rescale && !lost && leave_due_r && leave_over
                   && !i_cfg.track_only;
   assign recheck_done = recheck_r && !cleared && !i_lock_loss && active && !i_rescale && pv_r;

@@ -6,7 +6,6 @@ module rdm_carrier_fll_est
     input  logic                                  i_rst_n,
     input  logic                                  i_abort,
     input  logic                                  i_settled,
-    input  logic                                  i_acquiring,
     input  logic                                  i_valid,
     input  logic        [ WORD_SYMS-1:0][Z_W-1:0] i_z_re,
     input  logic        [ WORD_SYMS-1:0][Z_W-1:0] i_z_im,
@@ -115,11 +114,10 @@ module rdm_carrier_fll_est
         // a data field shorter than a block puts the next frame start in the word that would
         // close the run, so an in-step start closes it with the blocks so far
         e1_end_r     <= run_open_r && i_sof_in_step && blocks_r != '0;
-        // A frame that is not in step (the first after a search, or one started at a false
-        // peak) may be misplaced while timing settles. It opens a run only during acquisition,
-        // where the signal test rejects the run of a misplaced frame. A frame that may hold
-        // words steered before the last pull-in update opens none.
-        run_open_r   <= (i_sof_in_step || i_acquiring) && i_settled;
+        // a frame that is not in step (the first after a search, or one started at a false
+        // peak) may be misplaced while timing settles, so it opens no run, and neither does a
+        // frame that may hold words steered before the last pull-in update
+        run_open_r   <= i_sof_in_step && i_settled;
         start_lane_r <= i_sof_at;
         blocks_r     <= '0;
       end else if (i_valid && run_open_r) begin

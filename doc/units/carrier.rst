@@ -199,18 +199,11 @@ Runs and blocks
 ~~~~~~~~~~~~~~~
 
 Run word 0 is the word that holds a symbol tagged ``sof``, in lane ``a_0``.
-That word opens a run when the words have settled since the last pull-in
-update (Settling) and, once the frequency is confirmed (Frames before a
-confirmed frequency), only when its frame is in step (see the feedforward
-section's reference rules). A frame that is not in step, the first after a
-search or one started at a false peak, may be misplaced while timing settles.
-Its run is still taken while ``confirmed`` is 0, so that acquisition gains a
-frame. A misplaced frame gives products of data and unique word without a
-common phase, and its run fails the signal test (Pull-in estimator) in all but
-2% to 4% of runs of 2 blocks and 0.2% to 0.9% of runs of 4 blocks (a
-double-precision simulation of the test at 1, 6 and 20 dB). Once the frequency
-is confirmed such a frame opens no run, so the recheck after a gap is decided
-by a frame placed in step. A run still open when the next frame starts is closed by the word of that
+That word opens a run when its frame is in step (see the feedforward section's
+reference rules) and the words have settled since the last pull-in update
+(Settling). A frame that is not in step, the first after a search or one
+started at a false peak, may be misplaced while timing settles, so it opens no
+run. A run still open when the next frame starts is closed by the word of that
 start if that frame is in step, with the ``n`` full blocks found so far, and is
 discarded otherwise. A data field of a few symbols puts the next start in the
 very word that would examine the first block that is not full, and before this
@@ -354,7 +347,8 @@ clock). Without noise each settled estimate is ``1 - g`` times the one before
 for the pull-in gain ``g``. With ``0.5 <= g <= 1.5`` and a residual within 2% of
 the symbol rate (83,886) the ninth and tenth estimates are below an
 ``interp_limit`` of 512, so the loop reaches its tracking stage and confirms
-within ``10 (L + 1,700)`` symbols of the first frame found by the search. For the legal frames this is at most 18,140 symbols (unique word 16,
+within ``10 (L + 1,700)`` symbols of the first frame in step, the second after
+a search. For the legal frames this is at most 18,140 symbols (unique word 16,
 2 data symbols, ``L`` = 114), 18,620 (unique word 64, 2 data symbols) and
 59,240 (unique word 64, N 2,048, P 32, ``L`` = 4,224). With pilots the armed
 switch can confirm earlier. The bound assumes estimates whose noise is well
@@ -1416,8 +1410,8 @@ run says otherwise.
        axis, checked against the bit-exact model only
    * - ``wrapper``
      - both builds of ``rdm_carrier``, 70% valid words, the loop's enable per
-       frame 0, 1, 1, 1, 0, 0, 1, 1 (pull-in from the first frame, which is not
-       in step, tracking confirmed by a pilot reference of frame 0, a ``clear`` in
+       frame 0, 0, 1, 1, 0, 0, 1, 1 (pull-in with the first frame not in step,
+       tracking confirmed by a pilot reference of frame 1, a ``clear`` in
        mid-frame 3, frame 4 too soon after it to open a run, pull-in and
        tracking again)
    * - ``wrapper_full``

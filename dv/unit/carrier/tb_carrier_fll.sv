@@ -472,7 +472,7 @@ module tb_carrier_fll;
         expect_est.push_back((angle * lag_gain(run_blocks)) >>> 16);
         expect_cycle.push_back(word_cycle);
       end
-      run_open   = (seen_sof || !u_fll.o_confirmed) && settled;
+      run_open   = seen_sof && settled;
       seen_sof   = 1'b1;
       run_lane   = sof_lane;
       run_blocks = 0;

@@ -288,7 +288,7 @@ sum form and have not been measured again.
 | uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.045 and 0.096 dB (telemetry); 0.136, 0.079 and 0.118 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
 | same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.080 dB (telemetry), 0.094 dB (gateway), 489 frames each, none lost or unmatched, on 84872ed | `make test-long` (`dr9_uw64_long`) |
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
-| timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024, `FLL_GAIN` pull_shift 5 and track_shift 8, `FLL_LIMIT` 606 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 14,273 symbols (telemetry); 7,211 and 15,853 symbols (gateway); over 12 channels per build (2.4, 2.8 and 3.2 samples per symbol, roll-off 0.2 and 0.35, both signs of both offsets) carrier lock at 19,799 symbols at worst (telemetry) and 20,219 symbols at worst (gateway, `ctrl_acquire_s24_mp`, a miss) | `make test` (`acquire`, `ctrl_acquire_s24_mp`), `make test-long` (`ctrl_acquire_s*`) |
+| timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024, `FLL_GAIN` pull_shift 5 and track_shift 8, `FLL_LIMIT` 606 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry), 7,211 and 18,014 symbols (gateway), on the tree before the FLL signal test; not measured again on the final tree | `make test` (`acquire`, `ctrl_acquire_s24_mp`), `make test-long` (`ctrl_acquire_s*`, not run on the final tree) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
 | noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.09 dB (gateway, B_L*T 5e-4), 40.22 dB (telemetry, 1e-3); with a 10 kHz/s ramp and an all-pass channel as well (0.3, the stated limit, in the gateway, and 0.05, beyond the stated limit of 0.02, in the telemetry build) 39.43 dB (gateway) and 38.46 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
 | same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 39.70 dB (gateway, B_L*T 5e-4), 40.48 dB (telemetry, 1e-3); the 10 kHz/s runs 40.32 and 40.32 dB (gateway), 41.59 and 41.59 dB (telemetry), measured in the sum form before the average became the reset form | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
@@ -543,11 +543,14 @@ weakness found by a test or by reading, with its reason. Failing runs are listed
 in `dv/known_failures.txt` so that they are reported without failing CI.
 
 Not built or not run:
-- Gateway `ctrl_acquire_s24_mp` (2.4 samples per symbol, +200 ppm, -1%,
+- Gateway `ctrl_acquire_s24_mp` (2.4 samples per symbol, -200 ppm, +1%,
   roll-off 0.35, 6 dB) reaches carrier lock at 20,219 symbols, above the
-  20,000 of the target. The pull-in estimates at 6 dB are noisy enough that
-  the stage switch waits for a frame in which one of them arms it. The other
-  11 gateway channels lock within 15,907 symbols.
+  20,000 of the target, and is listed. The pull-in estimates at 6 dB are noisy
+  enough that the stage switch waits for a frame in which one of them arms it.
+  Opening pull-in runs at frames out of step before confirmation locked the
+  other channels earlier but left this one at 20,219 symbols, and it lost
+  every frame of the 16-symbol unique-word runs and aborted frames in the
+  dropout and level runs, so it was taken out.
 - CI time on two cores was not measured on this release. The last
   measurement, on an earlier tree pinned with `taskset -c 0,1` on an otherwise
   idle machine, took 1,959 s for every goal but the mutants and 1,423 s for
