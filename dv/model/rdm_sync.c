@@ -438,6 +438,8 @@ static void search_decide(sync_t *m, int state) {
   schedule(m, ACT_FOUND, 0, 0, &none, w);
   m->actions[m->nactions - 1].due_clock = m->clock + 8;
   set_state(m, ST_ACQUIRE);
+  // an acquisition starts a miss count of its own
+  m->miss = 0;
   frame_t *f = place(m, k.start, k.bank, &k.cfg, KIND_SEARCH, w);
   m->fly_on = 1;
   m->fly_next = f->start + f->len;
@@ -782,6 +784,8 @@ static void cut(sync_t *m) {
   int64_t at = 8 * m->words + 8;
   if (m->state == ST_LOCK) event(m, RDM_SYNC_LOCK_LOSS);
   m->state = ST_SEARCH;
+  m->miss = 0;
+  m->hdr_miss = 0;
   m->cut_pos = at;
   m->cut_block = 1;
 
