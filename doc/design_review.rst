@@ -671,3 +671,18 @@ Findings
        mark to the last frame started at its input.
      - ``ctrl_commit_fll_clear`` of both builds, with the ``car-mark``
        boundary.
+   * - R48
+     - A silent fade of 40,000 clocks with valid high, longer than the 2^13
+       clocks that the gain loops hold. Both gains wound up towards their
+       limits, and when the signal came back the in-band gain was about
+       19 dB above its settled value. The timing detector's gain grows with the
+       square of the level, so the loop ran at many times its programmed
+       bandwidth, its integrator left the symbol rate by far, and no frame
+       was found again within the acquisition bound.
+     - hang, frames lost
+     - Each gain loop keeps a level average over about 16 vectors, and the
+       in-band loop's output is loud while that average is more than four
+       times its target (front-end chapter, Input level and fade). A loud
+       in-band level holds the timing loop as a fade does, until the gain
+       has brought the level back.
+     - ``ctrl_fade_silent`` of both builds, ``frontend/mfilt_loud``.

@@ -37,7 +37,9 @@ testbench          checks
                    fade and its restart on a dropout, the weakest stated level from
                    reset (both gains), a level step of -30 dB held for exactly 2^13
                    clocks and then acquired, and the step back, derotation, ramp and its
-                   rescale, matched filter impulse response, saturation counts
+                   rescale, matched filter impulse response, saturation counts, the loud
+                   flag after a fade longer than the hold and none with the gain frozen
+                   or overridden
 ``sync``           Golay decoding, search, lock, misses, loss of lock, slips, header failure
                    and mismatch, unique words of 16 to 64 symbols, pilots, noise, header
                    tags, dropouts in the unique word, header, data and pilots, cuts, bank
@@ -142,6 +144,17 @@ run                     checks
 ``ctrl_level_*``        the weakest stated input level (16 LSB RMS) from reset, and a step of
                         the whole input by -30 dB in mid-stream and back, each followed by
                         clean frames, with the two gains together moved by the step
+``ctrl_acquire*``       lock from reset at Es/N0 6 dB, 200 ppm and 1% carrier offset,
+                        counted from the first input sample against 20,000 symbols;
+                        ``_s24_mp`` the worst channel (2.4 samples per symbol, -200 ppm,
+                        +1%, roll-off 0.35), and the long lists sweep 12 channels per build
+``ctrl_fade_silent``    zero samples with valid high for 40,000 clocks while the FLL tracks:
+                        F stays within one ``interp_limit`` and clean frames follow within
+                        the acquisition bound (R48)
+``ctrl_sync_lock_*``    frame lock given up and the frames found again after a fade with the
+                        noise on (``_fade``), a change of frame structure committed while the
+                        channel switches at another frame (``_format``) and a chain placed
+                        late (``_late``) (R41)
 ``ctrl_corner``         strobes on a lane boundary and instants at the window wrap
 ``ctrl_commit``         rate commits in lock with and without a change of decimation, R4, R5,
                         back-to-back requests

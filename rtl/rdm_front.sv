@@ -208,6 +208,10 @@ module rdm_front
   // loop shifts and fade hold
   logic       dc_stat_valid;
   logic       agc_fade;
+  // the wideband level does not drive the timing loop; the in-band flag does
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       agc_loud;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       loop_hold;
   logic       dc_freeze;
   logic       iq_freeze;
@@ -384,6 +388,7 @@ module rdm_front
       .i_vec     (out_6_r),
       .o_gain    (agc_gain),
       .o_fade    (agc_fade),
+      .o_loud    (agc_loud),
       .o_sat     (agc_sat)
   );
 

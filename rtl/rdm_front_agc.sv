@@ -14,6 +14,7 @@ module rdm_front_agc
     input  cplx_t [LANES-1:0] i_vec,
     output logic  [EST_W-1:0] o_gain,
     output logic              o_fade,
+    output logic              o_loud,
     output logic              o_sat
 );
 
@@ -30,6 +31,10 @@ module rdm_front_agc
   // weakened signal is still there. The hold is therefore 2^13 clocks, enough to bridge a short
   // fade, and short enough that a lasting level step is acquired before the timing moves far.
   localparam int HOLD_W = 13;
+  // The level average follows the vector power with a time constant of 2^LOUD_AVG_SHIFT vectors,
+  // and the output is loud while that average is more than 2^LOUD_SHIFT times the target.
+  localparam int LOUD_AVG_SHIFT = 4;
+  localparam int LOUD_SHIFT = 2;
   localparam int ACC_W = 32;
   localparam logic [ACC_W-1:0] ACC_RESET = {4'b0001, (ACC_W - 4)'(0)};
 
@@ -178,8 +183,32 @@ module rdm_front_agc
     end
   end
 
+  // Loud output: a gain wound up in a long fade, or a level step up, leaves the output far above
+  // the target until the loop has come down, and a timing detector driven by it has many times
+  // its programmed gain. The flag tells the timing loop to hold. A frozen or overridden gain is
+  // the user's, so it raises no flag.
+  logic        [POWER_W-1:0] level_r;
+  logic                      loud_r;
+  logic signed [POWER_W+1:0] level_diff;
+
+  assign level_diff = (POWER_W + 2)'(power) - (POWER_W + 2)'($signed({1'b0, level_r}));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_r <= '0;
+      loud_r  <= 1'b0;
+    end else begin
+      if (power_valid) begin
+        level_r <=
+            POWER_W'((POWER_W + 2)'($signed({1'b0, level_r})) + (level_diff >>> LOUD_AVG_SHIFT));
+      end
+      loud_r <= FADE_W'({1'b0, level_r}) > (FADE_W'(target_power) <<< LOUD_SHIFT);
+    end
+  end
+
   assign o_gain = acc_r[ACC_W-1-:EST_W];
   assign o_fade = fade_r;
+  assign o_loud = loud_r && !i_override && !i_freeze;
   assign o_sat  = sat_r;
 
 `ifndef SYNTHESIS

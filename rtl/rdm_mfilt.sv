@@ -14,6 +14,7 @@ module rdm_mfilt
     output logic        [FREQ_W-1:0] o_freq,
     output mfilt_stat_t              o_stat,
     output logic                     o_fade,
+    output logic                     o_loud,
     output mfilt_evt_t               o_evt
 );
 
@@ -207,6 +208,7 @@ module rdm_mfilt
       .i_vec     (out_10_r),
       .o_gain    (gain),
       .o_fade    (o_fade),
+      .o_loud    (o_loud),
       .o_sat     (loop_sat)
   );
 

@@ -242,6 +242,7 @@ module rdm_top
   cplx_t [ LANES-1:0] mfilt_vec;
   logic  [FREQ_W-1:0] mfilt_freq;
   logic               mfilt_fade;
+  logic               mfilt_loud;
 
   rdm_mfilt #(
       .LANES(LANES)
@@ -257,6 +258,7 @@ module rdm_top
       .o_freq (mfilt_freq),
       .o_stat (mfilt_stat),
       .o_fade (mfilt_fade),
+      .o_loud (mfilt_loud),
       .o_evt  (mfilt_evt)
   );
 
@@ -275,8 +277,8 @@ module rdm_top
   logic                                        commit_ted_hold;
   logic                                        ted_hold;
 
-  // no integration on a faded input
-  assign ted_hold = commit_ted_hold || mfilt_fade;
+  // no integration on a faded input, nor on one far above the in-band target
+  assign ted_hold = commit_ted_hold || mfilt_fade || mfilt_loud;
 
   rdm_ictl #(
       .LANES(LANES)

@@ -162,6 +162,20 @@ A step up of the level is never held. The loop brings the level down at its
 own rate, and until then the output clips and each clipped sample counts in
 ``agc_sat``. Frames built from clipped vectors are not marked.
 
+The loop also keeps a level average A and a loud flag, both cleared by reset.
+With the power P of each vector, in the cycle of its error, A takes
+``A + floor((P - A) / 16)``, so it follows the output power over about 16
+vectors. In every cycle the loud flag takes ``A > L 2^9 T`` with the A of the
+cycle before: the output is loud when its average power is more than four
+times (6 dB above) the target. The output ``o_loud`` of ``rdm_front_agc`` is
+the flag while ``agc_override`` and ``agc_freeze`` are both clear, because a
+gain set or frozen by software is no reference for the level. A loud output
+comes after a level step up, and after a fade that outlasts the hold, through
+which the gain has wound up towards its limit. The front end's flag drives
+nothing. The in-band loop's flag holds the timing loop (Matched filter and
+in-band gain chapter), because the timing detector's gain grows with the
+square of the level.
+
 The fade flag is read in cycle c + 9 + log2 L for the vector presented in
 cycle c, the cycle of its AGC update. In every cycle in which the flag is set
 while ``agc_override`` and ``agc_freeze`` are both clear, the DC and IQ loops

@@ -26,6 +26,7 @@ Port           Direction  Use
 ``o_freq``     out        ``i_freq`` of the same vector
 ``o_stat``     out        ``mfilt_stat_t``, the gain in use
 ``o_fade``     out        the last output vector was a fade (level)
+``o_loud``     out        the output level is loud (level)
 ``o_evt``      out        ``mfilt_evt_t``
 =============  =========  =====================================================
 
@@ -108,6 +109,16 @@ the fade flag, which takes the decision on the vector presented on ``o_vec``
 in cycle c_o from cycle c_o + 3 + log2 L, and is 0 after reset. It holds the
 timing loop's integrator (see the detector chapter), because a faded vector
 gives the detector nothing but noise to integrate.
+
+The level average and the loud flag follow the same chapter's rules.
+``o_loud`` is set from the cycle after the average of the outputs exceeds four
+times the target, while ``agc_override`` and ``agc_freeze`` are both clear,
+and it also holds the timing loop. A fade longer than the 2^13-clock hold
+winds the in-band gain up towards its limit, and a detector whose gain grows
+with the square of the level would, at the signal's return, run the loop at
+many times its programmed bandwidth and carry it far from the symbol rate. The
+loop holds until the gain has brought the level back within 6 dB of the
+target.
 
 Timing
 ------

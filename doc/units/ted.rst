@@ -16,8 +16,8 @@ Port               Direction  Use
 =================  =========  ==================================================
 ``i_cfg``          in         ``ted_cfg_t``, gains, compensator, hold, clear,
                               lock detector settings
-``i_hold``         in         integrator hold from ``rdm_commit`` or a fade
-                              from ``rdm_mfilt`` (level)
+``i_hold``         in         integrator hold from ``rdm_commit``, or from a fade
+                              or a loud level at ``rdm_mfilt`` (level)
 ``i_dropout``      in         ``dropout_t`` from ``rdm_dropout``
 ``i_valid``        in         interpolants of one vector are on the inputs
 ``i_count``        in         number of interpolants, 0 to ``LANES``

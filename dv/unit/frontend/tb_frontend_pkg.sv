@@ -51,6 +51,8 @@ package tb_frontend_pkg;
     bit     fade;
     bit     settled;
     int     hold;
+    longint level;
+    bit     loud;
 
     function new(int lanes);
       this.lanes = lanes;
@@ -64,6 +66,8 @@ package tb_frontend_pkg;
       fade = 1'b0;
       settled = 1'b0;
       hold = 0;
+      level = 0;
+      loud = 1'b0;
       power_at.delete();
       error_at.delete();
     endfunction
@@ -88,6 +92,8 @@ package tb_frontend_pkg;
       int     hold_next;
       longint wanted;
       sat_next = 1'b0;
+      // loud: the level average of the clock before, against four times the target
+      loud = level > (longint'(target) << (9 + log_lanes));
       if (override_en) begin
         acc = longint'(load) << 16;
       end else if (!freeze && error_at.exists(t) && !fade) begin
@@ -118,6 +124,7 @@ package tb_frontend_pkg;
           settled_next = settled_next || (power_at[t] << 4) >= wanted;
           hold_next = 0;
         end
+        level = level + ((power_at[t] - level) >>> 4);
         power_at.delete(t);
       end
       fade = fade_next;

@@ -116,6 +116,7 @@ module tb_frontend_unit
   logic        [FREQ_W-1:0] mfilt_out_freq;
   mfilt_stat_t              mfilt_stat;
   logic                     mfilt_fade;
+  logic                     mfilt_loud;
   mfilt_evt_t               mfilt_evt;
 
   rdm_mfilt #(
@@ -132,6 +133,7 @@ module tb_frontend_unit
       .o_freq (mfilt_out_freq),
       .o_stat (mfilt_stat),
       .o_fade (mfilt_fade),
+      .o_loud (mfilt_loud),
       .o_evt  (mfilt_evt)
   );
 
@@ -165,6 +167,7 @@ module tb_frontend_unit
   int         impulse_value;
   int         mfilt_sent;
   int         mfilt_fades;
+  int         mfilt_louds;
   int         front_fades;
 
   // observed results
@@ -368,6 +371,8 @@ module tb_frontend_unit
     if (int'(front_stat.agc_gain) != fm.agc.gain()) fail("front agc_gain status");
     if (u_front.u_agc.o_fade !== fm.agc.fade) fail("front fade flag");
     if (u_front.u_agc.o_fade) front_fades++;
+    if (u_front.u_agc.o_loud !== (fm.agc.loud && !front_cfg.agc_override && !front_cfg.agc_freeze))
+      fail("front loud flag");
     begin
       int dc_shift;
       int iq_shift;
@@ -481,6 +486,9 @@ module tb_frontend_unit
     if (int'(mfilt_stat.gain) != mm.agc.gain()) fail("mfilt gain status");
     if (mfilt_fade !== mm.agc.fade) fail("mfilt fade");
     if (mfilt_fade) mfilt_fades++;
+    if (mfilt_loud !== (mm.agc.loud && !mfilt_cfg.agc_override && !mfilt_cfg.agc_freeze))
+      fail("mfilt loud flag");
+    if (mfilt_loud) mfilt_louds++;
   endtask
 
   // shared test tasks
@@ -1347,6 +1355,59 @@ module tb_frontend_unit
     wait_cycles(50);
   endtask
 
+  // matched filter: a fade longer than the hold winds the gain up, and the input that comes back
+  // is reported loud until the gain has come down; a settled, frozen or overridden gain is not
+  task automatic test_mfilt_loud();
+    longint settled;
+    int first;
+    int last;
+    set_defaults();
+    set_mfilt_lowpass();
+    mfilt_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
+    mfilt_cfg.agc_target = 16'd2048;
+    mfilt_gen = GEN_DC_NOISE;
+    noise_amp = 600;
+    apply_reset();
+    wait_cycles(4000);
+    mfilt_louds = 0;
+    wait_cycles(2000);
+    if (mfilt_louds != 0) fail($sformatf("%0d loud clocks on a settled input", mfilt_louds));
+    settled = longint'(mfilt_stat.gain);
+
+    // silence for longer than the fade hold of 8,192 clocks
+    mfilt_gen = GEN_ZERO;
+    wait_cycles(20000);
+    if (longint'(mfilt_stat.gain) < 4 * settled)
+      fail($sformatf("in-band gain %0d after a long fade, not four times %0d", mfilt_stat.gain, settled));
+    mfilt_louds = 0;
+    first = -1;
+    last = -1;
+    mfilt_gen = GEN_DC_NOISE;
+    for (int c = 0; c < 6000; c++) begin
+      wait_cycles(1);
+      if (mfilt_loud) begin
+        if (first < 0) first = c;
+        last = c;
+      end
+    end
+    $display("L=%0d loud from clock %0d to %0d after the input came back, %0d clocks", LANES, first,
+             last, mfilt_louds);
+    if (first < 0 || first > 60) fail("input above a wound-up gain not reported loud");
+    if (last < 0 || last > 5000) fail("loud flag not cleared once the gain came down");
+    if (mfilt_loud) fail("loud at the end");
+
+    // a gain overridden far above the settled one is the user's, and raises no flag
+    mfilt_cfg.agc_override = 1'b1;
+    mfilt_cfg.agc_gain = 16'hffff;
+    mfilt_louds = 0;
+    wait_cycles(500);
+    if (mfilt_louds != 0) fail("loud reported with the gain overridden");
+    mfilt_cfg.agc_override = 1'b0;
+    mfilt_cfg.agc_freeze = 1'b1;
+    wait_cycles(500);
+    if (mfilt_louds != 0) fail("loud reported with the gain frozen");
+  endtask
+
   // matched filter: a weak input from reset is acquired, where a faint first vector once held
   // the gain at unity for good
   task automatic test_mfilt_agc_weak();
@@ -1490,6 +1551,7 @@ module tb_frontend_unit
       "derot_rescale": test_derot_rescale();
       "mfilt_impulse": test_mfilt_impulse();
       "mfilt_agc": test_mfilt_agc();
+      "mfilt_loud": test_mfilt_loud();
       "mfilt_sat": test_mfilt_sat();
       "random": test_random(400);
       "front_acc_limits": test_front_acc_limits();
