@@ -199,10 +199,10 @@ module rdm_front_agc
       loud_r  <= 1'b0;
     end else begin
       if (power_valid) begin
-        level_r <=
-            POWER_W'((POWER_W + 2)'($signed({1'b0, level_r})) + (level_diff >>> LOUD_AVG_SHIFT));
+        level_r <= POWER_W'(
+            $unsigned((POWER_W + 2)'($signed({1'b0, level_r})) + (level_diff >>> LOUD_AVG_SHIFT)));
       end
-      loud_r <= FADE_W'({1'b0, level_r}) > (FADE_W'(target_power) <<< LOUD_SHIFT);
+      loud_r <= $signed(FADE_W'({1'b0, level_r})) > (FADE_W'(target_power) <<< LOUD_SHIFT);
     end
   end
 

@@ -632,20 +632,6 @@ Failing runs and missed targets:
   required, but timing lock is not regained within 20,000 symbols and 12
   frames, so no clean frame arrives within the run's bound. Fades of 2,000 and
   5,000 clocks recover. The cause, outside the synchronizer, was not analysed.
-- `ctrl_level_step_m30` of both builds (20 dB, 200 ppm, the input stepped by
-  -30 dB after lock and back 100 frame periods later). The AGCs hold the step
-  as a fade for 2^16 clocks and then wind. In the gateway the timing error
-  against the true delay after the step down settles at a mean of 0.294 T
-  (deviation 0.0045 T about it), and after the step back the frames of the settling time
-  leave without the abort flag with 462 bit errors; the frames after it are
-  clean and the timing error is 0.0036 T. In the telemetry build every frame
-  is clean, but `CNT_TRACK_SLIP` reads 8 against 2 in the models and
-  `CNT_TRACK_INT_SAT` 0x571 against 0x56e. The slip counter also takes the
-  feedforward stage's slip pulse (`rdm_carrier` ORs it into the tracking
-  events), which the bench's model count leaves out. The integrator
-  saturation difference is not analysed. The frontend runs of the same step
-  (`ctrl_gain_step`), which judge the gains and clean frames after each level
-  has settled, pass in both builds.
 - `gateway/ctrl_level_step_m30` (20 dB, 200 ppm, carrier offset 1% of the
   symbol rate, the input stepped by -30 dB after lock and back 100 frame
   periods later). The step down is clean, and the timing error against the
@@ -871,15 +857,6 @@ Weaknesses found by tests or by reading:
   dropout starts and the next frame starts exactly at the cut. The tracking
   loop keeps its frequency across a gap, and the carrier chapter states what
   each loop keeps.
-- The front end's gear does not restart after a dropout (software restarts it
-  with `FRONT_GEAR.restart`). With frames of 256 data symbols the repeated
-  unique word and header bias the DC and IQ loops, and the gateway at
-  37.5 Mbaud gives 37.24 dB. The blind IQ estimates settle about 0.8% in gain
-  and 0.4 degrees in phase off the exact correction with no imbalance when the
-  carrier phase is static, for the same reason.
-- Both AGCs take a vector more than 24 dB below the target as a fade and hold,
-  so a signal arriving that far below the target at the present gain is not
-  acquired until software overrides the gain.
 - The average detector form weights the vectors of its window evenly only
   where the window holds many of them. In the gateway build at sps 4.8 the
   window is two vectors of 3 or 4 symbols, the weights differ by up to 17%,
@@ -907,11 +884,13 @@ Weaknesses found by tests or by reading:
   (`frontend/mfilt_agc_weak` in the telemetry instance).
 - A fade with valid high that lasts longer than 2^13 clocks ends the hold, and
   both gains wind up towards their limit, so the signal comes back too hot, as
-  every fade did before the hold (design review R9). Frames keep flowing
-  through a hold and the wind-up after it without any mark. In
-  `ctrl_level_step_m30` those of the step down are clean in both builds at
-  Es/N0 20 dB, but the timing loop's integrator is held with the in-band
-  gain, so the timing drifts for as long as the hold lasts.
+  every fade did before the hold (design review R9). The timing loop holds
+  while the in-band level is more than 6 dB above its target (R48), but the
+  wideband gain comes down more slowly, and its output clips for a few
+  thousand clocks after the signal returns (in `ctrl_fade_silent` the wideband
+  gain was still twice its settled value about 2,300 clocks after a 40,000-clock
+  fade). Frames keep flowing through a hold, the wind-up and the clipping after
+  it without any mark.
 - The testbench merges the slip clocks of the tracking and feedforward models
   for `CNT_TRACK_SLIP`. The feedforward model places a slip one clock after
   the design's pulse and is not compared clock by clock, so a tracking slip
