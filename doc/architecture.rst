@@ -102,6 +102,13 @@ Slip after admission
    carries ``aborted``, and the output buffer closes an admitted frame with the
    abort flag on its last beat, or drops one that was not admitted.
 
+Loud input
+   While the level average of the front end's or the matched filter's output
+   is more than four times its target, the output clips. Every word that
+   reaches the synchronizer in that time is marked, the mark travels with the
+   word through the synchronizer's output delay, and the carrier recovery
+   closes every frame that holds a symbol of a marked word as aborted.
+
 Number formats
 --------------
 

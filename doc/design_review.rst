@@ -614,12 +614,20 @@ Findings
      - The step back of R42. The step falls in a frame header, and the data
        of that frame arrive 30 dB above the level that the gains were set
        for, so the front end's output clips on each rail ahead of the
-       derotator.
+       derotator for about 780 clocks while the wideband gain comes down from
+       its limit. At a carrier offset the clipping moves the phase of every
+       point, and that frame and the next left without the abort flag with
+       550 bit errors.
      - data corruption
-     - None yet. No gain loop can follow within the symbols between the
-       header and the data, and no unit marks a frame built from clipped
-       vectors. The run is listed in the README's known issues.
-     - ``gateway/ctrl_level_step_m30`` (fails).
+     - No gain loop can follow within the symbols between the header and
+       the data, so the frames are marked instead. The loud flags of the
+       front end and of the matched filter mark every word that reaches the
+       synchronizer while either is set, the mark travels with the word
+       through the output delay, and the carrier closes every frame with a
+       symbol in a marked word as aborted (carrier recovery chapter, Frames
+       received at a loud level).
+     - ``ctrl_level_step_m30`` of both builds, ``carrier/wrapper``,
+       ``dv/unit/sync``.
    * - R44
      - A dropout a few symbols into a frame, with frames shorter than the
        synchronizer's output delay, or 32APSK through an echo with the

@@ -18,6 +18,7 @@ module rdm_carrier
     input  logic signed   [          3:0] i_rescale_shift,
     input  logic                          i_lock_loss,
     input  logic                          i_loss_mark,
+    input  logic                          i_loud_mark,
     input  logic                          i_valid,
     input  sym_t          [ WORD_PTS-1:0] i_pts,
     input  logic          [   FREQ_W-1:0] i_freq,
@@ -151,17 +152,21 @@ module rdm_carrier
   logic [FRAME_IDS-1:0] unconfirmed_nxt;
   logic [FRAME_IDS-1:0] provisional_r;
   logic [FRAME_IDS-1:0] provisional_nxt;
+  logic [FRAME_IDS-1:0] loud_r;
+  logic [FRAME_IDS-1:0] loud_nxt;
 
   always_comb begin
     unconfirmed_nxt = unconfirmed_r;
     provisional_nxt = provisional_r;
+    loud_nxt        = loud_r;
     o_ff_tags       = ff_tags;
     for (int s = 0; s < WORD_SYMS; s++) begin
       if (o_ff_valid && ff_tags[s].eof) begin
         o_ff_tags[s].aborted = ff_tags[s].aborted || unconfirmed_r[ff_tags[s].frame_id]
-            || provisional_r[ff_tags[s].frame_id];
+            || provisional_r[ff_tags[s].frame_id] || loud_r[ff_tags[s].frame_id];
         unconfirmed_nxt[ff_tags[s].frame_id] = 1'b0;
         provisional_nxt[ff_tags[s].frame_id] = 1'b0;
+        loud_nxt[ff_tags[s].frame_id]        = 1'b0;
       end
     end
     last_id_nxt = last_id_r;
@@ -169,7 +174,15 @@ module rdm_carrier
       if (i_valid && i_tags[s].sof) begin
         unconfirmed_nxt[i_tags[s].frame_id] = i_fll_cfg.enable && !confirmed;
         provisional_nxt[i_tags[s].frame_id] = i_fll_cfg.enable && confirmed && recheck;
+        loud_nxt[i_tags[s].frame_id] = 1'b0;
         last_id_nxt = i_tags[s].frame_id;
+      end
+    end
+
+    // frames with a symbol received while the input level was loud
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (i_valid && i_loud_mark && i_tags[s].field != FLD_NONE) begin
+        loud_nxt[i_tags[s].frame_id] = 1'b1;
       end
     end
 
@@ -192,10 +205,12 @@ module rdm_carrier
     if (!i_rst_n) begin
       unconfirmed_r <= '0;
       provisional_r <= '0;
+      loud_r        <= '0;
       last_id_r     <= '0;
     end else begin
       unconfirmed_r <= unconfirmed_nxt;
       provisional_r <= provisional_nxt;
+      loud_r        <= loud_nxt;
       last_id_r     <= last_id_nxt;
     end
   end
@@ -306,6 +321,11 @@ module rdm_carrier
     (unconfirmed_nxt & ~unconfirmed_r) != '0 |->
       (i_valid && i_fll_cfg.enable && !confirmed) || recheck_fail
       || (i_fll_cfg.enable && i_fll_cfg.clear));
+
+  // a loud mark comes only with a marked input word
+  a_loud_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (loud_nxt & ~loud_r) != '0 |-> i_valid && i_loud_mark);
 
   // provisional marks are made only while a recheck is pending
   a_provisional_start :

@@ -17,6 +17,7 @@ module rdm_demap_sync
     input  logic       [WORD_SYMS-1:0] i_flush,
     input  logic       [   FREQ_W-1:0] i_freq,
     input  logic       [   STEP_W-1:0] i_step,
+    input  logic                       i_loud,
     output logic                       o_valid,
     output sym_t       [ WORD_PTS-1:0] o_pts,
     output logic       [   FREQ_W-1:0] o_freq,
@@ -25,6 +26,7 @@ module rdm_demap_sync
     output logic       [  BEATS_W-1:0] o_beats,
     output logic       [WORD_SYMS-1:0] o_flush,
     output logic                       o_loss_mark,
+    output logic                       o_loud_mark,
     output logic                       o_lock_loss,
     output logic       [         31:0] o_out_sym,
     output logic                       o_next_valid,
@@ -598,9 +600,11 @@ module rdm_demap_sync
   // loss of lock for the units behind the output delay
   // A dropout ends frame lock at the cut, while the words received before it are still in the
   // delay. Its loss is therefore marked on the first word received after the cut and given out
-  // with that word. Any other loss of lock is given out at once.
+  // with that word. Any other loss of lock is given out at once. A word received while the input
+  // level is loud carries a mark of its own on the same line.
   logic loss_mark_r;
   logic loss_mark_out;
+  logic loud_mark_out;
   logic loss_now_r;
 
   always_ff @(posedge i_clk) begin
@@ -614,22 +618,24 @@ module rdm_demap_sync
   end
 
   rdm_demap_sync_delay #(
-      .WIDTH(1),
+      .WIDTH(2),
       .DELAY(OUT_DELAY)
-  ) u_loss_line (
+  ) u_mark_line (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_valid),
-      .i_data (loss_mark_r),
-      .o_data (loss_mark_out)
+      .i_data ({i_loud, loss_mark_r}),
+      .o_data ({loud_mark_out, loss_mark_out})
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_loss_mark <= 1'b0;
+      o_loud_mark <= 1'b0;
       loss_now_r  <= 1'b0;
     end else begin
       o_loss_mark <= i_valid && filled && loss_mark_out;
+      o_loud_mark <= i_valid && filled && loud_mark_out;
       loss_now_r  <= evt.lock_loss && !i_dropout.start;
     end
   end
@@ -672,6 +678,8 @@ module rdm_demap_sync
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.lock_loss |-> o_stat.state == SYNC_SEARCH);
   a_dropout_loss_with_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loss_mark |-> o_valid);
+  a_loud_mark_with_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loud_mark |-> o_valid);
   a_lock_loss_with_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) loss_now_r |-> o_evt.lock_loss);
   a_lock_loss_from_lock :

@@ -12,7 +12,8 @@ module rdm_front
     output logic                    o_valid,
     output cplx_t       [LANES-1:0] o_vec,
     output front_stat_t             o_stat,
-    output front_evt_t              o_evt
+    output front_evt_t              o_evt,
+    output logic                    o_loud
 );
 
   localparam int LOG_LANES = $clog2(LANES);
@@ -208,10 +209,7 @@ module rdm_front
   // loop shifts and fade hold
   logic       dc_stat_valid;
   logic       agc_fade;
-  // the wideband level does not drive the timing loop; the in-band flag does
-  /* verilator lint_off UNUSEDSIGNAL */
   logic       agc_loud;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic       loop_hold;
   logic       dc_freeze;
   logic       iq_freeze;
@@ -395,6 +393,7 @@ module rdm_front
   // outputs
   assign o_valid = valid_6_r;
   assign o_vec   = out_6_r;
+  assign o_loud  = agc_loud;
 
   assign o_stat.dc_re    = dc_re;
   assign o_stat.dc_im    = dc_im;

@@ -176,6 +176,7 @@ module rdm_top
   // front end
   logic              front_valid;
   cplx_t [LANES-1:0] front_vec;
+  logic              front_loud;
 
   rdm_front #(
       .LANES(LANES)
@@ -189,7 +190,8 @@ module rdm_top
       .o_valid  (front_valid),
       .o_vec    (front_vec),
       .o_stat   (front_stat),
-      .o_evt    (front_evt)
+      .o_evt    (front_evt),
+      .o_loud   (front_loud)
   );
 
   // decimator
@@ -381,6 +383,8 @@ module rdm_top
   logic     [         31:0] sync_out_sym;
   logic     [WORD_SYMS-1:0] sync_flush;
   logic                     sync_loss_mark;
+  logic                     sync_loud_mark;
+  logic                     level_loud;
   logic                     sync_lock_loss;
   logic                     sync_next_valid;
   logic     [         31:0] sync_next_sym;
@@ -389,6 +393,9 @@ module rdm_top
   logic     [         31:0] sync_arm_sym;
   logic                     commit_sync_cut;
   logic                     commit_arm_hold;
+
+  // either gain stage ahead of the interpolators far above its target
+  assign level_loud = front_loud || mfilt_loud;
 
   rdm_demap_sync #(
       .WORD_PTS(WORD_PTS)
@@ -406,6 +413,7 @@ module rdm_top
       .i_freq      (word_freq),
       .i_step      (ictl_cfg.step),
       .i_flush     (word_flush),
+      .i_loud      (level_loud),
       .o_valid     (sync_valid),
       .o_pts       (sync_pts),
       .o_freq      (sync_freq),
@@ -414,6 +422,7 @@ module rdm_top
       .o_beats     (sync_beats),
       .o_flush     (sync_flush),
       .o_loss_mark (sync_loss_mark),
+      .o_loud_mark (sync_loud_mark),
       .o_lock_loss (sync_lock_loss),
       .o_out_sym   (sync_out_sym),
       .o_next_valid(sync_next_valid),
@@ -493,6 +502,7 @@ module rdm_top
       .i_rescale_shift(commit_rescale_shift),
       .i_lock_loss    (sync_lock_loss),
       .i_loss_mark    (sync_loss_mark),
+      .i_loud_mark    (sync_loud_mark),
       .i_valid        (sync_valid),
       .i_pts          (sync_pts),
       .i_freq         (sync_freq),

@@ -19,7 +19,8 @@ The unit is built from the following files.
      - contents
    * - ``rdm_carrier``
      - the three sections, the path to and from the equalizer, and the
-       frames closed before the loop confirmed its frequency
+       frames closed before the loop confirmed its frequency or for a loud
+       input level
    * - ``rdm_carrier_fll``
      - frequency, stage rule, updates, status and events of the loop
    * - ``rdm_carrier_fll_est``
@@ -96,6 +97,11 @@ section.
      - 1 bit
      - with ``i_valid``, the word is the first received after a dropout that
        ended frame lock
+   * - ``i_loud_mark``
+     - in
+     - 1 bit
+     - with ``i_valid``, the word was received while the input level was loud
+       (the synchronizer's ``o_loud_mark``)
    * - ``i_valid``, ``i_pts``, ``i_freq``, ``i_tags``, ``i_beats``
      - in
      - as ``rdm_carrier_ff``
@@ -596,6 +602,45 @@ twice the limit during the gap (``ctrl_dropout_jump``). The first estimate
 after a gap has the noise of any pull-in estimate, so at low Es/N0 a recheck
 can fail with the carrier in place, and the frames then stay closed until the
 loop confirms again.
+
+Frames received at a loud level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A gain stage ahead of the interpolators whose output is far above its
+target clips it on each rail, and ahead of the derotator the clipping moves
+the phase of every point at a carrier offset. No reference sees this when the
+level changes inside a frame, because the unique word and the pilots of that
+frame can lie before the change. The level flags of the two gain loops mark
+such words instead. The front end's ``o_loud`` and the matched filter's
+``o_loud`` (set while the level average of the stage's output is more than
+four times its target, front-end chapter, Input level and fade) are ORed in
+``rdm_top`` and reach the synchronizer's ``i_loud``, which passes the flag
+with each word through its output delay to ``i_loud_mark``.
+
+``rdm_carrier`` keeps a third mark per ``frame_id``, the loud mark. An input
+word with ``i_valid`` and ``i_loud_mark`` set gives it to the frame of every
+symbol of that word whose field is not ``FLD_NONE``. A ``sof`` on the inputs
+clears the loud mark of its ``frame_id`` before that, so the frame that
+starts in a marked word is marked as well. When the ``eof`` symbol of a frame
+with a loud mark leaves the feedforward section, ``o_ff_tags`` carry it with
+``aborted`` set and the mark is removed, as for the other two marks. The
+rule does not depend on the loop's ``enable``, and a gain loop that is frozen or
+overridden raises no flag, so with both gains set by software no frame is
+marked.
+
+The flag is read when a word reaches the synchronizer, while the samples of
+that word left the front end about 40 clocks earlier at one vector per clock,
+and more with decimation. The flag reaches the words ahead of the clipped
+samples at a step up, so the frame before a step can be closed as well, and
+it clears a little ahead of the last loud samples, which by then are within
+6 dB of the target. The level average follows the output over about 16
+vectors, so a level that clips for a few vectors only is not marked. In
+``ctrl_level_step_m30`` of the gateway build the input returns by +30 dB in
+the header of a frame with both gains set for the low level. The wideband
+gain, at its limit of 16, needs about 780 clocks to end the clipping, and the
+frame of the step and the one after it carried 550 bit errors without
+``aborted`` before this rule. With it, four frames of the gateway build and
+three of the telemetry build are closed, and none carries a bit error.
 
 Latency
 ~~~~~~~

@@ -25,6 +25,7 @@ Port           Direction  Use
 ``o_vec``      out        L corrected samples
 ``o_stat``     out        ``front_stat_t``, the estimates in use
 ``o_evt``      out        ``front_evt_t``, saturation counts and pulse
+``o_loud``     out        the output level is loud (level)
 =============  =========  =====================================================
 
 ``o_vec`` is undefined while ``o_valid`` is low.
@@ -160,7 +161,8 @@ before that drift has grown to a noticeable part of a symbol.
 
 A step up of the level is never held. The loop brings the level down at its
 own rate, and until then the output clips and each clipped sample counts in
-``agc_sat``. Frames built from clipped vectors are not marked.
+``agc_sat``. While the level is loud (below), the frames received are closed
+as aborted (carrier recovery chapter, Frames received at a loud level).
 
 The loop also keeps a level average A and a loud flag, both cleared by reset.
 With the power P of each vector, in the cycle of its error, A takes
@@ -171,10 +173,12 @@ times (6 dB above) the target. The output ``o_loud`` of ``rdm_front_agc`` is
 the flag while ``agc_override`` and ``agc_freeze`` are both clear, because a
 gain set or frozen by software is no reference for the level. A loud output
 comes after a level step up, and after a fade that outlasts the hold, through
-which the gain has wound up towards its limit. The front end's flag drives
-nothing. The in-band loop's flag holds the timing loop (Matched filter and
-in-band gain chapter), because the timing detector's gain grows with the
-square of the level.
+which the gain has wound up towards its limit. The flag is the front end's
+``o_loud``. With the in-band loop's flag it marks the words that reach the
+frame synchronizer for the carrier recovery, which closes their frames. The
+in-band loop's flag also holds the timing loop (Matched filter and in-band
+gain chapter), because the timing detector's gain grows with the square of
+the level.
 
 The fade flag is read in cycle c + 9 + log2 L for the vector presented in
 cycle c, the cycle of its AGC update. In every cycle in which the flag is set

@@ -119,6 +119,9 @@ with the square of the level would, at the signal's return, run the loop at
 many times its programmed bandwidth and carry it far from the symbol rate. The
 loop holds until the gain has brought the level back within 6 dB of the
 target.
+The flag, ORed with the front end's, also marks the words that reach the
+frame synchronizer, and the carrier recovery closes their frames (carrier
+recovery chapter, Frames received at a loud level).
 
 Timing
 ------

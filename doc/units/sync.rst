@@ -71,6 +71,10 @@ Ports
    * - ``i_step``
      - in
      - the timing loop's active half-symbol step (``ictl_cfg.step``)
+   * - ``i_loud``
+     - in
+     - the input level is loud, the ``o_loud`` flags of the front end and
+       the matched filter ORed
    * - ``o_valid``, ``o_pts``, ``o_freq``, ``o_step``, ``o_flush``
      - out
      - the input word 100 words earlier, with its flush flags
@@ -81,6 +85,9 @@ Ports
      - out
      - with ``o_valid``, the output word is the first received after a
        dropout that ended frame lock
+   * - ``o_loud_mark``
+     - out
+     - with ``o_valid``, ``i_loud`` was set when the output word was received
    * - ``o_lock_loss``
      - out
      - loss of frame lock for the units after the synchronizer:
@@ -129,6 +136,11 @@ since reset, and ``o_flush`` is 0 while ``o_valid`` is low. ``o_valid`` stays lo
 the first 100 words after reset, while the delay line fills, and no frame is
 searched for during that time. ``o_freq`` and ``o_step`` are ``i_freq`` and
 ``i_step`` of the same word.
+``o_loud_mark`` is ``i_loud`` of the same word, carried on a second bit of the
+line that carries the dropout mark (Dropout and cut). It is 0 while
+``o_valid`` is low. The synchronizer does not act on it, and the carrier
+recovery closes the frames of the marked words (carrier recovery chapter, Frames
+received at a loud level).
 The latency from ``i_valid`` of word n to ``o_valid`` of word n is therefore
 100 words plus one clock, whatever the valid pattern. The output delay leaves
 the header decision of every frame at least 4 words ahead of its first
@@ -683,7 +695,7 @@ discarded, as on a loss of lock. A check, search or lock event decided in the
 same clock is dropped.
 
 When ``i_dropout.start`` ends frame lock, the first word received after that
-clock is marked. The mark travels through a one-bit line beside the output
+clock is marked. The mark travels through a line beside the output
 delay and sets ``o_loss_mark`` with that word on the outputs, and
 ``o_lock_loss`` is high in the same clock instead of with ``lock_loss``. The
 frames received whole before the gap are still in the output delay at the cut,

@@ -558,6 +558,7 @@ end
 typedef struct {
   logic [WORD_PTS_TB*2*SYM_W-1:0] pts;
   logic [FREQ_W-1:0] freq;
+  logic loud;
 } word_t;
 word_t sync_words[$];
 int sync_q;
@@ -602,6 +603,7 @@ always @(posedge clk) begin
       word_t w;
       w.pts  = u_dut.u_top.u_compact.o_pts;
       w.freq = u_dut.u_top.u_compact.o_freq;
+      w.loud = u_dut.u_top.u_sync.i_loud;
       sync_words.push_back(w);
     end
     if (u_dut.u_top.u_sync.o_valid) begin
@@ -613,7 +615,8 @@ always @(posedge clk) begin
       end else begin
         w = sync_words.pop_front();
         b_sync_delay.compare(
-            w.pts == u_dut.u_top.u_sync.o_pts && w.freq == u_dut.u_top.u_sync.o_freq, $sformatf(
+            w.pts == u_dut.u_top.u_sync.o_pts && w.freq == u_dut.u_top.u_sync.o_freq
+            && w.loud == u_dut.u_top.u_sync.o_loud_mark, $sformatf(
             "cycle %0d word differs from its input", cycle));
       end
       first_data_word = 1'b0;
@@ -970,24 +973,28 @@ always @(posedge clk) begin
 end
 `endif
 
-// frames closed before the carrier loop confirmed its frequency, against the mark model fed
-// with the feedforward model's words and the loop's confirmed and recheck state
+// frames closed before the carrier loop confirmed its frequency or for a loud input word,
+// against the mark model fed with the feedforward model's words and the loop's confirmed and
+// recheck state
 `define RDM_TB_CAR u_dut.u_top.u_carrier
 rdm_boundary b_mark = new("car-mark");
 function automatic void carrier_mark_check(bit ff_mark_valid, bit [127:0] ff_mark_tags);
-  int in_sof, in_ids, out_eof, out_ids, added;
+  int in_sof, in_ids, in_framed, out_eof, out_ids, added;
   bit [127:0] want;
   in_sof = 0;
+  in_framed = 0;
   in_ids = 0;
   out_eof = 0;
   out_ids = 0;
   for (int s = 0; s < WORD_SYMS; s++) begin
     in_sof |= int'(`RDM_TB_CAR.i_tags[s].sof) << s;
     in_ids |= int'(`RDM_TB_CAR.i_tags[s].frame_id) << (4 * s);
+    in_framed |= int'(`RDM_TB_CAR.i_tags[s].field != FLD_NONE) << s;
     out_eof |= int'(ff_mark_tags[13*s+8]) << s;
     out_ids |= int'(ff_mark_tags[13*s+3+:4]) << (4 * s);
   end
   added = rdm_dpi_carrier_mark(int'(rst_n), int'(`RDM_TB_CAR.i_valid), in_sof, in_ids,
+                               int'(`RDM_TB_CAR.i_loud_mark), in_framed,
                                int'(`RDM_TB_CAR.i_fll_cfg.enable),
                                int'(`RDM_TB_CAR.i_fll_cfg.clear),
                                int'(`RDM_TB_CAR.u_fll.o_confirmed),

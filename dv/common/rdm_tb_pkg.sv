@@ -286,12 +286,14 @@ package rdm_tb_pkg;
     output bit [127:0] tags
   );
   import "DPI-C" function longint rdm_dpi_ff_get(input string key);
-  // frames that rdm_carrier closes before its loop confirmed the frequency
+  // frames that rdm_carrier closes before its loop confirmed the frequency or for a loud word
   import "DPI-C" function int rdm_dpi_carrier_mark(
     input int rst_n,
     input int in_valid,
     input int in_sof,
     input int in_ids,
+    input int in_loud,
+    input int in_framed,
     input int enable,
     input int clear,
     input int confirmed,

@@ -633,32 +633,36 @@ long long rdm_ff_get(const char *key) {
 
 // frames closed as aborted before the loop confirmed its frequency, as rdm_carrier marks them
 // The loop's confirmed and recheck state come from the design, because the loop has no model.
-// Per word, bit s of sof and eof is symbol s and frame ids sit at [4 s +: 4]. Returns the
-// aborted marks to add to the eof symbols of the output word. A clear of the loop also marks
-// the last frame started.
-static uint16_t mark_final, mark_provisional;
+// Per word, bit s of sof, eof and framed (a field other than none) is symbol s and frame ids
+// sit at [4 s +: 4]. Returns the aborted marks to add to the eof symbols of the output word. A
+// clear of the loop also marks the last frame started, and a word with the loud mark marks
+// every frame that it holds a symbol of.
+static uint16_t mark_final, mark_provisional, mark_loud;
 static int mark_last_id;
 
 #ifdef __cplusplus
 extern "C" {
 #endif
-int rdm_dpi_carrier_mark(int rst_n, int in_valid, int in_sof, int in_ids, int enable,
-                         int clear, int confirmed, int recheck, int recheck_pass, int recheck_fail,
-                         int out_valid, int out_eof, int out_ids) {
-  uint16_t final_next = mark_final, provisional_next = mark_provisional;
+int rdm_dpi_carrier_mark(int rst_n, int in_valid, int in_sof, int in_ids, int in_loud,
+                         int in_framed, int enable, int clear, int confirmed, int recheck,
+                         int recheck_pass, int recheck_fail, int out_valid, int out_eof,
+                         int out_ids) {
+  uint16_t final_next = mark_final, provisional_next = mark_provisional, loud_next = mark_loud;
   int added = 0, last_id = mark_last_id;
   if (!rst_n) {
     mark_final = 0;
     mark_provisional = 0;
+    mark_loud = 0;
     mark_last_id = 0;
     return 0;
   }
   for (int s = 0; s < 8; s++) {
     int id = (int)(((uint32_t)out_ids >> (4 * s)) & 15);
     if (out_valid && (out_eof >> s & 1)) {
-      if ((mark_final | mark_provisional) >> id & 1) added |= 1 << s;
+      if ((mark_final | mark_provisional | mark_loud) >> id & 1) added |= 1 << s;
       final_next &= (uint16_t)~(1u << id);
       provisional_next &= (uint16_t)~(1u << id);
+      loud_next &= (uint16_t)~(1u << id);
     }
   }
   for (int s = 0; s < 8; s++) {
@@ -667,14 +671,20 @@ int rdm_dpi_carrier_mark(int rst_n, int in_valid, int in_sof, int in_ids, int en
       final_next = (uint16_t)((final_next & ~(1u << id)) | ((enable && !confirmed) ? 1u << id : 0));
       provisional_next = (uint16_t)((provisional_next & ~(1u << id)) |
                                     ((enable && confirmed && recheck) ? 1u << id : 0));
+      loud_next &= (uint16_t)~(1u << id);
       last_id = id;
     }
+  }
+  for (int s = 0; s < 8; s++) {
+    int id = (int)(((uint32_t)in_ids >> (4 * s)) & 15);
+    if (in_valid && in_loud && (in_framed >> s & 1)) loud_next |= (uint16_t)(1u << id);
   }
   if (enable && clear) final_next |= (uint16_t)(1u << mark_last_id);
   if (recheck_fail) final_next |= provisional_next;
   if (recheck_pass || recheck_fail) provisional_next = 0;
   mark_final = final_next;
   mark_provisional = provisional_next;
+  mark_loud = loud_next;
   mark_last_id = last_id;
   return added;
 }

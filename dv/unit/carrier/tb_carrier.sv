@@ -1387,6 +1387,8 @@ module tb_carrier;
   logic                            wt_ff_loss_mark;
   // a dropout's loss mark on one input word in 97, and on every clock without a word
   logic                            in_loss_mark;
+  // a loud input level on one input word in 151
+  logic                            in_loud_mark;
   sym_t          [GW_WORD_PTS-1:0] wg_ff_pts;
   sym_tag_t      [  WORD_SYMS-1:0] wg_ff_tags;
   logic          [    BEATS_W-1:0] wg_ff_beats;
@@ -1437,6 +1439,7 @@ module tb_carrier;
       .i_rescale_shift(4'sd0),
       .i_lock_loss    (1'b0),
       .i_loss_mark    (in_loss_mark),
+      .i_loud_mark    (in_loud_mark),
       .i_valid        (in_valid),
       .i_pts          (in_pts_gw),
       .i_freq         (in_freq),
@@ -1488,6 +1491,7 @@ module tb_carrier;
       .i_rescale_shift(4'sd0),
       .i_lock_loss    (1'b0),
       .i_loss_mark    (in_loss_mark),
+      .i_loud_mark    (in_loud_mark),
       .i_valid        (in_valid),
       .i_pts          (in_pts_tm),
       .i_freq         (in_freq),
@@ -1548,6 +1552,10 @@ module tb_carrier;
   int  wt_out_words;
   int  track_words;
   int  sof_checks;
+  // frames that hold a loud input word and must leave each wrapper closed
+  bit  [(1<<FRAME_ID_W)-1:0] loud_gw;
+  bit  [(1<<FRAME_ID_W)-1:0] loud_tm;
+  int  loud_closed;
   int  tm_track_cycle [$];
   int  wrap_reset_cycle;
   sym_t [WORD_SYMS-1:0] tm_track_syms[$];
@@ -1577,6 +1585,43 @@ module tb_carrier;
       tm_track_syms.delete();
       tm_track_tags.delete();
       tm_track_beats.delete();
+    end
+    if (!i_rst_n) begin
+      loud_gw = '0;
+      loud_tm = '0;
+    end
+    if (wrapper_run && i_rst_n) begin
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        if (wg_ff_valid && wg_ff_tags[s].eof) begin
+          if (checking && loud_gw[wg_ff_tags[s].frame_id] && !wg_ff_tags[s].aborted) begin
+            errors++;
+            $error("gateway wrapper frame %0d with a loud word left without aborted",
+                   wg_ff_tags[s].frame_id);
+          end
+          if (checking && loud_gw[wg_ff_tags[s].frame_id]) loud_closed++;
+          loud_gw[wg_ff_tags[s].frame_id] = 1'b0;
+        end
+        if (wt_ff_valid && wt_ff_tags[s].eof) begin
+          if (checking && loud_tm[wt_ff_tags[s].frame_id] && !wt_ff_tags[s].aborted) begin
+            errors++;
+            $error("telemetry wrapper frame %0d with a loud word left without aborted",
+                   wt_ff_tags[s].frame_id);
+          end
+          loud_tm[wt_ff_tags[s].frame_id] = 1'b0;
+        end
+      end
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        if (in_valid && in_tags[s].sof) begin
+          loud_gw[in_tags[s].frame_id] = 1'b0;
+          loud_tm[in_tags[s].frame_id] = 1'b0;
+        end
+      end
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        if (in_valid && in_loud_mark && in_tags[s].field != FLD_NONE) begin
+          loud_gw[in_tags[s].frame_id] = 1'b1;
+          loud_tm[in_tags[s].frame_id] = 1'b1;
+        end
+      end
     end
     if (wrapper_run && i_rst_n && checking) begin
       // the loop state seen by both builds, and the enable at every frame start
@@ -2000,10 +2045,12 @@ module tb_carrier;
       while (int'(rng_next() % 100) >= valid_percent) begin
         in_valid     <= 1'b0;
         in_loss_mark <= 1'b1;
+        in_loud_mark <= 1'b1;
         @(posedge i_clk);
       end
       in_valid     <= 1'b1;
       in_loss_mark <= w % 97 == 50;
+      in_loud_mark <= w % 151 == 70;
       in_beats <= BEATS_W'(word_beats[w]);
       for (int s = 0; s < WORD_SYMS; s++) begin
         int k;
@@ -2044,6 +2091,8 @@ module tb_carrier;
     cycle    = 0;
     in_valid = 1'b0;
     in_loss_mark = 1'b0;
+    in_loud_mark = 1'b0;
+    loud_closed = 0;
     in_freq  = '0;
     interp_en = 1'b1;
     in_tags  = '0;
@@ -2232,10 +2281,11 @@ module tb_carrier;
       $error("slip count mismatch");
     end
     if (wrapper_run) begin
-      $display("wrappers: %0d and %0d feedforward words, %0d tracking words, %0d frame starts",
-               wg_out_words, wt_out_words, track_words, sof_checks);
+      $display("wrappers: %0d and %0d feedforward words, %0d tracking words, %0d frame starts, %0d frames closed for a loud word",
+               wg_out_words, wt_out_words, track_words, sof_checks, loud_closed);
       if (wg_out_words != word_count - DELAY_WORDS || wt_out_words != word_count - DELAY_WORDS
-          || track_words == 0 || tm_track_cycle.size() != 0 || sof_checks != frames.size()) begin
+          || track_words == 0 || tm_track_cycle.size() != 0 || sof_checks != frames.size()
+          || loud_closed == 0) begin
         errors++;
         $error("wrapper word counts: %0d, %0d feedforward, %0d tracking (%0d left), %0d starts",
                wg_out_words, wt_out_words, track_words, tm_track_cycle.size(), sof_checks);

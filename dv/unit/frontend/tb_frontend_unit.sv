@@ -23,6 +23,7 @@ module tb_frontend_unit
   cplx_t       [LANES-1:0] front_out_vec;
   front_stat_t             front_stat;
   front_evt_t              front_evt;
+  logic                    front_loud;
 
   rdm_front #(
       .LANES(LANES)
@@ -36,7 +37,8 @@ module tb_frontend_unit
       .o_valid(front_out_valid),
       .o_vec  (front_out_vec),
       .o_stat (front_stat),
-      .o_evt  (front_evt)
+      .o_evt  (front_evt),
+      .o_loud (front_loud)
   );
 
   // loop accumulator alone, for its limits
@@ -371,7 +373,7 @@ module tb_frontend_unit
     if (int'(front_stat.agc_gain) != fm.agc.gain()) fail("front agc_gain status");
     if (u_front.u_agc.o_fade !== fm.agc.fade) fail("front fade flag");
     if (u_front.u_agc.o_fade) front_fades++;
-    if (u_front.u_agc.o_loud !== (fm.agc.loud && !front_cfg.agc_override && !front_cfg.agc_freeze))
+    if (front_loud !== (fm.agc.loud && !front_cfg.agc_override && !front_cfg.agc_freeze))
       fail("front loud flag");
     begin
       int dc_shift;

@@ -46,6 +46,8 @@ module rdm_demap_sync_frame_check;
   sync_evt_t                    tm_evt;
   logic       [           31:0] tm_out_sym;
   logic       [  WORD_SYMS-1:0] tm_out_flush;
+  logic                         gw_loud_mark;
+  logic                         tm_loud_mark;
   logic                         tm_next_valid;
   logic       [           31:0] tm_next_sym;
   logic       [           13:0] tm_frame_len;
@@ -68,6 +70,7 @@ module rdm_demap_sync_frame_check;
       .i_freq     (in_freq),
       .i_step     (step),
       .i_flush    (in_flush),
+      .i_loud     (^in_freq[2:0]),
       .o_valid    (gw_valid),
       .o_pts      (gw_out_pts),
       .o_freq     (gw_freq),
@@ -75,6 +78,7 @@ module rdm_demap_sync_frame_check;
       .o_tags     (gw_tags),
       .o_beats    (gw_beats),
       .o_flush    (gw_out_flush),
+      .o_loud_mark(gw_loud_mark),
       .o_out_sym  (gw_out_sym),
       .o_next_valid(gw_next_valid),
       .o_next_sym (gw_next_sym),
@@ -101,6 +105,7 @@ module rdm_demap_sync_frame_check;
       .i_freq     (in_freq),
       .i_step     (step),
       .i_flush    (in_flush),
+      .i_loud     (^in_freq[2:0]),
       .o_valid    (tm_valid),
       .o_pts      (tm_out_pts),
       .o_freq     (tm_freq),
@@ -108,6 +113,7 @@ module rdm_demap_sync_frame_check;
       .o_tags     (tm_tags),
       .o_beats    (tm_beats),
       .o_flush    (tm_out_flush),
+      .o_loud_mark(tm_loud_mark),
       .o_out_sym  (tm_out_sym),
       .o_next_valid(tm_next_valid),
       .o_next_sym (tm_next_sym),
@@ -396,6 +402,12 @@ module rdm_demap_sync_frame_check;
         errors++;
       end
       symbols_checked += WORD_SYMS;
+    end
+    // the loud mark of a word, here a function of its frequency tag, leaves with that word
+    if (rst_n && ((gw_valid && gw_loud_mark !== ^gw_freq[2:0])
+                  || (tm_valid && tm_loud_mark !== ^tm_freq[2:0]))) begin
+      if (errors < 20) $display("word %0d: loud mark apart from its word", out_words);
+      errors++;
     end
     if (checking && rst_n && tm_valid && !(cut_word >= 0 && out_words > cut_word)) begin
       check_word("telemetry", tm_tags, tm_beats, out_words);

@@ -109,8 +109,9 @@ a top-level run of a feature fails, it is in the known-issues list below.
   the step predicted by the filtered unique-word slope, decision-directed tracking
   loop with a slicer per constellation, unique-word phase replacement, and
   cycle slips from either section counted and closing their frame as aborted,
-  and frames that start before the FLL has confirmed its frequency, or while it
-  rechecks it after a loss of frame lock, closed as aborted.
+  frames that start before the FLL has confirmed its frequency, or while it
+  rechecks it after a loss of frame lock, closed as aborted, and so are frames
+  received while the front end's or the matched filter's level is loud.
 - Equalizer (gateway): 16-tap T/2 filter, CMA then decision-directed block LMS
   with a delayed-LMS pipeline of 22 words, error sliced after the tracking
   rotation, lock gating, unique-word check with restart, freeze and tap readback
@@ -295,7 +296,7 @@ sum form and have not been measured again.
 | noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 42.89 dB (gateway, 37.5 Mbaud) and 42.68 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
 | same with data fields of 256 symbols | at least 38 dB | QPSK 37.79 dB (gateway, 37.5 Mbaud) and 37.34 dB (telemetry, 9.375 Mbaud), both misses; 8PSK 38.54 and 38.45 dB (long list, measured before the loop-programming change); telemetry QPSK at 37.5 Mbaud (decimation 16) 41.42 dB | `make test` (`ctrl_rate_*_qpsk_d256_noiseless`, `ctrl_rate_37m5_k4_d256_qpsk_noiseless`), `make test-long` (`ctrl_rate_*_8psk_d256_noiseless`) |
 | noiseless MER of 16 frames after a fade of 3,000 clocks with valid high, against the same frames of a reference pass without the fade | none stated (the run's bound is 1 dB) | 47.98 against 48.79 dB (gateway), 48.61 against 49.32 dB (telemetry) | `make test` (`fade`) |
-| input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset with clean frames (`ctrl_gain_weak`), and +30.29 dB after the step with clean frames once the gains have settled (`ctrl_gain_step`, both builds); lock and clean frames from reset at -30 and -20 dB and at full scale (`ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`); with every frame judged from the step on, clean frames after the step down and back in the telemetry build, and a frame with bit errors on the step back in the gateway (`ctrl_level_step_m30`, see the known issues) | `make test` (`ctrl_gain_*`, `ctrl_level_*`) |
+| input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset with clean frames (`ctrl_gain_weak`), and +30.29 dB after the step with clean frames once the gains have settled (`ctrl_gain_step`, both builds); lock and clean frames from reset at -30 and -20 dB and at full scale (`ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`); with every frame judged from the step on, clean frames after the step down and back in both builds, with the frames received while the level is loud closed as aborted on the step back (4 in the gateway, 3 in the telemetry build, `ctrl_level_step_m30`) | `make test` (`ctrl_gain_*`, `ctrl_level_*`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 44.88 dB (last segments) | `make test` (`gateway/dr12`) |
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 45.73 dB and 34.26 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
 | noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK, B_L*T 2e-4 at 0.05 and the table's 1e-3 at the others | none stated (budget 45 dB, runs' bound 38 dB) | 41.85, 43.02, 56.23 dB (telemetry); 41.26, 41.39, 50.69 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
@@ -632,34 +633,6 @@ Failing runs and missed targets:
   required, but timing lock is not regained within 20,000 symbols and 12
   frames, so no clean frame arrives within the run's bound. Fades of 2,000 and
   5,000 clocks recover. The cause, outside the synchronizer, was not analysed.
-- `ctrl_level_step_m30` of both builds (20 dB, 200 ppm, the input stepped by
-  -30 dB after lock and back 100 frame periods later). The AGCs hold the step
-  as a fade for 2^16 clocks and then wind. In the gateway the timing error
-  against the true delay after the step down settles at a mean of 0.294 T
-  (deviation 0.0045 T about it), and after the step back the frames of the settling time
-  leave without the abort flag with 462 bit errors; the frames after it are
-  clean and the timing error is 0.0036 T. In the telemetry build every frame
-  is clean, but `CNT_TRACK_SLIP` reads 8 against 2 in the models and
-  `CNT_TRACK_INT_SAT` 0x571 against 0x56e. The slip counter also takes the
-  feedforward stage's slip pulse (`rdm_carrier` ORs it into the tracking
-  events), which the bench's model count leaves out. The integrator
-  saturation difference is not analysed. The frontend runs of the same step
-  (`ctrl_gain_step`), which judge the gains and clean frames after each level
-  has settled, pass in both builds.
-- `gateway/ctrl_level_step_m30` (20 dB, 200 ppm, carrier offset 1% of the
-  symbol rate, the input stepped by -30 dB after lock and back 100 frame
-  periods later). The step down is clean, and the timing error against the
-  true delay after it is 0.0038 T. The step back falls in the header of a
-  frame whose data then arrive 30 dB above the level that the gains were set
-  for. With the wideband gain at its limit (about 24 dB) the front end's
-  output clips on each rail ahead of the derotator, which moves the phase of
-  the points at a carrier offset, and the frame leaves without the abort flag
-  with 753 bit errors in 676 symbols, its LLRs at their limit. The frames
-  after it are clean. No gain loop can come down within the few symbols
-  between the header and the data, and no unit marks a frame built from
-  clipped vectors. Marking every frame that the carrier holds while the front
-  end's output clips, as the carrier already marks frames started before its
-  loop confirmed the frequency, is not built. This is data corruption.
 - `ctrl_rate_37m5_k5_qpsk_d256_noiseless` (gateway) and
   `ctrl_rate_9m375_k5_qpsk_d256_noiseless` (telemetry): with data fields of 256
   symbols at the lowest symbol rate the noiseless QPSK MER over 12 frames is
@@ -908,7 +881,8 @@ Weaknesses found by tests or by reading:
 - A fade with valid high that lasts longer than 2^13 clocks ends the hold, and
   both gains wind up towards their limit, so the signal comes back too hot, as
   every fade did before the hold (design review R9). Frames keep flowing
-  through a hold and the wind-up after it without any mark. In
+  through a hold without any mark, and through the wind-up after it until
+  the level is loud, from which point they are closed as aborted. In
   `ctrl_level_step_m30` those of the step down are clean in both builds at
   Es/N0 20 dB, but the timing loop's integrator is held with the in-band
   gain, so the timing drifts for as long as the hold lasts.
