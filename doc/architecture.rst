@@ -79,14 +79,16 @@ Dropout
    tagged as aborted. The output buffer drops it if it was not admitted, and
    otherwise completes it up to its reserved beat count with zero LLRs, ``tlast``
    and the abort flag. The synchronizer marks the loss of frame lock on the first
-   word received after the cut, and the carrier loop and the equalizer react to it
-   when that word reaches them, so the frames received whole before the gap are
-   processed with the state they were received under.
+   word received after the cut, and the carrier loop reacts to it when that word
+   reaches it. That word can still carry the last symbols of a frame received
+   whole, so the equalizer restarts with the word after it. The frames received
+   whole before the gap are therefore processed with the state they were
+   received under.
 
 Equalizer adaptation
    The equalizer adapts only while timing lock and frame lock hold. On the loss
    of either it reloads the centre-tap start and returns to CMA, after a dropout
-   with the first word received after the cut. After
+   with the word that follows the first word received after the cut. After
    convergence the unique word is checked at its tagged position on the
    equalizer output, and a mismatch restarts the adaptation, because CMA is blind
    to a delay of whole T/2 positions.

@@ -686,3 +686,30 @@ Findings
        in-band level holds the timing loop as a fade does, until the gain
        has brought the level back.
      - ``ctrl_fade_silent`` of both builds, ``frontend/mfilt_loud``.
+   * - R49
+     - The fix of R44 with a dropout at symbol 24 of a frame, 32APSK through
+       an echo with the equalizer in DD. The last frame received whole ended
+       5 symbols before the cut, so its last two data symbols travelled in the
+       compactor's partial word of 7 real symbols, which is the marked word.
+       The equalizer restarted with that word and filters a word only when
+       the next one arrives, so the two symbols passed with the start taps,
+       kept the echo and the frame left with 3 bit errors and no abort flag.
+     - data corruption
+     - The equalizer's frame lock falls with the word after the marked word,
+       so the marked word is filtered with the taps that the frame was
+       received under (equalizer chapter, Pipeline timing).
+     - ``gateway/ctrl_dropout_inflight_uw24``, ``eq/dropout_hold``.
+   * - R50
+     - The run of R49 stopped at symbol 21. The compactor has no symbols
+       buffered at the start, so its first flush word is 8 padding symbols,
+       and the synchronizer's cut position is the end of that word. The last
+       frame before the stop ends 2 symbols into the padding, so it counts as
+       ending before the cut and leaves without ``aborted``, with zero points
+       as its last two data symbols and 4 bit errors.
+     - data corruption
+     - None yet. A frame whose last symbol is a padding symbol should carry
+       ``aborted``, and a frame that ends fewer than 4 symbols before the
+       first padding symbol should too in the gateway build, because the
+       equalizer's taps reach 4 symbols ahead. The run is listed in the
+       README's known issues.
+     - ``gateway/ctrl_dropout_inflight_uw21`` (fails).

@@ -184,7 +184,10 @@ run                     checks
                         carrier's line, in the gateway 32APSK through an echo with the
                         equalizer in DD, and those frames leave clean and without the abort
                         flag (R44); ``ctrl_dropout_inflight_uw24`` the gateway case at symbol
-                        24
+                        24, where the last frame received whole ends in the marked word (R49);
+                        ``ctrl_dropout_inflight_uw21`` at symbol 21, where that frame ends in
+                        the padding of the first flush word and may leave clean or aborted
+                        (R50)
 ``ctrl_dropout_dd*``    ``ctrl_dropout`` with ``EQ_CTRL.dd_shift`` 7 and 8 (gateway, R15)
 ``ctrl_r1_sweep``       R1 once for every ``dd_shift`` of its range (gateway) or once
                         (telemetry), with the equalizer in DD before each dropout and the

@@ -129,6 +129,7 @@ module rdm_eq
       .i_frame_lock    (i_frame_lock),
       .i_dropout_start (i_dropout.start),
       .i_dropout_active(i_dropout.active),
+      .i_valid         (i_valid),
       .i_loss_mark     (i_valid && i_loss_mark),
       .i_mer_sig       (i_mer_sig),
       .i_mer_err       (i_mer_err),

@@ -9,6 +9,7 @@ module rdm_eq_ctrl
     input  logic                i_frame_lock,
     input  logic                i_dropout_start,
     input  logic                i_dropout_active,
+    input  logic                i_valid,
     input  logic                i_loss_mark,
     input  logic    [CNT_W-1:0] i_mer_sig,
     input  logic    [CNT_W-1:0] i_mer_err,
@@ -32,15 +33,27 @@ module rdm_eq_ctrl
 
   // frame lock held for the words received before a dropout
   // A dropout ends frame lock at the cut, while the words of the frames received whole before it
-  // have still to pass. The lock is held for them and falls with the first word received after
-  // the cut, even when the synchronizer has locked again by then, so that the restart acts there.
+  // have still to pass. The lock is held for them and falls with the word after the first word
+  // received after the cut, even when the synchronizer has locked again by then. The marked word
+  // can still hold the last symbols of a whole frame, and it is filtered only when the next word
+  // arrives, so the restart waits for that word to leave the marked word on the old taps.
   logic held_r;
+  logic marked_r;
+  logic lock_fall;
+
+  assign lock_fall = i_valid && marked_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_loss_mark) begin
-      held_r <= 1'b0;
-    end else if (i_dropout_start && i_frame_lock) begin
-      held_r <= 1'b1;
+    if (!i_rst_n || lock_fall) begin
+      held_r   <= 1'b0;
+      marked_r <= 1'b0;
+    end else begin
+      if (i_dropout_start && i_frame_lock) begin
+        held_r <= 1'b1;
+      end
+      if (i_loss_mark) begin
+        marked_r <= 1'b1;
+      end
     end
   end
 
@@ -65,7 +78,7 @@ module rdm_eq_ctrl
     end else begin
       cfg_r          <= i_cfg;
       timing_r       <= i_timing_lock;
-      frame_r        <= (i_frame_lock || held_r) && !i_loss_mark;
+      frame_r        <= (i_frame_lock || held_r) && !lock_fall;
       dropout_r      <= i_dropout_active;
       restart_prev_r <= cfg_r.restart;
       timing_prev_r  <= timing_r;
@@ -142,7 +155,9 @@ module rdm_eq_ctrl
   a_no_write_after_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_req |=> !o_write_ok);
   a_dropout_loss_restarts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loss_mark && frame_r |=> o_load);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_fall && frame_r |=> o_load);
+  a_mark_before_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loss_mark |-> i_valid && !marked_r);
   a_uw_is_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_uw_fail |-> o_load);
 `endif

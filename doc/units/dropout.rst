@@ -69,8 +69,9 @@ Unit                  Reaction
 ``rdm_carrier``       The loop leaves tracking and starts its recheck when the marked
                       word reaches the unit's inputs, and the mark is passed on with
                       that word at the output of the feedforward section.
-``rdm_eq``            Frame lock is held from ``start`` until the marked word reaches
-                      the unit, and the restart is made there.
+``rdm_eq``            Frame lock is held from ``start`` until the word after the
+                      marked word reaches the unit, and the restart is made there,
+                      so the marked word is filtered with the old taps.
 ====================  ==============================================================
 
 The frames that were received whole before the gap leave the synchronizer
@@ -118,5 +119,8 @@ stopped at symbol 48. Every frame received whole must leave matched, without a
 bit error and without the abort flag, and the testbench checks that each mark
 is made on the first word received after the cut as it leaves the synchronizer
 and the feedforward section. ``ctrl_dropout_inflight_uw24`` stops the gateway
-run at symbol 24 and fails, because the last frame before the cut then ends
-too close to the cut for the equalizer (README, Known issues).
+run at symbol 24. The last frame received whole then ends 5 symbols before the
+cut, so its last two symbols travel in the marked word, the compactor's partial
+word of 7 symbols. ``ctrl_dropout_inflight_uw21`` stops it at symbol 21, where
+that frame ends in the padding of the first flush word, and accepts it clean or
+aborted. It fails (README, Known issues).

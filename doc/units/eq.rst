@@ -160,12 +160,16 @@ All cycles below are relative to ``T`` of the word. ``i_cfg`` (except
 registered once, so a rule that reads one of them "as registered in cycle
 ``c``" uses its value on the port in cycle ``c - 1``. The frame lock on the
 port is taken as 1 from the cycle after one with ``i_dropout.start`` and
-``i_frame_lock`` both high up to the next cycle with ``i_valid`` and
-``i_loss_mark`` high, and as 0 in that cycle whatever ``i_frame_lock`` is.
-The words received before the cut, which are still on their way to the unit,
-are therefore treated as in frame lock, and the restart on its falling edge
-comes with the first word received after the cut, also when the synchronizer
-has locked again by then. ``i_mer_*``,
+``i_frame_lock`` both high up to the first cycle with ``i_valid`` high after
+the cycle with ``i_valid`` and ``i_loss_mark`` high, and as 0 in that cycle
+whatever ``i_frame_lock`` is. The words received before the cut, which are
+still on their way to the unit, are therefore treated as in frame lock, and
+the restart on its falling edge comes with the word that follows the marked
+word, also when the synchronizer has locked again by then. The marked word is
+the compactor's partial word, which can still hold the last symbols of a frame
+received whole, and a word is filtered only when the next word arrives. The
+restart therefore waits for that next word, so the marked word is filtered
+with the taps that the frame was received under. ``i_mer_*``,
 ``i_frame_cfg``, ``i_demap_cfg``, ``i_track_phase`` and ``i_cfg.tap_sel`` are
 used as they are on the ports.
 
@@ -683,7 +687,7 @@ which switches before CMA has turned the constellation, and the reset value
    * - ``dropout_hold``
      - two dropouts that end frame lock, with the first word after the cut
        marked 70 words later, frame lock back before the mark on the second
-     - no restart before a mark, one restart at each
+     - no restart before the word after a marked word, one restart at each
    * - ``uw_slip``, ``uw_slip_early``
      - one symbol inserted into (removed from) the channel after DD
        convergence, so the output is one symbol late (early) against its tags

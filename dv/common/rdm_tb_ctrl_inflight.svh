@@ -67,7 +67,9 @@ end
 // received whole before the gap are still in the synchronizer's output delay and the carrier's
 // line when the cut is made, and each of them must leave matched, clean and without the abort
 // flag. In the gateway the equalizer is first brought to decision-directed adaptation on the
-// channel of the run.
+// channel of the run. The chain loses about 20 symbols at the stop, so with +last_may_abort the
+// last frame before the cut, which may then end after the chain's cut, may also leave aborted;
+// it must never leave with bit errors and without the abort flag.
 task automatic ctl_test_dropout_inflight();
   real baud, after, period, t;
   int cut_sym, gap, settle, after_frames, eq_frames;
@@ -76,6 +78,7 @@ task automatic ctl_test_dropout_inflight();
   longint matched_errors[$];
   logic [31:0] abort_before, abort_after, restart_before, restart_after, state;
   bit watching;
+  bit last_may_abort;
   baud = LANES == TM_LANES ? 600.0 : 2400.0;
   cut_sym = 24;
   gap = 6000;
@@ -88,6 +91,7 @@ task automatic ctl_test_dropout_inflight();
   void'($value$plusargs("settle_syms=%d", settle));
   void'($value$plusargs("after_frames=%d", after_frames));
   void'($value$plusargs("eq_frames=%d", eq_frames));
+  last_may_abort = $test$plusargs("last_may_abort");
   ctl_dropout_limit = 4096;
   obuf_check_on = 1'b0;
   ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
@@ -169,6 +173,8 @@ task automatic ctl_test_dropout_inflight();
     int errors_of;
     errors_of = -1;
     foreach (matched[i]) if (matched[i] == n) errors_of = int'(matched_errors[i]);
+    if (errors_of < 0 && last_may_abort && n == cut_frame - 1 && rdm_dpi_sb_get("aborted") != 0)
+      continue;
     if (errors_of != 0)
       fail($sformatf("inflight: frame %0d, received whole before the gap, %s", n,
                      errors_of < 0 ? "did not leave matched" :
@@ -178,7 +184,7 @@ task automatic ctl_test_dropout_inflight();
   if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0)
     fail("inflight: a frame left spliced or partial");
   // a frame cut before its data is never admitted at the output buffer
-  if (rdm_dpi_sb_get("aborted") > (cut_sym < uw_len + 96 ? 0 : 1))
+  if (rdm_dpi_sb_get("aborted") > (cut_sym < uw_len + 96 ? 0 : 1) + int'(last_may_abort))
     fail($sformatf("inflight: %0d frames aborted", rdm_dpi_sb_get("aborted")));
   if (longint'(abort_after - abort_before) != rdm_dpi_sb_get("aborted"))
     fail($sformatf("inflight: %0d aborted frames at the port, counter %0d",

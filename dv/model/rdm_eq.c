@@ -75,7 +75,7 @@ static struct {
   int64_t c0[2], cm[2], cp[2];
   int stat_dd, stat_adapting, stat_frozen;
   int evt_restart, evt_uw_restart, evt_acc_sat;
-  int held;
+  int held, marked;
 } eq;
 
 static const rdm_eq_in_t *port_at(int64_t c) {
@@ -251,14 +251,17 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
     eq.cycle = t + 1;
     return 0;
   }
-  // frame lock held from a dropout's cut until the first word received after it
+  // frame lock held from a dropout's cut until the word after the first word received after it
   eq.port[h] = *in;
-  int mark = in->valid && in->loss_mark;
-  eq.port[h].frame_lock = (in->frame_lock || eq.held) && !mark;
-  if (mark)
+  int fall = in->valid && eq.marked;
+  eq.port[h].frame_lock = (in->frame_lock || eq.held) && !fall;
+  if (fall) {
     eq.held = 0;
-  else if (in->dropout_start && in->frame_lock)
-    eq.held = 1;
+    eq.marked = 0;
+  } else {
+    if (in->dropout_start && in->frame_lock) eq.held = 1;
+    if (in->valid && in->loss_mark) eq.marked = 1;
+  }
   const rdm_eq_in_t *r = reg_at(t), *rp = reg_at(t - 1);
   int hp = (int)((t - 1 + HIST) % HIST);
 

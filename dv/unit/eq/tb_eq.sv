@@ -48,6 +48,7 @@ module tb_eq;
   logic                          loss_mark;
   bit                            loss_mark_next = 1'b0;
   bit                            cut_open = 1'b0;
+  bit                            mark_sent = 1'b0;
   logic signed [           15:0] track_phase;
   logic                          in_valid;
   sym_t        [GW_WORD_PTS-1:0] in_pts;
@@ -395,7 +396,7 @@ module tb_eq;
     // the event register holds its random initial value, which differs from build to build.
     if (cycle > 2) begin
       restarts += int'(evt.restart);
-      if (evt.restart && cut_open) fail("restart before the first word received after the cut");
+      if (evt.restart && cut_open) fail("restart before the word after the marked word");
       uw_restarts += int'(evt.uw_restart);
       acc_sat_total += int'(evt.acc_sat);
       tap_sat_total += int'(evt.tap_sat);
@@ -474,7 +475,12 @@ module tb_eq;
     in_valid = valid && next_word < words_total;
     loss_mark = loss_mark_next && in_valid;
     if (in_valid) loss_mark_next = 1'b0;
-    if (loss_mark) cut_open = 1'b0;
+    // the marked word still takes the old taps, so the restart waits for the word after it
+    if (in_valid && mark_sent) begin
+      cut_open  = 1'b0;
+      mark_sent = 1'b0;
+    end
+    if (loss_mark) mark_sent = 1'b1;
     if (in_valid) begin
       for (int i = 0; i < GW_WORD_PTS; i++) begin
         in_pts[i].re = SYM_W'(pt_re[next_word*GW_WORD_PTS+i]);
@@ -595,6 +601,7 @@ module tb_eq;
     mer_done = 1'b0;
     dropout = '0;
     loss_mark = 1'b0;
+    mark_sent = 1'b0;
     track_phase = 16'(int'($floor(phase_deg / 360.0 * 65536.0 + 0.5)));
     in_valid = 1'b0;
     in_pts = '0;

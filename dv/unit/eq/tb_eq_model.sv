@@ -190,6 +190,7 @@ package tb_eq_model_pkg;
     eq_cfg_t cfg_r;
     bit timing_r, frame_r, dropout_r, restart_prev_r, timing_prev_r, frame_prev_r;
     bit held_r;
+    bit marked_r;
     int fresh_r;
     bit done_r, pass_r;
     logic [95:0] shifted_r;
@@ -243,6 +244,7 @@ package tb_eq_model_pkg;
       timing_prev_r = 0;
       frame_prev_r = 0;
       held_r = 0;
+      marked_r = 0;
       fresh_r = 0;
       done_r = 0;
       pass_r = 0;
@@ -533,10 +535,15 @@ package tb_eq_model_pkg;
         frame_prev_r = frame_r;
         cfg_r = in.cfg;
         timing_r = in.timing_lock;
-        // frame lock held from a dropout's cut to the first word received after it
-        frame_r = (in.frame_lock || held_r) && !(in.valid && in.loss_mark);
-        if (in.valid && in.loss_mark) held_r = 0;
-        else if (in.dropout_start && in.frame_lock) held_r = 1;
+        // frame lock held from a dropout's cut to the word after the first word received after it
+        frame_r = (in.frame_lock || held_r) && !(in.valid && marked_r);
+        if (in.valid && marked_r) begin
+          held_r   = 0;
+          marked_r = 0;
+        end else begin
+          if (in.dropout_start && in.frame_lock) held_r = 1;
+          if (in.valid && in.loss_mark) marked_r = 1;
+        end
         dropout_r = in.dropout_active;
         uw_fail_r = fail_c;
       end

@@ -720,17 +720,17 @@ Failing runs and missed targets:
   The gateway row of the data end was measured before the rule pooled buffer
   drops over gaps and is not listed.
 
-- `gateway/ctrl_dropout_inflight_uw24` (noiseless 32APSK through an echo of
-  0.2 at one symbol, equalizer in DD, input stopped at symbol 24 of a frame):
-  the frame before the cut ends 24 symbols before the stop and leaves without
-  the abort flag with bit errors on its last two data symbols (3 bits). The
-  same run stopped at symbol 31 or 40 leaves every frame received whole clean,
-  and so does the run without the echo. The symbols lost at the stop (the
-  discarded vector and the spans of the matched filter and interpolators)
-  likely leave fewer real symbols after that frame than the equalizer's taps
-  reach, so its last symbols are filtered with flush zeros, while the
-  synchronizer passes a frame that ends before the cut unchanged. This was not
-  traced symbol by symbol.
+- `gateway/ctrl_dropout_inflight_uw21` (the run of `ctrl_dropout_inflight_uw24`
+  stopped at symbol 21): the chain loses about 20 symbols at the stop, and the
+  compactor then has no symbols buffered, so its first flush word is 8 padding
+  symbols and the synchronizer's cut position is the end of that word. The
+  last frame before the stop ends 2 symbols into the padding, counts as ending
+  before the cut and passes without the abort flag, with two zero points as
+  its last data symbols (4 bit errors through the equalizer's taps, LLRs of 0
+  without the echo). The stops at symbols 17 to 21 all fail in this way. The
+  run accepts that frame clean or aborted (`+last_may_abort`). A frame whose
+  last symbol is a padding symbol should carry `aborted`, or the cut should
+  be placed at the first padding symbol.
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.02 (interface specification), and the
   noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all_ap02` and
@@ -804,6 +804,12 @@ Weaknesses found by tests or by reading:
   (111 over the first three in the run stopped at symbol 48) while the
   equalizer converges again from CMA, as the first frames after reset do. The run judges only the frames received whole
   before the gap.
+- A frame that ends fewer than 4 symbols before the first padding symbol of a
+  dropout passes the synchronizer whole, while the equalizer filters its last
+  symbols with padding points in place of the 4 symbols after them that its
+  taps reach. Found by reading. No run places such a frame, because the stops
+  of `ctrl_dropout_inflight_uw24` from symbol 22 to 24 leave 5 symbols after
+  the frame and those from 17 to 21 end it in the padding.
 - The carrier holds the loss marks of at most two dropouts inside its
   feedforward section. The bound rests on reasoning (two dropouts that end
   frame lock are at least the flush and a new acquisition apart, about 90
