@@ -166,7 +166,7 @@ module rdm_carrier
             || provisional_r[ff_tags[s].frame_id] || loud_r[ff_tags[s].frame_id];
         unconfirmed_nxt[ff_tags[s].frame_id] = 1'b0;
         provisional_nxt[ff_tags[s].frame_id] = 1'b0;
-        loud_nxt[ff_tags[s].frame_id]        = 1'b0;
+        loud_nxt[ff_tags[s].frame_id] = 1'b0;
       end
     end
     last_id_nxt = last_id_r;
