@@ -471,7 +471,8 @@ Findings
        level range is stated in the interface specification.
      - ``frontend/front_agc_weak``, ``frontend/front_level_step``,
        ``frontend/mfilt_agc_weak``, ``frontend/front_agc`` (a real fade still
-       held), and ``ctrl_gain_weak`` and ``ctrl_gain_step`` of both builds.
+       held), ``ctrl_gain_weak`` and ``ctrl_level_step_m30`` of both builds,
+       and ``ctrl_gain_step`` of both builds in the long lists.
    * - R32
      - A dropout that hands the input over to another converter, and a frame
        of 256 data symbols at 37.5 Mbaud. The DC and IQ gear did not restart
