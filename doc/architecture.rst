@@ -81,7 +81,8 @@ Dropout
    and the abort flag. The synchronizer marks the loss of frame lock on the first
    word received after the cut, and the carrier loop and the equalizer react to it
    when that word reaches them, so the frames received whole before the gap are
-   processed with the state they were received under.
+   processed with the state they were received under. The carrier loop also
+   holds only from that word, and keeps estimating over the words ahead of it.
 
 Equalizer adaptation
    The equalizer adapts only while timing lock and frame lock hold. On the loss

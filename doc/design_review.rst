@@ -686,3 +686,20 @@ Findings
        in-band level holds the timing loop as a fade does, until the gain
        has brought the level back.
      - ``ctrl_fade_silent`` of both builds, ``frontend/mfilt_loud``.
+   * - R49
+     - Two dropouts of 30,000 clocks at 9.375 Mbaud, decimation 32, the second
+       in the data end of the first frame in step after the first gap. The
+       first frame acquired after the first gap started while the carrier
+       loop's recheck was pending. Its recheck estimate comes from the next
+       unique word, which had been received before the second gap but passed
+       the loop in the flush, where the loop held on the dropout level at the
+       port and discarded it. The frame left aborted on its provisional mark.
+       The dropout frame rule also judged frames that the first gap had hit.
+     - data loss, false failure
+     - The loop holds from the word that carries the loss mark of the dropout
+       until the input returns, and that word discards the estimates in the
+       estimator's pipeline. The rule judges only frames begun after the
+       previous gap.
+     - ``ctrl_dropout_9m375``, ``ctrl_dropout_9m375_gap_rule`` (telemetry),
+       ``ctrl_dropout_37m5``, ``ctrl_dropout_37m5_gap_rule`` (gateway),
+       ``carrier/fll_dropout``.

@@ -177,8 +177,9 @@ run                     checks
                         (telemetry) the whole list at the lowest rate of the build;
                         ``ctrl_dropout_gap_rule`` and the ``_gap_rule`` runs of those two
                         the whole list with every frame judged by ``+gap_rule``: a frame
-                        received whole before a dropout leaves clean and without the abort
-                        flag, and a later frame clean or aborted;
+                        begun after the previous dropout and received whole before the next
+                        leaves clean and without the abort flag, and a later frame clean or
+                        aborted;
                         ``ctrl_dropout_inflight`` a dropout a few symbols into a frame while
                         several frames received whole are in the synchronizer's delay and the
                         carrier's line, in the gateway 32APSK through an echo with the

@@ -112,12 +112,42 @@ module rdm_carrier
       .o_slip       (ff_slip)
   );
 
+  // dropout as the loop sees it
+  // The words received before a dropout are still in the synchronizer's output delay at the
+  // cut and reach the loop during the flush. The loop estimates over them as over any other
+  // words, so that a unique word received whole can still settle a pending recheck, and it
+  // holds from the word that carries the loss of lock until the input returns.
+  dropout_t fll_dropout;
+  logic     fll_cut_r;
+  logic     fll_gap_r;
+
+  assign fll_dropout.start  = i_valid && i_loss_mark && fll_cut_r;
+  assign fll_dropout.active = fll_dropout.start || (fll_gap_r && i_dropout.active);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fll_cut_r <= 1'b0;
+      fll_gap_r <= 1'b0;
+    end else begin
+      if (i_dropout.start) begin
+        fll_cut_r <= 1'b1;
+      end else if (fll_dropout.start) begin
+        fll_cut_r <= 1'b0;
+      end
+      if (fll_dropout.start) begin
+        fll_gap_r <= 1'b1;
+      end else if (!i_dropout.active) begin
+        fll_gap_r <= 1'b0;
+      end
+    end
+  end
+
   // frequency-locked loop
   rdm_carrier_fll u_fll (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (i_fll_cfg),
-      .i_dropout      (i_dropout),
+      .i_dropout      (fll_dropout),
       .i_rescale      (i_rescale),
       .i_rescale_shift(i_rescale_shift),
       .i_lock_loss    (i_lock_loss),
@@ -311,6 +341,13 @@ module rdm_carrier
   a_provisional_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (provisional_nxt & ~provisional_r) != '0 |-> i_valid && recheck && !recheck_pass);
+
+  // the loop's hold starts with a word and lasts no longer than the dropout at the port
+  a_fll_dropout_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fll_dropout.start |-> i_valid);
+  a_fll_dropout_within :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fll_dropout.active && !fll_dropout.start |-> i_dropout.active);
 
   // a dropout loss leaves the section with a word, and the loss queue never overflows
   a_loss_with_word :

@@ -320,6 +320,7 @@ module rdm_carrier_fll
   // An estimate over words steered before the last update would count that update again, and
   // with short frames the loop delay spans many estimates. So an update discards the open run
   // and the estimates still in the pipeline, and a run opens only once the words have settled.
+  // A dropout start discards them too, because its hold may end before they come out.
   // Reset leaves the count settled, because the derotator has applied zero since reset.
   logic [SETTLE_W-1:0] settle_r;
   logic [ BLANK_W-1:0] blank_r;
@@ -338,7 +339,7 @@ module rdm_carrier_fll
       end else if (i_known_valid && !settled) begin
         settle_r <= settle_r + SETTLE_W'(1'b1);
       end
-      if (pull_update) begin
+      if (pull_update || i_dropout.start) begin
         blank_r <= '1;
       end else if (blank_r != '0) begin
         blank_r <= blank_r - BLANK_W'(1'b1);

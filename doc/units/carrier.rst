@@ -81,7 +81,9 @@ section.
    * - ``i_dropout``
      - in
      - ``dropout_t``
-     - the loop and the tracking section hold while ``active`` is set
+     - the tracking section holds while ``active`` is set, and the loop from
+       the word that carries the loss mark of this dropout until ``active``
+       falls
    * - ``i_rescale``, ``i_rescale_shift``
      - in
      - 1 bit, 4-bit signed
@@ -218,8 +220,8 @@ The first block that is not full closes the run, and the number ``n`` of full
 blocks before it (saturated at 31) goes with it. So the symbols after the last
 full block never enter the estimate, and a header that did not decode closes
 the run at the end of the unique word. A run closed with ``n`` below 2 gives
-no estimate. A run open in a clock with ``i_dropout.start`` or
-``i_dropout.active`` set, or with a pull-in update of ``F``, is discarded.
+no estimate. A run open in a clock of the loop's dropout (below), or with a
+pull-in update of ``F``, is discarded.
 
 The block sum is ``B_i = (sum of z over the block) >>> 5``, 16-bit signed,
 which cannot overflow because ``|z| <= 2^16``.
@@ -313,7 +315,20 @@ do not reach), and
 ``F = sat_32(F + delta)``, with ``freq_sat`` when the clamp acts.
 
 Estimates are discarded, and ``F`` and the stage hold, while ``hold`` is set,
-while ``i_dropout.active`` is set, and while ``enable`` is clear.
+during the loop's dropout, and while ``enable`` is clear.
+
+The loop's dropout starts with the first word after ``i_dropout.start`` that
+carries ``i_loss_mark``, which is the first word received after the cut, and
+lasts until ``i_dropout.active`` falls (at least that one clock). The words
+received before the cut are still in the synchronizer's output delay and pass
+the loop during the flush, so the loop estimates over them as over any other
+words. A unique word received whole before the gap can therefore settle a
+recheck that an earlier gap left pending, and the frame received before it
+leaves without a provisional mark. The start of the loop's dropout also
+discards the estimates still in the estimator's pipeline, as a pull-in update
+does, because the hold can end before they come out. A dropout that ends no
+frame lock sends no loss mark, and the loop then does not hold, since only
+untagged filler words reach it.
 
 Settling
 ~~~~~~~~

@@ -25,6 +25,8 @@ int ctl_gap_last_kind;
 longint ctl_gap_violations;
 longint ctl_gap_drops;
 longint ctl_gap_last_clean;
+real ctl_gap_returned;
+bit ctl_gap_returned_valid;
 
 initial begin
   ctl_gap_rule_on = $test$plusargs("gap_rule");
@@ -70,6 +72,20 @@ function automatic longint ctl_gap_whole(real first_lost);
   return -1;
 endfunction
 
+// first frame that the channel began after the input returned from the last gap, with the
+// spans of the receive filters refilled, or the next frame to begin
+function automatic longint ctl_gap_begun_after(real returned);
+  longint first;
+  first = rdm_dpi_tx_frames();
+  for (longint n = rdm_dpi_tx_frames() - 1; n >= 0; n--) begin
+    longint symbol;
+    symbol = rdm_dpi_frame_first_symbol(n);
+    if (symbol < 0 || rdm_ctrl_symbol_time(symbol) - ctl_gap_margin() < returned) break;
+    first = n;
+  end
+  return first;
+endfunction
+
 function automatic void ctl_gap_start();
   longint last;
   if (ctl_gap_next <= ctl_gap_last_whole)
@@ -79,6 +95,14 @@ function automatic void ctl_gap_start();
   last = rdm_dpi_sb_get("last_number");
   ctl_gap_next = last + 1;
   ctl_gap_last_whole = -1;
+
+  // Frames that the last gap hit were never received whole. At low symbol rates a gap spans
+  // several frames and the next gap can come before any frame after it has left.
+  if (ctl_gap_returned_valid) begin
+    longint first;
+    first = ctl_gap_begun_after(ctl_gap_returned);
+    if (first > ctl_gap_next) ctl_gap_next = first;
+  end
 
   // judged only when the block was delivering clean frames up to the gap
   if (ctl_gap_last_kind == CLOSED_CLEAN) ctl_gap_last_whole = ctl_gap_whole(real'(ctl_gap_first_lost));
@@ -145,6 +169,10 @@ always @(posedge clk) begin
   end else if (ctl_gap_rule_on) begin
     if (u_dut.u_top.u_obuf.o_evt.frame_drop) ctl_gap_drops++;
     if (smp_if.valid) begin
+      if (ctl_gap_reported) begin
+        ctl_gap_returned = real'(smp_if.index);
+        ctl_gap_returned_valid = 1'b1;
+      end
       ctl_gap_low = 0;
       ctl_gap_armed = 1'b1;
       ctl_gap_reported = 1'b0;

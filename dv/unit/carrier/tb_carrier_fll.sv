@@ -1068,7 +1068,7 @@ module tb_carrier_fll;
         model_settle++;
       end
       model_blank_now = model_blank;
-      if (model_pull_update) model_blank = BLANK_CLOCKS;
+      if (model_pull_update || dropout.start) model_blank = BLANK_CLOCKS;
       else if (model_blank > 0) model_blank--;
     end
   end

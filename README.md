@@ -696,30 +696,6 @@ Failing runs and missed targets:
   0.07, has a bit error at 5e-4), and it does not hold the 38 dB bound that the
   testbench also applies to noiseless 8PSK. `telemetry/impair_all` passes with
   38.46 dB.
-- `gateway/ctrl_dropout_37m5` and `telemetry/ctrl_dropout_9m375` (long lists,
-  the lowest symbol rate of each build at decimation 32, 20 dB, frames of 736
-  symbols with pilots every 128, gaps of 30,000 clocks and the R1 gap of 3,000
-  clocks against a dropout limit of 1,000): a frame received whole before the
-  gap leaves with the abort flag. The dropout test allows no aborted frame for
-  a gap in the unique word or the header and one otherwise, and sees one more
-  in the unique word and the header (gateway) and in the unique word and 4
-  symbols before the end of the data (telemetry). R1 and the other positions
-  pass. The frame that leaves aborted is the one before the frame that the gap
-  hits, which was still in the chain at the cut, so this fits the carrier's
-  recheck of frames in flight after a loss of frame lock. The
-  `ctrl_dropout_*_gap_rule` runs of the same lines name the frames:
-
-  | run (gap position) | frames received whole | seen |
-  |---|---|---|
-  | `gateway/ctrl_dropout_37m5_gap_rule` (unique word of frame 9) | 5 to 8 | 5 to 7 clean, 8 aborted |
-  | same (header of frame 22) | 18 to 21 | 18 to 20 clean, 21 aborted |
-  | `telemetry/ctrl_dropout_9m375_gap_rule` (unique word of frame 9) | 5 to 8 | 5 to 7 clean, 8 aborted |
-  | same (4 symbols before the end of frame 52) | 49 to 51 | one aborted frame nearest 51 in LLR signs, then 52 aborted, 49 and 50 missing with no buffer drop counted after the gap (they may be drops of the stall before it) |
-
-  The expected result in every row is each frame received whole leaving clean.
-  The gateway row of the data end was measured before the rule pooled buffer
-  drops over gaps and is not listed.
-
 - `gateway/ctrl_dropout_inflight_uw24` (noiseless 32APSK through an echo of
   0.2 at one symbol, equalizer in DD, input stopped at symbol 24 of a frame):
   the frame before the cut ends 24 symbols before the stop and leaves without
