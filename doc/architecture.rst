@@ -81,9 +81,10 @@ Dropout
    and the abort flag. The synchronizer marks the loss of frame lock on the first
    word received after the cut, and the carrier loop reacts to it when that word
    reaches it. That word can still carry the last symbols of a frame received
-   whole, so the equalizer restarts with the word after it. The frames received
-   whole before the gap are therefore processed with the state they were
-   received under.
+   whole, so the equalizer restarts with the word after it. The carrier loop
+   holds only from the marked word, and keeps estimating over the words ahead of
+   it. The frames received whole before the gap are therefore processed with the
+   state they were received under.
 
 Equalizer adaptation
    The equalizer adapts only while timing lock and frame lock hold. On the loss
