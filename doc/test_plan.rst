@@ -148,9 +148,14 @@ run                     checks
                         counted from the first input sample against 20,000 symbols;
                         ``_s24_mp`` the worst channel (2.4 samples per symbol, -200 ppm,
                         +1%, roll-off 0.35), and the long lists sweep 12 channels per build
-``ctrl_fade_silent``    zero samples with valid high for 40,000 clocks while the FLL tracks:
+``ctrl_fade_*``         zero samples with valid high for 40,000 clocks while the FLL tracks:
                         F stays within one ``interp_limit`` and clean frames follow within
-                        the acquisition bound (R48)
+                        the acquisition bound (``_silent``, R48); the same bound on F during
+                        the fade and the recovery, lock within 20,000 symbols after the fade
+                        and clean frames after it, for the fade with the noise on at 20 and
+                        25 dB (``_noisy``, ``_noisy_25db``), a silent fade inside the gain
+                        hold (``_silent_short``) and one of 150,000 clocks
+                        (``_silent_long``, long lists)
 ``ctrl_sync_lock_*``    frame lock given up and the frames found again after a fade with the
                         noise on (``_fade``), a change of frame structure committed while the
                         channel switches at another frame (``_format``) and a chain placed

@@ -553,15 +553,16 @@ Not built or not run:
   other channels earlier but left this one at 20,219 symbols, and it lost
   every frame of the 16-symbol unique-word runs and aborted frames in the
   dropout and level runs, so it was taken out.
-- CI time on two cores was not measured on this release. The last
-  measurement, on an earlier tree pinned with `taskset -c 0,1` on an otherwise
-  idle machine, took 1,959 s for every goal but the mutants and 1,423 s for
-  `make mutants` alone, 3,382 s together against the 3,600 s limit. This
-  release adds about 30 top-level CI runs (`ctrl_sync_lock_*`,
-  `ctrl_fade_silent`, `ctrl_acquire_s24_mp`, `ctrl_dropout_inflight*`,
-  `ctrl_commit_vector*`, `ctrl_commit_decim_hold`, `ctrl_commit_fll_clear`)
-  of 1 to 30 s each at eight cores, so the two-core limit may now be
-  exceeded. `.ci/run` was run once on the final merge on eight cores.
+- CI time on two cores was not measured on an idle machine on this release.
+  A `.ci/run` pinned with `taskset -c 0,1` on an earlier tree of this release,
+  while other builds and runs loaded the other six cores, finished the
+  top-level lists after about 3,490 s and had run 52 of the 147 mutant rows at
+  about 4,000 s, when it was stopped; that is beyond the 3,600 s limit. Six
+  top-level runs of about 990 CPU seconds were then moved to the long lists
+  (`ctrl_gain_step`, `ctrl_rate_*_k5_*_d256_noiseless` and
+  `ctrl_dropout_*_d256` of both builds), and six short fade runs were added.
+  The last idle measurement, on an earlier release, was 3,382 s. Whether CI
+  now fits two cores in an hour is not known.
 - `make pnr` is not complete, so the target fails. Of the gateway units it
   names, only `rdm_dropout`, `rdm_commit` (earlier RTL) and
   `rdm_demap_sync_search` are routed, all with port delays from the ideal edge.
@@ -634,6 +635,22 @@ Failing runs and missed targets:
   required, but timing lock is not regained within 20,000 symbols and 12
   frames, so no clean frame arrives within the run's bound. Fades of 2,000 and
   5,000 clocks recover. The cause, outside the synchronizer, was not analysed.
+- `gateway/ctrl_fade_noisy` (2.4 Gbaud QPSK, 256 data symbols, Es/N0 20 dB,
+  the signal faded to zero for 40,000 clocks with valid high and the noise on,
+  FLL tracking): frame lock is lost early in the fade and the FLL returns to
+  pull-in, the synchronizer then acquires false frames on the noise (276 lock
+  changes), and one pull-in run on noise passes the FLL's signal test and
+  moves F by 32,155,752 (147 times one `interp_limit`, an estimate of about
+  3% of the symbol rate). Carrier lock still comes 13,973 symbols after the
+  fade and the frames after it are clean. The same run at 25 dB and the
+  telemetry build at 20 dB pass. This is the signal-test weakness below, seen
+  in a run, so a noisy fade can still move F.
+- `gateway/ctrl_fade_silent_long` (long list, a silent fade of 150,000 clocks
+  after which both gains stand at their limit): F stays in place during the
+  fade, but the first pull-in estimate after the signal returns, while the
+  gains are still coming down, is -2,705 (about five `interp_limit`) at zero
+  carrier offset, and F moves by 692,112 before two more estimates correct it.
+  Timing lock comes 17,013 symbols after the fade. Not analysed further.
 - `ctrl_rate_37m5_k5_qpsk_d256_noiseless` (gateway) and
   `ctrl_rate_9m375_k5_qpsk_d256_noiseless` (telemetry): with data fields of 256
   symbols at the lowest symbol rate the noiseless QPSK MER over 12 frames is
