@@ -290,7 +290,7 @@ sum form and have not been measured again.
 | uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.045 and 0.096 dB (telemetry); 0.136, 0.079 and 0.118 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
 | same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.080 dB (telemetry), 0.094 dB (gateway), 489 frames each, none lost or unmatched, on 84872ed | `make test-long` (`dr9_uw64_long`) |
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
-| timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024, `FLL_GAIN` pull_shift 5 and track_shift 8, `FLL_LIMIT` 606 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry), 7,211 and 18,014 symbols (gateway), on the tree before the FLL signal test; not measured again on the final tree | `make test` (`acquire`, `ctrl_acquire_s24_mp`), `make test-long` (`ctrl_acquire_s*`, not run on the final tree) |
+| timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024, `FLL_GAIN` pull_shift 5 and track_shift 8, `FLL_LIMIT` 606 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry), 7,211 and 18,014 symbols (gateway) in `acquire`; on the worst channel of the sweep 1,803 and 19,799 symbols (telemetry) and 7,262 and 20,219 symbols (gateway, a miss, see the known issues) | `make test` (`acquire`, `ctrl_acquire_s24_mp`), `make test-long` (`ctrl_acquire_s*`, not run on the final tree) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
 | noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.09 dB (gateway, B_L*T 5e-4), 40.22 dB (telemetry, 1e-3); with a 10 kHz/s ramp and an all-pass channel as well (0.3, the stated limit, in the gateway, and 0.05, beyond the stated limit of 0.02, in the telemetry build) 39.43 dB (gateway) and 38.46 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
 | same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 39.70 dB (gateway, B_L*T 5e-4), 40.48 dB (telemetry, 1e-3); the 10 kHz/s runs 40.32 and 40.32 dB (gateway), 41.59 and 41.59 dB (telemetry), measured in the sum form before the average became the reset form | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
@@ -313,7 +313,7 @@ sum form and have not been measured again.
 | line, branch and bin coverage, all CI runs merged | 90% each, every bin hit or listed | 99.0% lines (5,763 of 5,823), 96.7% branches (1,707 of 1,766), 233 of 258 bins hit, 10 excluded, 25 listed as missed, and the excluded `lock_loss_x_acquire` hit by a sample before the first reset (since masked), so the target is not met | `verilator_coverage` and `dv/coverage/report.py` on the merged databases |
 | formal proofs | none stated | `rdm_ictl` placements equal to a one-sample-at-a-time NCO at 4 lanes, and its window sum without wrap at 4 lanes, proved by induction; `rdm_ted` loop filter without wrap at 4 and 16 lanes, compactor and commit sequencer proved by induction; output buffer bounded to 16, 14 and 22 clocks, with the level rule also for pad records, at 3 rows, where the row pointers wrap short of a power of two, to 14 clocks, and at 3 rows split 2 and 1 over two RAM banks to 14 clocks; commit progress bounded to 30 clocks; the in-lock commit environment reaches the switch, the `ted` strobe, `other` and done within 10 clocks (cover task `reach`) | `make formal` |
 | formal proofs outside CI | none stated | `rdm_ictl` window sum at 16 lanes proved by induction; `rdm_ictl` placement at 16 lanes bounded to 7 clocks, the first two vectors after reset (1,852 s); commit in lock bounded to 10 clocks with the upstream latencies set to 0, which reaches the switch, the `ted` strobe and done (1,475 s); each run once on this release, the placement from a copy of the task file | `make formal-long` |
-| mutants | every one killed, at most two waived | of 145 rows, 137 killed and 8 proved equivalent (M51 by the runner's generic eqy script, M03, M18, M74, M115 and M121 by their own eqy scripts, M59 and M122 by their own Yosys and ABC scripts), none waived and no survivor left; the whole table on 2e46b94, pinned to two cores (`mutants: 145 passed, 0 failed`, 1,423 s) | `make mutants` |
+| mutants | every one killed, at most two waived | of 147 rows, 139 killed and 8 proved equivalent (M51 by the runner's generic eqy script, M03, M18, M74, M115 and M121 by their own eqy scripts, M59 and M122 by their own Yosys and ABC scripts), none waived and no survivor left; the whole table in the eight-core `.ci/run` of the final tree (`mutants: 147 passed, 0 failed`) | `make mutants` |
 
 ### Synthesis
 
@@ -562,7 +562,9 @@ Not built or not run:
   (`ctrl_gain_step`, `ctrl_rate_*_k5_*_d256_noiseless` and
   `ctrl_dropout_*_d256` of both builds), and six short fade runs were added.
   The last idle measurement, on an earlier release, was 3,382 s. Whether CI
-  now fits two cores in an hour is not known.
+  now fits two cores in an hour is not known. `.ci/run` on a clean clone of
+  the final tree (code and run lists as committed) passed on eight cores in
+  1,484 s.
 - `make pnr` is not complete, so the target fails. Of the gateway units it
   names, only `rdm_dropout`, `rdm_commit` (earlier RTL) and
   `rdm_demap_sync_search` are routed, all with port delays from the ideal edge.
@@ -630,11 +632,6 @@ Not built or not run:
   Booth digits formed once per coefficient for both rails of a lane.
 
 Failing runs and missed targets:
-- `ctrl_sync_lock_fade_10k` (gateway, long list): after a fade of 10,000
-  clocks at 2.4 Gbaud with the noise on, the synchronizer gives up lock as
-  required, but timing lock is not regained within 20,000 symbols and 12
-  frames, so no clean frame arrives within the run's bound. Fades of 2,000 and
-  5,000 clocks recover. The cause, outside the synchronizer, was not analysed.
 - `gateway/ctrl_fade_noisy` (2.4 Gbaud QPSK, 256 data symbols, Es/N0 20 dB,
   the signal faded to zero for 40,000 clocks with valid high and the noise on,
   FLL tracking): frame lock is lost early in the fade and the FLL returns to
