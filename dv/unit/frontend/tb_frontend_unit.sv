@@ -1313,8 +1313,8 @@ module tb_frontend_unit
     end
   endtask
 
-  task automatic test_mfilt_agc();
-    longint held;
+  // matched filter settled on noise at the target
+  task automatic settle_mfilt_noise();
     set_defaults();
     set_mfilt_lowpass();
     mfilt_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
@@ -1323,6 +1323,11 @@ module tb_frontend_unit
     noise_amp = 600;
     apply_reset();
     wait_cycles(4000);
+  endtask
+
+  task automatic test_mfilt_agc();
+    longint held;
+    settle_mfilt_noise();
     clear_observed();
     wait_cycles(2000);
     expect_near("in-band output power / target",
@@ -1363,14 +1368,7 @@ module tb_frontend_unit
     longint settled;
     int first;
     int last;
-    set_defaults();
-    set_mfilt_lowpass();
-    mfilt_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
-    mfilt_cfg.agc_target = 16'd2048;
-    mfilt_gen = GEN_DC_NOISE;
-    noise_amp = 600;
-    apply_reset();
-    wait_cycles(4000);
+    settle_mfilt_noise();
     mfilt_louds = 0;
     wait_cycles(2000);
     if (mfilt_louds != 0) fail($sformatf("%0d loud clocks on a settled input", mfilt_louds));
