@@ -51,6 +51,8 @@ module rdm_demap_sync_out
 );
 
   localparam int WORD_W = WORD_PTS * 2 * SYM_W + FREQ_W + STEP_W + WORD_SYMS;
+  localparam int REACH = (WORD_PTS == GW_WORD_PTS) ?
+      rdm_eq_pkg::CENTRE_TAP * WORD_SYMS / WORD_PTS : 0;
   localparam int SYM_COUNT_W = $clog2(WORD_SYMS + 1);
   localparam int OWED_W = 5;
   localparam logic [OWED_W-1:0] OWED_LIMIT = OWED_W'(16);
@@ -72,6 +74,38 @@ module rdm_demap_sync_out
       .o_data ({out_pts, out_freq, out_step, out_flush})
   );
 
+  // Flush flags of the output word and of the lanes of the next word that the equalizer reads
+  // for it. Only the gateway words carry T/2 points, and the telemetry build has no equalizer.
+  logic [WORD_SYMS+REACH-1:0] flush_ahead;
+
+  if (REACH > 0) begin : g_ahead
+    logic [REACH-1:0] next_flush;
+    logic [REACH-1:0] next_flush_r;
+
+    rdm_demap_sync_delay #(
+        .WIDTH(REACH),
+        .DELAY(DELAY - 2)
+    ) u_ahead_line (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_valid),
+        .i_data (i_flush[REACH-1:0]),
+        .o_data (next_flush)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        next_flush_r <= '0;
+      end else if (i_valid) begin
+        next_flush_r <= next_flush;
+      end
+    end
+
+    assign flush_ahead = {next_flush_r, out_flush};
+  end else begin : g_no_ahead
+    assign flush_ahead = out_flush;
+  end
+
   // tags
   sym_tag_t [WORD_SYMS-1:0] tags;
   logic     [  BEATS_W-1:0] beats;
@@ -80,12 +114,14 @@ module rdm_demap_sync_out
   logic     [    CUT_W-1:0] tag_cut;
 
   rdm_demap_sync_tag #(
-      .POS_W(POS_W)
+      .POS_W(POS_W),
+      .REACH(REACH)
   ) u_tag (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_en      (i_valid && i_filled),
       .i_pos     (i_pos),
+      .i_flush   (flush_ahead),
       .i_push    (i_push),
       .i_start   (i_start),
       .i_id      (i_id),
@@ -180,6 +216,21 @@ module rdm_demap_sync_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && i_filled) |-> !tag_late);
   a_cut_owed_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_owed_r < OWED_LIMIT);
+
+  // the flags taken ahead are those of the next output word
+  if (REACH > 0) begin : g_ahead_check
+    logic [REACH-1:0] ahead_seen_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_valid) begin
+        ahead_seen_r <= g_ahead.next_flush_r;
+      end
+    end
+
+    a_ahead_is_next_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_filled |-> out_flush[REACH-1:0] == ahead_seen_r);
+  end
 `endif
 
 endmodule

@@ -2,6 +2,7 @@ module rdm_demap_sync_tag
   import rdm_pkg::*;
 #(
     parameter int POS_W = 16,
+    parameter int REACH = 0,
     localparam int LEN_W = 14,
     localparam int PERIOD_W = 11,
     localparam int DEPTH = 8
@@ -10,6 +11,7 @@ module rdm_demap_sync_tag
     input  logic                           i_rst_n,
     input  logic                           i_en,
     input  logic     [          POS_W-1:0] i_pos,
+    input  logic     [WORD_SYMS+REACH-1:0] i_flush,
     input  logic                           i_push,
     input  logic     [          POS_W-1:0] i_start,
     input  logic     [     FRAME_ID_W-1:0] i_id,
@@ -220,6 +222,15 @@ module rdm_demap_sync_tag
         end
       end
     end
+
+    // A frame that ends on a flush symbol, or close enough before one that the equalizer filters
+    // its last symbols with padding, was not received whole and is closed as aborted.
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (tags[s].eof && i_flush[s+:REACH+1] != '0) begin
+        tags[s].aborted = 1'b1;
+      end
+    end
+
     ahead = cur_pos_r + $unsigned(POS_W'(WORD_SYMS)) - data_base - period_base_r;
     if (cur_open_r && cur_pos_r + $unsigned(POS_W'(WORD_SYMS)) >= data_base && ahead >= cycle) begin
       period_base_nxt = period_base_r + cycle;

@@ -666,7 +666,8 @@ Data symbols of an accepted frame are ``FLD_DATA``, and those of a dropped
 frame are ``FLD_DROP``, including the ``eof`` symbol. ``aborted`` is set on
 the ``eof`` symbol when the frame was accepted and the next frame was
 placed by a slip. The output stage then also pulses ``slip_drop`` for the
-aborted frame. The beat count of the frame's bank configuration, computed
+aborted frame. A frame that ends in or just before the padding of a dropout
+flush also carries ``aborted`` (Dropout and cut). The beat count of the frame's bank configuration, computed
 for the lane of its first data symbol, is given on the word of the first
 data symbol when the frame is accepted. A frame shortened by a slip keeps
 the beat count of its full length.
@@ -740,6 +741,24 @@ undecided frames leaves from the clock after the cut. The count of a trimmed
 record is first registered in the tag unit, so it leaves from the second clock
 after it is taken.
 
+A frame that ends at or before C can still end in the padding. The symbols
+that are in flight between the input and the compactor at a dropout are lost,
+so the first flush word holds fewer real symbols than the flywheel expects, or
+none, and the flywheel's end of the last frame before the gap can lie on
+padding. In the gateway build the equalizer also filters every symbol with the
+points of the 4 symbols after it (``CENTRE_TAP`` later T/2 points, equalizer
+chapter), so a frame that ends fewer than 4 symbols before the first padding
+symbol has its last symbols filtered with padding points. Both are closed as
+aborted at the output. An ``eof`` symbol carries ``aborted`` when it, or one of
+the R symbols after it, has its flush flag set, with R = 4 in the gateway build
+and R = 0 in the telemetry build, which has no equalizer. The frame keeps its
+length and beat count, and it is not counted in ``cut`` or ``slip_drop``. The
+symbol made of a pending on-time point has a zero mid-symbol point and is the
+last real symbol before the padding, so the rule covers the symbols that the
+equalizer filters with that point as well. The flags of the word after the
+output word come from a second delay line, two words shorter than the output
+delay, whose output is registered on every input word.
+
 Status and events
 -----------------
 
@@ -789,7 +808,8 @@ Implementation
    * - ``rdm_demap_sync_fly``
      - flywheel chain, armed checks and the check outcome
    * - ``rdm_demap_sync_out``
-     - output delay line, output registers, output symbol number and events
+     - output delay line, flush flags of the next word, output registers,
+       output symbol number and events
    * - ``rdm_demap_sync_corr``
      - differential products and the 8-offset search correlator
    * - ``rdm_demap_sync_coh``
@@ -831,11 +851,18 @@ to form and the on-time points wait for it in registers.
      - 32 x 544
    * - output, all points, frequency and flush flags
      - 64 x 1,104 (64 x 592 in the telemetry build)
+   * - flush flags of lanes 0 to 3 of the next output word (gateway build only)
+     - 64 x 8
    * - code-bit hold in the header engine
      - 16 x 188
 
 Limitations
 -----------
+
+The rule for frames that end in or near the padding sees only flush flags. A
+cut through ``i_cut`` comes without padding, so a frame that ends fewer than 4
+symbols before its C is passed on whole, although the equalizer filters its
+last symbols with the points of the symbols after C. This case is not run.
 
 The check of a predicted frame uses the estimate w_hat held when it is
 armed, which is the estimate of a frame one or more frames earlier. Only the
@@ -936,6 +963,16 @@ the start of frame 6, flips ``i_bank`` and releases the hold, as the commit
 sequencer does, and checks that no frame is armed during the hold and that
 every symbol from that start on carries the new bank.
 
+``dropout_pad_end``, ``dropout_pad_near`` and ``dropout_pad_clear`` start the
+dropout in the clock after the last real word, as the top level does, so that
+C is the end of the first flush word. The real symbols at the low end of that
+word are chosen so that the first padding symbol lies 2 symbols before the end
+of a frame, 3 symbols after it or 4 symbols after it. The frame must carry
+``aborted`` on its last symbol in both builds in the first run, in the gateway
+build only in the second, and in neither in the third. The frame that starts at its end is
+never placed, and the runs check the tags, events and relock as the other cut
+runs do.
+
 
 ``freq_step`` steps the derotator frequency six times, inside a header, a
 unique word and the data, as the frequency-locked loop does during pull-in.
@@ -1003,8 +1040,26 @@ with the model instead of counting false peaks (it requires at least 20 hits).
 
    * - Run
      - Result
-   * - ``dv/unit/sync``, every line of ``runs`` (56 runs)
+   * - ``dv/unit/sync``, every line of ``runs`` (59 runs)
      - all pass, with no mismatch of w_hat, code bits or flywheel outputs
+   * - ``dv/unit/sync`` ``dropout_pad_end``, ``dropout_pad_near`` and
+       ``dropout_pad_clear`` on the RTL and model without the flush rule
+     - the first two fail on the missing ``aborted`` (both builds, and the
+       gateway build), the third passes
+   * - ``dv/top/gateway`` every ``ctrl_dropout`` run of ``runs_ctrl``
+     - pass, and ``ctrl_dropout_inflight_uw21`` leaves the last frame before
+       the stop aborted (its last symbol is a padding symbol)
+   * - ``dv/top/gateway`` ``ctrl_dropout_inflight`` at 2,400 Mbaud with the
+       stop at symbols 14 to 32 (binary run by hand)
+     - the last frame ends on padding for stops 14 to 21 and is aborted,
+       and 5 or 12 real symbols follow it for stops 22 to 32, so no stop at
+       this rate ends a frame 1 to 4 symbols before the padding
+   * - ``dv/top/gateway`` ``ctrl_dropout_inflight_near`` (1,200 Mbaud, stop at
+       symbol 12)
+     - pass, 3 real symbols follow the last frame before the padding and the
+       frame leaves aborted, in agreement with the model. A build without the
+       flush rule also passes this run, with the frame clean, because the one
+       padding point reaches only the outermost tap
    * - ``dv/unit/sync`` ``lost_fade``, ``lost_late``, ``lost_format``
      - pass, one loss of lock after the change (after 5, 1 and 2 slips and
        1, 5 and 4 failed headers) and at least 26 accepted frames in the

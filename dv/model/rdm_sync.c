@@ -19,6 +19,8 @@
 #define MAX_CHECKS 8
 #define MAX_ACTIONS 32
 #define CHECKS_IN_FLIGHT 4
+// T/2 points after the on-time point that the equalizer's taps read, in the gateway build only
+#define EQ_LATER_PTS 8
 
 enum { ST_SEARCH = 0, ST_ACQUIRE = 1, ST_LOCK = 2 };
 enum { KIND_SEARCH, KIND_FLY, KIND_MISS, KIND_SLIP };
@@ -826,6 +828,9 @@ static void cut(sync_t *m) {
 
 // tags of one output word
 static void tag_word(sync_t *m, int64_t wk, rdm_sync_out_t *o) {
+  int reach = m->in->word_pts == 16 ? EQ_LATER_PTS / 2 : 0;
+  unsigned ahead = (unsigned)m->ring[wk % WORD_RING].flush |
+                   (unsigned)m->ring[(wk + 1) % WORD_RING].flush << 8;
   o->beats = 0;
   for (int s = 0; s < 8; s++) {
     int64_t x = 8 * wk + s;
@@ -884,6 +889,15 @@ static void tag_word(sync_t *m, int64_t wk, rdm_sync_out_t *o) {
     } else if (t->eof && f->slip_next && f->status == HDR_ACCEPTED) {
       t->aborted = 1;
       m->slip_drop_pending++;
+    }
+    // a frame that ends on a flush symbol, or whose last symbol the equalizer filters with one,
+    // was not received whole
+    if (t->eof && ((ahead >> s) & ((2u << reach) - 1))) t->aborted = 1;
+    if (t->eof) {
+      int k = 0;
+      while (s + k < 16 && !((ahead >> (s + k)) & 1)) k++;
+      if (s + k < 16) note(m, "eof at %lld, flush symbol %d later, aborted %d\n", (long long)x, k,
+                           t->aborted);
     }
   }
 }

@@ -284,6 +284,7 @@ module rdm_demap_sync_frame_check;
           hdr_known: sc.exp_hdr_known[t],
           hdr_bit: sc.exp_hdr_bit[t]
       };
+      if (t == pad_eof && (build == "gateway" || pad_all)) want.aborted = 1'b1;
       if (tags[s] !== want) begin
         if (errors < 20) begin
           $display("%s symbol %0d: got %s, expected %s", build, t, tag_text(tags[s]), tag_text(want
@@ -338,6 +339,11 @@ module rdm_demap_sync_frame_check;
 
   // cut tests: words after the cut are zero words and then the stream again
   int cut_word;
+  // the dropout starts in the clock after word cut_word, so its cut ends the first flush word
+  int cut_late;
+  // last symbol of a frame whose equalizer span reaches the padding, in the gateway or in both
+  int pad_eof;
+  bit pad_all;
   int cut_frame_start;
   int cut_frame_end;
   int cut_frame_mode;
@@ -370,7 +376,7 @@ module rdm_demap_sync_frame_check;
   int resumed_data;
 
   always @(posedge clk) begin
-    if (checking && rst_n && gw_valid && cut_word >= 0 && out_words > cut_word) begin
+    if (checking && rst_n && gw_valid && cut_word >= 0 && out_words > cut_word + cut_late) begin
       for (int s = 0; s < WORD_SYMS; s++) begin
         if (out_words <= cut_word + flush_words && gw_tags[s] !== '0) begin
           if (errors < 20) $display("word %0d after the cut: tag %s", out_words, tag_text(gw_tags[s]));
@@ -409,7 +415,7 @@ module rdm_demap_sync_frame_check;
       if (errors < 20) $display("word %0d: loud mark apart from its word", out_words);
       errors++;
     end
-    if (checking && rst_n && tm_valid && !(cut_word >= 0 && out_words > cut_word)) begin
+    if (checking && rst_n && tm_valid && !(cut_word >= 0 && out_words > cut_word + cut_late)) begin
       check_word("telemetry", tm_tags, tm_beats, out_words);
       for (int s = 0; s < TM_WORD_PTS; s++) begin
         if (tm_out_pts[s] !== sent[out_words][2*s]) begin
@@ -795,7 +801,8 @@ module rdm_demap_sync_frame_check;
       end
       // the dropout of dropout_data with a partial first flush word, and a cut without
       // flush words right after a unique word
-      "dropout_partial", "cut_uw", "cut_pilot_end", "cut_pilot_after": begin
+      "dropout_partial", "cut_uw", "cut_pilot_end", "cut_pilot_after", "dropout_pad_end",
+          "dropout_pad_near", "dropout_pad_clear": begin
         sc.fmt = '{uw_len: 32, data_len: 300, pilot_en: 1'b1, pilot_code: 1, modulation: 0};
         sc.add_frames(12);
       end
@@ -854,13 +861,19 @@ module rdm_demap_sync_frame_check;
   // the stream up to and including word last, then flush zero words with the
   // cut in the clock of word last, then the rest of the stream
   task automatic drive_cut(input int words, input int last, input int zeros, input bit is_dropout,
-                           input lcg gaps);
+                           input bit late, input lcg gaps);
     sent.delete();
     for (int w = 0; w < words + zeros; w++) begin
       sym_t                   word    [GW_WORD_PTS];
       sym_t [GW_WORD_PTS-1:0] gw_word;
       sym_t [TM_WORD_PTS-1:0] tm_word;
       int                     src;
+      if (late && w == last + 1) begin
+        in_valid       <= 1'b0;
+        dropout.start  <= 1'b1;
+        dropout.active <= 1'b1;
+        @(posedge clk);
+      end
       while (w <= last && gaps.next() % 4 == 0) begin
         in_valid <= 1'b0;
         dropout  <= '0;
@@ -892,8 +905,8 @@ module rdm_demap_sync_frame_check;
       in_valid <= 1'b1;
       in_flush <= (w > last && w <= last + zeros) ? ((w == last + 1) ? '1 << partial_real : '1) : '0;
       if (is_dropout) begin
-        dropout.start  <= w == last;
-        dropout.active <= w >= last && w < last + 4;
+        dropout.start  <= w == last && !late;
+        dropout.active <= w >= last + int'(late) && w < last + 4;
       end else begin
         cut <= w == last;
       end
@@ -1349,6 +1362,9 @@ module rdm_demap_sync_frame_check;
     early_start.delete();
     early_end.delete();
     early_mode.delete();
+    cut_late = 0;
+    pad_eof = -1;
+    pad_all = 1'b0;
     flush_words = 0;
     resumed_sof = 0;
     resumed_data = 0;
@@ -1374,13 +1390,30 @@ module rdm_demap_sync_frame_check;
           if (at % WORD_SYMS != 0) $fatal(1, "%s: no pilot block ends on a word boundary", test);
           at = (test == "cut_pilot_end") ? at - 1 : at + WORD_SYMS - 1;
         end
+        // The input stops near the end of frame 5 or 6, and the first flush word holds the
+        // frame's last symbols or the ones after it. The first padding symbol lies 2 symbols
+        // before the end of the frame, 3 after it (the last symbol the equalizer's taps reach
+        // from the frame) or 4 after it (just out of reach).
+        "dropout_pad_end", "dropout_pad_near", "dropout_pad_clear": begin
+          int pad;
+          int lead;
+          lead = (test == "dropout_pad_end") ? -2 : (test == "dropout_pad_near") ? 3 : 4;
+          pad = sc.placed[6].start + lead;
+          if (lead < 0 && pad % WORD_SYMS >= WORD_SYMS + lead) pad = sc.placed[7].start + lead;
+          if (lead < 0 && pad % WORD_SYMS >= WORD_SYMS + lead) $fatal(1, "%s: no frame end fits", test);
+          if (lead <= 3) pad_eof = pad - lead - 1;
+          pad_all = lead < 0;
+          partial_real = pad % WORD_SYMS;
+          cut_late = 1;
+          at = pad - WORD_SYMS;
+        end
         default: at = start5 + sc.fmt.uw_len + HDR_SYMS + 3 * 64 + 2 * 32 + 4;
       endcase
       cut_word = at / WORD_SYMS;
       flush_words = (test.substr(0, 3) == "cut_") ? 0 : 120;
       if (test == "dropout_partial") partial_real = 3;
-      expect_cut(WORD_SYMS * (cut_word + 1));
-      drive_cut(words, cut_word, flush_words, test.substr(0, 7) == "dropout_", gaps);
+      expect_cut(WORD_SYMS * (cut_word + 1 + cut_late));
+      drive_cut(words, cut_word, flush_words, test.substr(0, 7) == "dropout_", cut_late != 0, gaps);
       repeat (20) @(posedge clk);
       @(negedge clk);
       // every frame that the cut drops counts once
@@ -1394,7 +1427,7 @@ module rdm_demap_sync_frame_check;
         errors++;
       end
       if (test != "dropout_uw" && test != "dropout_hdr" && test != "dropout_short"
-          && test != "cut_uw" && cut_frame_mode != 1) begin
+          && test != "cut_uw" && cut_late == 0 && cut_frame_mode != 1) begin
         $display("the frame at the cut was not placed");
         errors++;
       end

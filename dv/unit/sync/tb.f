@@ -1,4 +1,5 @@
 rtl/rdm_pkg.sv
+rtl/rdm_eq_pkg.sv
 rtl/rdm_regs_pkg.sv
 rtl/rdm_ram_1p.sv
 rtl/rdm_demap_sync_pkg.sv
