@@ -244,6 +244,55 @@ less, and the shifts cannot change it. The mean of the IQ statistics of these sy
 carrier phase, so the IQ loops also settle with a small bias, which falls as
 the share of data symbols grows.
 
+Loop noise and the noiseless MER
+--------------------------------
+
+The AGC statistic of a root-raised-cosine PSK signal carries almost no power
+at low frequency, because the energy of the pulse train over many symbols is
+that of the symbols. The AGC gain of a noiseless QPSK signal (roll-off 0.20,
+2.4 samples per symbol, ``agc_shift`` 4) therefore varies by less than
+-78 dB of the signal power. The in-band loop of the matched filter sees the
+raised-cosine output, which lacks this property, and varies by -60 to -68 dB
+within 4-frame windows at shift 4 and below -71 dB at shift 8. Neither
+limits the noiseless MER. With both gains frozen after lock, the noiseless
+MER keeps the same level and the same spread over windows.
+
+The DC and IQ loops do limit it. Their estimates take up the biases that
+the unique word and header give them (Loop gains) and keep moving long after
+the gear reaches tracking, because the time constants at the reset shifts
+are 2^22 / L vectors for the DC loop and about 2^35 / (L m) vectors for the
+IQ loops (m as above). At an input of 512 LSB RMS this is 0.7 ms and 1.3 ms
+at 16 lanes, and 2.9 ms and 5.2 ms at 4 lanes. Over the windows of the table
+below they cost up to 1.6 dB (gateway) and 0.4 to 2.3 dB (telemetry) of
+the 16-frame MER against the same runs with both corrections overridden to
+zero. Larger tracking shifts do not help, because the biases stay the same
+and the gear spends longer at its faster shifts. With both tracking shifts
+at 15 the gateway's 4-frame windows measure 47.02 to 49.44 dB. Only the
+overrides remove the loss, so a converter whose offset and imbalance are
+known can be run with the gear to acquire them and both loops frozen once
+tracking is reached.
+
+The table gives the noiseless MER of QPSK at roll-off 0.20 with frames of
+2,048 data symbols, unique word 32 and no pilots, at 2.4 Gbaud (gateway) and
+600 Mbaud (telemetry), over 60 consecutive windows of 4 frames that begin
+about 10 frames after lock, and over the 15 windows of 16 frames that they
+form (``ctrl_impair`` with ``+esn0=100 +mer_windows=60``, run by hand).
+
+============================================  ===============  ===============  ===============  ===============
+Front end                                     gateway, 4       gateway, 16      telemetry, 4     telemetry, 16
+============================================  ===============  ===============  ===============  ===============
+reset                                         47.37 to 50.00   47.73 to 49.53   47.12 to 50.49   48.09 to 50.16
+DC and IQ overridden to zero                  47.62 to 50.55   48.46 to 49.92   49.10 to 51.41   49.99 to 50.90
+as above, both gains frozen after lock        47.80 to 50.81   48.20 to 50.29   48.80 to 51.57   50.19 to 51.24
+============================================  ===============  ===============  ===============  ===============
+
+The spread that remains with the front end out of the loop (about 3 dB over
+4 frames and 1 to 2 dB over 16 frames) comes from later units, whose input
+is then a fixed linear function of the converter samples. The noiseless MER
+targets are therefore judged over at least 16 frames (about 35,000 data
+symbols), and a run that compares two MER figures of the same signal needs a
+bound wider than the spread of its window.
+
 Gear
 ----
 
