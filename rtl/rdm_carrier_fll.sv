@@ -60,6 +60,7 @@ module rdm_carrier_fll
   logic                        est_use;
   logic                        est_valid;
   logic signed [FLL_EST_W-1:0] est;
+  logic                        est_void;
   logic                        est_sat;
 
   rdm_carrier_fll_est u_est (
@@ -76,6 +77,7 @@ module rdm_carrier_fll
       .i_sof_at     (i_sof_at),
       .o_valid      (est_valid),
       .o_est        (est),
+      .o_void       (est_void),
       .o_sat        (est_sat)
   );
 
@@ -133,25 +135,30 @@ module rdm_carrier_fll
     end
   endfunction
 
-  logic                      pv_r;
-  logic signed [ FREQ_W-1:0] p_step_r;
-  logic signed [  RES_W-1:0] p_res_r;
-  logic                      p_below_r;
-  logic                      p_above_r;
-  logic signed [LIMIT_W-1:0] p_clip_r;
-  logic                      tv_r;
-  logic signed [ FREQ_W-1:0] t_step_r;
-  logic                      t_below_r;
-  logic signed [  RES_W-1:0] t_res_r;
-  logic                      step_sat_r;
+  logic                        pv_r;
+  logic                        void_r;
+  logic signed [   FREQ_W-1:0] p_step_r;
+  logic signed [    RES_W-1:0] p_res_r;
+  logic signed [FLL_EST_W-1:0] p_est_r;
+  logic                        p_below_r;
+  logic                        p_above_r;
+  logic                        p_agree_r;
+  logic signed [  LIMIT_W-1:0] p_clip_r;
+  logic                        tv_r;
+  logic signed [   FREQ_W-1:0] t_step_r;
+  logic                        t_below_r;
+  logic signed [    RES_W-1:0] t_res_r;
+  logic                        step_sat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pv_r       <= 1'b0;
+      void_r     <= 1'b0;
       tv_r       <= 1'b0;
       step_sat_r <= 1'b0;
     end else begin
       pv_r <= est_use;
+      void_r <= est_void;
       tv_r <= i_adv_valid;
       step_sat_r <= (est_valid && (pull_wide > PULL_W'(FREQ_MAX) || pull_wide < PULL_W'(FREQ_MIN)))
                   || (i_adv_valid && (track_wide > TRACK_W'(FREQ_MAX)
@@ -159,11 +166,19 @@ module rdm_carrier_fll
     end
   end
 
+  // distance to the held estimate
+  logic signed [FLL_EST_W-1:0] held_est_r;
+  logic signed [  LIMIT_W-1:0] held_diff;
+
+  assign held_diff = LIMIT_W'(est) - LIMIT_W'(held_est_r);
+
   always_ff @(posedge i_clk) begin
     p_step_r  <= clamp_freq(TRACK_W'(pull_wide));
     p_res_r   <= clamp_res(TRACK_W'(est));
+    p_est_r   <= est;
     p_below_r <= LIMIT_W'(est) < limit && LIMIT_W'(est) > -limit;
     p_above_r <= LIMIT_W'(est) >= limit2 || LIMIT_W'(est) <= -limit2;
+    p_agree_r <= held_diff < limit && held_diff > -limit;
     p_clip_r  <= clip;
     t_step_r  <= clamp_freq(track_wide);
     t_res_r   <= clamp_res(track_res_wide);
@@ -194,13 +209,23 @@ module rdm_carrier_fll
   logic signed [  LEAVE_SUM_W-1:0] leave_sum_nxt;
   logic        [LEAVE_COUNT_W-1:0] leave_count_nxt;
   logic                            leave_due_nxt;
+  logic                            confirmed_r;
+  logic                            held_valid_r;
+  logic                            pull_held;
 
-  assign cleared    = !i_cfg.enable || i_cfg.clear;
-  assign active     = !i_cfg.hold && !i_dropout.active;
-  assign lost       = i_lock_loss && stage_r == STAGE_TRACK && !i_cfg.track_only;
-  assign step_valid = stage_r == STAGE_PULL ? pv_r : tv_r;
-  assign step       = stage_r == STAGE_PULL ? p_step_r : t_step_r;
-  assign sum        = (FREQ_W + 1)'(freq_r) + (FREQ_W + 1)'(step);
+  assign cleared = !i_cfg.enable || i_cfg.clear;
+  assign active = !i_cfg.hold && !i_dropout.active;
+  assign lost = i_lock_loss && stage_r == STAGE_TRACK && !i_cfg.track_only;
+
+  // With a confirmed frequency in pull-in, an estimate of at least the limit is held back unless
+  // it lies within the limit of the one held before it. An estimate over a fade that passes the
+  // signal test has a random angle, so it seldom agrees with the next, while a moved carrier
+  // gives agreeing estimates because a held estimate leaves F unchanged.
+  assign pull_held  = pv_r && confirmed_r && stage_r == STAGE_PULL && !p_below_r
+                   && !(held_valid_r && p_agree_r);
+  assign step_valid = stage_r == STAGE_PULL ? pv_r && !pull_held : tv_r;
+  assign step = stage_r == STAGE_PULL ? p_step_r : t_step_r;
+  assign sum = (FREQ_W + 1)'(freq_r) + (FREQ_W + 1)'(step);
 
   always_comb begin
     if (i_rescale_shift >= 4'sd0) begin
@@ -224,10 +249,14 @@ module rdm_carrier_fll
     leave_due_nxt   = 1'b0;
     if (pv_r && stage_r == STAGE_PULL) begin
       below_nxt = p_below_r ? below_r + COUNT_W'(1'b1) : '0;
-      armed_nxt = !p_above_r;
+      armed_nxt = !p_above_r && !pull_held;
       if (below_nxt == PULL_RUNS) begin
         stage_nxt = STAGE_TRACK;
       end
+    end else if (void_r && stage_r == STAGE_PULL) begin
+      // a run without signal, as over a fade, breaks the estimates in a row and disarms
+      below_nxt = '0;
+      armed_nxt = 1'b0;
     end else if (pv_r) begin
       leave_sum_nxt   = leave_sum_r + LEAVE_SUM_W'(p_clip_r);
       leave_count_nxt = leave_count_r + LEAVE_COUNT_W'(1'b1);
@@ -348,9 +377,9 @@ module rdm_carrier_fll
   end
 
   // frequency confirmed by a tracking stage since reset, clear or enable low
-  // After a loss of frame lock the first pull-in estimate rechecks it. The frequency is kept
-  // over the gap, and an estimate below twice the limit shows that it still fits the channel.
-  logic confirmed_r;
+  // After a loss of frame lock the first pull-in estimate that is not held rechecks it. The
+  // frequency is kept over the gap, and an estimate below twice the limit shows that it still
+  // fits the channel.
   logic recheck_r;
   logic recheck_done;
   logic recheck_fail;
@@ -358,7 +387,8 @@ module rdm_carrier_fll
 
   assign leave_far = active && !i_rescale && !lost && leave_due_r && leave_over
                   && !i_cfg.track_only;
-  assign recheck_done = recheck_r && !cleared && !i_lock_loss && active && !i_rescale && pv_r;
+  assign recheck_done = recheck_r && !cleared && !i_lock_loss && active && !i_rescale && pv_r
+                     && !pull_held;
   assign recheck_fail = recheck_done && p_above_r;
 
   always_ff @(posedge i_clk) begin
@@ -376,6 +406,19 @@ module rdm_carrier_fll
       end else if (i_lock_loss && confirmed_r) begin
         recheck_r <= 1'b1;
       end
+    end
+  end
+
+  // held estimate, dropped by a new loss of lock and outside a confirmed pull-in
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= 1'b0;
+      held_est_r   <= '0;
+    end else if (cleared || i_lock_loss || !confirmed_r || stage_r != STAGE_PULL) begin
+      held_valid_r <= 1'b0;
+    end else if (active && !i_rescale && (pv_r || void_r)) begin
+      held_valid_r <= pull_held;
+      held_est_r   <= p_est_r;
     end
   end
 
@@ -427,6 +470,18 @@ module rdm_carrier_fll
   // the settle count stops at its bound
   a_settle_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settle_r <= SETTLE_DONE);
+
+  // a held estimate leaves F, the open run and the settle count alone
+  a_held_no_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pull_held && !cleared && !i_rescale |-> !pull_update ##1 $stable(
+      freq_r
+  ));
+
+  // a held estimate neither arms the switch nor ends a recheck
+  a_held_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pull_held |-> !recheck_done && !armed_nxt);
 
   // the leave sum is kept only in the tracking stage
   a_leave_sum_tracking :

@@ -15,6 +15,7 @@ module rdm_carrier_fll_est
     input  logic        [WORD_IDX_W-1:0]          i_sof_at,
     output logic                                  o_valid,
     output logic signed [ FLL_EST_W-1:0]          o_est,
+    output logic                                  o_void,
     output logic                                  o_sat
 );
 
@@ -420,6 +421,20 @@ module rdm_carrier_fll_est
   logic                       run_done;
 
   assign run_done = p2_end_r && p2_count_r >= COUNT_W'(2'd2) && run_signal;
+
+  // a run of two blocks or more without signal, in the clock its estimate would have come
+  localparam int VOID_LAT = CORDIC_LAT + 2;
+  logic [VOID_LAT-1:0] void_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      void_r <= '0;
+    end else begin
+      void_r <= {void_r[VOID_LAT-2:0], p2_end_r && p2_count_r >= COUNT_W'(2'd2) && !run_signal};
+    end
+  end
+
+  assign o_void = void_r[VOID_LAT-1];
 
   rdm_carrier_cordic #(
       .VECTORING(1'b1),

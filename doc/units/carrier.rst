@@ -288,7 +288,9 @@ the signal level still passes in 2.3% of runs of 2 blocks, in 0.24% of runs of
 4 blocks and in none of 16 blocks. A signal at 6 dB always passes. At 1 dB the
 rule drops 1.3% of the runs of 2 blocks (2.7% at 2% of the symbol rate) and
 0.2% of the runs of 4 blocks. These rates come from a double-precision
-simulation of the two rules over 200,000 runs each.
+simulation of the two rules over 200,000 runs each. The estimate of a run over
+noise that passes has a random angle, and after a loss of frame lock the loop
+holds it instead of applying it (Held estimates).
 
 Tracking estimator
 ~~~~~~~~~~~~~~~~~~
@@ -307,8 +309,9 @@ A reference fewer than 1,024 half-symbols after the previous one
 Updates
 ~~~~~~~
 
-A pull-in estimate in the pull-in stage, and a tracking estimate in the
-tracking stage, update the frequency with the step
+A pull-in estimate in the pull-in stage that is not held (Held estimates),
+and a tracking estimate in the tracking stage, update the frequency with the
+step
 
 ``delta_p = (r_p 2^13) >>> pull_shift``
 
@@ -469,10 +472,16 @@ Reset puts the loop in pull-in with ``F`` = 0, and so do ``clear`` and
 pull-in estimate is compared with the limit:
 
 - Two estimates in a row with ``|r_p| < interp_limit`` switch to tracking.
-- An estimate with ``|r_p| < 2 interp_limit`` arms the switch and one with
-  ``|r_p| >= 2 interp_limit`` disarms it. While it is armed, a tracking
+- An estimate with ``|r_p| < 2 interp_limit`` that is not held arms the
+  switch, and one that is held or has ``|r_p| >= 2 interp_limit`` disarms it.
+  While it is armed, a tracking
   estimate with ``|r_t| < interp_limit`` switches to tracking. Tracking
   estimates never update ``F`` in pull-in.
+- A run of 2 blocks or more that closes without signal (Pull-in estimator)
+  restarts the count of estimates in a row and disarms the switch, in the
+  clock in which its estimate would have come. Without this, an estimate taken
+  before a fade would keep the switch armed through it, and a tracking
+  estimate over noise could then start the tracking stage.
 
 The loop leaves tracking for pull-in in two cases, and never when
 ``track_only`` is set:
@@ -575,7 +584,7 @@ after any clock in which the loop is in its tracking stage, and it is cleared
 by reset, by ``clear`` or ``enable`` low, by the set rule that leaves tracking
 (in the clock of that switch) and by a failed recheck. ``i_lock_loss`` while
 ``confirmed`` is set starts a recheck (``o_recheck``). ``F`` is kept over the
-gap, and the first pull-in estimate that the loop takes after it decides
+gap, and the first pull-in estimate after it that is not held decides
 whether ``F`` still fits the channel. The recheck passes when that estimate
 has ``|r_p| < 2 interp_limit`` (``o_recheck_pass``) and fails otherwise
 (``o_recheck_fail``), which clears ``confirmed``. ``clear`` and ``enable`` low
@@ -613,10 +622,48 @@ at 1% (``ctrl_first_check_cfo1_unmatched``) four frames per build did.
 builds fail on any such frame. The rule costs the frames of the first
 acquisition after reset or ``clear`` up to the confirmation bound, and after
 a dropout the frames of the next pull-in when the carrier moved by more than
-twice the limit during the gap (``ctrl_dropout_jump``). The first estimate
-after a gap has the noise of any pull-in estimate, so at low Es/N0 a recheck
-can fail with the carrier in place, and the frames then stay closed until the
-loop confirms again.
+twice the limit during the gap (``ctrl_dropout_jump``). The estimates after a
+gap have the noise of any pull-in estimate, so at low Es/N0 a recheck can wait
+for several estimates, or fail with the carrier in place, and the frames then
+stay closed until the loop confirms again.
+
+Held estimates
+~~~~~~~~~~~~~~
+
+In the pull-in stage with ``confirmed`` set, which follows a loss of frame
+lock, a pull-in estimate with ``|r_p| >= interp_limit`` is held unless the
+estimate before it was held as well and the two differ by less than
+``interp_limit``. A held estimate does not update ``F``, leaves the open run
+and the settle count alone, disarms the switch and does not end a recheck.
+Every other estimate is taken and acts as in the rest of this chapter. The
+loop keeps the last held estimate for the comparison and drops it at the
+next estimate that is taken, at a run of 2 blocks or more without signal, at
+``i_lock_loss``, at ``clear`` or ``enable`` low, and when the tracking stage
+starts or ``confirmed`` is cleared. Two estimates therefore agree only when
+they come from runs in a row.
+
+A fade with valid high reaches the loop as runs at the arithmetic floor,
+which give no estimate, and as runs of noise, a few of which pass the signal
+test (Pull-in estimator) with a random angle anywhere in the estimator's
+range, up to 6% of the symbol rate. Applied in full, one such estimate would
+take ``F`` far outside the pull-in range. Held, it is dropped by the next
+estimate of the signal. A carrier that really moved during the gap gives
+estimates that agree, because a held estimate leaves ``F`` as it was, so it is
+followed one estimate later than without the rule. Acquisition from reset or
+``clear`` is not affected, because ``confirmed`` is 0 then.
+
+For noise at the signal level and ``interp_limit`` = 512, an estimate that
+passes the signal test lies below the limit, and is taken alone, in 0.23% of
+runs of 2 blocks and 0.17% of runs of 4 blocks, and then moves ``F`` by less
+than ``g interp_limit``. Two such estimates agree in 0.18% and 0.26% of pairs,
+close to ``interp_limit`` over the range of a uniform angle. A noise run then
+moves ``F`` further only when it and the run before it both pass the signal
+test and agree, in 9e-7 of runs of 2 blocks and 1e-8 of runs of 4 blocks.
+These rates come from a double-precision simulation of the estimator and the
+signal test over 2,000,000 runs of each length.
+
+The first estimates after a long fade can be off while the gain loops come
+down from their limits. They are held as well unless two in a row agree.
 
 Frames received at a loud level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1317,11 +1364,12 @@ from both sides of it.
      - dropped or reset
    * - frequency-locked loop
      - ``F``, held while ``i_dropout.active`` is set, the settle count, and
-       ``confirmed``, which the first pull-in estimate after ``i_lock_loss``
-       rechecks
+       ``confirmed``, which the first pull-in estimate taken after
+       ``i_lock_loss`` rechecks
      - the open pull-in run (discarded on ``start`` or ``active``), every
-       update while ``active`` is set, and the tracking stage, which
-       ``i_lock_loss`` ends with its counts, leave set and armed switch
+       update while ``active`` is set, the tracking stage, which
+       ``i_lock_loss`` ends with its counts, leave set and armed switch, and
+       the held estimate
    * - feedforward reference chain
      - the table entries, the applied phase, the positions and the words
        in the delay line
@@ -1341,9 +1389,11 @@ from both sides of it.
        decision-directed updates wait for it
 
 ``F`` is kept because the carrier frequency moves little over a gap, so the
-pull-in stage starts near the answer. The first pull-in estimate after the gap
-rechecks it, and a carrier that moved by twice ``interp_limit`` or more
-withdraws ``confirmed`` (Frames before a confirmed frequency). Its estimates still have to confirm
+pull-in stage starts near the answer. Estimates far from it are held until two
+agree (Held estimates), so a fade that follows the loss of lock does not move
+``F``. The first pull-in estimate taken after the gap rechecks it, and a
+carrier that moved by twice ``interp_limit`` or more withdraws ``confirmed``
+(Frames before a confirmed frequency). Its estimates still have to confirm
 the residual before pilot interpolation returns, because no reference after
 the gap can be compared with one before it. The frames after the gap are
 therefore extrapolated from their unique words. The first one has an empty
@@ -1485,10 +1535,12 @@ The loop bench closes the frequency loop around the telemetry build of
 applies ``o_fll_freq`` to its channel 40 clocks late, at ``sps`` 3.3 (the
 frequency per symbol is ``3.3 F 2^-32``), and a word reaches the feedforward
 section 100 words after that, as the frame synchronizer's output delay holds
-it. It puts the applied frequency on ``i_freq``. ``i_lock_loss`` is low except for one clock in ``fll_lock_loss``.
-A model of the stage rule follows the loop, and every clock the enable on the
-loop's output, ``fll_stat.interp_en``, ``fll_stat.tracking`` and
-``stage_change`` must equal it. A bit-exact model of the pull-in estimator from this chapter
+it. It puts the applied frequency on ``i_freq``. ``i_lock_loss`` is low except for one clock in the
+``fll_lock_loss`` and ``fll_fade`` runs.
+A model of the stage rule, the held estimates and the recheck follows the
+loop, and every clock the enable on the loop's output, ``fll_stat.interp_en``,
+``fll_stat.tracking``, ``stage_change``, ``o_confirmed`` and ``o_recheck``
+must equal it. A bit-exact model of the pull-in estimator from this chapter
 checks every estimate and the clock in which it appears (26 clocks after the
 word that closes its run). The bench checks every update of ``F`` against the
 step rule and its clock (2 clocks after the estimate or the reference's
@@ -1620,6 +1672,20 @@ unique word 64, N 1,200 and P 256 unless stated.
      - 5,816
      - -5.3e-7, 3.3e-6
      - 2e-5, 4e-5
+   * - ``fll_fade_noise``
+     - +0.1%, unique word 16, N 64, no pilots, ``i_lock_loss`` 168 symbols into
+       frame 80 of the tracking stage, from that frame 20 frames at the arithmetic floor (noise of 2
+       LSB) and 500 frames of noise at the signal level without a decoded
+       header, then the signal again, 680 frames, residual from frame 620
+     - 3,240 (first)
+     - -5.0e-7, 3.0e-6
+     - 2e-5, 4e-5
+   * - ``fll_fade_noise_jump``
+     - as ``fll_fade_noise`` with a carrier jump of +1.2% when the signal
+       returns (frame 600), 760 frames, residual from frame 700
+     - 3,064 (first)
+     - -2.2e-7, 3.4e-6
+     - 2e-5, 4e-5
 
 In ``fll_pull_6db`` the loop pulls 1% of the symbol rate into the tracking
 stage within 10,216 symbols, inside the 20,000 symbols of the lock target, but
@@ -1638,9 +1704,16 @@ estimate of a frame of 157 words partly measured words steered before the
 previous update and the pull-in stage overshot. The bench models the settle
 count and the dropped estimates from this chapter, and each ``fll_short`` run
 fails if the tracking stage starts after its confirmation bound. Every run
-counts the recheck results, which must be one pass in ``fll_lock_loss``, one
-fail in ``fll_lock_loss_jump`` and none elsewhere, and a run that ends in the
-tracking stage must end with ``confirmed`` set.
+counts the recheck results, which must be one pass in ``fll_lock_loss`` and
+``fll_fade_noise``, one fail in ``fll_lock_loss_jump`` and
+``fll_fade_noise_jump`` and none elsewhere, and a run that ends in the
+tracking stage must end with ``confirmed`` set. The two fade runs fail when
+``F`` moves by more than one ``interp_limit`` (``interp_limit 2^10 / sps`` in
+the units of ``F``, 158,875) from its value at the loss of lock, to the end of
+the run in ``fll_fade_noise`` and until the signal returns in
+``fll_fade_noise_jump``, or when fewer than 3 estimates were held. ``fll_fade_noise`` holds 8 estimates
+and ``F`` moves by at most 23,328, and ``fll_fade_noise_jump`` holds 10 and
+``F`` does not move until the signal returns.
 
 The wrapper runs drive two instances of ``rdm_carrier`` with the same
 stimulus: the gateway build (16 points per word, ``HAS_EQ`` 1), whose

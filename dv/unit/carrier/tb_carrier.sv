@@ -1578,6 +1578,24 @@ module tb_carrier;
     end
   endfunction
 
+  // a frame that holds a loud word must leave the wrapper closed, and its mark ends with it
+  function automatic bit [(1<<FRAME_ID_W)-1:0] loud_frame_ends(
+      string name, logic valid, sym_tag_t [WORD_SYMS-1:0] tags, bit [(1<<FRAME_ID_W)-1:0] marks,
+      bit count);
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      if (valid && tags[s].eof) begin
+        if (checking && marks[tags[s].frame_id] && !tags[s].aborted) begin
+          errors++;
+          $error("%s wrapper frame %0d with a loud word left without aborted", name,
+                 tags[s].frame_id);
+        end
+        if (count && checking && marks[tags[s].frame_id]) loud_closed++;
+        marks[tags[s].frame_id] = 1'b0;
+      end
+    end
+    return marks;
+  endfunction
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       wrap_reset_cycle <= cycle;
@@ -1591,25 +1609,8 @@ module tb_carrier;
       loud_tm = '0;
     end
     if (wrapper_run && i_rst_n) begin
-      for (int s = 0; s < WORD_SYMS; s++) begin
-        if (wg_ff_valid && wg_ff_tags[s].eof) begin
-          if (checking && loud_gw[wg_ff_tags[s].frame_id] && !wg_ff_tags[s].aborted) begin
-            errors++;
-            $error("gateway wrapper frame %0d with a loud word left without aborted",
-                   wg_ff_tags[s].frame_id);
-          end
-          if (checking && loud_gw[wg_ff_tags[s].frame_id]) loud_closed++;
-          loud_gw[wg_ff_tags[s].frame_id] = 1'b0;
-        end
-        if (wt_ff_valid && wt_ff_tags[s].eof) begin
-          if (checking && loud_tm[wt_ff_tags[s].frame_id] && !wt_ff_tags[s].aborted) begin
-            errors++;
-            $error("telemetry wrapper frame %0d with a loud word left without aborted",
-                   wt_ff_tags[s].frame_id);
-          end
-          loud_tm[wt_ff_tags[s].frame_id] = 1'b0;
-        end
-      end
+      loud_gw = loud_frame_ends("gateway", wg_ff_valid, wg_ff_tags, loud_gw, 1'b1);
+      loud_tm = loud_frame_ends("telemetry", wt_ff_valid, wt_ff_tags, loud_tm, 1'b0);
       for (int s = 0; s < WORD_SYMS; s++) begin
         if (in_valid && in_tags[s].sof) begin
           loud_gw[in_tags[s].frame_id] = 1'b0;

@@ -297,6 +297,20 @@ module tb_carrier_fll;
   int     expect_recheck;
   int     recheck_passes;
   int     recheck_fails;
+  int     lock_loss_at;
+  // a fade from frame fade_from: floor_frames at the arithmetic floor, then noise_frames of noise
+  // at the signal level, with no header decoded
+  int     fade_from;
+  int     floor_frames;
+  int     noise_frames;
+  real    floor_sigma;
+  // F must stay within one interp_limit of its value at the loss of lock until this frame
+  int     hold_until;
+  int     expect_held;
+
+  function automatic bit in_fade(int frame);
+    return fade_from >= 0 && frame >= fade_from && frame < fade_from + floor_frames + noise_frames;
+  endfunction
 
   // bit-exact model of the pull-in estimator
   bit     run_open;
@@ -316,6 +330,8 @@ module tb_carrier_fll;
   int     uw_of_frame;
   longint expect_est       [        $];
   int     expect_cycle     [        $];
+  // clocks in which a run of two blocks or more without signal ends, as its estimate would
+  int     void_cycle       [        $];
   int     word_cycle;
 
   function automatic longint clamp(longint value, int width);
@@ -471,6 +487,8 @@ module tb_carrier_fll;
         angle = vector_angle(acc_re, acc_im);
         expect_est.push_back((angle * lag_gain(run_blocks)) >>> 16);
         expect_cycle.push_back(word_cycle);
+      end else if (run_open && seen_sof && run_blocks >= 2) begin
+        void_cycle.push_back(word_cycle + EST_LAT);
       end
       run_open   = seen_sof && settled;
       seen_sof   = 1'b1;
@@ -502,6 +520,8 @@ module tb_carrier_fll;
           angle = vector_angle(acc_re, acc_im);
           expect_est.push_back((angle * lag_gain(run_blocks)) >>> 16);
           expect_cycle.push_back(word_cycle);
+        end else if (run_blocks >= 2) begin
+          void_cycle.push_back(word_cycle + EST_LAT);
         end
         run_open = 1'b0;
       end
@@ -683,6 +703,7 @@ module tb_carrier_fll;
   bit     model_change;
   int     model_below;
   bit     model_pv;
+  bit     model_void;
   longint model_est;
   bit     model_armed;
   bit     model_tv;
@@ -691,6 +712,22 @@ module tb_carrier_fll;
   int     model_leave_count;
   bit     model_leave_due;
   int     stage_checks;
+  bit     model_confirmed;
+  bit     model_recheck;
+  bit     model_held_valid;
+  longint model_held_est;
+  int     held_seen;
+
+  // With a confirmed frequency in pull-in, an estimate of at least the limit is held unless it
+  // lies within the limit of the estimate held before it.
+  function automatic bit model_held();
+    longint limit;
+    longint diff;
+    limit = longint'(fll_cfg.interp_limit);
+    diff  = model_est - model_held_est;
+    return model_pv && model_confirmed && !model_track && (model_est >= limit || model_est <= -limit)
+        && !(model_held_valid && diff < limit && diff > -limit);
+  endfunction
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -698,13 +735,21 @@ module tb_carrier_fll;
       model_change      <= 1'b0;
       model_below       <= 0;
       model_pv          <= 1'b0;
+      model_void        <= 1'b0;
       model_armed       <= 1'b0;
       model_tv          <= 1'b0;
       model_leave_sum   <= 0;
       model_leave_count <= 0;
       model_leave_due   <= 1'b0;
+      model_confirmed   <= 1'b0;
+      model_recheck     <= 1'b0;
+      model_held_valid  <= 1'b0;
     end else begin
       bit     next_track;
+      bit     held;
+      bit     active;
+      bit     leave_far;
+      bit     recheck_done;
       int     next_below;
       bit     next_armed;
       longint next_sum;
@@ -715,6 +760,39 @@ module tb_carrier_fll;
       longint limit;
       longint clip;
       limit           = longint'(fll_cfg.interp_limit);
+      held            = model_held();
+      active          = !fll_cfg.hold && !dropout.active;
+      if (enabled && held) held_seen++;
+
+      // confirmed frequency, its recheck and the held estimate
+      leave_far = active && !rescale && !(lock_loss && model_track && !fll_cfg.track_only)
+          && model_leave_due && !fll_cfg.track_only
+          && (model_leave_sum >= 2 * LEAVE_SET * limit || model_leave_sum <= -2 * LEAVE_SET * limit);
+      recheck_done = model_recheck && !lock_loss && active && !rescale && model_pv && !held;
+      if (fll_cfg.clear || !fll_cfg.enable) begin
+        model_confirmed <= 1'b0;
+        model_recheck   <= 1'b0;
+      end else begin
+        if (leave_far || (recheck_done && (model_est >= 2 * limit || model_est <= -2 * limit))) begin
+          model_confirmed <= 1'b0;
+        end else if (model_track) begin
+          model_confirmed <= 1'b1;
+        end
+        if (recheck_done) model_recheck <= 1'b0;
+        else if (lock_loss && model_confirmed) model_recheck <= 1'b1;
+      end
+      if (fll_cfg.clear || !fll_cfg.enable || lock_loss || !model_confirmed || model_track) begin
+        model_held_valid <= 1'b0;
+      end else if (active && !rescale && (model_pv || model_void)) begin
+        model_held_valid <= held;
+        model_held_est   <= model_est;
+      end
+      model_void <= 1'b0;
+      if (void_cycle.size() > 0 && void_cycle[0] <= cycle) begin
+        model_void <= 1'b1;
+        void_cycle.pop_front();
+      end
+
       model_pv        <= u_fll.est_valid && model_blank_now == 0;
       model_est       <= longint'(u_fll.est);
       model_tv        <= u_fll.i_adv_valid;
@@ -746,8 +824,11 @@ module tb_carrier_fll;
         track_magnitude = model_track_res < 0 ? -model_track_res : model_track_res;
         if (model_pv && !model_track) begin
           next_below = magnitude < limit ? model_below + 1 : 0;
-          next_armed = magnitude < 2 * limit;
+          next_armed = magnitude < 2 * limit && !held;
           if (next_below == 2) next_track = 1'b1;
+        end else if (model_void && !model_track) begin
+          next_below = 0;
+          next_armed = 1'b0;
         end else if (model_pv) begin
           clip = model_est > 4 * limit ? 4 * limit : model_est < -4 * limit ? -4 * limit : model_est;
           next_sum   = model_leave_sum + clip;
@@ -798,6 +879,11 @@ module tb_carrier_fll;
         errors++;
         $error("stage_change %0d, model %0d", fll_evt.stage_change, model_change);
       end
+      if (confirmed !== model_confirmed || recheck !== model_recheck) begin
+        errors++;
+        $error("confirmed %0d, recheck %0d, model %0d and %0d", confirmed, recheck, model_confirmed,
+               model_recheck);
+      end
     end
   end
 
@@ -842,6 +928,13 @@ module tb_carrier_fll;
     expect_changes       = -1;
     lock_limit           = -1;
     expect_recheck       = 0;
+    lock_loss_at         = 400;
+    fade_from            = -1;
+    floor_frames         = 0;
+    noise_frames         = 0;
+    floor_sigma          = 2.0;
+    hold_until           = -1;
+    expect_held          = 0;
     fll_cfg.enable       = 1'b1;
     fll_cfg.hold         = 1'b0;
     fll_cfg.clear        = 1'b0;
@@ -913,6 +1006,43 @@ module tb_carrier_fll;
         jump_by         = 0.012;
         frames          = 26;
         settle_frames   = 22;
+        expect_changes  = 3;
+        expect_recheck  = 2;
+      end
+      "fll_fade_noise": begin
+        // after the loss of lock, 20 frames at the arithmetic floor and 500 of noise at the signal
+        // level, whose runs of 2 blocks pass the signal test now and then, then the signal again
+        frame_cfg[0]    = make_cfg(16, 64, 1'b0, 0);
+        frame_cfg[1]    = frame_cfg[0];
+        freq0           = 0.001;
+        lock_loss_frame = 80;
+        lock_loss_at    = 168;
+        fade_from       = 80;
+        floor_frames    = 20;
+        noise_frames    = 500;
+        frames          = 680;
+        settle_frames   = 620;
+        hold_until      = 680;
+        expect_held     = 3;
+        expect_changes  = 3;
+        expect_recheck  = 1;
+      end
+      "fll_fade_noise_jump": begin
+        // as fll_fade_noise, with the carrier 1.2% of the symbol rate away when the signal returns
+        frame_cfg[0]    = make_cfg(16, 64, 1'b0, 0);
+        frame_cfg[1]    = frame_cfg[0];
+        freq0           = 0.001;
+        lock_loss_frame = 80;
+        lock_loss_at    = 168;
+        fade_from       = 80;
+        floor_frames    = 20;
+        noise_frames    = 500;
+        jump_frame      = 600;
+        jump_by         = 0.012;
+        frames          = 760;
+        settle_frames   = 700;
+        hold_until      = 600;
+        expect_held     = 3;
         expect_changes  = 3;
         expect_recheck  = 2;
       end
@@ -1047,7 +1177,7 @@ module tb_carrier_fll;
     end else begin
       bit abort;
       model_pull_update = fll_cfg.enable && !fll_cfg.clear && !rescale && !fll_cfg.hold
-          && !dropout.active && model_pv && !model_track;
+          && !dropout.active && model_pv && !model_track && !model_held();
       abort = dropout.start || dropout.active || model_pull_update;
       if (known_valid) begin
         if (model_words.size() == 0) begin
@@ -1094,6 +1224,10 @@ module tb_carrier_fll;
     bit  reset_done;
     int  reset_left;
     int  frame_starts[$];
+    bit  hold_started;
+    longint hold_freq;
+    longint hold_worst;
+    longint hold_bound;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "";
     if (scenario.len() > 4 && scenario.substr(0, 3) == "fll_") begin
       errors               = 0;
@@ -1102,6 +1236,10 @@ module tb_carrier_fll;
       tracked_before_clear = 1'b0;
       quiet_until          = 0;
       jumped               = 1'b0;
+      hold_started         = 1'b0;
+      hold_freq            = 0;
+      hold_worst           = 0;
+      held_seen            = 0;
       reset_done           = 1'b0;
       reset_left           = 0;
       est_seen             = 0;
@@ -1133,7 +1271,7 @@ module tb_carrier_fll;
       in_step = STEP_W'(longint'($rtoi(sps / 2.0 * 4294967296.0)));
       for (int f = 0; f < frames; f++) begin
         frame_starts.push_back(sym_field.size());
-        build_frame(f, frame_cfg[0], f >= decoded_from);
+        build_frame(f, frame_cfg[0], f >= decoded_from && !in_fade(f));
       end
       frame_starts.push_back(sym_field.size());
       while (sym_field.size() % WORD_SYMS != 0) begin
@@ -1183,6 +1321,7 @@ module tb_carrier_fll;
           seen_sof   = 1'b0;
           expect_est.delete();
           expect_cycle.delete();
+          void_cycle.delete();
           pending_est.delete();
           quiet_until = cycle + 8;
           if (!fll_stat.tracking) begin
@@ -1198,8 +1337,21 @@ module tb_carrier_fll;
         end
         dropout.active <= abort;
         dropout.start  <= abort && !dropout.active;
-        lock_loss <= frame == lock_loss_frame && word * WORD_SYMS >= frame_starts[frame] + 400
-                     && (word - 1) * WORD_SYMS < frame_starts[frame] + 400;
+        lock_loss <= frame == lock_loss_frame && word * WORD_SYMS >= frame_starts[frame] + lock_loss_at
+                     && (word - 1) * WORD_SYMS < frame_starts[frame] + lock_loss_at;
+
+        // F from the loss of lock on
+        if (hold_until >= 0 && !hold_started && frame == lock_loss_frame
+            && word * WORD_SYMS >= frame_starts[frame] + lock_loss_at) begin
+          hold_started = 1'b1;
+          hold_freq    = longint'(fll_freq);
+        end
+        if (hold_started && frame < hold_until) begin
+          longint away;
+          away = longint'(fll_freq) - hold_freq;
+          if (away < 0) away = -away;
+          if (away > hold_worst) hold_worst = away;
+        end
         if (control_test) begin
           fll_cfg.hold   <= frame == 2 || frame == 3;
           fll_cfg.clear  <= frame == 12 && word * WORD_SYMS < frame_starts[12] + 40;
@@ -1221,8 +1373,15 @@ module tb_carrier_fll;
           res = residual_now();
           c = $cos(2.0 * PI * theta);
           sn = $sin(2.0 * PI * theta);
-          rx_re[s] = $rtoi(amplitude * (tx_re[k] * c - tx_im[k] * sn) + noise_sigma * rng_gauss());
-          rx_im[s] = $rtoi(amplitude * (tx_re[k] * sn + tx_im[k] * c) + noise_sigma * rng_gauss());
+          if (in_fade(sym_frame[k])) begin
+            real sigma;
+            sigma = sym_frame[k] < fade_from + floor_frames ? floor_sigma : amplitude / $sqrt(2.0);
+            rx_re[s] = $rtoi(sigma * rng_gauss());
+            rx_im[s] = $rtoi(sigma * rng_gauss());
+          end else begin
+            rx_re[s] = $rtoi(amplitude * (tx_re[k] * c - tx_im[k] * sn) + noise_sigma * rng_gauss());
+            rx_im[s] = $rtoi(amplitude * (tx_re[k] * sn + tx_im[k] * c) + noise_sigma * rng_gauss());
+          end
           theta = theta + res;
           theta = theta - $floor(theta);
           in_tags[s].field     <= sym_field[k];
@@ -1299,6 +1458,20 @@ module tb_carrier_fll;
           || (expect_track && !confirmed)) begin
         errors++;
         $error("recheck results or the confirmed flag differ from the scenario");
+      end
+      if (hold_until >= 0) begin
+        // one interp_limit in 2^-22 cycle per symbol, as F in 2^-32 cycle per sample
+        hold_bound = longint'(real'(fll_cfg.interp_limit) * 1024.0 / sps);
+        $display("F furthest %0d from its value at the loss of lock until frame %0d (bound %0d), %0d estimates held",
+                 hold_worst, hold_until, hold_bound, held_seen);
+        if (!hold_started || hold_worst > hold_bound) begin
+          errors++;
+          $error("F moved by %0d after the loss of lock, bound %0d", hold_worst, hold_bound);
+        end
+        if (held_seen < expect_held) begin
+          errors++;
+          $error("%0d estimates held, the scenario needs at least %0d", held_seen, expect_held);
+        end
       end
       if (lock_limit >= 0 && (lock_symbol < 0 || lock_symbol > lock_limit)) begin
         errors++;
