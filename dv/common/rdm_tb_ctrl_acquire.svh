@@ -99,8 +99,10 @@ task automatic ctl_test_fade_silent();
     fail("fade: a frame after the fade is spliced or damaged");
 endtask
 
-// scoreboard kind of a clean frame
+// scoreboard kinds of closed frames
 localparam int FADE_CLOSED_CLEAN = 0;
+localparam int FADE_CLOSED_BIT_ERRORS = 1;
+localparam int FADE_CLOSED_ABORTED = 2;
 
 // frames closed at the port from the end of a fade, read at every poll because the scoreboard
 // keeps only the last 64
@@ -109,6 +111,27 @@ longint ctl_fade_kinds[5];
 bit ctl_fade_clean[longint];
 longint ctl_fade_other[$];
 int ctl_fade_other_kind[$];
+
+// bit errors of each frame that leaves matched with errors, by transmitted frame number
+// A frame closes on its last beat and one beat leaves per clock, so the growth of the error
+// total between two falling edges belongs to the one frame closed in that clock.
+bit ctl_fade_watch;
+longint ctl_fade_seen;
+longint ctl_fade_errors_at;
+longint ctl_fade_errors[longint];
+
+always @(negedge clk) begin
+  if (ctl_fade_watch) begin
+    longint total;
+    total = rdm_dpi_sb_get("bit_errors");
+    while (ctl_fade_seen < rdm_dpi_sb_closed()) begin
+      if (rdm_dpi_sb_closed_kind(ctl_fade_seen) == FADE_CLOSED_BIT_ERRORS)
+        ctl_fade_errors[rdm_dpi_sb_closed_number(ctl_fade_seen)] = total - ctl_fade_errors_at;
+      ctl_fade_seen++;
+    end
+    ctl_fade_errors_at = total;
+  end
+end
 
 function automatic void ctl_fade_drain();
   while (ctl_fade_closed < rdm_dpi_sb_closed()) begin
@@ -145,24 +168,55 @@ task automatic ctl_fade_track_freq(longint held, inout longint worst);
   if (held - freq > worst) worst = held - freq;
 endtask
 
+function automatic longint ctl_fade_distance(longint a, longint b);
+  return a > b ? a - b : b - a;
+endfunction
+
+// a judged frame leaves clean, or matched with bit errors where the channel makes them
+function automatic bit ctl_fade_good(longint number, bit allow_errors);
+  return ctl_fade_clean.exists(number) || (allow_errors && ctl_fade_errors.exists(number));
+endfunction
+
 // The signal fades with valid high while the FLL tracks, with the channel noise kept on below
 // Es/N0 99 dB, and comes back. F must stay within one interp_limit of its value before the fade,
 // during the fade and through the recovery. Timing and frame lock must be held or regained, with
 // pilot interpolation on, within the acquisition bound from the end of the fade, and every frame
-// that the channel begins from the bound past that lock on must leave clean.
+// that the channel begins from the bound past that lock on must leave clean. F must end within
+// one interp_limit of its value before the fade and, with +cfo, of the channel's offset.
+//
+// Where the uncoded QPSK BER at the run's Es/N0 gives bit errors in the judged frames (10 dB),
+// those frames must leave matched and without the abort flag, with no more bit errors in all
+// than the theory BER 0.2 dB below the run's Es/N0 gives, plus four standard deviations and two.
+//
+// +recovery_limits widens the bound on F during the recovery only. After the fade the loop is
+// in pull-in, where each estimate moves F by its noise times the pull-in gain, and the carrier
+// chapter's recheck takes an estimate below two interp_limit as a carrier that has not moved.
+//
+// With +jump the carrier steps by that fraction of the symbol rate once frame lock has gone in
+// the fade, made by a step of DEROT_FREQ committed out of lock. F must then end within one
+// interp_limit of its value before the fade less the step, and every frame closed from the start
+// of the fade must leave clean or aborted, because frames before a confirmed frequency are closed
+// (carrier chapter, Frames before a confirmed frequency).
 task automatic ctl_test_fade_bound();
-  real baud, limit, fade_end, timing_at, carrier_at, lock_at, clean_from;
+  real baud, limit, fade_end, timing_at, carrier_at, lock_at, clean_from, jump, recovery_limits, cfo;
+  real expected_errors, allowed_errors;
   int fade, frames;
-  longint held, worst_fade, worst_after, bound, first_clean, judged, deadline, structure;
-  bit timing_was, carrier_was;
-  logic [31:0] state, lock, lock_was, interp_limit, integ;
+  longint held, target, worst_fade, worst_after, bound, first_clean, judged, deadline, structure;
+  longint step, freq, judged_errors;
+  bit timing_was, carrier_was, jumped, allow_errors, ok;
+  logic [31:0] state, lock, lock_was, interp_limit, integ, derot;
+  string judged_as, closed_from;
   baud = LANES == TM_LANES ? 600.0 : 2400.0;
   fade = 40000;
   limit = 20000.0;
   frames = 4;
+  jump = 0.0;
+  recovery_limits = 1.0;
   void'($value$plusargs("baud=%f", baud));
   void'($value$plusargs("fade_cycles=%d", fade));
   void'($value$plusargs("clean_frames=%d", frames));
+  void'($value$plusargs("jump=%f", jump));
+  void'($value$plusargs("recovery_limits=%f", recovery_limits));
   obuf_check_on = 1'b0;
   ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
   ctl_frames(4, limit);
@@ -184,6 +238,28 @@ task automatic ctl_test_fade_bound();
   ctl_fll_freq(held);
   structure = longint'(rdm_dpi_sb_get("structure_errors"));
 
+  // judged bit errors from the uncoded QPSK BER
+  allow_errors = 1'b0;
+  expected_errors = 0.0;
+  allowed_errors = 0.0;
+  if (esn0_db < 99.0) begin
+    expected_errors = real'(frames) * real'(data_len) * 2.0 * rdm_dpi_theory_ber(esn0_db - 0.2);
+    if (expected_errors >= 0.01) begin
+      if (modulation != int'(MOD_QPSK)) fail("fade: bit errors at this Es/N0 are judged for QPSK only");
+      allow_errors = 1'b1;
+      allowed_errors = expected_errors + 4.0 * $sqrt(expected_errors) + 2.0;
+      $display("fade: the judged frames may carry %.1f bit errors in all (%.2f expected 0.2 dB below %.1f dB)",
+               allowed_errors, expected_errors, esn0_db);
+    end
+  end
+  judged_as = "clean";
+  if (allow_errors) judged_as = "matched";
+  closed_from = "after the fade";
+  if (jump != 0.0) closed_from = "from the start of the fade";
+  ctl_fade_seen = rdm_dpi_sb_closed();
+  ctl_fade_errors_at = rdm_dpi_sb_get("bit_errors");
+  ctl_fade_watch = 1'b1;
+
   // one interp_limit in 2^-22 cycle per symbol, as F in 2^-32 cycle per sample
   bound = longint'(real'(interp_limit) * 1024.0 / ctl_sps);
   worst_fade = 0;
@@ -191,6 +267,9 @@ task automatic ctl_test_fade_bound();
   apb.read(REG_LOCK, lock_was);
   $display("fade: %0d clocks from %.0f symbols, %s, LOCK 0x%08h", fade, input_symbols(),
            esn0_db < 99.0 ? $sformatf("noise kept on at Es/N0 %.1f dB", esn0_db) : "silent", lock_was);
+  if (jump != 0.0) ctl_fade_closed = rdm_dpi_sb_closed();
+  jumped = 1'b0;
+  step = 0;
   rdm_dpi_fade(0.0);
   for (int c = 0; c < fade; c += 64) begin
     repeat (64) @(posedge clk);
@@ -199,7 +278,23 @@ task automatic ctl_test_fade_bound();
     if (lock[5:0] != lock_was[5:0])
       $display("fade: LOCK 0x%08h at %.0f symbols, in the fade", lock, input_symbols());
     lock_was = lock;
+    if (jump != 0.0) ctl_fade_drain();
+
+    // carrier step out of frame lock, which the commit applies at once
+    if (jump != 0.0 && !jumped && !lock[1]) begin
+      apb.read(REG_DEROT_FREQ, derot);
+      step = longint'($rtoi(jump / ctl_sps * 4294967296.0));
+      apb.write(REG_DEROT_FREQ, derot + 32'(step));
+      apb.write(REG_CTRL, CTRL_COMMIT);
+      ctl_commit_poll(4000, ok);
+      if (!ok) fail("fade: the commit of the carrier step did not complete out of lock");
+      jumped = 1'b1;
+      $display("fade: carrier step of %.4f of the symbol rate (DEROT_FREQ by %0d) at %.0f symbols, in the fade",
+               jump, step, input_symbols());
+    end
   end
+  if (jump != 0.0 && !jumped) fail("fade: frame lock held through the fade, so the carrier did not step");
+  target = held - step;
   ctl_fade_gains("at the end of the fade");
   apb.read(REG_TED_INTEG_LO, integ);
   rdm_dpi_fade(1.0);
@@ -211,7 +306,7 @@ task automatic ctl_test_fade_bound();
     fail($sformatf("fade: F moved by %0d during the fade, bound %0d", worst_fade, bound));
 
   // lock held or regained within the bound, counted from the end of the fade
-  ctl_fade_closed = rdm_dpi_sb_closed();
+  if (jump == 0.0) ctl_fade_closed = rdm_dpi_sb_closed();
   worst_after = 0;
   timing_at = -1.0;
   carrier_at = -1.0;
@@ -229,7 +324,7 @@ task automatic ctl_test_fade_bound();
     if (!carrier_now) carrier_at = -1.0;
     timing_was = timing_now;
     carrier_was = carrier_now;
-    ctl_fade_track_freq(held, worst_after);
+    ctl_fade_track_freq(target, worst_after);
     ctl_fade_drain();
     repeat (32) @(posedge clk);
   end
@@ -240,6 +335,7 @@ task automatic ctl_test_fade_bound();
   if (timing_at < 0.0 || carrier_at < 0.0) begin
     fail($sformatf("fade: no timing and carrier lock %.0f symbols after the fade, LOCK 0x%08h, FLL_STATE 0x%08h",
                    limit, lock, state));
+    ctl_fade_watch = 1'b0;
     return;
   end
 
@@ -247,7 +343,7 @@ task automatic ctl_test_fade_bound();
   lock_at = timing_at > carrier_at ? timing_at : carrier_at;
   clean_from = lock_at + limit;
   while (input_symbols() < clean_from) begin
-    ctl_fade_track_freq(held, worst_after);
+    ctl_fade_track_freq(target, worst_after);
     ctl_fade_drain();
     repeat (32) @(posedge clk);
   end
@@ -255,8 +351,8 @@ task automatic ctl_test_fade_bound();
   if (rdm_dpi_frame_first_symbol(judged) < longint'(clean_from)) judged++;
   else
     while (judged > 0 && rdm_dpi_frame_first_symbol(judged - 1) >= longint'(clean_from)) judged--;
-  $display("fade: frames %0d on, begun %.0f symbols or more after the fade, must leave clean",
-           judged, clean_from - fade_end);
+  $display("fade: frames %0d on, begun %.0f symbols or more after the fade, must leave %s",
+           judged, clean_from - fade_end, judged_as);
 
   // until the judged frames have left
   deadline = longint'(frames + 4) * ctl_frame_clocks + 5000;
@@ -264,34 +360,68 @@ task automatic ctl_test_fade_bound();
     bit all;
     ctl_fade_drain();
     all = 1'b1;
-    for (longint n = judged; n < judged + frames; n++) all &= ctl_fade_clean.exists(n);
+    for (longint n = judged; n < judged + frames; n++) all &= ctl_fade_good(n, allow_errors);
     if (all) break;
-    ctl_fade_track_freq(held, worst_after);
+    ctl_fade_track_freq(target, worst_after);
     repeat (32) @(posedge clk);
     deadline -= 32;
   end
+  repeat (2) @(posedge clk);
+  ctl_fade_watch = 1'b0;
   first_clean = -1;
   foreach (ctl_fade_clean[n])
     if (first_clean < 0 && rdm_dpi_frame_first_symbol(n) >= longint'(fade_end)) first_clean = n;
-  $display("fade: frames closed after the fade: %0d clean, %0d with bit errors, %0d aborted, %0d unmatched, %0d with a structure error",
-           ctl_fade_kinds[0], ctl_fade_kinds[1], ctl_fade_kinds[2], ctl_fade_kinds[3], ctl_fade_kinds[4]);
+  $display("fade: frames closed %s: %0d clean, %0d with bit errors, %0d aborted, %0d unmatched, %0d with a structure error",
+           closed_from, ctl_fade_kinds[0],
+           ctl_fade_kinds[1], ctl_fade_kinds[2], ctl_fade_kinds[3], ctl_fade_kinds[4]);
   $display("fade: first clean frame begun after the fade is %0d, from %.0f symbols after it", first_clean,
            first_clean < 0 ? -1.0 : real'(rdm_dpi_frame_first_symbol(first_clean)) - fade_end);
-  foreach (ctl_fade_other[i])
-    if (ctl_fade_other[i] >= judged)
+  foreach (ctl_fade_other[i]) begin
+    if (ctl_fade_other[i] >= judged
+        && !(allow_errors && ctl_fade_other_kind[i] == FADE_CLOSED_BIT_ERRORS))
       fail($sformatf("fade: frame %0d, begun after the bound, left %s", ctl_fade_other[i],
                      ctl_closed_name(ctl_fade_other_kind[i])));
-  for (longint n = judged; n < judged + frames; n++)
-    if (!ctl_fade_clean.exists(n)) fail($sformatf("fade: frame %0d, begun after the bound, did not leave clean", n));
+    else if (jump != 0.0 && ctl_fade_other_kind[i] != FADE_CLOSED_ABORTED)
+      fail($sformatf("fade: frame %0d, closed from the start of the fade, left %s", ctl_fade_other[i],
+                     ctl_closed_name(ctl_fade_other_kind[i])));
+  end
+  judged_errors = 0;
+  for (longint n = judged; n < judged + frames; n++) begin
+    if (!ctl_fade_good(n, allow_errors))
+      fail($sformatf("fade: frame %0d, begun after the bound, did not leave %s", n, judged_as));
+    else if (!ctl_fade_clean.exists(n)) judged_errors += ctl_fade_errors[n];
+  end
+  if (allow_errors) begin
+    $display("fade: %0d bit errors in the %0d judged frames, at most %.1f allowed", judged_errors,
+             frames, allowed_errors);
+    if (real'(judged_errors) > allowed_errors)
+      fail($sformatf("fade: %0d bit errors in the judged frames, %.1f allowed", judged_errors,
+                     allowed_errors));
+  end
   if (longint'(rdm_dpi_sb_get("structure_errors")) != structure)
     fail("fade: a frame after the fade is spliced or malformed");
 
   // F and the FLL stage after the recovery
   apb.read(REG_FLL_STATE, state);
-  $display("fade: F furthest %0d away during the recovery (bound %0d), FLL_STATE 0x%08h at the end",
-           worst_after, bound, state);
-  if (worst_after > bound)
-    fail($sformatf("fade: F moved by %0d after the fade, bound %0d", worst_after, bound));
+  ctl_fll_freq(freq);
+  $display("fade: F 0x%08h at the end, %0d from 0x%08h (bound %0d), furthest %0d away during the recovery (bound %0d), FLL_STATE 0x%08h",
+           32'(freq), ctl_fade_distance(freq, target), 32'(target), bound, worst_after,
+           longint'(recovery_limits * real'(bound)), state);
+  if (jump == 0.0 && real'(worst_after) > recovery_limits * real'(bound))
+    fail($sformatf("fade: F moved by %0d after the fade, bound %0d", worst_after,
+                   longint'(recovery_limits * real'(bound))));
+  if (ctl_fade_distance(freq, target) > bound)
+    fail($sformatf("fade: F ends %0d away from 0x%08h, bound %0d", ctl_fade_distance(freq, target),
+                   32'(target), bound));
+  if ($value$plusargs("cfo=%f", cfo)) begin
+    longint channel;
+    channel = longint'(cfo / ctl_sps * 4294967296.0);
+    $display("fade: the channel's offset of %.4f of the symbol rate is F %0d, F before the fade %0d away, at the end %0d away",
+             cfo, channel, ctl_fade_distance(held + step, channel), ctl_fade_distance(freq + step, channel));
+    if (ctl_fade_distance(freq + step, channel) > bound)
+      fail($sformatf("fade: F ends %0d away from the channel's offset, bound %0d",
+                     ctl_fade_distance(freq + step, channel), bound));
+  end
   if (!state[0]) fail($sformatf("fade: FLL not tracking after the recovery, FLL_STATE 0x%08h", state));
 endtask
 

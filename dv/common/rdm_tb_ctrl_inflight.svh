@@ -70,15 +70,15 @@ end
 // channel of the run. The chain loses about 20 symbols at the stop, so with +last_may_abort the
 // last frame before the cut, which may then end after the chain's cut, may also leave aborted;
 // it must never leave with bit errors and without the abort flag.
+//
+// With +cut_last the run stops the input once at each symbol from +cut_sym to +cut_last in turn,
+// each time after the equalizer and the loops have settled again, and judges the last frame
+// before every stop as with +last_may_abort.
 task automatic ctl_test_dropout_inflight();
-  real baud, after, period, t;
-  int cut_sym, gap, settle, after_frames, eq_frames;
-  longint cut_frame, first_frame, watched, limit, late, late_errors;
-  longint matched[$];
-  longint matched_errors[$];
-  logic [31:0] abort_before, abort_after, restart_before, restart_after, state;
-  bit watching;
+  real baud;
+  int cut_sym, cut_last, gap, settle, after_frames, eq_frames, cuts;
   bit last_may_abort;
+  string results[$];
   baud = LANES == TM_LANES ? 600.0 : 2400.0;
   cut_sym = 24;
   gap = 6000;
@@ -92,10 +92,42 @@ task automatic ctl_test_dropout_inflight();
   void'($value$plusargs("after_frames=%d", after_frames));
   void'($value$plusargs("eq_frames=%d", eq_frames));
   last_may_abort = $test$plusargs("last_may_abort");
+  cut_last = cut_sym;
+  if ($value$plusargs("cut_last=%d", cut_last)) last_may_abort = 1'b1;
   ctl_dropout_limit = 4096;
   obuf_check_on = 1'b0;
   ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
   ctl_frames(4, 20000.0);
+
+  cuts = 0;
+  for (int cut = cut_sym; cut <= cut_last; cut++) begin
+    string result;
+    ctl_inflight_cut(cut, gap, settle, after_frames, eq_frames, last_may_abort, result);
+    results.push_back(result);
+    cuts++;
+  end
+  if (cuts > 1)
+    foreach (results[i]) $display("inflight: stop at symbol %0d: %s", cut_sym + i, results[i]);
+
+  b_loss.report();
+  $display("inflight: %0d stops, %0d marks at the synchronizer and %0d at the feedforward section",
+           cuts, ctl_sync_marks, ctl_car_marks);
+  if (b_loss.mismatches != 0 || ctl_sync_marks != cuts || ctl_car_marks != cuts
+      || ctl_sync_due.size() != 0 || ctl_car_due.size() != 0)
+    fail("inflight: the loss of lock was not marked on the first word after each cut");
+  ctl_check_counters();
+endtask
+
+// one stop at symbol cut_sym of a frame, with the frames around it judged
+task automatic ctl_inflight_cut(int cut_sym, int gap, int settle, int after_frames, int eq_frames,
+                                bit last_may_abort, output string result);
+  real after, period, t;
+  longint cut_frame, first_frame, watched, limit, late, late_errors, closed_from;
+  longint matched[$];
+  longint matched_errors[$];
+  logic [31:0] abort_before, abort_after, restart_before, restart_after, state;
+  bit watching;
+  string last_kind;
 
   // decision-directed equalizer
   if (LANES == GW_LANES) begin
@@ -111,6 +143,7 @@ task automatic ctl_test_dropout_inflight();
 
   // the cut, a few symbols into the next frame that starts
   rdm_dpi_sb_clear();
+  closed_from = rdm_dpi_sb_closed();
   first_frame = rdm_dpi_sb_get("last_number") + 1;
   read_counter(CNT_OBUF_FRAME_ABORT, abort_before);
   read_counter(CNT_EQ_RESTART, restart_before);
@@ -167,12 +200,22 @@ task automatic ctl_test_dropout_inflight();
            watched, cut_frame - first_frame, late, late_errors, rdm_dpi_sb_get("aborted"),
            abort_after - abort_before, rdm_dpi_sb_get("unmatched"),
            rdm_dpi_sb_get("structure_errors"));
-  $display("inflight: %0d equalizer restarts, %0d marks at the synchronizer and %0d at the feedforward section",
-           restart_after - restart_before, ctl_sync_marks, ctl_car_marks);
+  $display("inflight: %0d equalizer restarts", restart_after - restart_before);
+  last_kind = "did not leave";
   for (longint n = first_frame; n < cut_frame; n++) begin
     int errors_of;
     errors_of = -1;
     foreach (matched[i]) if (matched[i] == n) errors_of = int'(matched_errors[i]);
+    if (n == cut_frame - 1) begin
+      if (errors_of == 0) last_kind = "left clean";
+      else if (errors_of > 0) last_kind = $sformatf("left with %0d bit errors and no abort flag", errors_of);
+      else
+        for (longint c = closed_from; c < rdm_dpi_sb_closed(); c++)
+          if (rdm_dpi_sb_closed_kind(c) == CLOSED_ABORTED && rdm_dpi_sb_closed_number(c) == n)
+            last_kind = "left aborted";
+      if (errors_of < 0 && last_kind == "did not leave" && rdm_dpi_sb_get("aborted") != 0)
+        last_kind = "did not leave matched, an aborted frame left";
+    end
     if (errors_of < 0 && last_may_abort && n == cut_frame - 1 && rdm_dpi_sb_get("aborted") != 0)
       continue;
     if (errors_of != 0)
@@ -180,6 +223,7 @@ task automatic ctl_test_dropout_inflight();
                      errors_of < 0 ? "did not leave matched" :
                      $sformatf("left with %0d bit errors", errors_of)));
   end
+  result = $sformatf("frame %0d, the last before the stop, %s", cut_frame - 1, last_kind);
   if (late < after_frames) fail("inflight: no re-acquisition after the gap");
   if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0)
     fail("inflight: a frame left spliced or partial");
@@ -189,9 +233,4 @@ task automatic ctl_test_dropout_inflight();
   if (longint'(abort_after - abort_before) != rdm_dpi_sb_get("aborted"))
     fail($sformatf("inflight: %0d aborted frames at the port, counter %0d",
                    rdm_dpi_sb_get("aborted"), abort_after - abort_before));
-  b_loss.report();
-  if (b_loss.mismatches != 0 || ctl_sync_marks == 0 || ctl_car_marks == 0
-      || ctl_sync_due.size() != 0 || ctl_car_due.size() != 0)
-    fail("inflight: the loss of lock was not marked on the first word after the cut");
-  ctl_check_counters();
 endtask
