@@ -155,7 +155,8 @@ endtask
 
 // A change of decimation committed in lock with a carrier offset, the frequency-locked loop
 // tracking and then held. The frames still in the synchronizer's delay at the commit were
-// derotated at the old sample rate and must leave intact or aborted.
+// derotated at the old sample rate and must leave intact or aborted. Only the frame that the
+// cut splits may be lost, so at least five of the six frames after the commit are clean.
 task automatic ctl_test_commit_decim_hold();
   real baud;
   int k;
@@ -184,7 +185,10 @@ task automatic ctl_test_commit_decim_hold();
     ctl_commit_wait(8 * ctl_frame_clocks + 5000, ok);
     if (!ok) fail($sformatf("commit to decimation %0d not done", 1 << k));
     ctl_frames(6, 20000.0);
-    cl_check_frames($sformatf("commit to decimation %0d", 1 << k), 0);
+    cl_check_frames($sformatf("commit to decimation %0d", 1 << k), 5);
+    if (rdm_dpi_sb_get("aborted") > 1 || rdm_dpi_sb_get("lost") > 1)
+      fail($sformatf("commit to decimation %0d: %0d aborted and %0d lost, one cut frame allowed",
+                     1 << k, rdm_dpi_sb_get("aborted"), rdm_dpi_sb_get("lost")));
   end
 endtask
 
