@@ -387,8 +387,10 @@ module rdm_carrier_fll
 
   assign leave_far = active && !i_rescale && !lost && leave_due_r && leave_over
                   && !i_cfg.track_only;
-  assign recheck_done = recheck_r && !cleared && !i_lock_loss && active && !i_rescale && pv_r
-                     && !pull_held;
+  // A held loop still decides a recheck, because the estimate does not move the frequency.
+  // Otherwise every frame after a loss of lock in a hold would keep its provisional mark.
+  assign recheck_done = recheck_r && !cleared && !i_lock_loss && !i_dropout.active && !i_rescale
+                     && pv_r && !pull_held;
   assign recheck_fail = recheck_done && p_above_r;
 
   always_ff @(posedge i_clk) begin

@@ -588,7 +588,11 @@ gap, and the first pull-in estimate after it that is not held decides
 whether ``F`` still fits the channel. The recheck passes when that estimate
 has ``|r_p| < 2 interp_limit`` (``o_recheck_pass``) and fails otherwise
 (``o_recheck_fail``), which clears ``confirmed``. ``clear`` and ``enable`` low
-end a recheck without a result.
+end a recheck without a result. The estimate decides the recheck also while
+``hold`` is set, because a recheck does not move ``F``, and a loss of lock in a
+hold (a change of decimation committed with the loop held) would otherwise
+leave every later frame with a provisional mark. The loop's dropout still
+defers the recheck to the first estimate after it.
 
 ``rdm_carrier`` marks every frame whose ``sof`` symbol is on its inputs
 (``i_valid`` high) while ``enable`` is set. The mark is final when
@@ -1618,6 +1622,13 @@ unique word 64, N 1,200 and P 256 unless stated.
      - 11,096 (first)
      - 2.8e-7, 1.5e-6
      - 2e-5, 4e-5
+   * - ``fll_lock_loss_hold``
+     - as ``fll_lock_loss`` with ``hold`` set from frame 7 on, so the loop
+       stays in pull-in after the loss of lock and the recheck must pass
+       (two switches), 14 frames
+     - 8,696 (first)
+     - not measured
+     - none
    * - ``fll_noise_1db``
      - +2e-5, 1 dB, unique word 16, N 2,048, no pilots, 120 frames, the loop
        must never leave tracking (one switch), residual from frame 16
@@ -1704,7 +1715,7 @@ estimate of a frame of 157 words partly measured words steered before the
 previous update and the pull-in stage overshot. The bench models the settle
 count and the dropped estimates from this chapter, and each ``fll_short`` run
 fails if the tracking stage starts after its confirmation bound. Every run
-counts the recheck results, which must be one pass in ``fll_lock_loss`` and
+counts the recheck results, which must be one pass in ``fll_lock_loss``, ``fll_lock_loss_hold`` and
 ``fll_fade_noise``, one fail in ``fll_lock_loss_jump`` and
 ``fll_fade_noise_jump`` and none elsewhere, and a run that ends in the
 tracking stage must end with ``confirmed`` set. The two fade runs fail when

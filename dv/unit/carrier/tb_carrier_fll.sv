@@ -289,6 +289,7 @@ module tb_carrier_fll;
   int     jump_frame;
   real    jump_by;
   int     lock_loss_frame;
+  int     hold_frame;
   int     expect_changes;
   int     quiet_until;
   // latest symbol of the switch to tracking, the bound of the carrier chapter
@@ -924,6 +925,7 @@ module tb_carrier_fll;
     reset_frame          = -1;
     jump_frame           = -1;
     lock_loss_frame      = -1;
+    hold_frame           = -1;
     jump_by              = 0.0;
     expect_changes       = -1;
     lock_limit           = -1;
@@ -996,6 +998,17 @@ module tb_carrier_fll;
         frames          = 18;
         settle_frames   = 14;
         expect_changes  = 3;
+        expect_recheck  = 1;
+      end
+      "fll_lock_loss_hold": begin
+        // the loop held from frame 7 on, so the recheck after the loss of lock must still be
+        // decided by its estimate while the frequency stays where it is
+        freq0           = -0.008;
+        hold_frame      = 7;
+        lock_loss_frame = 9;
+        frames          = 14;
+        expect_track    = 1'b0;
+        expect_changes  = 2;
         expect_recheck  = 1;
       end
       "fll_lock_loss_jump": begin
@@ -1352,6 +1365,7 @@ module tb_carrier_fll;
           if (away < 0) away = -away;
           if (away > hold_worst) hold_worst = away;
         end
+        if (hold_frame >= 0) fll_cfg.hold <= frame >= hold_frame;
         if (control_test) begin
           fll_cfg.hold   <= frame == 2 || frame == 3;
           fll_cfg.clear  <= frame == 12 && word * WORD_SYMS < frame_starts[12] + 40;
