@@ -769,7 +769,8 @@ module tb_carrier_fll;
       leave_far = active && !rescale && !(lock_loss && model_track && !fll_cfg.track_only)
           && model_leave_due && !fll_cfg.track_only
           && (model_leave_sum >= 2 * LEAVE_SET * limit || model_leave_sum <= -2 * LEAVE_SET * limit);
-      recheck_done = model_recheck && !lock_loss && active && !rescale && model_pv && !held;
+      // a held loop still decides a recheck, the loop's dropout defers it
+      recheck_done = model_recheck && !lock_loss && !dropout.active && !rescale && model_pv && !held;
       if (fll_cfg.clear || !fll_cfg.enable) begin
         model_confirmed <= 1'b0;
         model_recheck   <= 1'b0;
