@@ -716,12 +716,13 @@ Findings
        ending before the cut and leaves without ``aborted``, with zero points
        as its last two data symbols and 4 bit errors.
      - data corruption
-     - None yet. A frame whose last symbol is a padding symbol should carry
-       ``aborted``, and a frame that ends fewer than 4 symbols before the
-       first padding symbol should too in the gateway build, because the
-       equalizer's taps reach 4 symbols ahead. The run is listed in the
-       README's known issues.
-     - ``gateway/ctrl_dropout_inflight_uw21`` (fails).
+     - A frame whose last symbol is a flush symbol, or in the gateway build
+       one of the 4 symbols after it that the equalizer's taps reach, leaves
+       with ``aborted`` and keeps its length (synchronizer chapter).
+     - ``gateway/ctrl_dropout_inflight_uw21``,
+       ``gateway/ctrl_dropout_inflight_near``,
+       ``gateway/ctrl_dropout_inflight_sweep_14_20``, ``sync/dropout_pad_end``,
+       ``sync/dropout_pad_near``, ``sync/dropout_pad_clear``.
    * - R51
      - Two dropouts of 30,000 clocks at 9.375 Mbaud, decimation 32, the second
        in the data end of the first frame in step after the first gap. The
@@ -739,3 +740,41 @@ Findings
      - ``ctrl_dropout_9m375``, ``ctrl_dropout_9m375_gap_rule`` (telemetry),
        ``ctrl_dropout_37m5``, ``ctrl_dropout_37m5_gap_rule`` (gateway),
        ``carrier/fll_dropout``.
+   * - R52
+     - A change of decimation committed in lock with the FLL held. The cut
+       ends frame lock, which starts a recheck of ``F``, and the held loop
+       discarded the estimate that decides it, so every later frame left
+       aborted on its provisional mark.
+     - data loss
+     - The estimate decides the recheck also while the loop is held.
+     - ``carrier/fll_lock_loss_hold``, ``ctrl_commit_decim_hold`` of both
+       builds.
+   * - R53
+     - A noisy fade of 40,000 clocks with valid high in the gateway. Frame
+       lock is lost, the FLL returns to pull-in, and a pull-in run over noise
+       passes the signal test and moves ``F`` by 147 times ``interp_limit``.
+       After a silent fade of 150,000 clocks the first estimate, formed while
+       the gains come down, moved ``F`` by five times ``interp_limit``.
+     - lock loss
+     - After a loss of lock with a confirmed frequency, a pull-in estimate of
+       at least ``interp_limit`` is held and moves ``F`` only when the next
+       estimate agrees with it within ``interp_limit``. A run that fails the
+       signal test drops the held estimate and disarms the stage switch
+       (carrier chapter).
+     - ``carrier/fll_fade_noise``, ``carrier/fll_fade_noise_jump``,
+       ``ctrl_fade_noisy``, ``ctrl_fade_silent_long``, the
+       ``ctrl_fade_noisy_*`` and ``ctrl_fade_jump*`` runs of both builds.
+   * - R54
+     - 37.5 Mbaud at decimation 32 with data fields of 16 and 256 symbols.
+       The mean of the unique word and header over a frame is a line at DC
+       that the front end's DC loop removes with the converter offset, so
+       every symbol sits off its point by that mean (R32), 31.99 dB noiseless
+       MER at 16 data symbols.
+     - target missed
+     - The tracking section estimates the mean of y - d over the data
+       symbols and takes it off the symbols on the way out (tracking
+       chapter, Offset).
+     - ``track/offset_qpsk``, ``track/offset_apsk32_noise``,
+       ``track/offset_psk8_short_phase01``, the
+       ``ctrl_rate_*_d256_noiseless`` and ``ctrl_rate_37m5_k5_d16_qpsk_noiseless``
+       runs.

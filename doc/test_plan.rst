@@ -43,7 +43,8 @@ testbench          checks
 ``sync``           Golay decoding, search, lock, misses, loss of lock, slips, header failure
                    and mismatch, unique words of 16 to 64 symbols, pilots, noise, header
                    tags, dropouts in the unique word, header, data and pilots, cuts, bank
-                   flips at frame starts, reset; both instances against the C model as
+                   flips at frame starts, reset, a frame that ends on padding or within the
+                   equalizer's reach of it (R50); both instances against the C model as
                    at the top level
 ``commit``         immediate commits out of lock, the minimum lead (R4), back-to-back
                    requests, decimation change, loss of lock, dropout, reset in mid-commit,
@@ -56,11 +57,15 @@ testbench          checks
                    unique words; the FLL loop closed around the feedforward section with a
                    bit-exact estimator model, pull-in from +2% and -2%, hold, dropout,
                    rescale, clear, leaving tracking on loss of lock and on the estimate
-                   set, 120 frames at 1 dB without a leave; the ``rdm_carrier`` wrapper in
-                   both builds
+                   set, 120 frames at 1 dB without a leave, a recheck decided while the
+                   loop is held (R52), pull-in runs over noise and at the arithmetic floor
+                   after a loss of lock that must not move F, with and without a carrier
+                   that really moved (R53); the ``rdm_carrier`` wrapper in both builds
 ``track``          phase and frequency tracking for every modulation, unique-word phase
                    replacement checked bit-exactly for frames starting in every lane, slips
-                   and the aborted frame, dropout, hold, the slicer against its rules
+                   and the aborted frame, dropout, hold, the slicer against its rules, a
+                   constant offset on the points taken off on the way out (QPSK, 8PSK with
+                   16 data symbols, 32APSK at 25 dB, R54)
 ``eq``             bit-exact equalizer against a model: CMA then DD on echo and group-delay
                    channels at QPSK and 32APSK, automatic switch, the tracking phase
                    rotation (DR11), two banks with pilots, mode and freeze changes, reset,
@@ -155,7 +160,15 @@ run                     checks
                         and clean frames after it, for the fade with the noise on at 20 and
                         25 dB (``_noisy``, ``_noisy_25db``), a silent fade inside the gain
                         hold (``_silent_short``) and one of 150,000 clocks
-                        (``_silent_long``, long lists)
+                        (``_silent_long``, long lists), R53; ``ctrl_fade_noisy_<dB>db_<k>k_s<n>``
+                        the noisy fade at 10, 15 and 20 dB for 10,000 and 40,000 clocks on
+                        several seeds, and ``_cfo05_*`` at a carrier offset of 0.5%, where F
+                        must end within one ``interp_limit`` of the channel's offset (long
+                        lists); ``ctrl_fade_jump*`` a silent fade in which the carrier steps
+                        by 1% (``_neg`` -1%, ``_1p5`` 1.5%, ``_10k`` a fade of 10,000 clocks)
+                        once frame lock has gone, after which every frame leaves clean or
+                        aborted and F ends within one ``interp_limit`` of its value less the
+                        step
 ``ctrl_sync_lock_*``    frame lock given up and the frames found again after a fade with the
                         noise on (``_fade``), a change of frame structure committed while the
                         channel switches at another frame (``_format``) and a chain placed
@@ -174,7 +187,8 @@ run                     checks
 ``ctrl_commit_*``       ``_decim_hold`` a change of decimation in lock at a carrier offset of
                         0.47% with the FLL held (R46), ``_fll_clear`` an FLL clear committed
                         in lock at 0.8% with frames of 2,496 symbols (R47), neither with a
-                        damaged frame that leaves without ``aborted``
+                        damaged frame that leaves without ``aborted``, and ``_decim_hold``
+                        with at most the cut frame lost after each commit (R52)
 ``ctrl_dropout``        dropouts in the unique word, header, data and pilots, during a stall,
                         and R1, each with the front-end gear back at its first step;
                         ``ctrl_dropout_37m5_gear`` one dropout in the data at 37.5 Mbaud;
@@ -192,8 +206,12 @@ run                     checks
                         flag (R44); ``ctrl_dropout_inflight_uw24`` the gateway case at symbol
                         24, where the last frame received whole ends in the marked word (R49);
                         ``ctrl_dropout_inflight_uw21`` at symbol 21, where that frame ends in
-                        the padding of the first flush word and may leave clean or aborted
-                        (R50)
+                        the padding of the first flush word and leaves aborted (R50);
+                        ``ctrl_dropout_inflight_near`` at 1,200 Mbaud stopped at symbol 12,
+                        where 3 real symbols follow that frame; ``_sweep_14_20`` (and
+                        ``_sweep``, 14 to 26, long lists) the stop at every symbol in turn,
+                        with the last frame before each stop clean or aborted and never with
+                        bit errors and no abort flag
 ``ctrl_dropout_dd*``    ``ctrl_dropout`` with ``EQ_CTRL.dd_shift`` 7 and 8 (gateway, R15)
 ``ctrl_r1_sweep``       R1 once for every ``dd_shift`` of its range (gateway) or once
                         (telemetry), with the equalizer in DD before each dropout and the
