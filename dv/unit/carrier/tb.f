@@ -17,7 +17,6 @@ rtl/rdm_carrier_fll.sv
 rtl/rdm_slicer.sv
 rtl/rdm_carrier_track_uw.sv
 rtl/rdm_carrier_track_atan.sv
-rtl/rdm_carrier_track_offset.sv
 rtl/rdm_carrier_track_rot.sv
 rtl/rdm_carrier_track.sv
 rtl/rdm_carrier.sv
