@@ -109,8 +109,6 @@ module rdm_carrier_track
       .i_angle     (angle_now),
       .i_angle_tail(angle_now),
       .i_tail      ('0),
-      .i_offset_re ('0),
-      .i_offset_im ('0),
       .i_syms      (i_syms),
       .o_syms      (syms_r3),
       .o_clip      (clip_r3)
@@ -470,25 +468,6 @@ module rdm_carrier_track
     end
   end
 
-  // A frame's known symbols put a line at dc, which the front end's dc loop takes with the
-  // converter offset when the carrier is inside its notch. Every derotated symbol is then off its
-  // point by the same amount, so the mean of y - d over the data is taken off on the way out.
-  logic signed [OFFSET_W-1:0] offset_re;
-  logic signed [OFFSET_W-1:0] offset_im;
-
-  rdm_carrier_track_offset u_offset (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_enable(i_cfg.enable),
-      .i_adapt (may_apply & anchored_r),
-      .i_valid (valid_r[ROT_STAGES+SLICER_LAT]),
-      .i_syms  (syms_r5),
-      .i_decs  (decs),
-      .i_usable(usable_r5),
-      .o_re    (offset_re),
-      .o_im    (offset_im)
-  );
-
   // delay line of input words, long enough that a frame's last word is still here when the next
   // unique word is decided
   typedef struct packed {
@@ -564,8 +543,6 @@ module rdm_carrier_track
       .i_angle     (leaving.angle + (corr_r[leaving.epoch] - leaving.corr)),
       .i_angle_tail(leaving.angle + (corr_r[leaving.epoch-1'b1] - leaving.tail_corr)),
       .i_tail      (leaving.tail),
-      .i_offset_re (offset_re),
-      .i_offset_im (offset_im),
       .i_syms      (leaving.syms),
       .o_syms      (o_syms),
       .o_clip      (out_clip)

@@ -12,9 +12,6 @@ package rdm_carrier_track_pkg;
   localparam int ANGLE_W = 18;
   localparam int ATAN_STEPS = 14;
   localparam int ATAN_LAT = ATAN_STEPS / 2 + 2;
-  localparam int OFFSET_FRAC = 8;
-  localparam int OFFSET_SHIFT = 4;
-  localparam int OFFSET_W = rdm_pkg::SYM_W + 2;
 
   // quarter-wave table, round(2^14 cos(2 pi c / 1024)) and the same for sin
   function automatic logic signed [PHASOR_W-1:0] phasor_entry(input int index, input bit sine);

@@ -2,15 +2,13 @@ module rdm_carrier_track_rot
   import rdm_pkg::*;
   import rdm_carrier_track_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic        [   TURN_W-1:0] i_angle,
-    input  logic        [   TURN_W-1:0] i_angle_tail,
-    input  logic        [WORD_SYMS-1:0] i_tail,
-    input  logic signed [ OFFSET_W-1:0] i_offset_re,
-    input  logic signed [ OFFSET_W-1:0] i_offset_im,
-    input  sym_t        [WORD_SYMS-1:0] i_syms,
-    output sym_t        [WORD_SYMS-1:0] o_syms,
-    output logic                        o_clip
+    input  logic                 i_clk,
+    input  logic [   TURN_W-1:0] i_angle,
+    input  logic [   TURN_W-1:0] i_angle_tail,
+    input  logic [WORD_SYMS-1:0] i_tail,
+    input  sym_t [WORD_SYMS-1:0] i_syms,
+    output sym_t [WORD_SYMS-1:0] o_syms,
+    output logic                 o_clip
 );
 
   localparam int PROD_W = 2 * SYM_W;
@@ -64,37 +62,28 @@ module rdm_carrier_track_rot
 
   phasor_t                     main;
   phasor_t                     tail;
-  logic signed [ PHASOR_W-1:0] cos_r1       [WORD_SYMS];
-  logic signed [ PHASOR_W-1:0] sin_r1       [WORD_SYMS];
+  logic signed [ PHASOR_W-1:0] cos_r1  [WORD_SYMS];
+  logic signed [ PHASOR_W-1:0] sin_r1  [WORD_SYMS];
   sym_t        [WORD_SYMS-1:0] syms_r1;
-  logic signed [ OFFSET_W-1:0] offset_re_r1;
-  logic signed [ OFFSET_W-1:0] offset_im_r1;
 
   assign main = phasor(i_angle);
   assign tail = phasor(i_angle_tail);
 
   always_ff @(posedge i_clk) begin
-    syms_r1      <= i_syms;
-    offset_re_r1 <= i_offset_re;
-    offset_im_r1 <= i_offset_im;
+    syms_r1 <= i_syms;
     for (int s = 0; s < WORD_SYMS; s++) begin
       cos_r1[s] <= i_tail[s] ? tail.c : main.c;
       sin_r1[s] <= i_tail[s] ? tail.s : main.s;
     end
   end
 
-  // stage 2: products, and the rounding constant less the offset, which keeps the offset out of
-  // the adder chain of stage 3
-  logic signed [PROD_W-1:0] re_cos_r  [WORD_SYMS];
-  logic signed [PROD_W-1:0] im_sin_r  [WORD_SYMS];
-  logic signed [PROD_W-1:0] im_cos_r  [WORD_SYMS];
-  logic signed [PROD_W-1:0] re_sin_r  [WORD_SYMS];
-  logic signed [ ROT_W-1:0] half_re_r;
-  logic signed [ ROT_W-1:0] half_im_r;
+  // stage 2: products
+  logic signed [PROD_W-1:0] re_cos_r[WORD_SYMS];
+  logic signed [PROD_W-1:0] im_sin_r[WORD_SYMS];
+  logic signed [PROD_W-1:0] im_cos_r[WORD_SYMS];
+  logic signed [PROD_W-1:0] re_sin_r[WORD_SYMS];
 
   always_ff @(posedge i_clk) begin
-    half_re_r <= ROT_HALF - (ROT_W'(offset_re_r1) <<< PHASOR_FRAC);
-    half_im_r <= ROT_HALF - (ROT_W'(offset_im_r1) <<< PHASOR_FRAC);
     for (int s = 0; s < WORD_SYMS; s++) begin
       re_cos_r[s] <= PROD_W'(syms_r1[s].re) * PROD_W'(cos_r1[s]);
       im_sin_r[s] <= PROD_W'(syms_r1[s].im) * PROD_W'(sin_r1[s]);
@@ -103,7 +92,7 @@ module rdm_carrier_track_rot
     end
   end
 
-  // stage 3: y exp(-j angle) less the offset, rounded half up and saturated
+  // stage 3: y exp(-j angle), rounded half up and saturated
   function automatic logic signed [SYM_W-1:0] fit(input logic signed [ROT_W-1:0] value);
     if (value > SYM_MAX) return SYM_W'(SYM_MAX);
     if (value < SYM_MIN) return SYM_W'(SYM_MIN);
@@ -116,8 +105,8 @@ module rdm_carrier_track_rot
 
   always_comb begin
     for (int s = 0; s < WORD_SYMS; s++) begin
-      rot_re[s] = (ROT_W'(re_cos_r[s]) + ROT_W'(im_sin_r[s]) + half_re_r) >>> PHASOR_FRAC;
-      rot_im[s] = (ROT_W'(im_cos_r[s]) - ROT_W'(re_sin_r[s]) + half_im_r) >>> PHASOR_FRAC;
+      rot_re[s] = (ROT_W'(re_cos_r[s]) + ROT_W'(im_sin_r[s]) + ROT_HALF) >>> PHASOR_FRAC;
+      rot_im[s] = (ROT_W'(im_cos_r[s]) - ROT_W'(re_sin_r[s]) + ROT_HALF) >>> PHASOR_FRAC;
       clip[s] = rot_re[s] > SYM_MAX || rot_re[s] < SYM_MIN || rot_im[s] > SYM_MAX
                 || rot_im[s] < SYM_MIN;
     end

@@ -64,7 +64,6 @@ rtl/rdm_demap_metric.sv
 rtl/rdm_carrier_track_rot.sv
 rtl/rdm_carrier_track_uw.sv
 rtl/rdm_carrier_track_atan.sv
-rtl/rdm_carrier_track_offset.sv
 rtl/rdm_carrier_track.sv
 rtl/rdm_demap_mer.sv
 rtl/rdm_demap_llr.sv

@@ -10,9 +10,7 @@ the slip happened is closed with the ``aborted`` tag on its last data symbol,
 so the output buffer drops it or completes it with the abort flag. The words
 wait in a delay line of 32 words, so that this frame's last word is still
 inside when the next unique word has been measured, and they are derotated on
-the way out with the phase of their own frame. A constant offset, estimated
-from the decisions on the data symbols, is taken off every symbol on the way
-out.
+the way out with the phase of their own frame.
 
 The section sits after the equalizer in the gateway and after the feedforward
 section in the telemetry build. It takes at most one word per clock and never
@@ -23,7 +21,6 @@ File                           Content
 =============================  =================================================
 ``rdm_carrier_track``          loop, unique-word decision, delay line, output
 ``rdm_carrier_track_rot``      derotation of one word, two phases per word
-``rdm_carrier_track_offset``   offset estimate
 ``rdm_carrier_track_uw``       unique-word correlation
 ``rdm_carrier_track_atan``     vectoring CORDIC
 ``rdm_carrier_track_pkg``      widths, phasor table, tables of 1/n and atan
@@ -62,11 +59,10 @@ Configuration
 =================  ===========================================================
 Field              Use
 =================  ===========================================================
-``enable``         0 holds the phase, the frequency and the offset at 0, so
-                   words pass with only the rounding of the rotation, and no
-                   slip is counted
-``hold``           1 freezes the phase, the frequency and the offset and skips
-                   the unique-word replacement
+``enable``         0 holds the phase and frequency at 0, so words pass with
+                   only the rounding of the rotation, and no slip is counted
+``hold``           1 freezes the phase and the frequency and skips the
+                   unique-word replacement
 ``kp_shift``       proportional gain, 2^-kp_shift
 ``ki_shift``       integral gain, 2^-ki_shift
 ``slip_limit``     largest unique-word difference that is not a slip, in units
@@ -97,12 +93,11 @@ the table gives ``C = round(2^14 cos(2 pi m / 1024))`` and
 ``S = round(2^14 sin(2 pi m / 1024))``. The phasor ``(cs, sn)`` is ``(C, S)``,
 ``(-S, C)``, ``(-C, -S)`` or ``(S, -C)`` for ``q`` = 0 to 3. Then
 
-* ``re' = sat(floor((re cs + im sn + 2^13) / 2^14) - o_re)``,
-* ``im' = sat(floor((im cs - re sn + 2^13) / 2^14) - o_im)``,
+* ``re' = sat(floor((re cs + im sn + 2^13) / 2^14))``,
+* ``im' = sat(floor((im cs - re sn + 2^13) / 2^14))``,
 
-where ``sat`` limits to -32,768 to 32,767. The offset ``(o_re, o_im)`` is 0
-in the loop and the one given under Offset on the way out. A limited value
-raises ``o_evt.int_sat``.
+where ``sat`` limits to -32,768 to 32,767. A limited value raises
+``o_evt.int_sat``.
 
 Phase detector
 ~~~~~~~~~~~~~~
@@ -196,85 +191,6 @@ decision-directed loop to a neighbouring point of the constellation. Both
 kinds count in ``o_track_evt.slip`` of ``rdm_carrier``, while ``o_evt.slip``
 of this section reports its own only.
 
-Offset
-------
-
-The unique word and header of every frame put a line at DC, which the front
-end's DC loop removes together with the converter offset when the carrier
-offset is inside the loop's notch (front-end chapter, Loop gains). Because the
-line turns with the carrier, every derotated symbol is then left off its point
-by the same complex offset ``b``, which is about the frame mean of the known
-symbols. The section estimates ``b`` as the mean of ``y - d`` over the data
-symbols and subtracts it from every symbol on the way out.
-
-For each word, the symbols that steer the loop (``FLD_DATA`` and ``FLD_DROP``)
-give ``y - d`` from the loop's derotated symbol ``y = (re', im')`` with
-``o = 0`` and its decision ``d`` (Phase detector). With ``n`` such symbols
-(1 to 8) and ``E`` the sum of their ``y - d`` on each rail,
-``M = floor(E INV[n] / 2^8)``, the word mean in units of 2^-8. The estimate
-``B`` (signed 26-bit per rail, in units of 2^-8, 0 after reset) becomes
-``B + floor((M - B) / 2^4)`` 10 clocks after the word entered, unless ``n``
-is 0 or the loop was frozen, disabled or not yet anchored in the clock before.
-While ``enable`` is low ``B`` is 0. The offset subtracted is
-``o = floor((B + 2^7) / 2^8)`` in the clock in which the word leaves the line.
-
-The estimate is formed on the loop's derotated symbols, which lack the
-unique-word correction that the output gives the first words of a frame. In
-lock that correction is small, so the offset is the same on both sides of the
-line. After a slip of the loop by an angle ``a``, the estimate turns towards
-``b exp(j a)`` until the next unique word puts the phase back, so the frame
-after a slip can leave with an offset error of up to
-``abs(b) abs(1 - exp(j a))`` in its first words.
-
-Without an offset the estimate converges to zero in the mean. Every
-constellation is symmetric under a half turn, the slicer decides ``-d`` for
-``-y``, and the noise is circular, so ``y - d`` has zero mean whatever the
-phase error, the gain error or the IQ image. Only a term that does not change
-sign with the symbol, which is an offset, moves the estimate. Outside the DC
-loop's notch, where the line passes the front end, ``b`` is close to zero and
-the estimate stays there. Data that do not average to zero over a few hundred
-symbols would bias the estimate, which is why only data symbols are used and
-never the unique word, header or pilots.
-
-Step and residual
-~~~~~~~~~~~~~~~~~
-
-The step is 2^-4 per word with data symbols, so the estimate is a first-order
-running mean with a time constant of 16 such words (about 128 data symbols).
-It reaches 10% of its initial error after 36 words and 1% after 72. The values
-below are computed from these equations, with Es = 1 and QPSK. ``kappa`` is the
-slope of ``E[y - d]`` against ``b``, which is
-``1 - 2 (A / s) phi(A / s)`` per rail for amplitude ``A`` and rail noise ``s``,
-and the estimate settles at ``kappa b``. The variance added to every symbol is
-``2^-4 / (2 - 2^-4)`` times the variance of a word mean of 8 errors.
-
-================================  =========  =========  ==========
-Quantity                          20 dB      1 dB       noiseless
-================================  =========  =========  ==========
-``kappa``                         1.00       0.52       1
-offset left, as a share of ``b``  0          0.48       0
-variance of ``y - d`` per symbol  1.00 N0    0.71 N0    0
-variance added to every symbol    0.0040 N0  0.0028 N0  0
-MER loss                          0.017 dB   0.012 dB   0
-================================  =========  =========  ==========
-
-At 1 dB the offset left is ``0.48 b``, which for the line of the front-end
-chapter (``abs(b)`` about 0.012 at 256 data symbols) is more than 40 dB below
-the noise. In a noiseless channel the estimate settles within 2^-4 of one unit
-below ``b`` (the floor of the step), and the rounding of ``o`` leaves at most
-half a unit per rail, more than 75 dB below the signal.
-
-The offset follows the carrier offset ``w`` through the DC loop's response,
-``b = -m g / (g + j w)`` with ``m`` the line and ``g = f_s 2^-(8 + dc_shift)``
-radians per second at converter rate ``f_s``. At the Doppler rate of the
-interface specification (10 kHz/s) and ``dc_shift`` 14 it moves by at most
-``abs(m)`` times 46 per second in the gateway (``g`` = 1,373 rad/s) and 183
-per second in the telemetry build (``g`` = 343 rad/s). The estimate lags by
-its time constant times that rate. At the lowest symbol rate of the telemetry
-build (9.375 Mbaud) the time constant is 20 us with 256 data symbols, 98 us
-with 16 and 220 us with one data symbol per frame, so the lag is at most 4% of
-the line, and less in the gateway and at higher rates.
-
 Delay line and output
 ---------------------
 
@@ -291,8 +207,8 @@ wrapping). The unique-word corrections of each epoch are summed as ``C_e``
 entry, and a word with a ``sof`` also records ``C_(e-1)``. On the way out the
 symbols from the ``sof`` on (or the whole word) are derotated by
 ``a + (C_e now - C_e at entry)`` and the symbols before the ``sof`` by
-``a + (C_(e-1) now - C_(e-1) at entry)``, with the rounding, offset and
-saturation of the derotation above. A correction therefore reaches every word of its own
+``a + (C_(e-1) now - C_(e-1) at entry)``, with the rounding and saturation of
+the derotation above. A correction therefore reaches every word of its own
 frame, including the unique word and header, and no word of the frame before.
 Words of at most four frames are inside at any time, because a frame is at
 least 113 symbols.
@@ -304,7 +220,6 @@ Latency and reset
 From (cycle t)                                 To
 =============================================  ==================================
 word with ``i_valid``                          its loop update, cycle t + 11
-word with ``i_valid``                          its offset update, cycle t + 10
 word with ``i_valid``                          enters the line, cycle t + 3
 32nd later word with ``i_valid`` (cycle u)     the word on ``o_valid``, cycle u + 6
 word holding the last unique-word symbol       ``D`` in ``o_stat.uw_error``,
@@ -323,7 +238,7 @@ word on ``o_valid`` (cycle u), limited output  ``o_evt.int_sat``, cycle u + 2
 ``f >> 8``.
 
 The reset is synchronous and active low. It clears the phase, the frequency,
-the offset, the corrections, the epoch, the anchor, a pending abort, the events,
+the corrections, the epoch, the anchor, a pending abort, the events,
 ``o_stat.uw_error`` and the valid bits of the pipeline and the line. Words
 inside are lost. A word in the first cycle after reset is taken normally. A
 unique word that was being summed at reset is lost, and the position count
@@ -340,11 +255,7 @@ beats word for word, the MER of each frame's data against the transmitted
 points, the slip count, the cycle of each slip event and which frame is
 aborted. Further cases cover the unique-word replacement alone (no
 decision-directed gain), a small slip limit, frames of 9 data symbols, reset,
-dropout, ``enable`` low and ``hold`` for one frame. The ``offset_*`` cases add
-a constant offset to the points ahead of the channel phase (QPSK with 1,200
-data symbols, 8PSK with 16 data symbols at an initial phase of 1.2 and of
-0.1 radian, and 32APSK at 25 dB) and check the frame MER against the
-transmitted points. ``reset_uw_end`` resets
+dropout, ``enable`` low and ``hold`` for one frame. ``reset_uw_end`` resets
 the section at each of six clock offsets after the last word of a unique word
 and checks that the unique-word sum in flight gives no decision after the
 reset. A second instance with

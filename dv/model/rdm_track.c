@@ -19,9 +19,8 @@ static int64_t sat16(int64_t x, int *sat) {
   return x > 32767 ? 32767 : x < -32768 ? -32768 : x;
 }
 
-// y turned by minus the angle a, 2^16 is one turn, less the offset (ob_re, ob_im)
-static void derotate(int a, int64_t re, int64_t im, int64_t ob_re, int64_t ob_im, int64_t *ro,
-                     int64_t *io, int *sat) {
+// y turned by minus the angle a, 2^16 is one turn
+static void derotate(int a, int64_t re, int64_t im, int64_t *ro, int64_t *io, int *sat) {
   static int cos_t[256], sin_t[256], ready;
   if (!ready) {
     for (int m = 0; m < 256; m++) {
@@ -39,8 +38,8 @@ static void derotate(int a, int64_t re, int64_t im, int64_t ob_re, int64_t ob_im
     case 2: cs = -cos_t[m]; sn = -sin_t[m]; break;
     default: cs = sin_t[m]; sn = -cos_t[m]; break;
   }
-  *ro = sat16(((re * cs + im * sn + 8192) >> 14) - ob_re, sat);
-  *io = sat16(((im * cs - re * sn + 8192) >> 14) - ob_im, sat);
+  *ro = sat16((re * cs + im * sn + 8192) >> 14, sat);
+  *io = sat16((im * cs - re * sn + 8192) >> 14, sat);
 }
 
 static int vector_angle(int64_t zr, int64_t zi) {
@@ -118,13 +117,6 @@ static struct {
   int uw_epoch;
   int uw_abort_slot, uw_abort_lane;
   int pending_slip_evt;
-  // offset of the derotated symbols, 2^-8 units, its word updates by clock, and its rounded
-  // value in each of the last eight clocks
-  int64_t off_re, off_im;
-  int64_t off_t[SLOTS];
-  int64_t off_mean_re[SLOTS], off_mean_im[SLOTS];
-  int off_n[SLOTS];
-  int64_t off_seen[8][2];
   // int_sat pulses still to come, bit k for k clocks on (latency table of the chapter)
   uint32_t int_sat_due;
   // words leaving the line, by the clock of o_valid
@@ -138,7 +130,7 @@ void rdm_track_reset(void) {
   tr.last_eof_slot = tr.abort_slot = tr.apply_abort_slot = tr.uw_abort_slot = -1;
   for (int i = 0; i < DECISIONS; i++) tr.dec[i].t = -1;
   tr.apply_t = -1;
-  for (int i = 0; i < SLOTS; i++) tr.upd_t[i] = tr.out_t[i] = tr.off_t[i] = -1;
+  for (int i = 0; i < SLOTS; i++) tr.upd_t[i] = tr.out_t[i] = -1;
 }
 
 int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
@@ -153,8 +145,6 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
   if (in->dropout_start || !in->enable) tr.anchored = 0;
 
   // status of this clock
-  tr.off_seen[t & 7][0] = (tr.off_re + 128) >> 8;
-  tr.off_seen[t & 7][1] = (tr.off_im + 128) >> 8;
   out->phase = (int)(int16_t)(tr.theta >> 16);
   out->freq = (int)(int16_t)(uint16_t)((uint64_t)tr.f >> 8);
   out->uw_error = tr.uw_error;
@@ -190,12 +180,12 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
     w->c_entry = tr.c[tr.epoch];
 
     // detector
-    int64_t p = 0, err_re = 0, err_im = 0;
+    int64_t p = 0;
     int n = 0, uw_last = 0, sat = 0, has_uw = 0;
     for (int s = 0; s < 8; s++) {
       const rdm_eq_tag_t *g = &in->tags[s];
       int64_t re, im;
-      derotate(w->a, in->syms[s][0], in->syms[s][1], 0, 0, &re, &im, &sat);
+      derotate(w->a, in->syms[s][0], in->syms[s][1], &re, &im, &sat);
       if (g->sof) {
         tr.k = 0;
         tr.zr = tr.zi = 0;
@@ -210,8 +200,6 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
         rdm_slice(in->modulation[g->bank], in->ring1, in->ring2, in->has_apsk, (int)re, (int)im,
                   &dr, &di);
         p += im * dr - re * di;
-        err_re += re - dr;
-        err_im += im - di;
         n++;
       }
       if (g->field == RDM_FLD_UW && tr.k < in->uw_len[g->bank]) {
@@ -235,10 +223,6 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
     tr.upd_t[u] = t + 10;
     tr.upd_n[u] = n;
     tr.upd_e[u] = n ? (p * inv_table[n]) >> 16 : 0;
-    tr.off_t[u] = t + 9;
-    tr.off_n[u] = n;
-    tr.off_mean_re[u] = (err_re * inv_table[n]) >> 8;
-    tr.off_mean_im[u] = (err_im * inv_table[n]) >> 8;
     if (uw_last) {
       int i = 0;
       while (i < DECISIONS - 1 && tr.dec[i].t >= 0) i++;
@@ -267,11 +251,10 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
     int now = tr.c[w->epoch] - w->c_entry;
     int prev_epoch = (w->epoch + 3) & 3;
     int before = tr.c[prev_epoch] - w->c_prev_entry;
-    const int64_t *ob = tr.off_seen[(t - 3) & 7];
     for (int s = 0; s < 8; s++) {
       int a = w->a + ((w->sof_at >= 0 && s < w->sof_at) ? before : now);
       int64_t re, im;
-      derotate(a & 0xFFFF, w->syms[s][0], w->syms[s][1], ob[0], ob[1], &re, &im, &sat);
+      derotate(a & 0xFFFF, w->syms[s][0], w->syms[s][1], &re, &im, &sat);
       out->syms[s][0] = (int)re;
       out->syms[s][1] = (int)im;
       out->tags[s] = w->tags[s];
@@ -308,13 +291,6 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
       d_theta += f;
     }
   }
-  for (int i = 0; i < SLOTS; i++) {
-    if (tr.off_t[i] != t) continue;
-    tr.off_t[i] = -1;
-    if (frozen || !in->enable || !tr.anchored || tr.off_n[i] == 0) continue;
-    tr.off_re += (tr.off_mean_re[i] - tr.off_re) >> 4;
-    tr.off_im += (tr.off_mean_im[i] - tr.off_im) >> 4;
-  }
   out->slip = tr.pending_slip_evt;
   tr.pending_slip_evt = 0;
 
@@ -350,7 +326,6 @@ int rdm_track_clock(int rst_n, const rdm_track_in_t *in, rdm_track_out_t *out) {
   if (!in->enable) {
     tr.theta = 0;
     tr.f = 0;
-    tr.off_re = tr.off_im = 0;
   } else {
     tr.theta = (uint32_t)((int64_t)tr.theta + d_theta);
     tr.f = f;

@@ -40,8 +40,6 @@ module tb_track;
   int                          hold_frame = -1;
   int                          expect_slip = -1;
   int                          phase_tol = -1;
-  real                         offset_re = 0.0;
-  real                         offset_im = 0.0;
 
   // dut
   track_cfg_t                  cfg;
@@ -225,16 +223,14 @@ module tb_track;
     return p;
   endfunction
 
-  // the offset sits on the points ahead of the channel phase, as the line at dc that the front
-  // end removes does once the carrier is derotated
   function automatic void emit(real re, real im, field_e field, bit sof, bit eof, int frame);
     tx_t t;
     real p;
     real yr;
     real yi;
     p  = channel_phase(sym_count);
-    yr = (re + offset_re) * $cos(p) - (im + offset_im) * $sin(p) + sigma * gauss();
-    yi = (re + offset_re) * $sin(p) + (im + offset_im) * $cos(p) + sigma * gauss();
+    yr = re * $cos(p) - im * $sin(p) + sigma * gauss();
+    yi = re * $sin(p) + im * $cos(p) + sigma * gauss();
     if (yr > 32767.0) yr = 32767.0;
     if (yr < -32768.0) yr = -32768.0;
     if (yi > 32767.0) yi = 32767.0;
@@ -662,8 +658,6 @@ module tb_track;
     void'($value$plusargs("expect_slip=%d", expect_slip));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("phase_tol=%d", phase_tol));
-    void'($value$plusargs("offset_re=%f", offset_re));
-    void'($value$plusargs("offset_im=%f", offset_im));
     void'($urandom(seed));
     sigma = 4096.0 / $sqrt(2.0 * $pow(10.0, snr_db / 10.0));
 
