@@ -142,22 +142,24 @@ run_one() {
   [ "$line" = "$recorded" ] || moved=", recorded at line $recorded"
   # keep the indentation and replace the text of the line
   LINE="$line" NEW="$new" perl -i -pe 'if ($. == $ENV{LINE}) { s/^(\s*).*$/$1$ENV{NEW}/ }' "$copy/$file"
-  # the build keeps the depth of the original tree below its root, so the cache paths match
-  local verdict=0
-  RUN_SHORT_FIRST="$out/base/$name/times" RUN_FIRST="$first" RUN_STOP=1 VERILATOR_JOBS=1 RUN_TIMEOUT=600 \
-    "$copy/dv/scripts/run_unit.sh" "$copy/$test" "$copy/build/unit/$name" >"$copy/run.log" 2>&1 || verdict=1
-  # a survivor listed as equivalent must be proved so against the unchanged module
-  local proof="" proof_start proof_time=0
-  if [ $verdict -eq 0 ] && [ -f "$equivalent" ] && cut -f1 "$equivalent" | grep -qx "$id"; then
+  # A row listed as equivalent is proved first, because no bench can kill an equivalent mutant.
+  # Its bench runs only when the proof does not pass, to tell a killed row from a survivor.
+  local proof="" proof_start proof_time=0 verdict=0
+  if [ -f "$equivalent" ] && cut -f1 "$equivalent" | grep -qx "$id"; then
     proof=fail
     proof_start=$SECONDS
     if prove_equivalent "$file" "$copy" "$id" >"$copy/eqy.log" 2>&1; then proof=pass; fi
     proof_time=$((SECONDS - proof_start))
   fi
+  # the build keeps the depth of the original tree below its root, so the cache paths match
+  if [ "$proof" != pass ]; then
+    RUN_SHORT_FIRST="$out/base/$name/times" RUN_FIRST="$first" RUN_STOP=1 VERILATOR_JOBS=1 RUN_TIMEOUT=600 \
+      "$copy/dv/scripts/run_unit.sh" "$copy/$test" "$copy/build/unit/$name" >"$copy/run.log" 2>&1 || verdict=1
+  fi
   # only the logs of the copy are kept, so the copies never fill the disk
   rm -rf "$copy/rtl" "$copy/dv" "$copy/sw" "$copy/build" "$copy/eqy"
   if [ "$proof" = pass ]; then
-    echo "EQUIVALENT $id $file:$line '$old' -> '$new' (survives $test, proved equivalent in $proof_time s, $((SECONDS - start)) s in all)"
+    echo "EQUIVALENT $id $file:$line '$old' -> '$new' (proved equivalent in $proof_time s, so $test cannot kill it, $((SECONDS - start)) s in all)"
     return 0
   fi
   if [ $verdict -eq 0 ]; then
