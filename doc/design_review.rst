@@ -771,10 +771,10 @@ Findings
        every symbol sits off its point by that mean (R32), 31.99 dB noiseless
        MER at 16 data symbols.
      - target missed
-     - The tracking section estimates the mean of y - d over the data
-       symbols and takes it off the symbols on the way out (tracking
-       chapter, Offset).
-     - ``track/offset_qpsk``, ``track/offset_apsk32_noise``,
-       ``track/offset_psk8_short_phase01``, the
-       ``ctrl_rate_*_d256_noiseless`` and ``ctrl_rate_37m5_k5_d16_qpsk_noiseless``
-       runs.
+     - None. An offset estimate in the tracking section, a running mean of
+       y - d over the data symbols, met 38 dB in these runs but took about
+       5% of the point amplitude from wrong decisions during an FLL pull-in
+       after a clear in lock and put bit errors into frames without the abort
+       flag, so it was not kept (README).
+     - ``ctrl_rate_*_d256_noiseless``, ``ctrl_rate_37m5_k5_d16_qpsk_noiseless``,
+       ``ctrl_rate_37m5_k5_d1_qpsk_noiseless`` (fail), ``ctrl_commit_fll_clear``.

@@ -63,9 +63,8 @@ testbench          checks
                    that really moved (R53); the ``rdm_carrier`` wrapper in both builds
 ``track``          phase and frequency tracking for every modulation, unique-word phase
                    replacement checked bit-exactly for frames starting in every lane, slips
-                   and the aborted frame, dropout, hold, the slicer against its rules, a
-                   constant offset on the points taken off on the way out (QPSK, 8PSK with
-                   16 data symbols, 32APSK at 25 dB, R54)
+                   and the aborted frame, dropout, hold, the slicer against its rules, 8PSK
+                   frames of 16 data symbols from an initial phase of 1.2 rad
 ``eq``             bit-exact equalizer against a model: CMA then DD on echo and group-delay
                    channels at QPSK and 32APSK, automatic switch, the tracking phase
                    rotation (DR11), two banks with pilots, mode and freeze changes, reset,
