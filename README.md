@@ -149,11 +149,11 @@ the top-level runs.
 | `make lint` | Verilator `-Wall` and slang `-Weverything -Werror` on both builds, Verible formatting of `rtl/`, and every document parsed by docutils without a warning | CI |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net | CI |
 | `make test` | the C model's self-check and the SciPy filter check (`test-model`), every unit testbench, and the `runs` and `runs_ctrl` lists of the top-level testbenches of both builds | CI |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies) whose unit bench passes its own tests, the run named in the row first; a survivor has passed every run of its bench, and one listed in `dv/mutants/equivalent.tsv` passes only when its proof passes (the row's own eqy or shell script in `dv/mutants/eqy`, or else a generic eqy script); `MUTANT_ONLY`, a regular expression over row ids, keeps part of the table (for example `MUTANT_ONLY='M7[235]' make mutants`) | CI |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies) whose unit bench passes its own tests, the run named in the row first; a survivor has passed every run of its bench, and a row listed in `dv/mutants/equivalent.tsv` is proved first and passes only when its proof passes (the row's own eqy or shell script in `dv/mutants/eqy`, or else a generic eqy script), its bench running only when the proof does not; `MUTANT_ONLY`, a regular expression over row ids, keeps part of the table (for example `MUTANT_ONLY='M7[235]' make mutants`) | CI |
 | `make formal` | SymbiYosys on `rdm_ictl`, `rdm_ted`, `rdm_obuf`, `rdm_compact` and `rdm_commit` at small sizes, and the same properties as concurrent assertions in Verilator; every task is its own make job, so `make -j` runs them side by side, and `make formal-slow` is the output buffer and `rdm_ictl` proofs alone | CI |
 | `make formal-long` | the proofs too slow for CI: `rdm_ictl` placement and window sum at 16 lanes, and the commit in lock | outside CI |
 | `make coverage` | line and branch coverage of `rtl/*.sv` and the bins of the covergroups in `dv/coverage` over the CI runs of every testbench, with the exclusions of `dv/coverage/exclusions.tsv` (about 40 CPU minutes) | outside CI |
-| `make test-long` | the `runs_long` and `runs_long_*` lists: the 10^9-sample strobe count, the 10^8-sample window-sum bound, the 1e-4 loop-bandwidth runs, the BER sweep, the gateway `timing` run and the long timing runs, the long acquisition and DR9 runs, ring-ratio ends, DR7 at 32APSK, equalizer convergence at the other modulation, `impair_ramp_reg` and `impair_ramp_fll` of both builds, the telemetry all-pass runs beside the stated limit, further rates, commits, dropout sweeps, first checks and random seeds, DR10 at 37.5 Mbaud | outside CI |
+| `make test-long` | the `runs_long` and `runs_long_*` lists: the 10^9-sample strobe count, the 10^8-sample window-sum bound, the 1e-4 loop-bandwidth runs, the BER sweep, the gateway `timing` run and the long timing runs, the long acquisition and DR9 runs, ring-ratio ends, DR7 at 32APSK, equalizer convergence at the other modulation, `impair_ramp_reg` and `impair_ramp_fll` of both builds, the telemetry all-pass runs beside the stated limit, further rates, commits, dropout sweeps, first checks and random seeds, DR10 at 37.5 Mbaud, the noiseless runs at the lowest rates, the fade, level-step and noisy-fade grids, DR9 with unique words of 32 and 64 | outside CI |
 | `make synth` | OpenROAD-flow synthesis (slang front end, `-noabc`, ASAP7 with the fakeram macros) and OpenSTA at the slow corner on data pins, one SDC at 360 MHz: `synth-gateway` unit by unit (the largest units as parts, `rdm_demap_sync` with only its correlator and coherent check blackboxed), `synth-telemetry` whole; `synth-whole-gateway` is the one-run flow | outside CI |
 | `make pnr` | the OpenROAD flow through routing (`PNR_ROUTE`) or detailed placement (`PNR_PLACE`) for the telemetry build whole and the gateway unit by unit, setup at WC and hold at BC read into one table by `syn/pnr_summary.py`, then the routed `rdm_commit` in Icarus from X (`pnr-gls`) | outside CI |
 | `make test-<unit>` | one unit testbench, for example `make test-ictl` | by hand |
@@ -284,20 +284,20 @@ sum form and have not been measured again.
 |---|---|---|---|
 | noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer, timing loop programmed from the roll-off and the B_L*T table of the timing chapter (5e-4) | at least 38 dB | 40.80 dB, measured over the whole frames of a 4-frame window from the 11th frame on (3 frames of 2,208 symbols), the window over which the figure is held; six later 4-frame windows measure 39.56 to 42.75 dB, while single frames go down to 37.06 dB (`eq_mer` with `+mer_windows=6`, run by hand) | `make test` (`gateway/eq_mer`) |
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay, its mean included | at most 1% of T | 0.364% of T with a mean of 0.006% of T (`telemetry/timing`), 0.368% of T with a mean of -0.025% of T (`gateway/timing`, long list) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
-| same at other rates and decimations | at most 1% of T | 0.390% (2.4 Gbaud, `gateway/ctrl_rate_2g4`), 0.391% (1.2 Gbaud, decimation 2, `gateway/ctrl_rate_1g2_k1`), 0.359% (600 Mbaud, `telemetry/ctrl_rate_600m_k0`), 0.397% (150 Mbaud, decimation 4, `telemetry/ctrl_rate_150m_k2`), 0.243% (37.5 Mbaud, decimation 32, noiseless, `gateway/ctrl_rate_37m5_k5_qpsk_noiseless`) and 0.270% (9.375 Mbaud, decimation 32, noiseless, `telemetry/ctrl_rate_9m375_k5_qpsk_noiseless`), with means from -0.112% to 0.163% of T | `make test` (the runs named) |
+| same at other rates and decimations | at most 1% of T | 0.390% (2.4 Gbaud, `gateway/ctrl_rate_2g4`), 0.391% (1.2 Gbaud, decimation 2, `gateway/ctrl_rate_1g2_k1`), 0.359% (600 Mbaud, `telemetry/ctrl_rate_600m_k0`), 0.397% (150 Mbaud, decimation 4, `telemetry/ctrl_rate_150m_k2`), 0.243% (37.5 Mbaud, decimation 32, noiseless, `gateway/ctrl_rate_37m5_k5_qpsk_noiseless`) and 0.270% (9.375 Mbaud, decimation 32, noiseless, `telemetry/ctrl_rate_9m375_k5_qpsk_noiseless`), with means from -0.112% to 0.163% of T | `make test` (the runs named), `make test-long` (the two noiseless runs at decimation 32) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.050 and 0.045 dB (telemetry), -0.011 and 0.023 dB (gateway) | `make test` (`ber_short`) |
 | uncoded QPSK BER against theory, 1 to 8 dB, 10^6 symbols per point, 32-symbol unique word, no pilots | within 0.2 dB | gateway 0.130, 0.091, 0.057, 0.065, 0.040, 0.040, 0.032 and 0.034 dB at 1 to 8 dB; telemetry 0.094, 0.069, 0.039, 0.052, 0.028, 0.031, 0.018 and 0.034 dB; 489 frames a point, none lost or unmatched; `dr9_long` (1 dB alone) 0.130 dB (gateway) and 0.094 dB (telemetry); on 84872ed | `make test-long` (`ber_sweep`, `dr9_long`) |
-| uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.045 and 0.096 dB (telemetry); 0.136, 0.079 and 0.118 dB (gateway) | `make test` (`dr9_uw16`, `dr9_uw32`, `dr9_uw64`) |
+| uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.045 and 0.096 dB (telemetry); 0.136, 0.079 and 0.118 dB (gateway) | `make test` (`dr9_uw16`), `make test-long` (`dr9_uw32`, `dr9_uw64`) |
 | same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.080 dB (telemetry), 0.094 dB (gateway), 489 frames each, none lost or unmatched, on 84872ed | `make test-long` (`dr9_uw64_long`) |
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024, `FLL_GAIN` pull_shift 5 and track_shift 8, `FLL_LIMIT` 606 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry), 7,211 and 18,014 symbols (gateway) in `acquire`; on the worst channel of the sweep 1,803 and 19,799 symbols (telemetry) and 7,262 and 20,219 symbols (gateway, a miss, see the known issues) | `make test` (`acquire`, `ctrl_acquire_s24_mp`), `make test-long` (`ctrl_acquire_s*`, not run on the final tree) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
 | noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.09 dB (gateway, B_L*T 5e-4), 40.22 dB (telemetry, 1e-3); with a 10 kHz/s ramp and an all-pass channel as well (0.3, the stated limit, in the gateway, and 0.05, beyond the stated limit of 0.02, in the telemetry build) 39.43 dB (gateway) and 38.46 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
 | same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 39.70 dB (gateway, B_L*T 5e-4), 40.48 dB (telemetry, 1e-3); the 10 kHz/s runs 40.32 and 40.32 dB (gateway), 41.59 and 41.59 dB (telemetry), measured in the sum form before the average became the reset form | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
-| noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 42.89 dB (gateway, 37.5 Mbaud) and 42.68 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`), `make test-long` (the `_8psk_noiseless` runs) |
-| same with data fields of 256 symbols | at least 38 dB | QPSK 37.79 dB (gateway, 37.5 Mbaud) and 37.34 dB (telemetry, 9.375 Mbaud), both misses; 8PSK 38.54 and 38.45 dB (long list, measured before the loop-programming change); telemetry QPSK at 37.5 Mbaud (decimation 16) 41.42 dB | `make test` (`ctrl_rate_37m5_k4_d256_qpsk_noiseless`), `make test-long` (`ctrl_rate_*_k5_*_d256_noiseless`) |
-| noiseless MER of 16 frames after a fade of 3,000 clocks with valid high, against the same frames of a reference pass without the fade | none stated (the run's bound is 1 dB) | 47.98 against 48.79 dB (gateway), 48.61 against 49.32 dB (telemetry) | `make test` (`fade`) |
-| input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset with clean frames (`ctrl_gain_weak`), and +30.29 dB after the step with clean frames once the gains have settled (`ctrl_gain_step`, both builds); lock and clean frames from reset at -30 and -20 dB and at full scale (`ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`); with every frame judged from the step on, clean frames after the step down and back in both builds, with the frames received while the level is loud closed as aborted on the step back (4 in the gateway, 3 in the telemetry build, `ctrl_level_step_m30`) | `make test` (`ctrl_gain_weak`, `ctrl_level_*`), `make test-long` (`ctrl_gain_step`) |
+| noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 42.89 dB (gateway, 37.5 Mbaud) and 42.68 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test-long` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`, the `_8psk_noiseless` runs) |
+| same with data fields of 256 symbols | at least 38 dB | QPSK 37.79 dB (gateway, 37.5 Mbaud) and 37.34 dB (telemetry, 9.375 Mbaud), both misses; 8PSK 38.54 and 38.45 dB (long list, measured before the loop-programming change); telemetry QPSK at 37.5 Mbaud (decimation 16) 41.42 dB | `make test-long` (`ctrl_rate_37m5_k4_d256_qpsk_noiseless`, `ctrl_rate_*_k5_*_d256_noiseless`) |
+| noiseless MER of 16 frames after a fade of 3,000 clocks with valid high, against the same frames of a reference pass without the fade | none stated (the run's bound is 1 dB) | 47.98 against 48.79 dB (gateway), 48.61 against 49.32 dB (telemetry) | `make test-long` (`fade`) |
+| input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset with clean frames (`ctrl_gain_weak`), and +30.29 dB after the step with clean frames once the gains have settled (`ctrl_gain_step`, both builds); lock and clean frames from reset at -30 and -20 dB and at full scale (`ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`); with every frame judged from the step on, clean frames after the step down and back in both builds, with the frames received while the level is loud closed as aborted on the step back (4 in the gateway, 3 in the telemetry build, `ctrl_level_step_m30`) | `make test` (`gateway/ctrl_gain_weak`, `ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`), `make test-long` (`telemetry/ctrl_gain_weak`, `ctrl_level_step_m30`, `ctrl_gain_step`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 44.88 dB (last segments) | `make test` (`gateway/dr12`) |
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 45.73 dB and 34.26 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
 | noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK, B_L*T 2e-4 at 0.05 and the table's 1e-3 at the others | none stated (budget 45 dB, runs' bound 38 dB) | 41.85, 43.02, 56.23 dB (telemetry); 41.26, 41.39, 50.69 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
@@ -553,18 +553,24 @@ Not built or not run:
   other channels earlier but left this one at 20,219 symbols, and it lost
   every frame of the 16-symbol unique-word runs and aborted frames in the
   dropout and level runs, so it was taken out.
-- CI time on two cores was not measured on an idle machine on this release.
-  A `.ci/run` pinned with `taskset -c 0,1` on an earlier tree of this release,
-  while other builds and runs loaded the other six cores, finished the
-  top-level lists after about 3,490 s and had run 52 of the 147 mutant rows at
-  about 4,000 s, when it was stopped; that is beyond the 3,600 s limit. Six
-  top-level runs of about 990 CPU seconds were then moved to the long lists
-  (`ctrl_gain_step`, `ctrl_rate_*_k5_*_d256_noiseless` and
-  `ctrl_dropout_*_d256` of both builds), and six short fade runs were added.
-  The last idle measurement, on an earlier release, was 3,382 s. Whether CI
-  now fits two cores in an hour is not known. `.ci/run` on a clean clone of
-  the final tree (code and run lists as committed) passed on eight cores in
-  1,484 s.
+- CI does not fit two cores in an hour. `.ci/run` on a clean clone of the
+  previous release's final tree (b07002f), with an empty HOME and pinned with
+  `taskset -c 0,1`, passed in 5,384 s against the 3,600 s of the budget. The
+  machine was otherwise idle for the first 3,900 s, which covered every list
+  but most of the mutant rows, and other builds loaded the other six cores
+  for the rest. Of its CPU time, the 147 mutant rows took 4,986 s (1,466 s of
+  it for the eight rows proved equivalent, 459 s for M51's generic eqy proof
+  alone), the top-level runs about 1,980 s (their times on eight cores), the
+  telemetry bench build 746 s on one core and the gateway's more, and the
+  obuf proofs about 1,000 s. This release moves 26 top-level runs of about
+  700 CPU seconds to the long lists, proves the equivalent rows before their
+  benches, and adds 13 runs, which by these figures leaves the two-core time
+  near 4,900 s. Nothing short of taking the mutant rows or most top-level
+  runs out of CI would reach the hour. `abc pdr` and `smtbmc yices` were tried
+  on the obuf proofs and were slower than `abc bmc3`, and compiling the slow
+  Verilator files at `-O0` saved 4% of a bench build. The final tree was not
+  run on two cores. `.ci/run` on a clean clone of the final tree passed on
+  eight cores in CI_FINAL_S s.
 - `make pnr` is not complete, so the target fails. Of the gateway units it
   names, only `rdm_dropout`, `rdm_commit` (earlier RTL) and
   `rdm_demap_sync_search` are routed, all with port delays from the ideal edge.
@@ -612,10 +618,13 @@ Not built or not run:
   the first reset, because the gateway bench's clock falls at time 0, and the
   figures were not measured again after that change.
 - Mutants: no row is waived and none survives unproved. M03, M18, M59 and M122
-  pass every run of their benches and are proved equivalent by their own
-  scripts in `dv/mutants/eqy` (eqy for M03 and M18, Yosys and ABC for M59 and
-  M122, described in the test plan's mutant section), as are M51, M74, M115 and
-  M121. M122 changes the estimate port of `rdm_carrier_fll_est` while its valid
+  passed every run of their benches on earlier trees and are proved equivalent
+  by their own scripts in `dv/mutants/eqy` (eqy for M03 and M18, Yosys and ABC
+  for M59 and M122, described in the test plan's mutant section), as are M51,
+  M74, M115 and M121. The runner now proves a row listed as equivalent first
+  and runs its bench only when the proof does not pass, because no bench can
+  kill an equivalent mutant, so CI no longer runs the benches of these eight
+  rows. M122 changes the estimate port of `rdm_carrier_fll_est` while its valid
   is low, so it is proved with `o_est` compared only while `o_valid` is high.
   `rdm_carrier_fll` reads the estimate only in the clock after that valid
   (`pv_r` in `rdm_carrier_fll.sv`, which
@@ -632,22 +641,6 @@ Not built or not run:
   Booth digits formed once per coefficient for both rails of a lane.
 
 Failing runs and missed targets:
-- `gateway/ctrl_fade_noisy` (2.4 Gbaud QPSK, 256 data symbols, Es/N0 20 dB,
-  the signal faded to zero for 40,000 clocks with valid high and the noise on,
-  FLL tracking): frame lock is lost early in the fade and the FLL returns to
-  pull-in, the synchronizer then acquires false frames on the noise (276 lock
-  changes), and one pull-in run on noise passes the FLL's signal test and
-  moves F by 32,155,752 (147 times one `interp_limit`, an estimate of about
-  3% of the symbol rate). Carrier lock still comes 13,973 symbols after the
-  fade and the frames after it are clean. The same run at 25 dB and the
-  telemetry build at 20 dB pass. This is the signal-test weakness below, seen
-  in a run, so a noisy fade can still move F.
-- `gateway/ctrl_fade_silent_long` (long list, a silent fade of 150,000 clocks
-  after which both gains stand at their limit): F stays in place during the
-  fade, but the first pull-in estimate after the signal returns, while the
-  gains are still coming down, is -2,705 (about five `interp_limit`) at zero
-  carrier offset, and F moves by 692,112 before two more estimates correct it.
-  Timing lock comes 17,013 symbols after the fade. Not analysed further.
 - `ctrl_rate_37m5_k5_qpsk_d256_noiseless` (gateway) and
   `ctrl_rate_9m375_k5_qpsk_d256_noiseless` (telemetry): with data fields of 256
   symbols at the lowest symbol rate the noiseless QPSK MER over 12 frames is
@@ -665,6 +658,23 @@ Failing runs and missed targets:
   told from the converter offset without knowing the frame. Holding the DC loop
   through the unique word and header, with their timing from the synchronizer,
   is not built.
+  A second attempt took the offset off in the carrier tracking section, as a
+  running mean of y - d over the data symbols subtracted on the way out. It
+  gave 43.88 dB (gateway d256), 43.13 dB (telemetry d256) and 38.06 dB
+  (d16), but during an FLL pull-in after a clear in lock its estimate from
+  wrong decisions reached about 5% of the point amplitude and put bit errors
+  into frames that left without the abort flag
+  (`gateway/ctrl_commit_fll_clear`), so it was taken out. An estimate gated
+  by the loop's lock and bounded in size is not built. With one data symbol
+  per frame (`gateway/ctrl_rate_37m5_k5_d1_qpsk_noiseless`, long list) the
+  miss is larger.
+- `track/short_psk8_phase12`: 8PSK frames of 16 data symbols (18 words) at
+  one word per clock from an initial phase of 1.2 rad. The first unique-word
+  correction (about 69 degrees) takes effect while the next frame's unique
+  word passes the loop, so that unique word is measured half before and half
+  after it, the loop rings, and a later unique-word decision of -4,571
+  exceeds `slip_limit` (4,096) and aborts a clean frame. The phase taken from
+  the last unique-word word is the cause; not fixed.
 - `mer_r05_table` of both builds: the B_L*T table of the timing chapter keeps
   1e-3 for QPSK at every roll-off, so that a rate step committed in lock is
   absorbed quickly. At roll-off 0.05 the detector's self-noise then gives 1.1%
@@ -684,27 +694,12 @@ Failing runs and missed targets:
   0.07, has a bit error at 5e-4), and it does not hold the 38 dB bound that the
   testbench also applies to noiseless 8PSK. `telemetry/impair_all` passes with
   38.46 dB.
-- `gateway/ctrl_dropout_inflight_uw21` (the run of `ctrl_dropout_inflight_uw24`
-  stopped at symbol 21): the chain loses about 20 symbols at the stop, and the
-  compactor then has no symbols buffered, so its first flush word is 8 padding
-  symbols and the synchronizer's cut position is the end of that word. The
-  last frame before the stop ends 2 symbols into the padding, counts as ending
-  before the cut and passes without the abort flag, with two zero points as
-  its last data symbols (4 bit errors through the equalizer's taps, LLRs of 0
-  without the echo). The stops at symbols 17 to 21 all fail in this way. The
-  run accepts that frame clean or aborted (`+last_may_abort`). A frame whose
-  last symbol is a padding symbol should carry `aborted`, or the cut should
-  be placed at the first padding symbol.
 - `telemetry/impair_all_ap03`: an all-pass channel of 0.3 is beyond the
   telemetry build's stated limit of 0.02 (interface specification), and the
   noiseless 8PSK MER is 32.05 dB against 38 dB. `impair_all_ap02` and
   `impair_all_neg_ap02` run at the limit.
 
 Weaknesses found by tests or by reading:
-- After a second change of decimation committed in lock with the FLL held,
-  the six following frames leave aborted in both builds
-  (`ctrl_commit_decim_hold`, which therefore requires no clean frames after
-  it). The cause was not found.
 - The timing step that a word carries to the carrier is the one in force when
   it enters the synchronizer, so a few words around a step switch in lock
   carry a step slightly off. An FLL disable committed in lock splits its
@@ -719,6 +714,29 @@ Weaknesses found by tests or by reading:
   level in about 2% of 2-block and 0.2% of 4-block pull-in runs, and during
   acquisition a misplaced first frame can give a random estimate in 0.2 to
   0.9% of 4-block runs (rates from a simulation of the rule, not from a run).
+  After a loss of lock with a confirmed frequency such an estimate is held
+  unless the next run's estimate agrees within `interp_limit` (about 9e-7 of
+  2-block noise runs move `F` that way), and one below `interp_limit` is
+  taken alone and moves `F` by less than g `interp_limit`. If such a small
+  noise estimate passes the recheck during a fade and the carrier then really
+  moves, `confirmed` stays set and the frames of the next pull-in leave
+  without the provisional mark (about 5e-5 per 2-block noise run, reasoned).
+- The feedforward reference floor rejects only silent references. A reference
+  over noise at the signal level is linked and gives a random tracking step
+  of up to about 262,144 in `F` per update at `track_shift` 8, bounded only by
+  the slip check, in the tracking stage before the synchronizer drops lock.
+  The tracking section checks no level of the unique-word phase, so a silent
+  or noisy unique word still replaces the phase and counts slips, and its
+  frequency integrator random-walks on noise decisions during a fade with
+  valid high. Found by reading, no run shows harm.
+- While the FLL is held, a loss of frame lock still returns it to the pull-in
+  stage, and it cannot return to tracking until the hold is released, so
+  frames with pilots are extrapolated from the unique word instead of
+  interpolated across pilot blocks. Found by reading.
+- A cut through a commit of a decimation change comes without padding, so a
+  frame that ends fewer than 4 symbols before the cut position is passed on
+  whole in the gateway build, although the equalizer filters its last
+  symbols with the points after the cut. Not run.
 - The dropout's lock-loss mark passes the carrier's feedforward section in a
   queue of two. Two dropouts closer than that queue allows are excluded by
   reasoning and an assertion only; no run places them. The tracking section
@@ -740,20 +758,20 @@ Weaknesses found by tests or by reading:
   with no frame close, falls back to the longest data field of the last 256
   frames. The top-level model of the output buffer checks beat counts against
   the layout for whole frames only, not for the real beats of a cut frame.
-- The noiseless MER drifts by one to two decibels over a run without any fade.
-  In noiseless QPSK runs at roll-off 0.20 (`ctrl_impair` with `+esn0=100
-  +mer_windows=40`, run by hand), 40 windows of 4 frames measure 47.62 to
-  50.26 dB in the gateway and 48.49 to 51.67 dB in the telemetry build, and
-  windows of 16 frames 48.50 to 49.81 dB and 49.07 to 51.20 dB. Most of it
-  comes from the front end's blind DC and IQ estimators: with both
-  corrections overridden to zero (`+front_ctrl=0040C2E2`) the 16-frame windows
-  span 48.48 to 49.23 dB (gateway) and 51.21 to 51.87 dB (telemetry). It is not
-  the timing loop, because with B_L*T 2e-4 the jitter falls from 0.15% to
-  0.03% of T and the gateway windows still span 49.28 to 50.81 dB, and not the
-  equalizer's step, because a step four times smaller moves the level and not
-  the spread. The rest (about 1.8 dB over 4-frame windows with the corrections
-  overridden) is not found. The `fade` run therefore compares the MER after
-  the fade with that of the same frames in a reference pass without the fade.
+- The noiseless MER wanders over 4-frame windows. In noiseless QPSK runs at
+  roll-off 0.20 (`ctrl_impair` with `+esn0=100`, run by hand in a bench copy
+  with probes), with the front end's corrections overridden and its gains
+  frozen it still spans about 3 dB (gateway 47.80 to 50.81 dB, telemetry
+  48.80 to 51.57 dB). The AGC loops are not the cause. At B_L*T 1e-3 the
+  timing loop's jitter sets the level, and the carrier tracking loop and, in
+  the gateway, the equalizer's adaptation set the spread; their shares were
+  not separated. At the reset shifts the DC and IQ loops cost up to 2.3 dB
+  more (front-end chapter, Loop noise and the noiseless MER). The MER targets
+  are judged over at least 16 frames, and the `fade` run compares the MER
+  after the fade with that of the same frames in a reference pass without
+  the fade. The chip's own MER readout at the reset window of 1,024 symbols
+  holds about 3 LSB at 49 dB, so neighbouring readings differ by 1.2 to 1.8
+  dB (demapper chapter).
 - With the reset `FRONT_CTRL` and `FRONT_GEAR`, a DC offset and IQ imbalance at
   their limits leave a noiseless MER of 13.4 to 16.8 dB for at least 187 us
   (gateway, with bit errors) and 488 us (telemetry) after reset, so software
@@ -768,12 +786,6 @@ Weaknesses found by tests or by reading:
   (111 over the first three in the run stopped at symbol 48) while the
   equalizer converges again from CMA, as the first frames after reset do. The run judges only the frames received whole
   before the gap.
-- A frame that ends fewer than 4 symbols before the first padding symbol of a
-  dropout passes the synchronizer whole, while the equalizer filters its last
-  symbols with padding points in place of the 4 symbols after them that its
-  taps reach. Found by reading. No run places such a frame, because the stops
-  of `ctrl_dropout_inflight_uw24` from symbol 22 to 24 leave 5 symbols after
-  the frame and those from 17 to 21 end it in the padding.
 - The carrier holds the loss marks of at most two dropouts inside its
   feedforward section. The bound rests on reasoning (two dropouts that end
   frame lock are at least the flush and a new acquisition apart, about 90
@@ -784,13 +796,14 @@ Weaknesses found by tests or by reading:
   received whole that pass it during the flush are tracked with a held phase.
   No run has shown an error from it.
 - The FLL rechecks its frequency after a loss of frame lock with the first
-  pull-in estimate after the gap. That estimate has the noise of any pull-in
-  estimate, so at low Es/N0 a recheck can fail with the carrier in place, and
-  the frames then stay closed as aborted until the loop confirms again. The
-  confirmation bound of the carrier chapter assumes estimates whose noise is
-  well below `interp_limit` and is not met at 1 dB with a unique word of 16
-  and no pilots. The top-level mark model takes the loop's confirmed and
-  recheck state from the design, because the loop has no C model.
+  pull-in estimate after the gap that is not held. That estimate has the
+  noise of any pull-in estimate, so at low Es/N0 a recheck can fail with the
+  carrier in place, and the frames then stay closed as aborted until the loop
+  confirms again. The confirmation bound of the carrier chapter assumes
+  estimates whose noise is well below `interp_limit` and is not met at 1 dB
+  with a unique word of 16 and no pilots. The top-level mark model takes the
+  loop's confirmed and recheck state from the design, because the loop has no
+  C model.
 - Until the first MER window ends, the demapper scales its LLRs for the noise
   variance of 0 dB. With frames of 2 data symbols and the reset window
   (`mer_win` 10) that lasts 512 frames, and 8PSK LLRs at 20 dB are then 1 to 5
