@@ -768,7 +768,7 @@ Findings
      - 37.5 Mbaud at decimation 32 with data fields of 16 and 256 symbols.
        The mean of the unique word and header over a frame is a line at DC
        that the front end's DC loop removes with the converter offset, so
-       every symbol sits off its point by that mean (R32), 31.99 dB noiseless
+       every symbol sits off its point by that mean (R32), 31.97 dB noiseless
        MER at 16 data symbols.
      - target missed
      - None. An offset estimate in the tracking section, a running mean of

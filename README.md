@@ -652,7 +652,7 @@ Failing runs and missed targets:
   chapter), and the chain's other losses take QPSK below 38 dB. Tracking
   shifts of 15 for both loops gave 37.57 dB in the telemetry build.
 - `gateway/ctrl_rate_37m5_k5_d16_qpsk_noiseless` (`make test-long`): the same
-  line with a data field of 16 symbols: 31.99 dB (the front-end chapter's rule
+  line with a data field of 16 symbols: 31.97 dB (the front-end chapter's rule
   gives about 30 dB). No loop shift can meet 38 dB for every legal data-field
   length and unique word, because at zero carrier offset the line cannot be
   told from the converter offset without knowing the frame. Holding the DC loop
@@ -667,7 +667,7 @@ Failing runs and missed targets:
   (`gateway/ctrl_commit_fll_clear`), so it was taken out. An estimate gated
   by the loop's lock and bounded in size is not built. With one data symbol
   per frame (`gateway/ctrl_rate_37m5_k5_d1_qpsk_noiseless`, long list) the
-  miss is larger.
+  chain measures 29.73 dB.
 - `track/short_psk8_phase12`: 8PSK frames of 16 data symbols (18 words) at
   one word per clock from an initial phase of 1.2 rad. The first unique-word
   correction (about 69 degrees) takes effect while the next frame's unique
