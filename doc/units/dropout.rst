@@ -122,5 +122,10 @@ and the feedforward section. ``ctrl_dropout_inflight_uw24`` stops the gateway
 run at symbol 24. The last frame received whole then ends 5 symbols before the
 cut, so its last two symbols travel in the marked word, the compactor's partial
 word of 7 symbols. ``ctrl_dropout_inflight_uw21`` stops it at symbol 21, where
-that frame ends in the padding of the first flush word, and accepts it clean or
-aborted. It fails (README, Known issues).
+that frame ends in the padding of the first flush word and leaves with the
+abort flag (synchronizer chapter, Dropout and cut).
+``ctrl_dropout_inflight_near`` runs at 1,200 Mbaud and stops at symbol 12,
+where 3 real symbols follow that frame, so the equalizer's taps reach the
+padding and the frame also leaves aborted. ``ctrl_dropout_inflight_sweep_14_20``
+stops the run at every symbol from 14 to 20 in turn, and the last frame before
+each stop must leave clean or aborted, never with bit errors and no abort flag.
