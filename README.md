@@ -570,7 +570,8 @@ Not built or not run:
   on the obuf proofs and were slower than `abc bmc3`, and compiling the slow
   Verilator files at `-O0` saved 4% of a bench build. The final tree was not
   run on two cores. `.ci/run` on a clean clone of the final tree passed on
-  eight cores in CI_FINAL_S s.
+  eight cores in 1,638 s (code and run lists as committed, later commits
+  change only documents).
 - `make pnr` is not complete, so the target fails. Of the gateway units it
   names, only `rdm_dropout`, `rdm_commit` (earlier RTL) and
   `rdm_demap_sync_search` are routed, all with port delays from the ideal edge.
