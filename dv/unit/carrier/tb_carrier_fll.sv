@@ -749,6 +749,7 @@ module tb_carrier_fll;
       bit     next_track;
       bit     held;
       bit     active;
+      bit     leave_over;
       bit     leave_far;
       bit     recheck_done;
       int     next_below;
@@ -766,9 +767,10 @@ module tb_carrier_fll;
       if (enabled && held) held_seen++;
 
       // confirmed frequency, its recheck and the held estimate
+      leave_over = model_leave_sum >= 2 * LEAVE_SET * limit
+          || model_leave_sum <= -2 * LEAVE_SET * limit;
       leave_far = active && !rescale && !(lock_loss && model_track && !fll_cfg.track_only)
-          && model_leave_due && !fll_cfg.track_only
-          && (model_leave_sum >= 2 * LEAVE_SET * limit || model_leave_sum <= -2 * LEAVE_SET * limit);
+          && model_leave_due && !fll_cfg.track_only && leave_over;
       // a held loop still decides a recheck, the loop's dropout defers it
       recheck_done = model_recheck && !lock_loss && !dropout.active && !rescale && model_pv && !held;
       if (fll_cfg.clear || !fll_cfg.enable) begin
@@ -839,8 +841,7 @@ module tb_carrier_fll;
         end
         if (model_leave_due) begin
           $display("leave set: sum %0d against %0d", model_leave_sum, 2 * LEAVE_SET * limit);
-          if ((model_leave_sum >= 2 * LEAVE_SET * limit || model_leave_sum <= -2 * LEAVE_SET * limit)
-              && !fll_cfg.track_only) begin
+          if (leave_over && !fll_cfg.track_only) begin
             next_track = 1'b0;
           end
           next_sum = 0;
