@@ -79,12 +79,22 @@ holds the gains for up to 2^13 clocks, and a level that stays down longer is
 then acquired (front-end chapter, Input level and fade).
 
 With the DC offset and the IQ imbalance at their limits, the noiseless MER
-figures hold from about 61 us after reset in the gateway build and 219 us in
+after lock is below the 38 dB of the noiseless MER target in some runs, and no
+MER is specified at these limits. The front end is then programmed with
+tracking shifts of 6 (DC) and 2 (IQ) from reset, which the gear tracks at once
+because they are below the acquisition shifts, then 8 and 4, 10 and 6, and 12
+and 12, each committed after lock and held for 8 frames. With the MER taken
+over 16 frames from about 61 us after reset in the gateway build and 219 us in
 the telemetry build, where the measurement of ``impair_dc_iq`` and
-``impair_all`` starts. Those runs program the front end as follows: tracking
-shifts of 6 (DC) and 2 (IQ) from reset, which the gear tracks at once because
-they are below the acquisition shifts, then 8 and 4, 10 and 6, and 12 and 12,
-each committed after lock and held for 8 frames. The reset ``FRONT_CTRL`` and
+``impair_all`` starts, 4 of 16 runs with random carrier phase and signs
+measured 36.64 and 37.62 dB (gateway, 32APSK at B_L*T 5e-4) and 36.05 and
+37.91 dB (telemetry, 8PSK at 1e-3). With the DC offset alone 8 of 16 runs
+measured 37.13 to 37.95 dB, and without either condition the same runs
+measure 38.1 to 41.1 dB with the shift sequence and 40.9 to 41.6 dB with the
+reset front end (runs of ``impair_dc_iq`` with the MER summed over 16 frames,
+run by hand). A converter whose offset and imbalance are
+known can be run with both loops frozen once the gear tracks (front-end
+chapter, Loop noise and the noiseless MER). The reset ``FRONT_CTRL`` and
 ``FRONT_GEAR`` are too slow for these limits. With them the noiseless MER
 after lock stays between 13.7 and 15.5 dB (8PSK) up to 488 us after reset in
 the telemetry build, and between 13.4 and 16.8 dB (32APSK, with bit errors) up
@@ -136,8 +146,8 @@ as aborted inside the block (a dropout, a cycle slip, or beats that stopped befo
 the frame's end). The flag does not mark the errors of a loop that is still
 converging, because no frame is held back for it. A frame that starts before
 timing and frame lock, or less than 20 / B_L*T symbols (20,000 at 1e-3) after
-lock is regained following a dropout, a fade or a change of decimation, can
-carry bit errors without the abort flag.
+lock is regained following a dropout, a fade, a change of decimation or any
+other loss of frame lock, can carry bit errors without the abort flag.
 A frame cut short is completed up to the beat count that the
 output buffer reserved for it with zero beats, so a cut frame never leaves
 partial and nothing of a later frame is joined to it. ``tlast`` is set on the

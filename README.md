@@ -282,7 +282,7 @@ sum form and have not been measured again.
 
 | figure | target | measured | make target (run) |
 |---|---|---|---|
-| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer, timing loop programmed from the roll-off and the B_L*T table of the timing chapter (5e-4) | at least 38 dB | 40.80 dB, measured over the whole frames of a 4-frame window from the 11th frame on (3 frames of 2,208 symbols), the window over which the figure is held; six later 4-frame windows measure 39.56 to 42.75 dB, while single frames go down to 37.06 dB (`eq_mer` with `+mer_windows=6`, run by hand) | `make test` (`gateway/eq_mer`) |
+| noiseless MER after lock, 32APSK, roll-off 0.10, 200 ppm, gateway with the equalizer, timing loop programmed from the roll-off and the B_L*T table of the timing chapter (5e-4) | at least 38 dB | 40.80 dB over the whole frames of a 4-frame window from the 11th frame on (3 frames of 2,208 symbols), and 39.56 to 42.75 dB in six later 4-frame windows, so every 16 consecutive frames of these windows measure at least 39.56 dB, and 16 frames is the window over which the target is judged (front-end chapter, Loop noise and the noiseless MER); single frames go down to 37.06 dB (`eq_mer` with `+mer_windows=6`, run by hand) | `make test` (`gateway/eq_mer`) |
 | RMS timing error after lock, whole chain, QPSK, 20 dB, B_L*T 1e-3, against the channel's true delay, its mean included | at most 1% of T | 0.364% of T with a mean of 0.006% of T (`telemetry/timing`), 0.368% of T with a mean of -0.025% of T (`gateway/timing`, long list) | `make test` (`telemetry/timing`), `make test-long` (`gateway/timing`) |
 | same at other rates and decimations | at most 1% of T | 0.390% (2.4 Gbaud, `gateway/ctrl_rate_2g4`), 0.391% (1.2 Gbaud, decimation 2, `gateway/ctrl_rate_1g2_k1`), 0.359% (600 Mbaud, `telemetry/ctrl_rate_600m_k0`), 0.397% (150 Mbaud, decimation 4, `telemetry/ctrl_rate_150m_k2`), 0.243% (37.5 Mbaud, decimation 32, noiseless, `gateway/ctrl_rate_37m5_k5_qpsk_noiseless`) and 0.270% (9.375 Mbaud, decimation 32, noiseless, `telemetry/ctrl_rate_9m375_k5_qpsk_noiseless`), with means from -0.112% to 0.163% of T | `make test` (the runs named), `make test-long` (the two noiseless runs at decimation 32) |
 | uncoded QPSK BER against theory at 2 and 6 dB | within 0.2 dB | -0.050 and 0.045 dB (telemetry), -0.011 and 0.023 dB (gateway) | `make test` (`ber_short`) |
@@ -292,8 +292,8 @@ sum form and have not been measured again.
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
 | timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024, `FLL_GAIN` pull_shift 5 and track_shift 8, `FLL_LIMIT` 606 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry), 7,211 and 18,014 symbols (gateway) in `acquire`; on the worst channel of the sweep 1,803 and 19,799 symbols (telemetry) and 7,262 and 20,219 symbols (gateway, a miss, see the known issues) | `make test` (`acquire`, `ctrl_acquire_s24_mp`), `make test-long` (`ctrl_acquire_s*`, not run on the final tree) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
-| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | at least 38 dB | 40.09 dB (gateway, B_L*T 5e-4), 40.22 dB (telemetry, 1e-3); with a 10 kHz/s ramp and an all-pass channel as well (0.3, the stated limit, in the gateway, and 0.05, beyond the stated limit of 0.02, in the telemetry build) 39.43 dB (gateway) and 38.46 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
-| same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | at least 38 dB | stress ramp 39.70 dB (gateway, B_L*T 5e-4), 40.48 dB (telemetry, 1e-3); the 10 kHz/s runs 40.32 and 40.32 dB (gateway), 41.59 and 41.59 dB (telemetry), measured in the sum form before the average became the reset form | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
+| noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | none stated (no MER is specified at these converter limits) | 40.09 dB (gateway, B_L*T 5e-4), 40.22 dB (telemetry, 1e-3) over the run's window; over 16 frames, as low as 36.64 dB (gateway) and 36.05 dB (telemetry) in 4 of 16 runs with random carrier phase and signs (interface specification, Sample input, run by hand); with a 10 kHz/s ramp and an all-pass channel as well (0.3, the stated limit, in the gateway, and 0.05, beyond the stated limit of 0.02, in the telemetry build) 39.43 dB (gateway) and 38.46 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
+| same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | none stated | stress ramp 39.70 dB (gateway, B_L*T 5e-4), 40.48 dB (telemetry, 1e-3); the 10 kHz/s runs 40.32 and 40.32 dB (gateway), 41.59 and 41.59 dB (telemetry), measured in the sum form before the average became the reset form | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
 | noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 42.89 dB (gateway, 37.5 Mbaud) and 42.68 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test-long` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`, the `_8psk_noiseless` runs) |
 | same with data fields of 256 symbols | at least 38 dB | QPSK 37.79 dB (gateway, 37.5 Mbaud) and 37.34 dB (telemetry, 9.375 Mbaud), both misses; 8PSK 38.54 and 38.45 dB (long list, measured before the loop-programming change); telemetry QPSK at 37.5 Mbaud (decimation 16) 41.42 dB | `make test-long` (`ctrl_rate_37m5_k4_d256_qpsk_noiseless`, `ctrl_rate_*_k5_*_d256_noiseless`) |
 | noiseless MER of 16 frames after a fade of 3,000 clocks with valid high, against the same frames of a reference pass without the fade | none stated (the run's bound is 1 dB) | 47.98 against 48.79 dB (gateway), 48.61 against 49.32 dB (telemetry) | `make test-long` (`fade`) |
