@@ -151,7 +151,8 @@ run                     checks
 ``ctrl_acquire*``       lock from reset at Es/N0 6 dB, 200 ppm and 1% carrier offset,
                         counted from the first input sample against 20,000 symbols;
                         ``_s24_mp`` the worst channel (2.4 samples per symbol, -200 ppm,
-                        +1%, roll-off 0.35), and the long lists sweep 12 channels per build
+                        +1%, roll-off 0.35), and the long lists sweep 12 channels per build;
+                        ``ctrl_acquire_drawn_s<n>`` a channel drawn from seed n (see below)
 ``ctrl_fade_*``         zero samples with valid high for 40,000 clocks while the FLL tracks:
                         F stays within one ``interp_limit`` and clean frames follow within
                         the acquisition bound (``_silent``, R48); the same bound on F during
@@ -284,6 +285,35 @@ run                     checks
                         (decimation 32): noiseless QPSK and 8PSK MER of at least 38 dB with
                         every frame clean, and a dropout in the data field followed by R1
 ======================  =======================================================================
+
+The drawn acquisition runs (``ctrl_acquire_drawn_s<n>``, ``+case=drawn``) hold the frame
+and loop settings of the acquisition target: QPSK, a 32-symbol unique word, 2,048 data
+symbols, pilots every 1,024 symbols, Es/N0 6 dB, ``FLL_GAIN`` with pull_shift 5 and
+track_shift 8, and ``FLL_LIMIT`` 606. The channel is drawn from the run seed alone, in
+this order:
+
+* samples per symbol at the converter, 2.40 to 3.20 in steps of 0.01 (1,800 to 2,400
+  Mbaud in the gateway, 450 to 600 Mbaud in the telemetry build, without decimation)
+* roll-off, 0.20 to 0.35 in steps of 0.01
+* symbol-clock offset, +200 or -200 ppm
+* carrier offset, +1% or -1% of the symbol rate
+* carrier phase, uniform over a turn in 1,024 steps
+* channel delay, uniform over one symbol in 256 steps
+
+``+pin_sps``, ``+pin_rolloff``, ``+pin_ppm``, ``+pin_cfo``, ``+pin_phase`` (radians) and
+``+pin_delay`` (converter samples) replace one draw and leave the others of the seed as
+they were. The run prints the drawn channel and the FLL's pull-in estimates.
+``LOCK`` and ``FLL_STATE`` are read back to back over APB from the first input sample,
+as software polls them, and a lock point is the count of channel symbols at the input
+when the read that first saw the lock was issued. The search stops once timing lock and
+carrier lock are held together, or at 40,000 symbols, and both points must be at most
+20,000 symbols. The run then follows the frames that the channel begins after the later
+of the two points. The first two of them must leave matched or aborted, with no more bit
+errors in all than the uncoded QPSK BER at 5.8 dB gives, plus four standard deviations
+and two, and lock must hold until they have left. No frame closed after the last frame
+begun before lock may leave unmatched, and no frame of the run may leave malformed.
+The CI list of the gateway holds seeds 3, 40 and 43, and the long lists hold seeds 1 to
+64 of both builds, less those three in the gateway.
 
 The input-level runs use QPSK with pilots every 1,024 symbols, 200 ppm and a carrier
 offset of 1% of the symbol rate at the top rate of the build. The front end chapter

@@ -425,12 +425,205 @@ task automatic ctl_test_fade_bound();
   if (!state[0]) fail($sformatf("fade: FLL not tracking after the recovery, FLL_STATE 0x%08h", state));
 endtask
 
+// channel draws of the acquisition sweep, from the run seed alone (splitmix64)
+longint unsigned ctl_draw_state;
+
+function automatic real ctl_draw_uniform();
+  longint unsigned z;
+  ctl_draw_state += 64'h9E3779B97F4A7C15;
+  z = ctl_draw_state;
+  z = (z ^ (z >> 30)) * 64'hBF58476D1CE4E5B9;
+  z = (z ^ (z >> 27)) * 64'h94D049BB133111EB;
+  z = z ^ (z >> 31);
+  return real'(z >> 11) / 9007199254740992.0;
+endfunction
+
+// one of count values on a grid from low, or the value of +pin_<name>
+// The draw is made even when a plusarg pins it, so that the other draws of the seed stay.
+function automatic real ctl_draw_grid(string name, real low, real step, int count);
+  real value;
+  int k;
+  k = int'($floor(ctl_draw_uniform() * real'(count)));
+  if (k >= count) k = count - 1;
+  value = low + step * real'(k);
+  void'($value$plusargs({"pin_", name, "=%f"}, value));
+  return value;
+endfunction
+
+function automatic real ctl_draw_sign(string name, real magnitude);
+  real value;
+  value = ctl_draw_uniform() < 0.5 ? magnitude : -magnitude;
+  void'($value$plusargs({"pin_", name, "=%f"}, value));
+  return value;
+endfunction
+
+// frames closed at the port in the drawn runs, taken at every clock with the bit errors of each
+bit ctl_drawn_watch;
+longint ctl_drawn_seen;
+longint ctl_drawn_errors_at;
+int ctl_drawn_kind[$];
+longint ctl_drawn_number[$];
+longint ctl_drawn_errors[$];
+
+always @(negedge clk) begin
+  if (ctl_drawn_watch) begin
+    longint total;
+    total = rdm_dpi_sb_get("bit_errors");
+    while (ctl_drawn_seen < rdm_dpi_sb_closed()) begin
+      ctl_drawn_kind.push_back(rdm_dpi_sb_closed_kind(ctl_drawn_seen));
+      ctl_drawn_number.push_back(rdm_dpi_sb_closed_number(ctl_drawn_seen));
+      ctl_drawn_errors.push_back(total - ctl_drawn_errors_at);
+      ctl_drawn_seen++;
+    end
+    ctl_drawn_errors_at = total;
+  end
+end
+
+localparam int DRAWN_CLOSED_UNMATCHED = 3;
+localparam int DRAWN_CLOSED_STRUCTURE = 4;
+
+// closed index of transmitted frame n, left matched or aborted, or -1
+function automatic int ctl_drawn_find(longint n);
+  foreach (ctl_drawn_number[i])
+    if (ctl_drawn_number[i] == n && ctl_drawn_kind[i] <= FADE_CLOSED_ABORTED) return i;
+  return -1;
+endfunction
+
+// lock from reset on a channel of the acquisition target drawn from the seed, then the frames
+// begun after lock
+// Lock is polled with no wait between the reads, so that a lock point is late by two APB reads
+// at most, and the search ends as soon as both locks are held to keep the run short.
+task automatic ctl_test_acquire_drawn();
+  real sps, baud, limit, ppm, cfo, phase, delay, now, lock_at, expected_errors, allowed_errors;
+  int frames, last_before;
+  longint judged, deadline, judged_errors;
+  bit timing_was, carrier_was, held, lost_lock;
+  logic [31:0] lock, fll, gain, interp_limit;
+  limit = 20000.0;
+  frames = 2;
+  void'($value$plusargs("clean_frames=%d", frames));
+  if (uw_len != 32 || data_len != 2048 || pilot_en != 1 || pilot_code != 31
+      || modulation != int'(MOD_QPSK) || esn0_db != 6.0)
+    fail("run setup: the drawn acquisition runs take QPSK, UW 32, data 2,048, pilots every 1,024 at 6 dB");
+
+  // the channel of the seed
+  ctl_draw_state = 64'(seed);
+  sps = ctl_draw_grid("sps", 2.40, 0.01, 81);
+  rolloff = ctl_draw_grid("rolloff", 0.20, 0.01, 16);
+  ppm = ctl_draw_sign("ppm", 200.0);
+  cfo = ctl_draw_sign("cfo", 0.01);
+  phase = ctl_draw_grid("phase", 0.0, 2.0 * 3.14159265358979 / 1024.0, 1024);
+  delay = ctl_draw_grid("delay", 0.0, sps / 256.0, 256);
+  rdm_dpi_chan_set("rolloff", rolloff);
+  rdm_dpi_chan_set("ppm", ppm);
+  rdm_dpi_chan_set("cfo", cfo);
+  rdm_dpi_chan_set("phase", phase);
+  ctl_delay = delay;
+  baud = CTL_CLOCK_HZ * real'(LANES) / sps;
+  $display("%s: drawn channel of seed %0d: %.2f samples per symbol (%.3f Mbaud), roll-off %.2f, %s%0d ppm, carrier offset %s%.2f%% of the symbol rate, phase %.4f rad, delay %.4f samples",
+           run_name, seed, sps, baud / 1e6, rolloff, ppm > 0.0 ? "+" : "", int'(ppm), cfo > 0.0 ? "+" : "",
+           100.0 * cfo, phase, delay);
+  ctl_fll_trace = 1'b1;
+  ctl_start(baud, 0, esn0_db, ctl_bnt);
+  apb.read(REG_FLL_GAIN, gain);
+  apb.read(REG_FLL_LIMIT, interp_limit);
+  $display("%s: FLL_GAIN pull_shift %0d track_shift %0d, FLL_LIMIT %0d", run_name, gain[4:0],
+           gain[12:8], interp_limit);
+  ctl_drawn_seen = rdm_dpi_sb_closed();
+  ctl_drawn_errors_at = rdm_dpi_sb_get("bit_errors");
+  ctl_drawn_watch = 1'b1;
+
+  // lock search
+  timing_lock_at = -1.0;
+  carrier_lock_at = -1.0;
+  timing_was = 1'b0;
+  carrier_was = 1'b0;
+  held = 1'b0;
+  while (!held && input_symbols() < 2.0 * limit) begin
+    bit timing_now, carrier_now;
+    now = input_symbols();
+    apb.read(REG_LOCK, lock);
+    apb.read(REG_FLL_STATE, fll);
+    timing_now = lock[0];
+    carrier_now = lock[1] && fll[1];
+    if (timing_now && !timing_was) timing_lock_at = now;
+    if (!timing_now) timing_lock_at = -1.0;
+    if (carrier_now && !carrier_was) carrier_lock_at = now;
+    if (!carrier_now) carrier_lock_at = -1.0;
+    timing_was = timing_now;
+    carrier_was = carrier_now;
+    held = timing_now && carrier_now;
+  end
+  check_lock_points("drawn acquisition", limit);
+  if (!held) begin
+    ctl_drawn_watch = 1'b0;
+    return;
+  end
+
+  // the frames begun after lock
+  lock_at = timing_lock_at > carrier_lock_at ? timing_lock_at : carrier_lock_at;
+  judged = rdm_dpi_tx_frames() - 1;
+  if (rdm_dpi_frame_first_symbol(judged) < longint'(lock_at)) judged++;
+  else
+    while (judged > 0 && rdm_dpi_frame_first_symbol(judged - 1) >= longint'(lock_at)) judged--;
+  $display("%s: frames %0d to %0d, begun after lock, must leave matched or aborted", run_name, judged,
+           judged + longint'(frames) - 1);
+  lost_lock = 1'b0;
+  deadline = cycle + longint'(frames + 4) * ctl_frame_clocks + 5000;
+  while (cycle < deadline) begin
+    bit all;
+    all = 1'b1;
+    for (longint n = judged; n < judged + longint'(frames); n++) all &= ctl_drawn_find(n) >= 0;
+    if (all) break;
+    apb.read(REG_LOCK, lock);
+    apb.read(REG_FLL_STATE, fll);
+    if (!lost_lock && !(lock[0] && lock[1] && fll[1])) begin
+      lost_lock = 1'b1;
+      fail($sformatf("drawn acquisition: lock lost at %.0f symbols, LOCK 0x%08h, FLL_STATE 0x%08h",
+                     input_symbols(), lock, fll));
+    end
+    repeat (16) @(posedge clk);
+  end
+  repeat (2) @(posedge clk);
+  ctl_drawn_watch = 1'b0;
+
+  // verdict on every frame closed from the last one begun before lock
+  last_before = -1;
+  foreach (ctl_drawn_number[i])
+    if (ctl_drawn_number[i] >= 0 && ctl_drawn_number[i] < judged) last_before = i;
+  judged_errors = 0;
+  foreach (ctl_drawn_kind[i]) begin
+    if (ctl_drawn_kind[i] == DRAWN_CLOSED_STRUCTURE)
+      fail($sformatf("drawn acquisition: closed frame %0d left with a structure error", i));
+    else if (i > last_before && ctl_drawn_kind[i] == DRAWN_CLOSED_UNMATCHED)
+      fail($sformatf("drawn acquisition: a frame closed after lock left unmatched (nearest frame %0d)",
+                     ctl_drawn_number[i]));
+    else if (ctl_drawn_number[i] >= judged && ctl_drawn_number[i] < judged + longint'(frames))
+      judged_errors += ctl_drawn_errors[i];
+  end
+  for (longint n = judged; n < judged + longint'(frames); n++) begin
+    int i;
+    i = ctl_drawn_find(n);
+    if (i < 0) fail($sformatf("drawn acquisition: frame %0d, begun after lock, did not leave", n));
+    else $display("%s: frame %0d left %s", run_name, n, ctl_closed_name(ctl_drawn_kind[i]));
+  end
+  expected_errors = real'(frames) * real'(data_len) * 2.0 * rdm_dpi_theory_ber(esn0_db - 0.2);
+  allowed_errors = expected_errors + 4.0 * $sqrt(expected_errors) + 2.0;
+  $display("%s: %0d bit errors in the %0d frames after lock, at most %.1f allowed (%.1f expected 0.2 dB below %.1f dB)",
+           run_name, judged_errors, frames, allowed_errors, expected_errors, esn0_db);
+  if (real'(judged_errors) > allowed_errors)
+    fail($sformatf("drawn acquisition: %0d bit errors in the frames after lock, %.1f allowed",
+                   judged_errors, allowed_errors));
+  if (rdm_dpi_sb_get("structure_errors") != 0) fail("drawn acquisition: a frame left malformed");
+endtask
+
 task automatic ctl_test_acquire_case();
   string which;
   which = "lock";
   void'($value$plusargs("case=%s", which));
   case (which)
     "lock": ctl_test_acquire();
+    "drawn": ctl_test_acquire_drawn();
     "fade_silent": ctl_test_fade_silent();
     "fade_bound": ctl_test_fade_bound();
     default: fail($sformatf("unknown acquisition case %s", which));
