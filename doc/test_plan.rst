@@ -312,8 +312,11 @@ of the two points. The first two of them must leave matched or aborted, with no 
 errors in all than the uncoded QPSK BER at 5.8 dB gives, plus four standard deviations
 and two, and lock must hold until they have left. No frame closed after the last frame
 begun before lock may leave unmatched, and no frame of the run may leave malformed.
-The CI list of the gateway holds seeds 3, 40 and 43, and the long lists hold seeds 1 to
-64 of both builds, less those three in the gateway.
+The CI list of the gateway holds seeds 3, 40 and 43, and two pinned channels:
+``_s3_sps275_r29_mp`` (seed 3 at 2.75 samples per symbol, roll-off 0.29, -200 ppm and
++1%) and ``_s2_sps245_r34_pp`` (seed 2 at 2.45 samples per symbol, roll-off 0.34,
++200 ppm and +1%). The long lists hold seeds 1 to 64 of both builds, less those three
+in the gateway, and the two pinned channels in the telemetry build.
 
 The input-level runs use QPSK with pilots every 1,024 symbols, 200 ppm and a carrier
 offset of 1% of the symbol rate at the top rate of the build. The front end chapter

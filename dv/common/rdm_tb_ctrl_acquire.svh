@@ -521,8 +521,8 @@ task automatic ctl_test_acquire_drawn();
   ctl_delay = delay;
   baud = CTL_CLOCK_HZ * real'(LANES) / sps;
   $display("%s: drawn channel of seed %0d: %.2f samples per symbol (%.3f Mbaud), roll-off %.2f, %s%0d ppm, carrier offset %s%.2f%% of the symbol rate, phase %.4f rad, delay %.4f samples",
-           run_name, seed, sps, baud / 1e6, rolloff, ppm > 0.0 ? "+" : "", int'(ppm), cfo > 0.0 ? "+" : "",
-           100.0 * cfo, phase, delay);
+           run_name, seed, sps, baud / 1e6, rolloff, ppm < 0.0 ? "-" : "+", int'(ppm < 0.0 ? -ppm : ppm),
+           cfo < 0.0 ? "-" : "+", 100.0 * (cfo < 0.0 ? -cfo : cfo), phase, delay);
   ctl_fll_trace = 1'b1;
   ctl_start(baud, 0, esn0_db, ctl_bnt);
   apb.read(REG_FLL_GAIN, gain);
