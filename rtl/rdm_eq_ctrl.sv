@@ -10,6 +10,7 @@ module rdm_eq_ctrl
     input  logic                i_dropout_start,
     input  logic                i_dropout_active,
     input  logic                i_valid,
+    input  logic                i_level_steady,
     input  logic                i_loss_mark,
     input  logic    [CNT_W-1:0] i_mer_sig,
     input  logic    [CNT_W-1:0] i_mer_err,
@@ -30,6 +31,7 @@ module rdm_eq_ctrl
   localparam int SHIFTED_W = CNT_W + 64;
   localparam int FRESH_W = $clog2(DLMS_WORDS);
   localparam logic [FRESH_W-1:0] FRESH_FULL = FRESH_W'(DLMS_WORDS - 1);
+  localparam int CMA_WORDS_W = CMA_LIMIT_LOG2 + 1;
 
   // frame lock held for the words received before a dropout
   // A dropout ends frame lock at the cut, while the words of the frames received whole before it
@@ -62,6 +64,7 @@ module rdm_eq_ctrl
   logic    timing_r;
   logic    frame_r;
   logic    dropout_r;
+  logic    level_r;
   logic    restart_prev_r;
   logic    timing_prev_r;
   logic    frame_prev_r;
@@ -72,6 +75,7 @@ module rdm_eq_ctrl
       timing_r       <= 1'b0;
       frame_r        <= 1'b0;
       dropout_r      <= 1'b0;
+      level_r        <= 1'b0;
       restart_prev_r <= 1'b0;
       timing_prev_r  <= 1'b0;
       frame_prev_r   <= 1'b0;
@@ -80,6 +84,7 @@ module rdm_eq_ctrl
       timing_r       <= i_timing_lock;
       frame_r        <= (i_frame_lock || held_r) && !lock_fall;
       dropout_r      <= i_dropout_active;
+      level_r        <= i_level_steady;
       restart_prev_r <= cfg_r.restart;
       timing_prev_r  <= timing_r;
       frame_prev_r   <= frame_r;
@@ -87,18 +92,22 @@ module rdm_eq_ctrl
   end
 
   // restart causes
+  logic restart_event;
+  logic cma_stuck;
   logic restart_req;
 
-  assign restart_req = (cfg_r.restart && !restart_prev_r) || (timing_prev_r && !timing_r)
+  assign restart_event = (cfg_r.restart && !restart_prev_r) || (timing_prev_r && !timing_r)
       || (frame_prev_r && !frame_r) || i_uw_fail;
+  assign restart_req = restart_event || cma_stuck;
 
-  // words filtered after the last restart
+  // words filtered after the last restart or unsteady level
   // the write made when a word is filtered belongs to the word filtered 21 words earlier, so it
-  // is kept only when that word too came after the restart and read the new taps
+  // is kept only when that word too came after the restart and read the new taps, and was not
+  // taken while the gain loops ahead were still moving
   logic [FRESH_W-1:0] fresh_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart_req) begin
+    if (!i_rst_n || restart_req || !level_r) begin
       fresh_r <= '0;
     end else if (i_filtered && fresh_r != FRESH_FULL) begin
       fresh_r <= fresh_r + 1'b1;
@@ -110,14 +119,17 @@ module rdm_eq_ctrl
   logic [SHIFTED_W-1:0] shifted_r;
   logic [    CNT_W-1:0] sig_r;
   logic                 pass_r;
+  logic                 miss_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_r <= 1'b0;
       pass_r <= 1'b0;
+      miss_r <= 1'b0;
     end else begin
       done_r <= i_mer_done && frame_r;
       pass_r <= done_r && shifted_r <= SHIFTED_W'(sig_r);
+      miss_r <= done_r && shifted_r > SHIFTED_W'(sig_r);
     end
     shifted_r <= SHIFTED_W'(i_mer_err) << cfg_r.mer_shift;
     sig_r     <= i_mer_sig;
@@ -130,6 +142,24 @@ module rdm_eq_ctrl
       dd_flag_r <= 1'b0;
     end else if (pass_r) begin
       dd_flag_r <= 1'b1;
+    end
+  end
+
+  // words adapted in cma without the switch to dd
+  // CMA can settle on a wrong solution whose MER never reaches the switch, and the unique-word
+  // check only runs in DD. After 2^CMA_LIMIT_LOG2 words adapted in EQ_AUTO without the switch,
+  // the next window below the threshold restarts the unit from the start taps.
+  logic [CMA_WORDS_W-1:0] cma_words_r;
+  logic                   cma_long;
+
+  assign cma_long  = cma_words_r[CMA_WORDS_W-1];
+  assign cma_stuck = cma_long && miss_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart_req || cfg_r.mode != EQ_AUTO || dd_flag_r) begin
+      cma_words_r <= '0;
+    end else if (i_filtered && o_write_ok && !cma_long) begin
+      cma_words_r <= cma_words_r + 1'b1;
     end
   end
 
@@ -146,7 +176,7 @@ module rdm_eq_ctrl
   assign o_frozen = cfg_r.freeze;
   assign o_dd = cfg_r.mode == EQ_DD || (cfg_r.mode == EQ_AUTO && dd_flag_r);
   assign o_write_ok = timing_r && frame_r && !dropout_r && !cfg_r.freeze && cfg_r.mode != EQ_OFF
-      && fresh_r == FRESH_FULL && !restart_req;
+      && level_r && fresh_r == FRESH_FULL && !restart_req;
   assign o_load = restart_req || cfg_r.mode == EQ_OFF;
   assign o_restart = restart_req;
   assign o_uw_restart = i_uw_fail;
@@ -160,6 +190,16 @@ module rdm_eq_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loss_mark |-> i_valid && !marked_r);
   a_uw_is_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_uw_fail |-> o_load);
+  a_no_write_unsteady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !level_r |-> !o_write_ok);
+  a_unsteady_drops_gradients :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !level_r |=> fresh_r == '0);
+  a_stuck_restarts_auto_cma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cma_stuck |-> cfg_r.mode == EQ_AUTO && !dd_flag_r && o_load);
+  a_cma_words_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cma_long |-> cma_words_r[CMA_WORDS_W-2:0] == '0);
 `endif
 
 endmodule

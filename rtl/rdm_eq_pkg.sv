@@ -23,6 +23,9 @@ package rdm_eq_pkg;
   localparam int ERR_SLOTS = 16;
   localparam int DLMS_WORDS = 22;
 
+  // words adapted in cma before a window below the dd switch restarts the unit
+  localparam int CMA_LIMIT_LOG2 = 14;
+
   // unique-word check
   localparam int UW_K_W = 7;
   localparam int UW_TERM_W = SYM_W + 2;

@@ -533,32 +533,37 @@ module rdm_top
   );
 
   if (HAS_EQ) begin : g_eq
+    logic level_steady;
+
+    assign level_steady = !(level_loud || mfilt_fade);
+
     rdm_eq #(
         .WORD_PTS(WORD_PTS)
     ) u_eq (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_cfg        (eq_cfg),
-        .i_frame_cfg  (frame_cfg),
-        .i_demap_cfg  (demap_cfg),
-        .i_timing_lock(ted_stat.lock),
-        .i_frame_lock (sync_stat.lock),
-        .i_mer_sig    (demap_stat.mer_sig),
-        .i_mer_err    (demap_stat.mer_err),
-        .i_mer_done   (demap_evt.mer_done),
-        .i_dropout    (dropout),
-        .i_loss_mark  (ff_loss_mark),
-        .i_track_phase(track_phase),
-        .i_valid      (ff_valid),
-        .i_pts        (ff_pts),
-        .i_tags       (ff_tags),
-        .i_beats      (ff_beats),
-        .o_valid      (eq_valid),
-        .o_syms       (eq_syms),
-        .o_tags       (eq_tags),
-        .o_beats      (eq_beats),
-        .o_stat       (eq_stat),
-        .o_evt        (eq_evt)
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_cfg         (eq_cfg),
+        .i_frame_cfg   (frame_cfg),
+        .i_demap_cfg   (demap_cfg),
+        .i_timing_lock (ted_stat.lock),
+        .i_frame_lock  (sync_stat.lock),
+        .i_level_steady(level_steady),
+        .i_mer_sig     (demap_stat.mer_sig),
+        .i_mer_err     (demap_stat.mer_err),
+        .i_mer_done    (demap_evt.mer_done),
+        .i_dropout     (dropout),
+        .i_loss_mark   (ff_loss_mark),
+        .i_track_phase (track_phase),
+        .i_valid       (ff_valid),
+        .i_pts         (ff_pts),
+        .i_tags        (ff_tags),
+        .i_beats       (ff_beats),
+        .o_valid       (eq_valid),
+        .o_syms        (eq_syms),
+        .o_tags        (eq_tags),
+        .o_beats       (eq_beats),
+        .o_stat        (eq_stat),
+        .o_evt         (eq_evt)
     );
   end else begin : g_no_eq
     // no equalizer in this build, so the carrier's feedforward output is not looped out

@@ -11,6 +11,8 @@
 #define START_ACC ((int64_t)1 << 30)
 #define WORDS 64
 #define DLMS_WORDS 21
+// words adapted in EQ_AUTO without the switch to DD, after which a window below it restarts
+#define CMA_LIMIT 16384
 
 enum { MODE_AUTO = 0, MODE_CMA = 1, MODE_DD = 2, MODE_OFF = 3 };
 
@@ -66,6 +68,8 @@ static struct {
   int tap_sat_pipe[2];
   int restart[HIST];
   int set[HIST];
+  int miss[HIST];
+  int cma_words;
   int flag[HIST];
   int allowed[HIST];
   int dd_state[HIST];
@@ -266,14 +270,16 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   int hp = (int)((t - 1 + HIST) % HIST);
 
   // restart, dd state and the conditions of this clock
+  int stuck = eq.cma_words == CMA_LIMIT && t >= 2 && eq.miss[(t - 2) % HIST];
   int restart = (r->restart && !rp->restart) || (!r->timing_lock && rp->timing_lock) ||
-                (!r->frame_lock && rp->frame_lock) || eq.uw_fail[hp];
+                (!r->frame_lock && rp->frame_lock) || eq.uw_fail[hp] || stuck;
   int from_uw = eq.uw_fail[hp];
   eq.uw_fail[h] = 0;
   eq.restart[h] = restart;
   // the mer inputs are read on the port, frame lock and the threshold as registered
   eq.set[h] = in->mer_done && r->frame_lock &&
               ((uint64_t)in->mer_err << (r->mer_shift & 63)) <= in->mer_sig;
+  eq.miss[h] = in->mer_done && r->frame_lock && !eq.set[h];
   // the write condition of the clock, also shown as adapting
   eq.allowed[h] = r->timing_lock && r->frame_lock && !r->dropout_active && !r->freeze &&
                   r->mode != MODE_OFF && !restart && eq.since_restart == DLMS_WORDS;
@@ -374,6 +380,8 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   eq.evt_acc_sat = y_sat + e_sat;
 
   // state for the next clock
+  if (restart || r->mode != MODE_AUTO || eq.flag[h]) eq.cma_words = 0;
+  else if (filtered_now && eq.allowed[h] && eq.cma_words < CMA_LIMIT) eq.cma_words++;
   if (restart) eq.since_restart = 0;
   else if (filtered_now && eq.since_restart < DLMS_WORDS) eq.since_restart++;
   memcpy(eq.prev_acc, eq.acc, sizeof(eq.acc));

@@ -29,6 +29,10 @@ module tb_eq;
   int                            dd_shift = 6;
   int                            mer_shift = 4;
   real                           gain = 1.0;
+  real                           level_gain = 4.0;
+  int                            level_words = 600;
+  int                            burst_word = 2000;
+  bit                            level_toggle = 1'b0;
   bit                            debug = 1'b0;
   bit                            tap_sweep = 1'b0;
   bit                            aborts = 1'b0;
@@ -41,6 +45,7 @@ module tb_eq;
   demap_cfg_t                    demap_cfg;
   logic                          timing_lock;
   logic                          frame_lock;
+  logic                          level_steady;
   logic        [      CNT_W-1:0] mer_sig;
   logic        [      CNT_W-1:0] mer_err;
   logic                          mer_done;
@@ -71,6 +76,7 @@ module tb_eq;
       .i_demap_cfg  (demap_cfg),
       .i_timing_lock(timing_lock),
       .i_frame_lock (frame_lock),
+      .i_level_steady(level_steady),
       .i_mer_sig    (mer_sig),
       .i_mer_err    (mer_err),
       .i_mer_done   (mer_done),
@@ -100,6 +106,10 @@ module tb_eq;
   int slip_sym = -1;
   int fade_from = -1;
   int fade_to = -1;
+  int loud_from = -1;
+  int loud_to = -1;
+  int burst_from = -1;
+  int burst_to = -1;
   logic [63:0] uw_bits;
   mod_e data_mod;
   mod_e bank_mod[2];
@@ -278,6 +288,15 @@ module tb_eq;
         ar += real'(ch_re[k]) * hr[n] - real'(ch_im[k]) * hi[n];
         ai += real'(ch_re[k]) * hi[n] + real'(ch_im[k]) * hr[n];
       end
+      // a loud start that decays to the nominal level, and a loud burst
+      if (word >= loud_from && word < loud_to) begin
+        real env = 1.0 + (level_gain - 1.0) * real'(loud_to - word) / real'(loud_to - loud_from);
+        ar = env * ar;
+        ai = env * ai;
+      end else if (word >= burst_from && word < burst_to) begin
+        ar = level_gain * ar;
+        ai = level_gain * ai;
+      end
       if (word >= fade_from && word < fade_to) begin
         ar = 4096.0 / $sqrt(2.0) * gauss();
         ai = 4096.0 / $sqrt(2.0) * gauss();
@@ -310,6 +329,13 @@ module tb_eq;
   int      uw_restarts = 0;
   int      acc_sat_total = 0;
   int      tap_sat_total = 0;
+  int      dd_word = -1;
+  int      restart_word = -1;
+  bit      level_d1 = 1'b1;
+  bit      level_d2 = 1'b1;
+  bit      level_d3 = 1'b1;
+  sym_t    tap_prev;
+  logic    [3:0] tap_sel_prev;
 
   task automatic fail(string msg);
     errors++;
@@ -326,6 +352,7 @@ module tb_eq;
     mi.ring2 = demap_cfg.ring2;
     mi.timing_lock = timing_lock;
     mi.frame_lock = frame_lock;
+    mi.level_steady = level_steady;
     mi.mer_sig = mer_sig;
     mi.mer_err = mer_err;
     mi.mer_done = mer_done;
@@ -395,12 +422,23 @@ module tb_eq;
     // Events are counted over the cycles compared with the model. Before the first reset edge
     // the event register holds its random initial value, which differs from build to build.
     if (cycle > 2) begin
+      // the write condition shown in a cycle reads the level of two cycles before
+      if (stat.adapting && !level_d2) fail("adapting while the level is unsteady");
+      if (scenario == "level" && !level_d3 && cfg.tap_sel == tap_sel_prev && stat.tap != tap_prev)
+        fail("taps moved while the level is unsteady");
+      if (stat.dd && dd_word < 0) dd_word = next_word;
+      if (evt.restart && restart_word < 0) restart_word = next_word;
       restarts += int'(evt.restart);
       if (evt.restart && cut_open) fail("restart before the word after the marked word");
       uw_restarts += int'(evt.uw_restart);
       acc_sat_total += int'(evt.acc_sat);
       tap_sat_total += int'(evt.tap_sat);
     end
+    level_d3 = level_d2;
+    level_d2 = level_d1;
+    level_d1 = level_steady;
+    tap_prev = stat.tap;
+    tap_sel_prev = cfg.tap_sel;
     cycle++;
   end
 
@@ -516,6 +554,8 @@ module tb_eq;
     drive_word(int'($urandom % 100) < this_rate);
     // a new tap select in every cycle checks the readback timing against the model
     if (tap_sweep) cfg.tap_sel = 4'($urandom);
+    // level steady and unsteady in turns
+    if (level_toggle && $urandom % 300 == 0) level_steady = !level_steady;
     // ideal tracking loop, at the phase of the word that the equalizer outputs next
     if (freq != 0.0) begin
       real turns = phase_deg / 360.0 + freq * real'(WORD_SYMS * (next_word - 2));
@@ -552,6 +592,10 @@ module tb_eq;
     void'($value$plusargs("mer_shift=%d", mer_shift));
     void'($value$plusargs("gain=%f", gain));
     void'($value$plusargs("data_len=%d", data_len));
+    void'($value$plusargs("level_gain=%f", level_gain));
+    void'($value$plusargs("level_words=%d", level_words));
+    void'($value$plusargs("burst=%d", burst_word));
+    level_toggle = $test$plusargs("level_toggle");
     debug = $test$plusargs("debug");
     tap_sweep = $test$plusargs("tap_sweep");
     aborts = $test$plusargs("aborts");
@@ -571,6 +615,12 @@ module tb_eq;
     if (scenario == "fade") begin
       fade_from = switch_word + 300;
       fade_to   = fade_from + 200;
+    end
+    if (scenario == "level") begin
+      loud_from  = 0;
+      loud_to    = level_words;
+      burst_from = burst_word;
+      burst_to   = burst_word + 200;
     end
     build_stream();
 
@@ -596,6 +646,7 @@ module tb_eq;
     demap_cfg.ring2 = 16'd21586;
     timing_lock = 1'b0;
     frame_lock = 1'b0;
+    level_steady = 1'b1;
     mer_sig = '0;
     mer_err = '0;
     mer_done = 1'b0;
@@ -619,11 +670,26 @@ module tb_eq;
         cfg.mode = EQ_DD;
         run_until(words_total);
       end
-      "auto", "uw_slip", "fade": begin
+      "auto", "uw_slip", "fade", "cma_stuck": begin
         cfg.mode = EQ_AUTO;
         run_until(lock_word);
         timing_lock = 1'b1;
         frame_lock  = 1'b1;
+        run_until(words_total);
+      end
+      "level": begin
+        // loud from reset, decaying to the nominal level, and later a loud burst
+        cfg.mode = EQ_AUTO;
+        level_steady = 1'b0;
+        run_until(lock_word);
+        timing_lock = 1'b1;
+        frame_lock  = 1'b1;
+        run_until(level_words);
+        level_steady = 1'b1;
+        run_until(burst_word - 10);
+        level_steady = 1'b0;
+        run_until(burst_word + 210);
+        level_steady = 1'b1;
         run_until(words_total);
       end
       "ctrl": begin
@@ -738,12 +804,30 @@ module tb_eq;
       $display("saturations: %0d accumulator, %0d tap; final dd %b", acc_sat_total, tap_sat_total,
                stat.dd);
       $display("MER over the last %0d words: %0.2f dB (%0d symbols)", measure_words, mer, measured);
+      $display("dd from word %0d, first restart at word %0d", dd_word, restart_word);
       if (checked_words < words_total / 2) fail("too few words checked");
       case (scenario)
         "cma_dd", "auto": begin
           if (mer < mer_min) fail($sformatf("MER %0.2f dB below %0.2f dB", mer, mer_min));
           if (!stat.dd) fail("not in the dd state at the end");
           if (uw_restarts != 0) fail("unexpected unique-word restart");
+          if (restarts != 0) fail($sformatf("%0d unexpected restarts", restarts));
+        end
+        "level": begin
+          if (mer < mer_min) fail($sformatf("MER %0.2f dB below %0.2f dB", mer, mer_min));
+          if (!stat.dd) fail("not in the dd state at the end");
+          if (restarts != 0) fail($sformatf("%0d restarts, none expected", restarts));
+          if (dd_word < level_words) fail($sformatf("dd state at word %0d, before the level settled", dd_word));
+        end
+        "cma_stuck": begin
+          // the bound of words adapted in cma, then the next window below the switch
+          if (dd_word >= 0) fail("dd state reached");
+          if (restart_word < lock_word + CMA_LIMIT + 22)
+            fail($sformatf("first restart at word %0d, before the bound", restart_word));
+          if (!level_toggle && (restart_word < 0 || restart_word > lock_word + CMA_LIMIT + 22 + 100))
+            fail($sformatf("first restart at word %0d, expected one window after the bound",
+                           restart_word));
+          if (level_toggle && restart_word < 0) fail("no restart");
         end
         "fade": begin
           if (mer < mer_min) fail($sformatf("MER %0.2f dB below %0.2f dB", mer, mer_min));

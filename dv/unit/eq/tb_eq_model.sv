@@ -5,6 +5,7 @@ package tb_eq_model_pkg;
   localparam int SYMS = 8;
   localparam int PTS = 16;
   localparam int DLMS = 22;
+  localparam int CMA_LIMIT = 16384;
 
   typedef struct {
     logic               rst_n;
@@ -14,6 +15,7 @@ package tb_eq_model_pkg;
     logic [15:0]        ring2;
     logic               timing_lock;
     logic               frame_lock;
+    logic               level_steady;
     logic [CNT_W-1:0]   mer_sig;
     logic [CNT_W-1:0]   mer_err;
     logic               mer_done;
@@ -189,6 +191,9 @@ package tb_eq_model_pkg;
     // registered control inputs
     eq_cfg_t cfg_r;
     bit timing_r, frame_r, dropout_r, restart_prev_r, timing_prev_r, frame_prev_r;
+    bit level_r;
+    int cma_words_r;
+    bit miss_r;
     bit held_r;
     bit marked_r;
     int fresh_r;
@@ -240,6 +245,9 @@ package tb_eq_model_pkg;
       timing_r = 0;
       frame_r = 0;
       dropout_r = 0;
+      level_r = 0;
+      cma_words_r = 0;
+      miss_r = 0;
       restart_prev_r = 0;
       timing_prev_r = 0;
       frame_prev_r = 0;
@@ -269,7 +277,7 @@ package tb_eq_model_pkg;
 
     function bit adapt_state(bit restart);
       return timing_r && frame_r && !dropout_r && !cfg_r.freeze && cfg_r.mode != EQ_OFF
-          && fresh_r == DLMS - 1 && !restart;
+          && level_r && fresh_r == DLMS - 1 && !restart;
     endfunction
 
     function void round_taps();
@@ -446,7 +454,7 @@ package tb_eq_model_pkg;
 
       dd_c = dd_state();
       restart_c = (cfg_r.restart && !restart_prev_r) || (timing_prev_r && !timing_r)
-          || (frame_prev_r && !frame_r) || uw_fail_r;
+          || (frame_prev_r && !frame_r) || uw_fail_r || (cma_words_r == CMA_LIMIT && miss_r);
       adapt_c = adapt_state(restart_c);
       load_c = restart_c || cfg_r.mode == EQ_OFF;
       write_c = 0;
@@ -521,14 +529,19 @@ package tb_eq_model_pkg;
       // control registers
       begin
         bit pass_n = done_r && (shifted_r <= 96'(sig_r));
+        bit miss_n = done_r && (shifted_r > 96'(sig_r));
         bit done_n = in.mer_done && frame_r;
+        // words adapted in EQ_AUTO without the switch, before the dd flag moves
+        if (restart_c || cfg_r.mode != EQ_AUTO || dd_flag_r) cma_words_r = 0;
+        else if (filtered_c && adapt_c && cma_words_r != CMA_LIMIT) cma_words_r++;
+        miss_r = miss_n;
         if (restart_c || cfg_r.mode != EQ_AUTO) dd_flag_r = 0;
         else if (pass_r) dd_flag_r = 1;
         pass_r = pass_n;
         done_r = done_n;
         shifted_r = 96'(in.mer_err) << cfg_r.mer_shift;
         sig_r = in.mer_sig;
-        if (restart_c) fresh_r = 0;
+        if (restart_c || !level_r) fresh_r = 0;
         else if (filtered_c && fresh_r != DLMS - 1) fresh_r++;
         restart_prev_r = cfg_r.restart;
         timing_prev_r = timing_r;
@@ -545,6 +558,7 @@ package tb_eq_model_pkg;
           if (in.valid && in.loss_mark) marked_r = 1;
         end
         dropout_r = in.dropout_active;
+        level_r = in.level_steady;
         uw_fail_r = fail_c;
       end
 
