@@ -74,6 +74,11 @@ Ports
      - in
      - 1 bit each
      - timing and frame lock levels
+   * - ``i_level_steady``
+     - in
+     - 1 bit
+     - both gain loops ahead of the equalizer (the front end's AGC and the
+       matched filter's in-band gain) are settled near their targets
    * - ``i_mer_sig``, ``i_mer_err``, ``i_mer_done``
      - in
      - ``CNT_W`` bits, 1 bit
@@ -156,20 +161,20 @@ Pipeline timing
 ---------------
 
 All cycles below are relative to ``T`` of the word. ``i_cfg`` (except
-``tap_sel``), ``i_timing_lock``, ``i_frame_lock`` and ``i_dropout.active`` are
-registered once, so a rule that reads one of them "as registered in cycle
-``c``" uses its value on the port in cycle ``c - 1``. The frame lock on the
-port is taken as 1 from the cycle after one with ``i_dropout.start`` and
-``i_frame_lock`` both high up to the first cycle with ``i_valid`` high after
-the cycle with ``i_valid`` and ``i_loss_mark`` high, and as 0 in that cycle
-whatever ``i_frame_lock`` is. The words received before the cut, which are
-still on their way to the unit, are therefore treated as in frame lock, and
-the restart on its falling edge comes with the word that follows the marked
-word, also when the synchronizer has locked again by then. The marked word is
-the compactor's partial word, which can still hold the last symbols of a frame
-received whole, and a word is filtered only when the next word arrives. The
-restart therefore waits for that next word, so the marked word is filtered
-with the taps that the frame was received under. ``i_mer_*``,
+``tap_sel``), ``i_timing_lock``, ``i_frame_lock``, ``i_level_steady`` and
+``i_dropout.active`` are registered once, so a rule that reads one of them "as
+registered in cycle ``c``" uses its value on the port in cycle ``c - 1``. The
+frame lock on the port is taken as 1 from the cycle after one with
+``i_dropout.start`` and ``i_frame_lock`` both high up to the first cycle with
+``i_valid`` high after the cycle with ``i_valid`` and ``i_loss_mark`` high, and
+as 0 in that cycle whatever ``i_frame_lock`` is. The words received before the
+cut, which are still on their way to the unit, are therefore treated as in
+frame lock, and the restart on its falling edge comes with the word that
+follows the marked word, also when the synchronizer has locked again by then.
+The marked word is the compactor's partial word, which can still hold the last
+symbols of a frame received whole, and a word is filtered only when the next
+word arrives. The restart therefore waits for that next word, so the marked
+word is filtered with the taps that the frame was received under. ``i_mer_*``,
 ``i_frame_cfg``, ``i_demap_cfg``, ``i_track_phase`` and ``i_cfg.tap_sel`` are
 used as they are on the ports.
 
@@ -309,20 +314,21 @@ rail that saturates adds one to ``o_evt.tap_sat``.
 The write of word ``n`` is made at the end of cycle ``F_(n+21)`` when both
 hold:
 
-- adaptation is allowed in that cycle: timing lock, frame lock, no
-  ``i_dropout.active``, ``freeze`` low and ``mode`` not ``EQ_OFF``, all as
-  registered in the cycle,
-- no restart and no reset happened in any cycle from ``F_n`` to ``F_(n+21)``,
-  so the word was filtered with the taps that it updates.
+- adaptation is allowed in that cycle: timing lock, frame lock,
+  ``i_level_steady``, no ``i_dropout.active``, ``freeze`` low and ``mode`` not
+  ``EQ_OFF``, all as registered in the cycle,
+- no restart, no reset and no cycle with ``i_level_steady`` low as registered
+  happened from ``F_n`` to ``F_(n+21)``, so the word was filtered with the taps
+  that it updates and on a settled input level.
 
 Otherwise the word's gradient is dropped, never postponed. The second condition
-is kept as a count of the words filtered in cycles after the last restart or
-reset, which saturates at 21. The write needs the count at 21 before the word
-of the write cycle is added, so words ``n`` to ``n + 21`` were all filtered
-after the restart. ``o_stat.adapting`` shows that a write made in the cycle
-would be allowed (the adaptation condition, no restart in the cycle, and at
-least 21 words filtered after the last restart), ``o_stat.frozen`` shows
-``freeze``.
+is kept as a count of the words filtered in cycles after the last restart,
+reset or cycle with the level unsteady, which saturates at 21. The write needs
+the count at 21 before the word of the write cycle is added, so words ``n`` to
+``n + 21`` were all filtered after the restart. ``o_stat.adapting`` shows that
+a write made in the cycle would be allowed (the adaptation condition, no
+restart in the cycle, and at least 21 words filtered after the last restart),
+``o_stat.frozen`` shows ``freeze``.
 
 Modes and restarts
 ------------------
@@ -367,10 +373,52 @@ A restart is caused in cycle ``c`` by any of:
 - the timing lock or the frame lock as registered in ``c`` is 0 and was 1 in
   ``c - 1``,
 - a failed unique-word check decided in ``c - 1`` (below), which also pulses
-  ``o_evt.uw_restart`` in ``c + 1``.
+  ``o_evt.uw_restart`` in ``c + 1``,
+- a CMA state that has lasted too long (below).
 
 While either lock is low nothing adapts, so the taps stay at the start until
 both are back.
+
+A CMA solution can settle with a MER below the DD switch, and the unique-word
+check runs only in the DD state, so such a state would otherwise last for good.
+In ``EQ_AUTO`` the unit therefore counts the cycles in which a word is filtered
+and the write is allowed (the condition that ``o_stat.adapting`` shows) while
+the DD flag is 0. The count is cleared in every cycle after one with a restart,
+a ``mode`` other than ``EQ_AUTO`` or the DD flag set, and saturates at 16,384
+(``CMA_LIMIT_LOG2`` 14). When ``i_mer_done`` is high in a cycle ``c`` with the
+frame lock as registered in ``c`` high and
+``i_mer_err << mer_shift > i_mer_sig`` (the window fails the switch), and the
+count in cycle ``c + 2`` is 16,384, cycle ``c + 2`` is a restart. It pulses
+``o_evt.restart`` like any other restart and is counted in ``CNT_EQ_RESTART``.
+A freeze or an unsteady level stops the count without clearing it.
+
+The bound is at least four times the longest normal CMA acquisition measured
+(table below). At an Es/N0 too low for the DD switch the unit stays in CMA
+by design, and then restarts once every 16,384 adapted words or a little
+more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - words from lock (or from the settled level) to the DD switch
+   * - unit ``auto_apsk_reset_values`` (32APSK, echo 0.3, 35 dB, reset values)
+     - 1,738
+   * - unit ``auto_apsk_data16`` (16 data symbols a frame)
+     - 3,738
+   * - unit ``level_block`` (after the level settles)
+     - 1,694
+   * - gateway ``eq_echo_32apsk`` (DD after 5 frames)
+     - fewer than 3,974, the words of the whole run
+   * - gateway ``eq_gd_qpsk`` (DD after the first frame)
+     - fewer than 2,830, the words of the whole run
+
+An unsteady input level (``i_level_steady`` low) only blocks the writes. It
+does not restart the unit, neither when it starts nor when it ends, and the DD
+flag is kept. The taps then hold what was learnt on a settled level, and a
+converged DD equalizer is not thrown away for a level change alone. After a
+fade long enough to end the locks, the restart on the lock edge has already
+loaded the start taps, and the writes wait for the level as well as the locks.
 
 Register settings
 -----------------
@@ -512,6 +560,13 @@ frame whose unique word fails the check while the signal is present is not
 marked, because its tags and beat count were fixed before the equalizer, so
 that one frame can leave with poor LLRs.
 
+A silent fade that outlasts the gain hold of the interface specification lets
+both gain loops wind up, and the signal returns far above the target level
+while the locks come back. ``i_level_steady`` is low until the gains have come
+down, so the unit, already at the start taps from the restart on the lock
+edge, starts CMA only on a settled level. Should CMA still settle below the DD
+switch, the bound on the CMA state (Modes and restarts) restarts it.
+
 Events and status
 -----------------
 
@@ -542,12 +597,13 @@ control inputs (the registered fields of ``i_cfg`` read as all zero in the
 first cycle after reset), the status and events, the rounded copy of the taps
 for ``o_stat.tap``, the write and read indices of the error store, the
 unique-word index (``k`` restarts at 127, so no check is made before the next
-``sof``) and the count of words filtered since the last restart, so the first
-21 words filtered after reset make no write. Words on the
-inputs during reset are ignored, and words and gradients in the pipeline are
-lost. A word in the first cycle after reset is the first word of the stream and
-leaves when the next word arrives. The phasor, the stored errors and points and
-the other data registers are not reset.
+``sof``), the count of words adapted in CMA and the count of words filtered
+since the last restart, so the first 21 words filtered after reset make no
+write. The registered ``i_level_steady`` reads as 0 in the first cycle after
+reset. Words on the inputs during reset are ignored, and words and gradients in
+the pipeline are lost. A word in the first cycle after reset is the first word
+of the stream and leaves when the next word arrives. The phasor, the stored
+errors and points and the other data registers are not reset.
 
 Resources
 ---------
@@ -644,11 +700,12 @@ which switches before CMA has turned the constellation, and the reset value
      - MER at least 22 dB, DD state, no unique-word restart
    * - ``auto_qpsk_gd``
      - QPSK, 25 dB, ``EQ_AUTO`` with ``mer_shift`` 4
-     - as above
+     - as above, and no restart at all
    * - ``cma_dd_apsk_echo``, ``cma_dd_apsk_gd``, ``auto_apsk_echo``
      - 32APSK, 35 dB, tracking phase 25, -40 and 20 degrees, ``EQ_AUTO``
        with ``mer_shift`` 3
-     - MER at least 32 dB, DD state, no unique-word restart
+     - MER at least 32 dB, DD state, no unique-word restart (no restart at
+       all in ``EQ_AUTO``)
    * - ``apsk_phase_ramp``
      - 32APSK, 35 dB, carrier phase turning by 2e-5 of a turn per symbol,
        followed by ``i_track_phase`` two words behind the words sent
@@ -699,6 +756,26 @@ which switches before CMA has turned the constellation, and the reset value
    * - ``saturate``
      - input 6 times too large, step shift 2
      - accumulator saturations counted
+   * - ``level_block``
+     - as ``auto_apsk_reset_values``, with ``i_level_steady`` low and the
+       input 4 times too large from reset, decaying to the nominal level over
+       800 words, and again 4 times too large for 200 words after DD
+       convergence (word 3,000)
+     - no write and no tap change while the level is unsteady, DD state only
+       after the level settled, no restart, MER at least 32 dB
+   * - ``cma_stuck``
+     - QPSK, 25 dB, echo, ``EQ_AUTO`` with ``mer_shift`` 20, so the DD switch
+       is never made, 17,000 words
+     - first restart one window after 16,384 adapted words (within 100
+       words), no DD state
+   * - ``cma_stuck_level``
+     - as ``cma_stuck`` on the group delay at 90% word rate, with
+       ``i_level_steady`` toggling at random, 40,000 words
+     - a restart, none before 16,384 adapted words, no write while the level
+       is unsteady
+   * - ``ctrl_level``
+     - as ``ctrl_modes`` with ``i_level_steady`` toggling at random
+     - no write while the level is unsteady
 
 The same cases run longer, at other word rates and with other seeds in
 ``runs_long`` (``make test-long``, 12 runs, all passing before the unit radius
@@ -706,7 +783,7 @@ on the known fields and not rerun since, MER 21.1 dB for QPSK at 20 dB and 35.3
 to 36.1 dB for 32APSK at 35 dB). The MER is measured over
 the last 600 words (800 for ``mixed_banks_pilots``, 1,000 for
 ``apsk_phase_ramp``, 1,500 for ``noiseless_apsk_echo``). The results of
-``dv/scripts/run_unit.sh dv/unit/eq`` (20 runs, all passing, with the unit
+``dv/scripts/run_unit.sh dv/unit/eq`` (24 runs, all passing, with the unit
 radius on the known fields) were:
 
 .. list-table::
@@ -766,19 +843,29 @@ radius on the known fields) were:
    * - ``uw_slip_early``
      - not aligned by design
      - 17 (17)
+   * - ``level_block``
+     - 33.8
+     - 0 (0)
+   * - ``cma_stuck``
+     - 16.6, CMA only
+     - 1 (0), at word 16,429
+   * - ``cma_stuck_level``
+     - 16.1, CMA only
+     - 1 (0), at word 38,204
 
 Every run matched the model exactly. In the chain (``dv/top/gateway``, runs
-``eq_.*`` and ``fade`` with the reset values of ``EQ_CTRL`` and
-``CARRIER_CTRL``), the equalizer boundary matched its model in
-every run, ``eq_mer`` measured 40.80 dB, ``eq_gd_qpsk`` and
-``eq_echo_32apsk`` gave the figures at the top of this chapter, and ``eq_modes`` and
-``eq_reset`` passed. With ``amp_enable`` 1, ``eq_echo_32apsk`` ends at
-27.6 dB, below its bound of 30 dB (Register settings).
+``eq_.*`` with the reset values of ``EQ_CTRL`` and ``CARRIER_CTRL``), the
+equalizer boundary matched its model in every run, ``eq_mer`` measured
+40.80 dB, ``eq_gd_qpsk`` and ``eq_echo_32apsk`` gave the figures at the top of
+this chapter, and ``eq_modes`` and ``eq_reset`` passed. With ``amp_enable`` 1,
+``eq_echo_32apsk`` ends at 27.6 dB, below its bound of 30 dB (Register
+settings).
 
-``fade`` fails. It measures 47.0 dB before and 41.6 dB after the fade with
-every step size tried, and it reports a damaged frame during the recovery. With
-the equalizer off the damaged frame remains, and with ``amp_enable`` 1 the MER
-also falls from 45.7 to 41.6 dB, so both arise before the equalizer.
+The top-level model of the unit has no ``i_level_steady`` input and takes the
+level as always steady. ``fade`` (48.72 dB before and 48.13 dB after the fade,
+no damaged frame) therefore fails at the equalizer boundary, with 1,150 of
+37,136 output words different from the model, because the writes are blocked
+while the in-band fade hold is on.
 
 Not covered: 8PSK and 16APSK data in the unit testbench, and a tracking phase
 that moves faster than about 2e-5 of a turn per symbol. The phase that the DD
