@@ -395,7 +395,10 @@ A freeze or an unsteady level stops the count without clearing it.
 The bound is at least four times the longest normal CMA acquisition measured
 (table below). At an Es/N0 too low for the DD switch the unit stays in CMA
 by design, and then restarts once every 16,384 adapted words or a little
-more.
+more. The gateway runs ``dr9_long``, ``dr9_uw16_long`` and ``dr9_uw64_long``
+(QPSK at 1 dB, 1,000,000 symbols) restart this way about every 20,000 clocks,
+and their losses from the theoretical BER are 0.132, 0.187 and 0.096 dB,
+against 0.130, 0.186 and 0.095 dB without the bound.
 
 .. list-table::
    :header-rows: 1
