@@ -844,6 +844,7 @@ always @(posedge clk) begin
       int'(`RDM_TB_EQ_PROBE.i_demap_cfg.ring2),
       int'(`RDM_TB_EQ_PROBE.i_timing_lock),
       int'(`RDM_TB_EQ_PROBE.i_frame_lock),
+      int'(`RDM_TB_EQ_PROBE.i_level_steady),
       longint'(`RDM_TB_EQ_PROBE.i_mer_sig),
       longint'(`RDM_TB_EQ_PROBE.i_mer_err),
       int'(`RDM_TB_EQ_PROBE.i_mer_done),

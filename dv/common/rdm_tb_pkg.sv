@@ -226,6 +226,7 @@ package rdm_tb_pkg;
     input int ring2,
     input int timing_lock,
     input int frame_lock,
+    input int level_steady,
     input longint mer_sig,
     input longint mer_err,
     input int mer_done,

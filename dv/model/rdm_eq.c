@@ -282,7 +282,8 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   eq.miss[h] = in->mer_done && r->frame_lock && !eq.set[h];
   // the write condition of the clock, also shown as adapting
   eq.allowed[h] = r->timing_lock && r->frame_lock && !r->dropout_active && !r->freeze &&
-                  r->mode != MODE_OFF && !restart && eq.since_restart == DLMS_WORDS;
+                  r->mode != MODE_OFF && r->level_steady && !restart &&
+                  eq.since_restart == DLMS_WORDS;
   eq.dd_state[h] = r->mode == MODE_DD || (r->mode == MODE_AUTO && eq.flag[h]);
   memcpy(eq.next_acc, eq.acc, sizeof(eq.acc));
   int y_sat = 0, e_sat = 0, tap_sat = 0;
@@ -382,7 +383,7 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   // state for the next clock
   if (restart || r->mode != MODE_AUTO || eq.flag[h]) eq.cma_words = 0;
   else if (filtered_now && eq.allowed[h] && eq.cma_words < CMA_LIMIT) eq.cma_words++;
-  if (restart) eq.since_restart = 0;
+  if (restart || !r->level_steady) eq.since_restart = 0;
   else if (filtered_now && eq.since_restart < DLMS_WORDS) eq.since_restart++;
   memcpy(eq.prev_acc, eq.acc, sizeof(eq.acc));
   if (restart || r->mode == MODE_OFF) start_taps(eq.next_acc);

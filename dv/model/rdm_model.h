@@ -209,7 +209,7 @@ typedef struct {
   rdm_eq_tag_t tags[8];
   int beats;
   int track_phase;
-  int timing_lock, frame_lock;
+  int timing_lock, frame_lock, level_steady;
   uint32_t mer_sig, mer_err;
   int mer_done;
   int dropout_start, dropout_active, loss_mark;
