@@ -168,6 +168,27 @@ run                     checks
                         once frame lock has gone, after which every frame leaves clean or
                         aborted and F ends within one ``interp_limit`` of its value less the
                         step
+``ctrl_fade_eq_*``      noiseless QPSK, unique word 32, data field 200, no pilots, roll-off
+                        0.2 at 2.6 to 3.4 samples per symbol: zero samples with valid high
+                        for 32,000 to 42,000 clocks, longer than the gain hold, then the
+                        same signal for 80,000 symbols. Lock must come back within 20,000
+                        symbols of the end of the fade, and every frame that starts
+                        20 / B_L*T symbols after it must leave clean. ``EQ_STATE``, the MER
+                        and the equalizer counters are printed. ``_rand_s<n>`` (long lists)
+                        draws the unique word (24 to 64 random symbols), a data field of 100
+                        to 300 symbols, QPSK or 8PSK, pilots, the rate and the fade length
+                        from the seed
+``ctrl_level_hold_*``   8PSK at 20 dB, unique word 32, 454 data symbols with pilots every
+                        128, 3.22 samples per symbol, +128 ppm: signal and noise stepped by
+                        -30 dB to 16 LSB RMS after lock and held for 60,000 symbols or
+                        more. From the step on, a frame without the abort flag must be
+                        clean unless it starts out of lock or less than 20 / B_L*T symbols
+                        after lock is regained, with lock read from ``LOCK`` and the two
+                        lock-loss counters every 32 clocks. The last four frames of the run
+                        must leave clean, and the run goes on until they start 20 / B_L*T
+                        symbols after the last regain. ``_r25`` and ``_r30`` change the
+                        roll-off, and ``_rand_s<n>`` draws QPSK or 8PSK, 2.4 to 4.4 samples
+                        per symbol and roll-off 0.2 to 0.3 from the seed (long lists)
 ``ctrl_sync_lock_*``    frame lock given up and the frames found again after a fade with the
                         noise on (``_fade``), a change of frame structure committed while the
                         channel switches at another frame (``_format``) and a chain placed

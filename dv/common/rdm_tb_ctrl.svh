@@ -334,6 +334,7 @@ endtask
 `include "rdm_tb_ctrl_gap.svh"
 `include "rdm_tb_ctrl_inflight.svh"
 `include "rdm_tb_ctrl_commit_lock.svh"
+`include "rdm_tb_ctrl_level_hold.svh"
 
 task automatic ctrl_run(string name, output bit found);
   found = 1'b1;
@@ -367,6 +368,7 @@ task automatic ctrl_run(string name, output bit found);
     "ctrl_reset_access": ctl_test_reset_access();
     "ctrl_sync_lock": ctl_test_sync_lock();
     "ctrl_acquire": ctl_test_acquire_case();
+    "ctrl_level_hold": ctl_test_level_hold();
     default: found = 1'b0;
   endcase
   if (found) ctl_report();
