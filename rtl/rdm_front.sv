@@ -13,6 +13,7 @@ module rdm_front
     output cplx_t       [LANES-1:0] o_vec,
     output front_stat_t             o_stat,
     output front_evt_t              o_evt,
+    output logic                    o_fade_hold,
     output logic                    o_loud
 );
 
@@ -210,6 +211,11 @@ module rdm_front
   logic       dc_stat_valid;
   logic       agc_fade;
   logic       agc_loud;
+  // The wideband low flag is left unused, because the in-band gain makes up a wideband level
+  // that is low, and the in-band loop's own flag covers what reaches the interpolators.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       agc_low;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       loop_hold;
   logic       dc_freeze;
   logic       iq_freeze;
@@ -387,13 +393,15 @@ module rdm_front
       .o_gain    (agc_gain),
       .o_fade    (agc_fade),
       .o_loud    (agc_loud),
+      .o_low     (agc_low),
       .o_sat     (agc_sat)
   );
 
   // outputs
   assign o_valid = valid_6_r;
   assign o_vec   = out_6_r;
-  assign o_loud  = agc_loud;
+  assign o_fade_hold = loop_hold;
+  assign o_loud = agc_loud;
 
   assign o_stat.dc_re    = dc_re;
   assign o_stat.dc_im    = dc_im;

@@ -15,6 +15,7 @@ module rdm_front_agc
     output logic  [EST_W-1:0] o_gain,
     output logic              o_fade,
     output logic              o_loud,
+    output logic              o_low,
     output logic              o_sat
 );
 
@@ -29,12 +30,14 @@ module rdm_front_agc
   localparam int FADE_W = ERR_W + FADE_SHIFT;
   // The in-band fade also holds the timing loop's integrator, and the timing drifts while a
   // weakened signal is still there. The hold is therefore 2^13 clocks, enough to bridge a short
-  // fade, and short enough that a lasting level step is acquired before the timing moves far.
+  // fade, and the frames received while it lasts are closed through the level flags.
   localparam int HOLD_W = 13;
-  // The level average follows the vector power with a time constant of 2^LOUD_AVG_SHIFT vectors,
-  // and the output is loud while that average is more than 2^LOUD_SHIFT times the target.
+  // The level average follows the vector power with a time constant of 2^LOUD_AVG_SHIFT vectors.
+  // The output is loud while that average is more than 2^LOUD_SHIFT times the target, and low
+  // while it is less than the target over 2^LOW_SHIFT.
   localparam int LOUD_AVG_SHIFT = 4;
   localparam int LOUD_SHIFT = 2;
+  localparam int LOW_SHIFT = 2;
   localparam int ACC_W = 32;
   localparam logic [ACC_W-1:0] ACC_RESET = {4'b0001, (ACC_W - 4)'(0)};
 
@@ -189,6 +192,7 @@ module rdm_front_agc
   // the user's, so it raises no flag.
   logic        [POWER_W-1:0] level_r;
   logic                      loud_r;
+  logic                      low_r;
   logic signed [POWER_W+1:0] level_diff;
 
   assign level_diff = (POWER_W + 2)'(power) - (POWER_W + 2)'($signed({1'b0, level_r}));
@@ -197,18 +201,21 @@ module rdm_front_agc
     if (!i_rst_n) begin
       level_r <= '0;
       loud_r  <= 1'b0;
+      low_r   <= 1'b0;
     end else begin
       if (power_valid) begin
         level_r <= POWER_W'(
             $unsigned((POWER_W + 2)'($signed({1'b0, level_r})) + (level_diff >>> LOUD_AVG_SHIFT)));
       end
       loud_r <= $signed(FADE_W'({1'b0, level_r})) > (FADE_W'(target_power) <<< LOUD_SHIFT);
+      low_r  <= ($signed(FADE_W'({1'b0, level_r})) <<< LOW_SHIFT) < FADE_W'(target_power);
     end
   end
 
   assign o_gain = acc_r[ACC_W-1-:EST_W];
   assign o_fade = fade_r;
   assign o_loud = loud_r && !i_override && !i_freeze;
+  assign o_low  = low_r && !i_override && !i_freeze;
   assign o_sat  = sat_r;
 
 `ifndef SYNTHESIS
@@ -242,6 +249,12 @@ module rdm_front_agc
   endproperty
   a_hold_bounded :
   assert property (p_hold_bounded);
+
+  property p_low_not_loud;
+    @(posedge i_clk) disable iff (!i_rst_n) !(low_r && loud_r);
+  endproperty
+  a_low_not_loud :
+  assert property (p_low_not_loud);
 `endif
 
 endmodule

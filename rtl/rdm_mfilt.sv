@@ -14,7 +14,9 @@ module rdm_mfilt
     output logic        [FREQ_W-1:0] o_freq,
     output mfilt_stat_t              o_stat,
     output logic                     o_fade,
+    output logic                     o_fade_hold,
     output logic                     o_loud,
+    output logic                     o_low,
     output mfilt_evt_t               o_evt
 );
 
@@ -209,8 +211,12 @@ module rdm_mfilt
       .o_gain    (gain),
       .o_fade    (o_fade),
       .o_loud    (o_loud),
+      .o_low     (o_low),
       .o_sat     (loop_sat)
   );
+
+  // a gain set or frozen by software is no reference for the level
+  assign o_fade_hold = o_fade && !i_cfg.agc_override && !i_cfg.agc_freeze;
 
   assign o_valid = valid_r[STAGES-1];
   assign o_vec = out_10_r;

@@ -176,22 +176,24 @@ module rdm_top
   // front end
   logic              front_valid;
   cplx_t [LANES-1:0] front_vec;
+  logic              front_fade_hold;
   logic              front_loud;
 
   rdm_front #(
       .LANES(LANES)
   ) u_front (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_cfg    (front_cfg),
-      .i_restart(dropout.start),
-      .i_valid  (i_smp_valid),
-      .i_vec    (i_smp),
-      .o_valid  (front_valid),
-      .o_vec    (front_vec),
-      .o_stat   (front_stat),
-      .o_evt    (front_evt),
-      .o_loud   (front_loud)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (front_cfg),
+      .i_restart  (dropout.start),
+      .i_valid    (i_smp_valid),
+      .i_vec      (i_smp),
+      .o_valid    (front_valid),
+      .o_vec      (front_vec),
+      .o_stat     (front_stat),
+      .o_evt      (front_evt),
+      .o_fade_hold(front_fade_hold),
+      .o_loud     (front_loud)
   );
 
   // decimator
@@ -244,24 +246,28 @@ module rdm_top
   cplx_t [ LANES-1:0] mfilt_vec;
   logic  [FREQ_W-1:0] mfilt_freq;
   logic               mfilt_fade;
+  logic               mfilt_fade_hold;
   logic               mfilt_loud;
+  logic               mfilt_low;
 
   rdm_mfilt #(
       .LANES(LANES)
   ) u_mfilt (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (mfilt_cfg),
-      .i_valid(derot_valid),
-      .i_vec  (derot_vec),
-      .i_freq (derot_freq),
-      .o_valid(mfilt_valid),
-      .o_vec  (mfilt_vec),
-      .o_freq (mfilt_freq),
-      .o_stat (mfilt_stat),
-      .o_fade (mfilt_fade),
-      .o_loud (mfilt_loud),
-      .o_evt  (mfilt_evt)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (mfilt_cfg),
+      .i_valid    (derot_valid),
+      .i_vec      (derot_vec),
+      .i_freq     (derot_freq),
+      .o_valid    (mfilt_valid),
+      .o_vec      (mfilt_vec),
+      .o_freq     (mfilt_freq),
+      .o_stat     (mfilt_stat),
+      .o_fade     (mfilt_fade),
+      .o_fade_hold(mfilt_fade_hold),
+      .o_loud     (mfilt_loud),
+      .o_low      (mfilt_low),
+      .o_evt      (mfilt_evt)
   );
 
   // timing loop
@@ -384,7 +390,8 @@ module rdm_top
   logic     [WORD_SYMS-1:0] sync_flush;
   logic                     sync_loss_mark;
   logic                     sync_loud_mark;
-  logic                     level_loud;
+  logic                     level_steady;
+  logic                     level_mark;
   logic                     sync_lock_loss;
   logic                     sync_next_valid;
   logic     [         31:0] sync_next_sym;
@@ -394,8 +401,10 @@ module rdm_top
   logic                     commit_sync_cut;
   logic                     commit_arm_hold;
 
-  // either gain stage ahead of the interpolators far above its target
-  assign level_loud = front_loud || mfilt_loud;
+  // both gain loops settled near their targets
+  assign level_steady = !(front_fade_hold || front_loud || mfilt_fade_hold || mfilt_loud
+                        || mfilt_low);
+  assign level_mark = !level_steady;
 
   rdm_demap_sync #(
       .WORD_PTS(WORD_PTS)
@@ -413,7 +422,7 @@ module rdm_top
       .i_freq      (word_freq),
       .i_step      (ictl_cfg.step),
       .i_flush     (word_flush),
-      .i_loud      (level_loud),
+      .i_loud      (level_mark),
       .o_valid     (sync_valid),
       .o_pts       (sync_pts),
       .o_freq      (sync_freq),

@@ -53,6 +53,7 @@ package tb_frontend_pkg;
     int     hold;
     longint level;
     bit     loud;
+    bit     low;
 
     function new(int lanes);
       this.lanes = lanes;
@@ -68,6 +69,7 @@ package tb_frontend_pkg;
       hold = 0;
       level = 0;
       loud = 1'b0;
+      low = 1'b0;
       power_at.delete();
       error_at.delete();
     endfunction
@@ -94,6 +96,8 @@ package tb_frontend_pkg;
       sat_next = 1'b0;
       // loud: the level average of the clock before, against four times the target
       loud = level > (longint'(target) << (9 + log_lanes));
+      // low: the same average, more than 6 dB below the target
+      low = (level << 2) < (longint'(target) << (7 + log_lanes));
       if (override_en) begin
         acc = longint'(load) << 16;
       end else if (!freeze && error_at.exists(t) && !fade) begin

@@ -23,6 +23,7 @@ module tb_frontend_unit
   cplx_t       [LANES-1:0] front_out_vec;
   front_stat_t             front_stat;
   front_evt_t              front_evt;
+  logic                    front_fade_hold;
   logic                    front_loud;
 
   rdm_front #(
@@ -38,6 +39,7 @@ module tb_frontend_unit
       .o_vec  (front_out_vec),
       .o_stat (front_stat),
       .o_evt  (front_evt),
+      .o_fade_hold(front_fade_hold),
       .o_loud (front_loud)
   );
 
@@ -118,7 +120,9 @@ module tb_frontend_unit
   logic        [FREQ_W-1:0] mfilt_out_freq;
   mfilt_stat_t              mfilt_stat;
   logic                     mfilt_fade;
+  logic                     mfilt_fade_hold;
   logic                     mfilt_loud;
+  logic                     mfilt_low;
   mfilt_evt_t               mfilt_evt;
 
   rdm_mfilt #(
@@ -135,7 +139,9 @@ module tb_frontend_unit
       .o_freq (mfilt_out_freq),
       .o_stat (mfilt_stat),
       .o_fade (mfilt_fade),
+      .o_fade_hold(mfilt_fade_hold),
       .o_loud (mfilt_loud),
+      .o_low  (mfilt_low),
       .o_evt  (mfilt_evt)
   );
 
@@ -375,6 +381,8 @@ module tb_frontend_unit
     if (u_front.u_agc.o_fade) front_fades++;
     if (front_loud !== (fm.agc.loud && !front_cfg.agc_override && !front_cfg.agc_freeze))
       fail("front loud flag");
+    if (front_fade_hold !== (fm.agc.fade && !front_cfg.agc_override && !front_cfg.agc_freeze))
+      fail("front fade hold flag");
     begin
       int dc_shift;
       int iq_shift;
@@ -490,6 +498,10 @@ module tb_frontend_unit
     if (mfilt_fade) mfilt_fades++;
     if (mfilt_loud !== (mm.agc.loud && !mfilt_cfg.agc_override && !mfilt_cfg.agc_freeze))
       fail("mfilt loud flag");
+    if (mfilt_low !== (mm.agc.low && !mfilt_cfg.agc_override && !mfilt_cfg.agc_freeze))
+      fail("mfilt low flag");
+    if (mfilt_fade_hold !== (mm.agc.fade && !mfilt_cfg.agc_override && !mfilt_cfg.agc_freeze))
+      fail("mfilt fade hold flag");
     if (mfilt_loud) mfilt_louds++;
   endtask
 
@@ -1362,6 +1374,76 @@ module tb_frontend_unit
     wait_cycles(50);
   endtask
 
+  // matched filter: a level step of -28 dB is held as a fade and then wound up, and the level
+  // flags cover every clock from the level average's fall (200 clocks) until the output is back
+  // within 6 dB of the target
+  task automatic test_mfilt_level_mark();
+    real ratio;
+    int  unsteady;
+    int  held;
+    int  first;
+    int  cleared;
+    settle_mfilt_noise();
+    noise_amp = 1800;
+    wait_cycles(4000);
+    $display("L=%0d settled in-band gain %0d", LANES, mfilt_stat.gain);
+    unsteady = 0;
+    for (int c = 0; c < 2000; c++) begin
+      wait_cycles(1);
+      if (mfilt_fade_hold || mfilt_loud || mfilt_low) unsteady++;
+    end
+    if (unsteady != 0) fail($sformatf("%0d clocks with a level flag on a settled input", unsteady));
+
+    noise_amp = 72;
+    first = -1;
+    cleared = -1;
+    held = 0;
+    for (int c = 0; c < 60000 && cleared < 0; c++) begin
+      wait_cycles(1);
+      if (mfilt_fade_hold) held++;
+      if (mfilt_fade_hold || mfilt_loud || mfilt_low) begin
+        if (first < 0) first = c;
+      end else if (c >= 200) begin
+        cleared = c;
+      end
+    end
+    $display(
+        "L=%0d level flags from clock %0d to %0d after the step, fade hold %0d clocks, gain %0d",
+        LANES, first, cleared, held, mfilt_stat.gain);
+    if (first < 0 || first > 40) fail("level step not flagged");
+    if (cleared < 0) fail("level flags still set 60,000 clocks after the step");
+    clear_observed();
+    wait_cycles(500);
+    ratio = real'(mfilt_sum_power) / real'(mfilt_samples) / (2048.0 * 128.0);
+    $display("L=%0d in-band output power / target %.3f after the flags cleared", LANES, ratio);
+    // The average over 16 vectors of four lanes of filtered noise spreads by about 1 dB, so the
+    // flag can clear that much early.
+    if (ratio < 0.18 || ratio > 4.0) fail("flags cleared more than 7.4 dB from the target");
+
+    // the flag may still toggle near the threshold while the gain winds, never once it has
+    wait_cycles(20000);
+    clear_observed();
+    unsteady = 0;
+    for (int c = 0; c < 2000; c++) begin
+      wait_cycles(1);
+      if (mfilt_fade_hold || mfilt_loud || mfilt_low) unsteady++;
+    end
+    ratio = real'(mfilt_sum_power) / real'(mfilt_samples) / (2048.0 * 128.0);
+    expect_near("in-band output power / target 28 dB down", ratio, 1.0, 0.03);
+    if (unsteady != 0) fail($sformatf("%0d clocks with a level flag at the new level", unsteady));
+
+    // a gain set by software raises no flag
+    mfilt_cfg.agc_override = 1'b1;
+    mfilt_cfg.agc_gain = 16'd64;
+    unsteady = 0;
+    for (int c = 0; c < 2000; c++) begin
+      wait_cycles(1);
+      if (mfilt_fade_hold || mfilt_loud || mfilt_low) unsteady++;
+    end
+    if (unsteady != 0)
+      fail($sformatf("%0d clocks with a level flag on an overridden gain", unsteady));
+  endtask
+
   // matched filter: a fade longer than the hold winds the gain up, and the input that comes back
   // is reported loud until the gain has come down; a settled, frozen or overridden gain is not
   task automatic test_mfilt_loud();
@@ -1552,6 +1634,7 @@ module tb_frontend_unit
       "mfilt_impulse": test_mfilt_impulse();
       "mfilt_agc": test_mfilt_agc();
       "mfilt_loud": test_mfilt_loud();
+      "mfilt_level_mark": test_mfilt_level_mark();
       "mfilt_sat": test_mfilt_sat();
       "random": test_random(400);
       "front_acc_limits": test_front_acc_limits();
