@@ -19,8 +19,8 @@ The unit is built from the following files.
      - contents
    * - ``rdm_carrier``
      - the three sections, the path to and from the equalizer, and the
-       frames closed before the loop confirmed its frequency or for a loud
-       input level
+       frames closed before the loop confirmed its frequency or for an input
+       level that was not steady
    * - ``rdm_carrier_fll``
      - frequency, stage rule, updates, status and events of the loop
    * - ``rdm_carrier_fll_est``
@@ -102,8 +102,8 @@ section.
    * - ``i_loud_mark``
      - in
      - 1 bit
-     - with ``i_valid``, the word was received while the input level was loud
-       (the synchronizer's ``o_loud_mark``)
+     - with ``i_valid``, the word was received while the input level was not
+       steady (the synchronizer's ``o_loud_mark``)
    * - ``i_valid``, ``i_pts``, ``i_freq``, ``i_tags``, ``i_beats``
      - in
      - as ``rdm_carrier_ff``
@@ -677,11 +677,25 @@ target clips it on each rail, and ahead of the derotator the clipping moves
 the phase of every point at a carrier offset. No reference sees this when the
 level changes inside a frame, because the unique word and the pilots of that
 frame can lie before the change. The level flags of the two gain loops mark
-such words instead. The front end's ``o_loud`` and the matched filter's
-``o_loud`` (set while the level average of the stage's output is more than
-four times its target, front-end chapter, Input level and fade) are ORed in
-``rdm_top`` and reach the synchronizer's ``i_loud``, which passes the flag
-with each word through its output delay to ``i_loud_mark``.
+such words instead. ``rdm_top`` gives the complement of ``level_steady``
+(front-end chapter, Level flags) to the synchronizer's ``i_loud``, which
+passes the flag with each word through its output delay to ``i_loud_mark``.
+The flag is set while either stage is loud (its level average more than four
+times its target), while either gain is held by a fade, and while the
+in-band level average is more than 6 dB below its target.
+
+A fade hold cannot tell a level step down from a fade when it starts, and it
+holds the timing loop's integrator while the weaker signal is still there, so
+the timing drifts. After the hold has run out the in-band gain winds up from
+far below its target. Frames received in either state carry bit errors
+without any other mark, and the same mark closes them. In the gateway build,
+with 8PSK at Es/N0 20 dB and 3.22 samples per symbol, a step of the input by
+-30 dB to 16 LSB RMS is marked for about 11,500 clocks (57,000 symbols), the
+hold of 2^13 clocks and about 3,300 clocks of in-band wind-up. The wideband
+gain goes on winding for about 14,000 clocks after that while the in-band gain
+comes down to meet it, and nothing marks that time. In 8PSK runs at 2.4 to
+4.4 samples per symbol, one to eight frames received then carry bit errors
+without ``aborted``, while the timing error is below 0.005 T rms.
 
 ``rdm_carrier`` keeps a third mark per ``frame_id``, the loud mark. An input
 word with ``i_valid`` and ``i_loud_mark`` set gives it to the frame of every

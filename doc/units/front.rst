@@ -14,19 +14,20 @@ and a fade holds all three loops for a bounded time.
 Ports
 -----
 
-=============  =========  =====================================================
-Port           Direction  Use
-=============  =========  =====================================================
-``i_cfg``      in         ``front_cfg_t``, loop controls and override values
-``i_restart``  in         gear restart, ``start`` of the dropout watchdog
-``i_valid``    in         input vector valid
-``i_vec``      in         L input samples, sample 0 oldest
-``o_valid``    out        output vector valid, 6 clocks after ``i_valid``
-``o_vec``      out        L corrected samples
-``o_stat``     out        ``front_stat_t``, the estimates in use
-``o_evt``      out        ``front_evt_t``, saturation counts and pulse
-``o_loud``     out        the output level is loud (level)
-=============  =========  =====================================================
+=================  =========  =====================================================
+Port               Direction  Use
+=================  =========  =====================================================
+``i_cfg``          in         ``front_cfg_t``, loop controls and override values
+``i_restart``      in         gear restart, ``start`` of the dropout watchdog
+``i_valid``        in         input vector valid
+``i_vec``          in         L input samples, sample 0 oldest
+``o_valid``        out        output vector valid, 6 clocks after ``i_valid``
+``o_vec``          out        L corrected samples
+``o_stat``         out        ``front_stat_t``, the estimates in use
+``o_evt``          out        ``front_evt_t``, saturation counts and pulse
+``o_fade_hold``    out        the AGC holds its gain for a fade (level)
+``o_loud``         out        the output level is loud (level)
+=================  =========  =====================================================
 
 ``o_vec`` is undefined while ``o_valid`` is low.
 
@@ -153,32 +154,60 @@ as a single compare would, locks a signal that arrives more than 24 dB below
 the target at the present gain out for good.
 
 The hold is kept short because the in-band loop's fade flag also holds the
-timing loop's integrator (Matched filter and in-band gain chapter). The rate that the timing
-loop then keeps carries its own noise, so with the signal still present the
-timing drifts for as long as the hold lasts. A hold of 2^13 clocks bridges a
-fade of a few thousand clocks, and a level step that outlasts it is acquired
-before that drift has grown to a noticeable part of a symbol.
+timing loop's integrator (Matched filter and in-band gain chapter). The rate
+that the timing loop then keeps carries its own noise, so with the signal
+still present the timing drifts for as long as the hold lasts. A hold of 2^13
+clocks bridges a fade of a few thousand clocks. When it starts, a hold cannot
+tell a level step down from a fade, so the frames received while it lasts are
+closed as aborted (Level flags, below).
 
 A step up of the level is never held. The loop brings the level down at its
 own rate, and until then the output clips and each clipped sample counts in
 ``agc_sat``. While the level is loud (below), the frames received are closed
-as aborted (carrier recovery chapter, Frames received at a loud level).
+as aborted.
 
-The loop also keeps a level average A and a loud flag, both cleared by reset.
-With the power P of each vector, in the cycle of its error, A takes
-``A + floor((P - A) / 16)``, so it follows the output power over about 16
-vectors. In every cycle the loud flag takes ``A > L 2^9 T`` with the A of the
-cycle before: the output is loud when its average power is more than four
-times (6 dB above) the target. The output ``o_loud`` of ``rdm_front_agc`` is
-the flag while ``agc_override`` and ``agc_freeze`` are both clear, because a
-gain set or frozen by software is no reference for the level. A loud output
-comes after a level step up, and after a fade that outlasts the hold, through
-which the gain has wound up towards its limit. The flag is the front end's
-``o_loud``. With the in-band loop's flag it marks the words that reach the
-frame synchronizer for the carrier recovery, which closes their frames. The
-in-band loop's flag also holds the timing loop (Matched filter and in-band
-gain chapter), because the timing detector's gain grows with the square of
-the level.
+Level flags
+-----------
+
+The loop also keeps a level average A, a loud flag and a low flag, all
+cleared by reset. With the power P of each vector, in the cycle of its error,
+A takes ``A + floor((P - A) / 16)``, so it follows the output power over about
+16 vectors. In every cycle, with the A of the cycle before, the loud flag takes
+``A > L 2^9 T`` (more than 6 dB above the target) and the low flag takes
+``4 A < L 2^7 T`` (more than 6 dB below it).
+
+``rdm_front_agc`` gives the fade, loud and low flags on ``o_fade`` (the fade
+flag as it is), ``o_loud`` and ``o_low``, the last two while ``agc_override``
+and ``agc_freeze`` are both clear, because a gain set or frozen by software is
+no reference for the level. The front end's ``o_fade_hold`` is its fade flag
+under the same condition (the signal that holds the DC and IQ loops, below).
+A loud output comes after a level step up, and after a fade that outlasts the
+hold, through which the gain has wound up towards its limit. A low output
+comes from reset until the gain has wound up, after a hold has run out on a
+level step down, and during a fade that outlasts the hold.
+
+The front end does not export its low flag. At the lowest input level the
+wideband output is 6 dB below its target with the gain at its limit, and after
+a level step the wideband gain winds up more slowly than the in-band gain
+makes up the level (in the telemetry build, from reset at 16 LSB RMS, it is
+still about 16 dB low when timing and frame lock are reached). The in-band low
+flag covers the level that reaches the interpolators.
+
+The level is steady while none of the five outputs named below is set, and
+``rdm_top`` forms this as
+
+``level_steady = !(front.o_fade_hold | front.o_loud | mfilt.o_fade_hold | mfilt.o_loud | mfilt.o_low)``
+
+While it is set, no gain is held by a fade, neither stage is loud, and the
+in-band level that reaches the interpolators and the equalizer, averaged over
+16 vectors, is within 6 dB of its target. Every word that reaches the frame
+synchronizer while ``level_steady`` is clear is marked, and carrier recovery
+closes its frame as aborted (carrier recovery chapter, Frames received at a
+loud level). This covers a level step up until the gain has come down, a fade
+hold, which cannot tell a level step down from a fade when it starts, and the
+in-band wind-up after a hold has run out. The in-band loop's loud flag also
+holds the timing loop (Matched filter and in-band gain chapter), because the
+timing detector's gain grows with the square of the level.
 
 The fade flag is read in cycle c + 9 + log2 L for the vector presented in
 cycle c, the cycle of its AGC update. In every cycle in which the flag is set

@@ -14,21 +14,23 @@ travels with its vector.
 Ports
 -----
 
-=============  =========  =====================================================
-Port           Direction  Use
-=============  =========  =====================================================
-``i_cfg``      in         ``mfilt_cfg_t``, coefficients and gain-loop controls
-``i_valid``    in         input vector valid
-``i_vec``      in         L input samples, sample 0 oldest
-``i_freq``     in         frequency tag of the input vector
-``o_valid``    out        output vector valid, 10 clocks after ``i_valid``
-``o_vec``      out        L filtered samples
-``o_freq``     out        ``i_freq`` of the same vector
-``o_stat``     out        ``mfilt_stat_t``, the gain in use
-``o_fade``     out        the last output vector was a fade (level)
-``o_loud``     out        the output level is loud (level)
-``o_evt``      out        ``mfilt_evt_t``
-=============  =========  =====================================================
+=================  =========  =====================================================
+Port               Direction  Use
+=================  =========  =====================================================
+``i_cfg``          in         ``mfilt_cfg_t``, coefficients and gain-loop controls
+``i_valid``        in         input vector valid
+``i_vec``          in         L input samples, sample 0 oldest
+``i_freq``         in         frequency tag of the input vector
+``o_valid``        out        output vector valid, 10 clocks after ``i_valid``
+``o_vec``          out        L filtered samples
+``o_freq``         out        ``i_freq`` of the same vector
+``o_stat``         out        ``mfilt_stat_t``, the gain in use
+``o_fade``         out        the last output vector was a fade (level)
+``o_fade_hold``    out        ``o_fade`` while the gain loop runs (level)
+``o_loud``         out        the output level is loud (level)
+``o_low``          out        the output level is low (level)
+``o_evt``          out        ``mfilt_evt_t``
+=================  =========  =====================================================
 
 ``o_vec`` and ``o_freq`` are undefined while ``o_valid`` is low. Notation is
 as in the front-end section.
@@ -110,18 +112,24 @@ in cycle c_o from cycle c_o + 3 + log2 L, and is 0 after reset. It holds the
 timing loop's integrator (see the detector chapter), because a faded vector
 gives the detector nothing but noise to integrate.
 
-The level average and the loud flag follow the same chapter's rules.
-``o_loud`` is set from the cycle after the average of the outputs exceeds four
-times the target, while ``agc_override`` and ``agc_freeze`` are both clear,
-and it also holds the timing loop. A fade longer than the 2^13-clock hold
-winds the in-band gain up towards its limit, and a detector whose gain grows
-with the square of the level would, at the signal's return, run the loop at
-many times its programmed bandwidth and carry it far from the symbol rate. The
-loop holds until the gain has brought the level back within 6 dB of the
-target.
-The flag, ORed with the front end's, also marks the words that reach the
-frame synchronizer, and the carrier recovery closes their frames (carrier
-recovery chapter, Frames received at a loud level).
+The level average and the loud and low flags follow the front-end chapter's
+rules (Level flags). ``o_low`` is set while the average of the outputs is more
+than 6 dB below the target and ``o_loud`` is set from the cycle after the
+average exceeds four times the target, both while ``agc_override`` and
+``agc_freeze`` are clear. ``o_loud`` also holds the timing loop. A fade
+longer than the 2^13-clock hold winds the in-band gain up towards its limit,
+and a detector whose gain grows with the square of the level would, at the
+signal's return, run the loop at many times its programmed bandwidth and
+carry it far from the symbol rate. The loop holds until the gain has brought
+the level back within 6 dB of the target.
+
+``o_fade_hold``, ``o_loud`` and ``o_low``, with the front end's
+``o_fade_hold`` and ``o_loud``, form ``level_steady`` (front-end chapter,
+Level flags). While it is clear, the words that reach the frame synchronizer
+are marked, and the carrier recovery closes their frames (carrier recovery
+chapter, Frames received at a loud level). A fade hold on a signal that is
+still there, after a level step down of more than 24 dB, is covered in this
+way, because the timing drifts while the hold lasts.
 
 Timing
 ------

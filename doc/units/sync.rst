@@ -73,8 +73,8 @@ Ports
      - the timing loop's active half-symbol step (``ictl_cfg.step``)
    * - ``i_loud``
      - in
-     - the input level is loud, the ``o_loud`` flags of the front end and
-       the matched filter ORed
+     - the input level is not steady, ``level_steady`` of ``rdm_top`` low
+       (a gain loop loud or held by a fade, or the in-band level low)
    * - ``o_valid``, ``o_pts``, ``o_freq``, ``o_step``, ``o_flush``
      - out
      - the input word 100 words earlier, with its flush flags
