@@ -34,6 +34,8 @@ module rdm_carrier_fll
   localparam int PULL_W = FLL_EST_W + FLL_PULL_SCALE + 1;
   localparam int TRACK_W = SLOPE_W + FLL_TRACK_SCALE + 1;
   localparam int LIMIT_W = FLL_EST_W + 1;
+  localparam int TRACK_RES_W = SLOPE_W - FLL_TRACK_RES_SHIFT;
+  localparam int AGREE_W = (TRACK_RES_W > LIMIT_W ? TRACK_RES_W : LIMIT_W) + 1;
   localparam int SCALE_W = FREQ_W + 8;
   localparam int COUNT_W = 2;
   localparam int LEAVE_COUNT_W = $clog2(FLL_LEAVE_RUNS);
@@ -135,20 +137,21 @@ module rdm_carrier_fll
     end
   endfunction
 
-  logic                        pv_r;
-  logic                        void_r;
-  logic signed [   FREQ_W-1:0] p_step_r;
-  logic signed [    RES_W-1:0] p_res_r;
-  logic signed [FLL_EST_W-1:0] p_est_r;
-  logic                        p_below_r;
-  logic                        p_above_r;
-  logic                        p_agree_r;
-  logic signed [  LIMIT_W-1:0] p_clip_r;
-  logic                        tv_r;
-  logic signed [   FREQ_W-1:0] t_step_r;
-  logic                        t_below_r;
-  logic signed [    RES_W-1:0] t_res_r;
-  logic                        step_sat_r;
+  logic                          pv_r;
+  logic                          void_r;
+  logic signed [     FREQ_W-1:0] p_step_r;
+  logic signed [      RES_W-1:0] p_res_r;
+  logic signed [  FLL_EST_W-1:0] p_est_r;
+  logic                          p_below_r;
+  logic                          p_above_r;
+  logic                          p_agree_r;
+  logic signed [    LIMIT_W-1:0] p_clip_r;
+  logic                          tv_r;
+  logic signed [     FREQ_W-1:0] t_step_r;
+  logic                          t_below_r;
+  logic signed [      RES_W-1:0] t_res_r;
+  logic signed [TRACK_RES_W-1:0] t_full_r;
+  logic                          step_sat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,6 +185,7 @@ module rdm_carrier_fll
     p_clip_r  <= clip;
     t_step_r  <= clamp_freq(track_wide);
     t_res_r   <= clamp_res(track_res_wide);
+    t_full_r  <= TRACK_RES_W'(track_res_wide);
     t_below_r <= track_res_wide < TRACK_W'(limit) && track_res_wide > -TRACK_W'(limit);
   end
 
@@ -190,6 +194,10 @@ module rdm_carrier_fll
   stage_e                          stage_r;
   logic        [      COUNT_W-1:0] below_r;
   logic                            armed_r;
+  logic signed [    FLL_EST_W-1:0] arm_est_r;
+  logic                            arm_near_r;
+  logic signed [      AGREE_W-1:0] agree_diff;
+  logic                            t_agree;
   logic signed [  LEAVE_SUM_W-1:0] leave_sum_r;
   logic        [LEAVE_COUNT_W-1:0] leave_count_r;
   logic                            leave_due_r;
@@ -227,6 +235,10 @@ module rdm_carrier_fll
   assign step = stage_r == STAGE_PULL ? p_step_r : t_step_r;
   assign sum = (FREQ_W + 1)'(freq_r) + (FREQ_W + 1)'(step);
 
+  // tracking estimate against the pull-in estimate that armed the switch
+  assign agree_diff = AGREE_W'(t_full_r) - AGREE_W'(arm_est_r);
+  assign t_agree = arm_near_r || (agree_diff < AGREE_W'(limit2) && agree_diff > -AGREE_W'(limit2));
+
   always_comb begin
     if (i_rescale_shift >= 4'sd0) begin
       scaled = SCALE_W'(freq_r) <<< i_rescale_shift;
@@ -249,7 +261,7 @@ module rdm_carrier_fll
     leave_due_nxt   = 1'b0;
     if (pv_r && stage_r == STAGE_PULL) begin
       below_nxt = p_below_r ? below_r + COUNT_W'(1'b1) : '0;
-      armed_nxt = !p_above_r && !pull_held;
+      armed_nxt = !pull_held;
       if (below_nxt == PULL_RUNS) begin
         stage_nxt = STAGE_TRACK;
       end
@@ -271,8 +283,10 @@ module rdm_carrier_fll
       end
     end
 
-    // the tracking estimate confirms a near pull-in estimate and resolves its noise
-    if (tv_r && stage_r == STAGE_PULL && armed_r && t_below_r) begin
+    // The tracking estimate resolves the noise of the arming estimate, which only has to pick
+    // the right step of the phase advance. So an estimate past twice the limit still counts when
+    // the tracking estimate lies within twice the limit of it.
+    if (tv_r && stage_r == STAGE_PULL && armed_r && t_below_r && t_agree) begin
       stage_nxt = STAGE_TRACK;
     end
     if (i_cfg.track_only) begin
@@ -342,6 +356,14 @@ module rdm_carrier_fll
           o_evt.stage_change <= stage_nxt != stage_r;
         end
       end
+    end
+  end
+
+  // estimate that armed the switch, taken when the stage rule takes its estimate
+  always_ff @(posedge i_clk) begin
+    if (!cleared && !lost && active && !i_rescale && pv_r && stage_r == STAGE_PULL) begin
+      arm_est_r  <= p_est_r;
+      arm_near_r <= !p_above_r;
     end
   end
 
@@ -479,6 +501,13 @@ module rdm_carrier_fll
     pull_held && !cleared && !i_rescale |-> !pull_update ##1 $stable(
       freq_r
   ));
+
+  // a tracking estimate leaves pull-in only below the limit and with an arming estimate near
+  // zero or near itself
+  a_track_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_r == STAGE_PULL && stage_nxt == STAGE_TRACK && !pv_r && !leave_due_r
+    && !i_cfg.track_only |-> tv_r && armed_r && t_below_r && t_agree);
 
   // a held estimate neither arms the switch nor ends a recheck
   a_held_quiet :

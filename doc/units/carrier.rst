@@ -472,11 +472,11 @@ Reset puts the loop in pull-in with ``F`` = 0, and so do ``clear`` and
 pull-in estimate is compared with the limit:
 
 - Two estimates in a row with ``|r_p| < interp_limit`` switch to tracking.
-- An estimate with ``|r_p| < 2 interp_limit`` that is not held arms the
-  switch, and one that is held or has ``|r_p| >= 2 interp_limit`` disarms it.
-  While it is armed, a tracking
-  estimate with ``|r_t| < interp_limit`` switches to tracking. Tracking
-  estimates never update ``F`` in pull-in.
+- A pull-in estimate ``r_a`` that is not held arms the switch, and one that is
+  held disarms it. While it is armed, a tracking estimate with
+  ``|r_t| < interp_limit`` switches to tracking when ``|r_a| < 2
+  interp_limit`` or ``|r_t - r_a| < 2 interp_limit``. Tracking estimates never
+  update ``F`` in pull-in.
 - A run of 2 blocks or more that closes without signal (Pull-in estimator)
   restarts the count of estimates in a row and disarms the switch, in the
   clock in which its estimate would have come. Without this, an estimate taken
@@ -556,16 +556,26 @@ distance across the header can close frames as aborted, as seven frames of the
 gateway with ``P`` = 32, a unique word of 64, a carrier of 1% of the symbol
 rate and a limit of 8,192 show.
 With the unique word alone the estimate is too noisy to pass a limit set for
-``P`` = 1,024, and it seldom arms the switch.
+``P`` = 1,024 twice in a row, so the switch then comes from a tracking
+estimate.
 
 The armed switch is there because at 6 dB, with a unique word of 32 symbols,
 the spread of one pull-in estimate is about the limit that ``P`` = 1,024
 allows, so two estimates in a row below the limit are rare. The phase advance
 between references is far less noisy but is ambiguous in steps of
 ``2^22 / d`` for references ``d`` symbols apart, at least six times the limit
-with pilots. The pull-in estimate below twice the limit selects the right
-step. A tracking estimate in the same clock as a pull-in estimate uses the
-armed state before that estimate. Reset, ``clear`` and ``enable`` low disarm.
+with pilots. The arming estimate only selects the right step. A wrong step
+passes only with an arming estimate that is off by more than
+``2^22 / d - 3 interp_limit``, at least three times the limit, through the
+first test, and by more than ``2^22 / d - 2 interp_limit`` through the second.
+The second test lets an arming estimate that noise has pushed past twice the
+limit count once the residual is below the limit, which saves a frame at
+6 dB. It leaves at most ``(|1 - g| + 2 g) interp_limit`` of residual after
+the switch for the pull-in gain ``g``, because the arming estimate has
+updated ``F`` before the words of the reference reach the unit. A
+tracking estimate in the same clock as a pull-in estimate uses the armed state
+and arming estimate before that estimate. Reset, ``clear`` and ``enable`` low
+disarm.
 
 Rescale and clear
 ~~~~~~~~~~~~~~~~~

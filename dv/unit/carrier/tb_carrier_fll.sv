@@ -8,6 +8,9 @@ module tb_carrier_fll;
   // clocks from the word that closes a run to the estimate, and from the estimate to the frequency
   localparam int EST_LAT = 26;
   localparam int UPDATE_LAT = 2;
+  // the acquisition target less 5,000 symbols of timing lock and frame search, which the bench
+  // starts without
+  localparam int LOCK_LIMIT_6DB = 15000;
   localparam int PILOT_Q[PILOT_SYMS] = '{
       0,
       1,
@@ -707,6 +710,8 @@ module tb_carrier_fll;
   bit     model_void;
   longint model_est;
   bit     model_armed;
+  longint model_arm_est;
+  bit     model_arm_near;
   bit     model_tv;
   longint model_track_res;
   longint model_leave_sum;
@@ -828,7 +833,9 @@ module tb_carrier_fll;
         track_magnitude = model_track_res < 0 ? -model_track_res : model_track_res;
         if (model_pv && !model_track) begin
           next_below = magnitude < limit ? model_below + 1 : 0;
-          next_armed = magnitude < 2 * limit && !held;
+          next_armed = !held;
+          model_arm_est  <= model_est;
+          model_arm_near <= magnitude < 2 * limit;
           if (next_below == 2) next_track = 1'b1;
         end else if (model_void && !model_track) begin
           next_below = 0;
@@ -846,7 +853,9 @@ module tb_carrier_fll;
           end
           next_sum = 0;
         end
-        if (model_tv && !model_track && model_armed && track_magnitude < limit) begin
+        if (model_tv && !model_track && model_armed && track_magnitude < limit
+            && (model_arm_near || (model_track_res - model_arm_est < 2 * limit
+                                   && model_track_res - model_arm_est > -2 * limit))) begin
           next_track = 1'b1;
         end
         if (fll_cfg.track_only) next_track = 1'b1;
@@ -1131,6 +1140,26 @@ module tb_carrier_fll;
         settle_frames    = 16;
         track_mean_limit = 4.0e-5;
         track_rms_limit  = 8.0e-5;
+      end
+      "fll_pull_6db_uw32", "fll_pull_6db_uw32_neg", "fll_pull_6db_uw32_s245",
+          "fll_pull_6db_uw32_s275", "fll_pull_6db_uw32_s275_neg": begin
+        // the gateway acquisition frame, where the pull-in gain is 0.6 to 0.7 and the spread of
+        // one estimate is about the limit
+        frame_cfg[0]         = make_cfg(32, 2048, 1'b1, 31);
+        frame_cfg[1]         = frame_cfg[0];
+        freq0                = scenario == "fll_pull_6db_uw32_neg"
+                            || scenario == "fll_pull_6db_uw32_s275_neg" ? -0.01 : 0.01;
+        sps                  = scenario == "fll_pull_6db_uw32_s245" ? 2.45
+                             : scenario == "fll_pull_6db_uw32_s275"
+                            || scenario == "fll_pull_6db_uw32_s275_neg" ? 2.75 : 2.4;
+        snr_db               = 6.0;
+        frames               = 16;
+        settle_frames        = 10;
+        sync_words           = 100;
+        fll_cfg.interp_limit = 16'd606;
+        track_mean_limit     = 4.0e-5;
+        track_rms_limit      = 8.0e-5;
+        lock_limit           = LOCK_LIMIT_6DB;
       end
       "fll_short_uw16": begin
         // frames of 2 data symbols without pilots, so the next frame starts in the word that
