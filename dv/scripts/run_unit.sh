@@ -65,7 +65,7 @@ read -ra extra <<<"${VERILATOR_EXTRA:-}"
 # and functions, so that a mutant recompiles only the few files around its line. The others are
 # compiled in four large files, because every small file loads the whole precompiled header
 # (about half a second each), which made them up to three times slower to build. Their runs are
-# short, so the slower model does not matter; top-level benches keep the defaults.
+# short, so the slower model does not matter.
 flags=()
 case "$dir" in
   "$root"/dv/unit/*)
@@ -76,6 +76,18 @@ case "$dir" in
     else
       flags=(--output-groups 4 -fno-dfg)
     fi ;;
+  "$root"/dv/top/*)
+    # The test program's initial block becomes one coroutine of about 8 MB of C++, which GCC
+    # took six minutes to compile at -O1 while the rest of the build had finished. Files over
+    # 4 MB are compiled at -O0, which takes half a minute and gives the same logs. They include
+    # the plain header, because the precompiled one was built at -O1 and GCC refuses it.
+    mkdir -p "$out/obj"
+    cat >"$out/obj/large_files.mk" <<'EOF'
+LARGE_OBJS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' -size +4M))
+$(LARGE_OBJS): private CPPFLAGS += -O0
+$(LARGE_OBJS): private VK_PCH_I_FAST = $(CFG_CXXFLAGS_PCH_I) $(VK_PCH_H)
+EOF
+    flags=(-MAKEFLAGS "--file=$out/obj/large_files.mk") ;;
 esac
 
 # paths are given relative to the tree, so that the model is the same in every copy of it
