@@ -91,6 +91,22 @@ module rdm_eq_ctrl
     end
   end
 
+  // clocks of steady level
+  // the gains are still moving when the level flags clear, so adaptation waits for
+  // 2^LEVEL_SETTLE_LOG2 clocks of steady level
+  logic [LEVEL_SETTLE_LOG2:0] settle_r;
+  logic                       level_ok;
+
+  assign level_ok = level_r && settle_r[LEVEL_SETTLE_LOG2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !level_r) begin
+      settle_r <= '0;
+    end else if (!settle_r[LEVEL_SETTLE_LOG2]) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
+
   // restart causes
   logic restart_event;
   logic cma_stuck;
@@ -107,7 +123,7 @@ module rdm_eq_ctrl
   logic [FRESH_W-1:0] fresh_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart_req || !level_r) begin
+    if (!i_rst_n || restart_req || !level_ok) begin
       fresh_r <= '0;
     end else if (i_filtered && fresh_r != FRESH_FULL) begin
       fresh_r <= fresh_r + 1'b1;
@@ -176,7 +192,7 @@ module rdm_eq_ctrl
   assign o_frozen = cfg_r.freeze;
   assign o_dd = cfg_r.mode == EQ_DD || (cfg_r.mode == EQ_AUTO && dd_flag_r);
   assign o_write_ok = timing_r && frame_r && !dropout_r && !cfg_r.freeze && cfg_r.mode != EQ_OFF
-      && level_r && fresh_r == FRESH_FULL && !restart_req;
+      && level_ok && fresh_r == FRESH_FULL && !restart_req;
   assign o_load = restart_req || cfg_r.mode == EQ_OFF;
   assign o_restart = restart_req;
   assign o_uw_restart = i_uw_fail;
@@ -191,9 +207,11 @@ module rdm_eq_ctrl
   a_uw_is_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_uw_fail |-> o_load);
   a_no_write_unsteady :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !level_r |-> !o_write_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !level_ok |-> !o_write_ok);
+  a_settle_from_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(level_ok) |-> $past(level_r));
   a_unsteady_drops_gradients :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !level_r |=> fresh_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !level_ok |=> fresh_r == '0);
   a_stuck_restarts_auto_cma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cma_stuck |-> cfg_r.mode == EQ_AUTO && !dd_flag_r && o_load);

@@ -13,6 +13,7 @@
 #define DLMS_WORDS 21
 // words adapted in EQ_AUTO without the switch to DD, after which a window below it restarts
 #define CMA_LIMIT 16384
+#define LEVEL_SETTLE 1024
 
 enum { MODE_AUTO = 0, MODE_CMA = 1, MODE_DD = 2, MODE_OFF = 3 };
 
@@ -65,6 +66,7 @@ static struct {
   int64_t prev_acc[TAPS][2];
   int64_t filtered;
   int since_restart;
+  int settle;
   int tap_sat_pipe[2];
   int restart[HIST];
   int set[HIST];
@@ -270,6 +272,7 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   int hp = (int)((t - 1 + HIST) % HIST);
 
   // restart, dd state and the conditions of this clock
+  int level_ok = r->level_steady && eq.settle == LEVEL_SETTLE;
   int stuck = eq.cma_words == CMA_LIMIT && t >= 2 && eq.miss[(t - 2) % HIST];
   int restart = (r->restart && !rp->restart) || (!r->timing_lock && rp->timing_lock) ||
                 (!r->frame_lock && rp->frame_lock) || eq.uw_fail[hp] || stuck;
@@ -282,7 +285,7 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   eq.miss[h] = in->mer_done && r->frame_lock && !eq.set[h];
   // the write condition of the clock, also shown as adapting
   eq.allowed[h] = r->timing_lock && r->frame_lock && !r->dropout_active && !r->freeze &&
-                  r->mode != MODE_OFF && r->level_steady && !restart &&
+                  r->mode != MODE_OFF && level_ok && !restart &&
                   eq.since_restart == DLMS_WORDS;
   eq.dd_state[h] = r->mode == MODE_DD || (r->mode == MODE_AUTO && eq.flag[h]);
   memcpy(eq.next_acc, eq.acc, sizeof(eq.acc));
@@ -383,8 +386,10 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   // state for the next clock
   if (restart || r->mode != MODE_AUTO || eq.flag[h]) eq.cma_words = 0;
   else if (filtered_now && eq.allowed[h] && eq.cma_words < CMA_LIMIT) eq.cma_words++;
-  if (restart || !r->level_steady) eq.since_restart = 0;
+  if (restart || !level_ok) eq.since_restart = 0;
   else if (filtered_now && eq.since_restart < DLMS_WORDS) eq.since_restart++;
+  if (!r->level_steady) eq.settle = 0;
+  else if (eq.settle < LEVEL_SETTLE) eq.settle++;
   memcpy(eq.prev_acc, eq.acc, sizeof(eq.acc));
   if (restart || r->mode == MODE_OFF) start_taps(eq.next_acc);
   memcpy(eq.acc, eq.next_acc, sizeof(eq.acc));

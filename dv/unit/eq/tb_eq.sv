@@ -331,6 +331,7 @@ module tb_eq;
   int      tap_sat_total = 0;
   int      dd_word = -1;
   int      restart_word = -1;
+  int      adapt_word = -1;
   bit      level_d1 = 1'b1;
   bit      level_d2 = 1'b1;
   bit      level_d3 = 1'b1;
@@ -428,6 +429,7 @@ module tb_eq;
         fail("taps moved while the level is unsteady");
       if (stat.dd && dd_word < 0) dd_word = next_word;
       if (evt.restart && restart_word < 0) restart_word = next_word;
+      if (stat.adapting && adapt_word < 0) adapt_word = next_word;
       restarts += int'(evt.restart);
       if (evt.restart && cut_open) fail("restart before the word after the marked word");
       uw_restarts += int'(evt.uw_restart);
@@ -555,7 +557,7 @@ module tb_eq;
     // a new tap select in every cycle checks the readback timing against the model
     if (tap_sweep) cfg.tap_sel = 4'($urandom);
     // level steady and unsteady in turns
-    if (level_toggle && $urandom % 300 == 0) level_steady = !level_steady;
+    if (level_toggle && $urandom % 3000 == 0) level_steady = !level_steady;
     // ideal tracking loop, at the phase of the word that the equalizer outputs next
     if (freq != 0.0) begin
       real turns = phase_deg / 360.0 + freq * real'(WORD_SYMS * (next_word - 2));
@@ -804,7 +806,8 @@ module tb_eq;
       $display("saturations: %0d accumulator, %0d tap; final dd %b", acc_sat_total, tap_sat_total,
                stat.dd);
       $display("MER over the last %0d words: %0.2f dB (%0d symbols)", measure_words, mer, measured);
-      $display("dd from word %0d, first restart at word %0d", dd_word, restart_word);
+      $display("adapting from word %0d, dd from word %0d, first restart at word %0d", adapt_word,
+               dd_word, restart_word);
       if (checked_words < words_total / 2) fail("too few words checked");
       case (scenario)
         "cma_dd", "auto": begin
@@ -822,9 +825,9 @@ module tb_eq;
         "cma_stuck": begin
           // the bound of words adapted in cma, then the next window below the switch
           if (dd_word >= 0) fail("dd state reached");
-          if (restart_word < lock_word + CMA_LIMIT + 22)
+          if (restart_word < adapt_word + CMA_LIMIT)
             fail($sformatf("first restart at word %0d, before the bound", restart_word));
-          if (!level_toggle && (restart_word < 0 || restart_word > lock_word + CMA_LIMIT + 22 + 100))
+          if (!level_toggle && (restart_word < 0 || restart_word > adapt_word + CMA_LIMIT + 100))
             fail($sformatf("first restart at word %0d, expected one window after the bound",
                            restart_word));
           if (level_toggle && restart_word < 0) fail("no restart");

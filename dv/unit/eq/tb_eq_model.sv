@@ -6,6 +6,7 @@ package tb_eq_model_pkg;
   localparam int PTS = 16;
   localparam int DLMS = 22;
   localparam int CMA_LIMIT = 16384;
+  localparam int LEVEL_SETTLE = 1024;
 
   typedef struct {
     logic               rst_n;
@@ -192,6 +193,7 @@ package tb_eq_model_pkg;
     eq_cfg_t cfg_r;
     bit timing_r, frame_r, dropout_r, restart_prev_r, timing_prev_r, frame_prev_r;
     bit level_r;
+    int settle_r;
     int cma_words_r;
     bit miss_r;
     bit held_r;
@@ -246,6 +248,7 @@ package tb_eq_model_pkg;
       frame_r = 0;
       dropout_r = 0;
       level_r = 0;
+      settle_r = 0;
       cma_words_r = 0;
       miss_r = 0;
       restart_prev_r = 0;
@@ -277,7 +280,7 @@ package tb_eq_model_pkg;
 
     function bit adapt_state(bit restart);
       return timing_r && frame_r && !dropout_r && !cfg_r.freeze && cfg_r.mode != EQ_OFF
-          && level_r && fresh_r == DLMS - 1 && !restart;
+          && level_r && settle_r == LEVEL_SETTLE && fresh_r == DLMS - 1 && !restart;
     endfunction
 
     function void round_taps();
@@ -541,8 +544,10 @@ package tb_eq_model_pkg;
         done_r = done_n;
         shifted_r = 96'(in.mer_err) << cfg_r.mer_shift;
         sig_r = in.mer_sig;
-        if (restart_c || !level_r) fresh_r = 0;
+        if (restart_c || !level_r || settle_r != LEVEL_SETTLE) fresh_r = 0;
         else if (filtered_c && fresh_r != DLMS - 1) fresh_r++;
+        if (!level_r) settle_r = 0;
+        else if (settle_r != LEVEL_SETTLE) settle_r++;
         restart_prev_r = cfg_r.restart;
         timing_prev_r = timing_r;
         frame_prev_r = frame_r;
