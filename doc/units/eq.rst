@@ -314,16 +314,21 @@ rail that saturates adds one to ``o_evt.tap_sat``.
 The write of word ``n`` is made at the end of cycle ``F_(n+21)`` when both
 hold:
 
-- adaptation is allowed in that cycle: timing lock, frame lock,
-  ``i_level_steady``, no ``i_dropout.active``, ``freeze`` low and ``mode`` not
-  ``EQ_OFF``, all as registered in the cycle,
-- no restart, no reset and no cycle with ``i_level_steady`` low as registered
-  happened from ``F_n`` to ``F_(n+21)``, so the word was filtered with the taps
-  that it updates and on a settled input level.
+- adaptation is allowed in that cycle: timing lock, frame lock, a settled
+  level, no ``i_dropout.active``, ``freeze`` low and ``mode`` not ``EQ_OFF``,
+  all as registered in the cycle,
+- no restart, no reset and no cycle without a settled level happened from
+  ``F_n`` to ``F_(n+21)``, so the word was filtered with the taps that it
+  updates and on a settled input level.
+
+The level is settled in a cycle when the registered ``i_level_steady`` is high
+and has been high in the 256 cycles before. The level flags of the gain loops
+clear while the gains are still moving, and CMA started at that point can
+settle on a wrong solution after a fade that outlasts the gain hold.
 
 Otherwise the word's gradient is dropped, never postponed. The second condition
 is kept as a count of the words filtered in cycles after the last restart,
-reset or cycle with the level unsteady, which saturates at 21. The write needs
+reset or cycle without a settled level, which saturates at 21. The write needs
 the count at 21 before the word of the write cycle is added, so words ``n`` to
 ``n + 21`` were all filtered after the restart. ``o_stat.adapting`` shows that
 a write made in the cycle would be allowed (the adaptation condition, no
@@ -416,7 +421,7 @@ against 0.130, 0.186 and 0.095 dB without the bound.
    * - gateway ``eq_gd_qpsk`` (DD after the first frame)
      - fewer than 2,830, the words of the whole run
 
-An unsteady input level (``i_level_steady`` low) only blocks the writes. It
+An unsettled input level only blocks the writes. It
 does not restart the unit, neither when it starts nor when it ends, and the DD
 flag is kept. The taps then hold what was learnt on a settled level, and a
 converged DD equalizer is not thrown away for a level change alone. After a
@@ -565,8 +570,8 @@ that one frame can leave with poor LLRs.
 
 A silent fade that outlasts the gain hold of the interface specification lets
 both gain loops wind up, and the signal returns far above the target level
-while the locks come back. ``i_level_steady`` is low until the gains have come
-down, so the unit, already at the start taps from the restart on the lock
+while the locks come back. The level is not settled until 256 cycles after
+``i_level_steady`` rises with the gains back near their targets, so the unit, already at the start taps from the restart on the lock
 edge, starts CMA only on a settled level. Should CMA still settle below the DD
 switch, the bound on the CMA state (Modes and restarts) restarts it.
 
@@ -603,7 +608,7 @@ unique-word index (``k`` restarts at 127, so no check is made before the next
 ``sof``), the count of words adapted in CMA and the count of words filtered
 since the last restart, so the first 21 words filtered after reset make no
 write. The registered ``i_level_steady`` reads as 0 in the first cycle after
-reset. Words on the inputs during reset are ignored, and words and gradients in
+reset, and the count of cycles of steady level starts from 0. Words on the inputs during reset are ignored, and words and gradients in
 the pipeline are lost. A word in the first cycle after reset is the first word
 of the stream and leaves when the next word arrives. The phasor, the stored
 errors and points and the other data registers are not reset.

@@ -13,7 +13,7 @@
 #define DLMS_WORDS 21
 // words adapted in EQ_AUTO without the switch to DD, after which a window below it restarts
 #define CMA_LIMIT 16384
-#define LEVEL_SETTLE 1024
+#define LEVEL_SETTLE 256
 
 enum { MODE_AUTO = 0, MODE_CMA = 1, MODE_DD = 2, MODE_OFF = 3 };
 

@@ -6,7 +6,7 @@ package tb_eq_model_pkg;
   localparam int PTS = 16;
   localparam int DLMS = 22;
   localparam int CMA_LIMIT = 16384;
-  localparam int LEVEL_SETTLE = 1024;
+  localparam int LEVEL_SETTLE = 256;
 
   typedef struct {
     logic               rst_n;
