@@ -77,8 +77,9 @@ Every input level in the range is acquired without software, from reset, after
 a dropout and after a step of the level in mid-stream. A fade with valid high
 holds the gains for up to 2^13 clocks, and a level that stays down longer is
 then acquired (front-end chapter, Input level and fade). The frames received
-while a gain is held by a fade or is loud, or while the in-band level is more
-than 6 dB below its target, leave with the abort flag (front-end chapter,
+while the in-band gain is held by a fade, while either gain stage is loud, or
+while the in-band level is more than 6 dB below its target, leave with the
+abort flag (front-end chapter,
 Level flags).
 
 With the DC offset and the IQ imbalance at their limits, the noiseless MER

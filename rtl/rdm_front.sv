@@ -13,7 +13,6 @@ module rdm_front
     output cplx_t       [LANES-1:0] o_vec,
     output front_stat_t             o_stat,
     output front_evt_t              o_evt,
-    output logic                    o_fade_hold,
     output logic                    o_loud
 );
 
@@ -33,6 +32,10 @@ module rdm_front
   localparam int DC_STAT_W = MID_W + LOG_LANES;
   localparam int IQ_STAT_W = ABS_W + LOG_LANES;
   localparam int CROSS_STAT_W = CROSS_W + LOG_LANES;
+  localparam int MEAN_W = 12;
+  localparam int MEAN_SHIFT = MEAN_W + LOG_LANES;
+  localparam int MEAN_SUM_W = DC_STAT_W + MEAN_W + 1;
+  localparam logic signed [MEAN_SUM_W-1:0] MEAN_ROUND = MEAN_SUM_W'(2 ** (MEAN_SHIFT - 1));
   localparam logic signed [IQ_SUM_W-1:0] IQ_ROUND = IQ_SUM_W'(2 ** (IQ_FRAC - 1));
   localparam logic signed [AGC_PROD_W-1:0] AGC_ROUND = AGC_PROD_W'(2 ** (AGC_FRAC - 1));
   localparam logic signed [WIDE_W-1:0] MID_MAX = WIDE_W'(2 ** (MID_W - 1) - 1);
@@ -225,6 +228,7 @@ module rdm_front
   logic       gear_tracking;
   logic       gear_update;
   logic       gear_restart;
+  logic       agc_hold_end;
 
   // A fade seen by a running AGC also holds the DC and IQ loops, because the IQ statistics of a
   // faded input measure the residual DC and not the imbalance.
@@ -283,34 +287,73 @@ module rdm_front
       .o_sum  (dc_stat_im)
   );
 
+  // residual dc over the hold
+  logic                         mean_full;
+  logic                         dc_jump;
+  logic        [      MEAN_W:0] mean_count_r;
+  logic signed [MEAN_SUM_W-1:0] mean_re_r;
+  logic signed [MEAN_SUM_W-1:0] mean_im_r;
+  logic signed [MEAN_SUM_W-1:0] mean_re_round;
+  logic signed [MEAN_SUM_W-1:0] mean_im_round;
+  logic signed [     EST_W-1:0] dc_jump_re;
+  logic signed [     EST_W-1:0] dc_jump_im;
+
+  assign mean_full = mean_count_r[MEAN_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !loop_hold) begin
+      mean_count_r <= '0;
+      mean_re_r    <= '0;
+      mean_im_r    <= '0;
+    end else if (dc_stat_valid && !mean_full) begin
+      mean_count_r <= mean_count_r + 1'b1;
+      mean_re_r    <= mean_re_r + MEAN_SUM_W'(dc_stat_re);
+      mean_im_r    <= mean_im_r + MEAN_SUM_W'(dc_stat_im);
+    end
+  end
+
+  // The DC estimate still holds the unique word and header line of the level before the hold.
+  // After a step down that line is far above the new signal's, and the tracking shift would take
+  // 2^18 clocks or more to remove it. When a hold runs out on an input that stayed faint, the
+  // mean residual over its first 2^12 vectors is therefore added to the estimate at once.
+  assign mean_re_round = mean_re_r + MEAN_ROUND;
+  assign mean_im_round = mean_im_r + MEAN_ROUND;
+  assign dc_jump_re = EST_W'(mean_re_round >>> MEAN_SHIFT);
+  assign dc_jump_im = EST_W'(mean_im_round >>> MEAN_SHIFT);
+  assign dc_jump = agc_hold_end && loop_hold && mean_full && !i_cfg.dc_freeze;
+
   rdm_front_acc #(
       .STAT_W(DC_STAT_W)
   ) u_dc_acc_re (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_override(i_cfg.dc_override),
-      .i_freeze  (dc_freeze),
-      .i_load    (i_cfg.dc_re),
-      .i_shift   (dc_shift),
-      .i_valid   (dc_stat_valid),
-      .i_stat    (dc_stat_re),
-      .o_estimate(dc_re),
-      .o_sat     (dc_sat_re)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_override  (i_cfg.dc_override),
+      .i_freeze    (dc_freeze),
+      .i_load      (i_cfg.dc_re),
+      .i_shift     (dc_shift),
+      .i_valid     (dc_stat_valid),
+      .i_jump      (dc_jump),
+      .i_jump_value(dc_jump_re),
+      .i_stat      (dc_stat_re),
+      .o_estimate  (dc_re),
+      .o_sat       (dc_sat_re)
   );
 
   rdm_front_acc #(
       .STAT_W(DC_STAT_W)
   ) u_dc_acc_im (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_override(i_cfg.dc_override),
-      .i_freeze  (dc_freeze),
-      .i_load    (i_cfg.dc_im),
-      .i_shift   (dc_shift),
-      .i_valid   (dc_stat_valid_im),
-      .i_stat    (dc_stat_im),
-      .o_estimate(dc_im),
-      .o_sat     (dc_sat_im)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_override  (i_cfg.dc_override),
+      .i_freeze    (dc_freeze),
+      .i_load      (i_cfg.dc_im),
+      .i_shift     (dc_shift),
+      .i_valid     (dc_stat_valid_im),
+      .i_jump      (dc_jump),
+      .i_jump_value(dc_jump_im),
+      .i_stat      (dc_stat_im),
+      .o_estimate  (dc_im),
+      .o_sat       (dc_sat_im)
   );
 
   // iq loops
@@ -348,31 +391,35 @@ module rdm_front
   rdm_front_acc #(
       .STAT_W(IQ_STAT_W)
   ) u_gain_acc (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_override(i_cfg.iq_override),
-      .i_freeze  (iq_freeze),
-      .i_load    (i_cfg.iq_gain),
-      .i_shift   (iq_shift),
-      .i_valid   (gain_stat_valid),
-      .i_stat    (gain_stat),
-      .o_estimate(iq_gain),
-      .o_sat     (gain_sat)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_override  (i_cfg.iq_override),
+      .i_freeze    (iq_freeze),
+      .i_load      (i_cfg.iq_gain),
+      .i_shift     (iq_shift),
+      .i_valid     (gain_stat_valid),
+      .i_jump      (1'b0),
+      .i_jump_value('0),
+      .i_stat      (gain_stat),
+      .o_estimate  (iq_gain),
+      .o_sat       (gain_sat)
   );
 
   rdm_front_acc #(
       .STAT_W(CROSS_STAT_W)
   ) u_phase_acc (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_override(i_cfg.iq_override),
-      .i_freeze  (iq_freeze),
-      .i_load    (i_cfg.iq_phase),
-      .i_shift   (iq_shift),
-      .i_valid   (phase_stat_valid),
-      .i_stat    (phase_stat),
-      .o_estimate(iq_phase),
-      .o_sat     (phase_sat)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_override  (i_cfg.iq_override),
+      .i_freeze    (iq_freeze),
+      .i_load      (i_cfg.iq_phase),
+      .i_shift     (iq_shift),
+      .i_valid     (phase_stat_valid),
+      .i_jump      (1'b0),
+      .i_jump_value('0),
+      .i_stat      (phase_stat),
+      .o_estimate  (iq_phase),
+      .o_sat       (phase_sat)
   );
 
   // wideband agc
@@ -394,13 +441,13 @@ module rdm_front
       .o_fade    (agc_fade),
       .o_loud    (agc_loud),
       .o_low     (agc_low),
+      .o_hold_end(agc_hold_end),
       .o_sat     (agc_sat)
   );
 
   // outputs
   assign o_valid = valid_6_r;
   assign o_vec   = out_6_r;
-  assign o_fade_hold = loop_hold;
   assign o_loud = agc_loud;
 
   assign o_stat.dc_re    = dc_re;
@@ -443,6 +490,24 @@ module rdm_front
   endproperty
   a_counts_bounded :
   assert property (p_counts_bounded);
+
+  property p_dc_jump_after_window;
+    @(posedge i_clk) disable iff (!i_rst_n) dc_jump |-> mean_full && !$isunknown(
+        {dc_jump_re, dc_jump_im}
+    );
+  endproperty
+  a_dc_jump_after_window :
+  assert property (p_dc_jump_after_window);
+
+  property p_mean_count_stops;
+    @(posedge i_clk) disable iff (!i_rst_n) mean_full && loop_hold |=> mean_full && $stable(
+        mean_re_r
+    ) && $stable(
+        mean_im_r
+    );
+  endproperty
+  a_mean_count_stops :
+  assert property (p_mean_count_stops);
 
   property p_output_known;
     @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(

@@ -10,6 +10,8 @@ module rdm_front_acc
     input  logic signed [ EST_W-1:0] i_load,
     input  logic        [       3:0] i_shift,
     input  logic                     i_valid,
+    input  logic                     i_jump,
+    input  logic signed [ EST_W-1:0] i_jump_value,
     input  logic signed [STAT_W-1:0] i_stat,
     output logic signed [ EST_W-1:0] o_estimate,
     output logic                     o_sat
@@ -26,18 +28,20 @@ module rdm_front_acc
   logic                    sat_r;
   logic                    sat_nxt;
   logic signed [INC_W-1:0] inc;
+  logic signed [  ACC_W:0] addend;
   logic signed [  ACC_W:0] sum;
 
-  // increment and clamp
+  // increment or jump, and clamp
   assign inc = $signed({i_stat, GAIN_SHIFT'(0)}) >>> i_shift;
-  assign sum = (ACC_W + 1)'(acc_r) + (ACC_W + 1)'(inc);
+  assign addend = i_jump ? (ACC_W + 1)'(i_jump_value) <<< (ACC_W - EST_W) : (ACC_W + 1)'(inc);
+  assign sum = (ACC_W + 1)'(acc_r) + addend;
 
   always_comb begin
     acc_nxt = acc_r;
     sat_nxt = 1'b0;
     if (i_override) begin
       acc_nxt = $signed({i_load, (ACC_W - EST_W)'(0)});
-    end else if (!i_freeze && i_valid) begin
+    end else if (i_jump || (!i_freeze && i_valid)) begin
       if (sum > ACC_MAX) begin
         acc_nxt = ACC_W'(ACC_MAX);
         sat_nxt = 1'b1;

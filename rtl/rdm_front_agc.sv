@@ -16,6 +16,7 @@ module rdm_front_agc
     output logic              o_fade,
     output logic              o_loud,
     output logic              o_low,
+    output logic              o_hold_end,
     output logic              o_sat
 );
 
@@ -215,8 +216,9 @@ module rdm_front_agc
   assign o_gain = acc_r[ACC_W-1-:EST_W];
   assign o_fade = fade_r;
   assign o_loud = loud_r && !i_override && !i_freeze;
-  assign o_low  = low_r && !i_override && !i_freeze;
-  assign o_sat  = sat_r;
+  assign o_low = low_r && !i_override && !i_freeze;
+  assign o_sat = sat_r;
+  assign o_hold_end = fade_r && &hold_r;
 
 `ifndef SYNTHESIS
   initial begin

@@ -195,6 +195,10 @@ module rdm_mfilt
 
   // in-band gain loop
   logic loop_sat;
+  // The in-band stage has no DC loop, so the end of its hold is left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic hold_end;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rdm_front_agc #(
       .LANES(LANES)
@@ -212,6 +216,7 @@ module rdm_mfilt
       .o_fade    (o_fade),
       .o_loud    (o_loud),
       .o_low     (o_low),
+      .o_hold_end(hold_end),
       .o_sat     (loop_sat)
   );
 

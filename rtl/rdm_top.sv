@@ -176,24 +176,22 @@ module rdm_top
   // front end
   logic              front_valid;
   cplx_t [LANES-1:0] front_vec;
-  logic              front_fade_hold;
   logic              front_loud;
 
   rdm_front #(
       .LANES(LANES)
   ) u_front (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cfg      (front_cfg),
-      .i_restart  (dropout.start),
-      .i_valid    (i_smp_valid),
-      .i_vec      (i_smp),
-      .o_valid    (front_valid),
-      .o_vec      (front_vec),
-      .o_stat     (front_stat),
-      .o_evt      (front_evt),
-      .o_fade_hold(front_fade_hold),
-      .o_loud     (front_loud)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (front_cfg),
+      .i_restart(dropout.start),
+      .i_valid  (i_smp_valid),
+      .i_vec    (i_smp),
+      .o_valid  (front_valid),
+      .o_vec    (front_vec),
+      .o_stat   (front_stat),
+      .o_evt    (front_evt),
+      .o_loud   (front_loud)
   );
 
   // decimator
@@ -402,9 +400,8 @@ module rdm_top
   logic                     commit_arm_hold;
 
   // both gain loops settled near their targets
-  assign level_steady = !(front_fade_hold || front_loud || mfilt_fade_hold || mfilt_loud
-                        || mfilt_low);
-  assign level_mark = !level_steady;
+  assign level_steady = !(front_loud || mfilt_fade_hold || mfilt_loud || mfilt_low);
+  assign level_mark   = !level_steady;
 
   rdm_demap_sync #(
       .WORD_PTS(WORD_PTS)

@@ -691,7 +691,7 @@ such words instead. ``rdm_top`` gives the complement of ``level_steady``
 (front-end chapter, Level flags) to the synchronizer's ``i_loud``, which
 passes the flag with each word through its output delay to ``i_loud_mark``.
 The flag is set while either stage is loud (its level average more than four
-times its target), while either gain is held by a fade, and while the
+times its target), while the in-band gain is held by a fade, and while the
 in-band level average is more than 6 dB below its target.
 
 A fade hold cannot tell a level step down from a fade when it starts, and it
@@ -703,9 +703,11 @@ with 8PSK at Es/N0 20 dB and 3.22 samples per symbol, a step of the input by
 -30 dB to 16 LSB RMS is marked for about 11,500 clocks (57,000 symbols), the
 hold of 2^13 clocks and about 3,300 clocks of in-band wind-up. The wideband
 gain goes on winding for about 14,000 clocks after that while the in-band gain
-comes down to meet it, and nothing marks that time. In 8PSK runs at 2.4 to
-4.4 samples per symbol, one to eight frames received then carry bit errors
-without ``aborted``, while the timing error is below 0.005 T rms.
+comes down to meet it, and nothing marks that time. The front end's DC
+estimate takes the mean residual of the hold when the hold runs out
+(front-end chapter, Level flags), because the unique-word and header line
+that it learnt at the old level would otherwise sit 17 to 21 dB below the
+weaker signal and leave single bit errors in the frames of that time.
 
 ``rdm_carrier`` keeps a third mark per ``frame_id``, the loud mark. An input
 word with ``i_valid`` and ``i_loud_mark`` set gives it to the frame of every

@@ -25,7 +25,6 @@ Port               Direction  Use
 ``o_vec``          out        L corrected samples
 ``o_stat``         out        ``front_stat_t``, the estimates in use
 ``o_evt``          out        ``front_evt_t``, saturation counts and pulse
-``o_fade_hold``    out        the AGC holds its gain for a fade (level)
 ``o_loud``         out        the output level is loud (level)
 =================  =========  =====================================================
 
@@ -179,26 +178,29 @@ A takes ``A + floor((P - A) / 16)``, so it follows the output power over about
 ``rdm_front_agc`` gives the fade, loud and low flags on ``o_fade`` (the fade
 flag as it is), ``o_loud`` and ``o_low``, the last two while ``agc_override``
 and ``agc_freeze`` are both clear, because a gain set or frozen by software is
-no reference for the level. The front end's ``o_fade_hold`` is its fade flag
-under the same condition (the signal that holds the DC and IQ loops, below).
-A loud output comes after a level step up, and after a fade that outlasts the
+no reference for the level. A loud output comes after a level step up, and after a fade that outlasts the
 hold, through which the gain has wound up towards its limit. A low output
 comes from reset until the gain has wound up, after a hold has run out on a
 level step down, and during a fade that outlasts the hold.
 
-The front end does not export its low flag. At the lowest input level the
+The front end does not export its low or fade flag. Its fade flag judges
+every vector of the wideband signal, and at the lowest symbol rates in the
+telemetry build a vector of four samples near a zero crossing of the
+narrowband signal is faint now and then, which as a mark closed clean frames.
+The in-band loop sees the same fade or level step down. At the lowest input
+level the
 wideband output is 6 dB below its target with the gain at its limit, and after
 a level step the wideband gain winds up more slowly than the in-band gain
 makes up the level (in the telemetry build, from reset at 16 LSB RMS, it is
 still about 16 dB low when timing and frame lock are reached). The in-band low
 flag covers the level that reaches the interpolators.
 
-The level is steady while none of the five outputs named below is set, and
+The level is steady while none of the four outputs named below is set, and
 ``rdm_top`` forms this as
 
-``level_steady = !(front.o_fade_hold | front.o_loud | mfilt.o_fade_hold | mfilt.o_loud | mfilt.o_low)``
+``level_steady = !(front.o_loud | mfilt.o_fade_hold | mfilt.o_loud | mfilt.o_low)``
 
-While it is set, no gain is held by a fade, neither stage is loud, and the
+While it is set, the in-band gain is not held by a fade, neither stage is loud, and the
 in-band level that reaches the interpolators and the equalizer, averaged over
 16 vectors, is within 6 dB of its target. Every word that reaches the frame
 synchronizer while ``level_steady`` is clear is marked, and carrier recovery
@@ -218,6 +220,23 @@ should come back from a fade as they went in. With the AGC overridden or
 frozen the target is no reference for the signal level, so the flag holds
 nothing. The three registers follow their rules whatever the override and
 freeze bits.
+
+When a hold runs out, the input has stayed faint for 2^13 clocks, and the DC
+estimate is moved to the mean offset of that weak input. While the DC and IQ
+loops are held, the unit sums the DC statistic S of each rail over the first
+2^12 valid vectors, and it clears the sums and their count in every cycle in
+which the loops are not held. In the cycle in which the hold runs out (fade
+flag set, hold count 8,191, ``o_hold_end`` of ``rdm_front_agc``), with 2^12
+vectors summed and ``dc_override`` and ``dc_freeze`` clear, each DC
+accumulator takes ``sat_32(acc + 2^16 m)`` in place of holding, with the
+rounded mean residual of its rail
+``m = floor((S + 2^(11 + log2 L)) / 2^(12 + log2 L))``. This is needed
+because the DC estimate also holds the line of the unique word and header
+(Loop gains), which scales with the signal. After a level step down of 30 dB
+the line taken at the old level is 30 dB too large for the new signal, and
+the tracking shift would take 2^18 clocks or more to remove it. A line of
+1.5 LSB left on an input of 16 LSB RMS limits the MER to about 20 dB. A hold
+that ends because the signal came back leaves the estimate as it went in.
 
 Loop gains
 ----------

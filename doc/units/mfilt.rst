@@ -123,8 +123,8 @@ signal's return, run the loop at many times its programmed bandwidth and
 carry it far from the symbol rate. The loop holds until the gain has brought
 the level back within 6 dB of the target.
 
-``o_fade_hold``, ``o_loud`` and ``o_low``, with the front end's
-``o_fade_hold`` and ``o_loud``, form ``level_steady`` (front-end chapter,
+``o_fade_hold``, ``o_loud`` and ``o_low``, with the front end's ``o_loud``,
+form ``level_steady`` (front-end chapter,
 Level flags). While it is clear, the words that reach the frame synchronizer
 are marked, and the carrier recovery closes their frames (carrier recovery
 chapter, Frames received at a loud level). A fade hold on a signal that is

@@ -95,6 +95,8 @@ static struct {
   int gear_step;
   int64_t gear_count;
   int gear_tracking;
+  int mean_count;
+  int64_t mean[2];
   front_rec_t rec[RING];
 } fe;
 
@@ -182,9 +184,16 @@ int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int restart, int
   int64_t dc_next[2] = {fe.dc[0], fe.dc[1]}, gain_next = fe.gain, phase_next = fe.phase,
           agc_next = fe.agc;
   int64_t lo32 = -((int64_t)1 << 31), hi32 = ((int64_t)1 << 31) - 1;
+  // a hold that runs out adds the mean residual of its first 4,096 vectors
+  int jump = hold && fe.fade.hold == FADE_HOLD_LAST && fe.mean_count == 4096 && !CF(F_DC_FREEZE, 0);
   if (CF(F_DC_OVERRIDE, 0)) {
     dc_next[0] = CF(F_DC_RE, 1) * 65536;
     dc_next[1] = CF(F_DC_IM, 1) * 65536;
+  } else if (jump) {
+    for (int c = 0; c < 2; c++) {
+      int64_t m = (int64_t)(int16_t)(uint16_t)floor_shift(fe.mean[c] + ((int64_t)1 << (11 + b)), 12 + b);
+      dc_next[c] = clamp64(fe.dc[c] + m * 65536, lo32, hi32);
+    }
   } else if (!CF(F_DC_FREEZE, 0) && !hold && t >= 1 + b && rd->valid) {
     for (int c = 0; c < 2; c++) {
       int64_t s = 0;
@@ -214,6 +223,14 @@ int rdm_dpi_front(int lanes, int rst_n, const svBitVecVal *cfg, int restart, int
     agc_next = clamp64(fe.agc + floor_shift(target - power, (int)CF(F_AGC_SHIFT, 0)), 0, 0xFFFFFFFFll);
   }
 #undef CF
+  if (!hold) {
+    fe.mean_count = 0;
+    fe.mean[0] = fe.mean[1] = 0;
+  } else if (t >= 1 + b && rd->valid && fe.mean_count < 4096) {
+    fe.mean_count++;
+    for (int c = 0; c < 2; c++)
+      for (int l = 0; l < lanes; l++) fe.mean[c] += rd->u[l][c];
+  }
   fe.gear_step = gear_step_next;
   fe.gear_count = gear_count_next;
   fe.gear_tracking = gear_tracking_next;

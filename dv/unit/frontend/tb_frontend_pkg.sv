@@ -156,11 +156,14 @@ package tb_frontend_pkg;
       return signed16(top16(acc));
     endfunction
 
-    function bit end_cycle(longint t, bit override_en, bit freeze, int load, int shift);
+    function bit end_cycle(longint t, bit override_en, bit freeze, int load, int shift,
+                           bit jump = 1'b0, longint jump_value = 0);
       bit clamped;
       clamped = 1'b0;
       if (override_en) begin
         acc = longint'(load) <<< 16;
+      end else if (jump) begin
+        acc = clamp_signed(acc + (jump_value <<< 16), 32, clamped);
       end else if (!freeze && stat_at.exists(t)) begin
         acc = clamp_signed(acc + ((stat_at[t] <<< 8) >>> shift), 32, clamped);
       end
@@ -170,6 +173,8 @@ package tb_frontend_pkg;
   endclass
 
   class front_model;
+    localparam int MEAN_LOG = 12;
+    localparam int MEAN_VECTORS = 1 << MEAN_LOG;
     int        lanes;
     int        log_lanes;
     loop_model dc_re;
@@ -187,6 +192,9 @@ package tb_frontend_pkg;
     int        gear_step;
     longint    gear_count;
     bit        gear_tracking;
+    int        mean_count;
+    longint    mean_re;
+    longint    mean_im;
 
     function new(int lanes);
       this.lanes = lanes;
@@ -215,6 +223,9 @@ package tb_frontend_pkg;
       gear_step = 0;
       gear_count = 0;
       gear_tracking = 1'b0;
+      mean_count = 0;
+      mean_re = 0;
+      mean_im = 0;
     endfunction
 
     // loop shifts of the current gear step, each rising from its acquisition value by the step
@@ -239,6 +250,9 @@ package tb_frontend_pkg;
                        bit restart);
       bit sat_any;
       bit hold;
+      bit jump;
+      longint jump_re;
+      longint jump_im;
       bit update;
       bit done;
       int dc_shift;
@@ -328,10 +342,27 @@ package tb_frontend_pkg;
       gear_shifts(cfg, dc_shift, iq_shift, done);
       update  = dc_re.stat_at.exists(t) && !hold;
 
+      // a hold that runs out adds the mean residual of its first 4,096 vectors to the dc estimate
+      jump = hold && agc.hold == agc_model::HOLD_LAST && mean_count == MEAN_VECTORS
+          && !cfg.dc_freeze;
+      jump_re = (mean_re + (64'sd1 <<< (MEAN_LOG + log_lanes - 1))) >>> (MEAN_LOG + log_lanes);
+      jump_im = (mean_im + (64'sd1 <<< (MEAN_LOG + log_lanes - 1))) >>> (MEAN_LOG + log_lanes);
+      if (!hold) begin
+        mean_count = 0;
+        mean_re = 0;
+        mean_im = 0;
+      end else if (dc_re.stat_at.exists(t) && mean_count < MEAN_VECTORS) begin
+        mean_count++;
+        mean_re += dc_re.stat_at[t];
+        mean_im += dc_im.stat_at[t];
+      end
+
       // accumulators at the end of the cycle
       sat_any = 1'b0;
-      sat_any |= dc_re.end_cycle(t, cfg.dc_override, cfg.dc_freeze || hold, cfg.dc_re, dc_shift);
-      sat_any |= dc_im.end_cycle(t, cfg.dc_override, cfg.dc_freeze || hold, cfg.dc_im, dc_shift);
+      sat_any |= dc_re.end_cycle(t, cfg.dc_override, cfg.dc_freeze || hold, cfg.dc_re, dc_shift,
+                                 jump, jump_re);
+      sat_any |= dc_im.end_cycle(t, cfg.dc_override, cfg.dc_freeze || hold, cfg.dc_im, dc_shift,
+                                 jump, jump_im);
       sat_any |= iq_gain.end_cycle(
           t, cfg.iq_override, cfg.iq_freeze || hold, cfg.iq_gain, iq_shift
       );

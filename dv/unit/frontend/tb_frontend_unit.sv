@@ -23,7 +23,6 @@ module tb_frontend_unit
   cplx_t       [LANES-1:0] front_out_vec;
   front_stat_t             front_stat;
   front_evt_t              front_evt;
-  logic                    front_fade_hold;
   logic                    front_loud;
 
   rdm_front #(
@@ -39,7 +38,6 @@ module tb_frontend_unit
       .o_vec  (front_out_vec),
       .o_stat (front_stat),
       .o_evt  (front_evt),
-      .o_fade_hold(front_fade_hold),
       .o_loud (front_loud)
   );
 
@@ -74,6 +72,8 @@ module tb_frontend_unit
       .i_load    (acc_load),
       .i_shift   (acc_shift),
       .i_valid   (acc_valid),
+      .i_jump    (1'b0),
+      .i_jump_value('0),
       .i_stat    (acc_stat),
       .o_estimate(acc_estimate),
       .o_sat     (acc_sat)
@@ -381,8 +381,6 @@ module tb_frontend_unit
     if (u_front.u_agc.o_fade) front_fades++;
     if (front_loud !== (fm.agc.loud && !front_cfg.agc_override && !front_cfg.agc_freeze))
       fail("front loud flag");
-    if (front_fade_hold !== (fm.agc.fade && !front_cfg.agc_override && !front_cfg.agc_freeze))
-      fail("front fade hold flag");
     begin
       int dc_shift;
       int iq_shift;
@@ -1017,6 +1015,58 @@ module tb_frontend_unit
     if (front_fades != 0) fail("fade flag set on the step back");
   endtask
 
+  // front end: after a level step of -30 dB the dc estimate takes the new input mean when the
+  // hold runs out, and not during the hold
+  task automatic test_front_dc_step();
+    real    ratio;
+    longint held_re;
+    longint held_im;
+    longint error_re;
+    longint error_im;
+    set_defaults();
+    front_cfg.iq_freeze = 1'b1;
+    front_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
+    front_cfg.dc_override = 1'b1;
+    front_cfg.dc_re = 16'(30 * 16);
+    front_cfg.dc_im = 16'(-20 * 16);
+    front_gen = GEN_DC_NOISE;
+    dc_i = 30;
+    dc_q = -20;
+    noise_amp = 2000;
+    apply_reset();
+    wait_cycles(4000);
+    front_cfg.dc_override = 1'b0;
+    wait_cycles(2000);
+    front_level(2000, 2048, ratio);
+    expect_near("output power / target before the step", ratio, 1.0, 0.03);
+
+    // the offset falls with the level, as the line of a unique word does
+    dc_i = 3;
+    dc_q = -1;
+    noise_amp = 63;
+    front_fades = 0;
+    wait_cycles(50);
+    held_re = longint'($signed(front_stat.dc_re));
+    held_im = longint'($signed(front_stat.dc_im));
+    wait_cycles(8000);
+    if (longint'($signed(front_stat.dc_re)) != held_re
+        || longint'($signed(front_stat.dc_im)) != held_im)
+      fail($sformatf("dc estimate moved inside the fade hold: %0d %0d to %0d %0d, %0d fade clocks",
+                     held_re, held_im, longint'($signed(front_stat.dc_re)),
+                     longint'($signed(front_stat.dc_im)),
+                     front_fades));
+    wait_cycles(300);
+    if (front_fades != 8192)
+      fail($sformatf("fade flag set for %0d clocks, 8,192 expected", front_fades));
+    error_re = longint'($signed(front_stat.dc_re)) - 3 * 16;
+    error_im = longint'($signed(front_stat.dc_im)) + 1 * 16;
+    $display("dc estimate after the hold: %0d %0d against %0d %0d (x16)",
+             longint'($signed(front_stat.dc_re)), longint'($signed(front_stat.dc_im)), 3 * 16,
+             -1 * 16);
+    if (error_re > 16 || error_re < -16 || error_im > 16 || error_im < -16)
+      fail("dc estimate not at the input mean once the hold has run out");
+  endtask
+
   // front end: every saturation site counts
   task automatic test_front_sat();
     set_defaults();
@@ -1626,6 +1676,7 @@ module tb_frontend_unit
       "front_fade_hold": test_front_fade_hold();
       "front_agc_weak": test_front_agc_weak();
       "front_level_step": test_front_level_step();
+      "front_dc_step": test_front_dc_step();
       "mfilt_agc_weak": test_mfilt_agc_weak();
       "derot_rotate": test_derot_rotate();
       "derot_ramp": test_derot_ramp();
