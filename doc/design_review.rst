@@ -778,3 +778,53 @@ Findings
        flag, so it was not kept (README).
      - ``ctrl_rate_*_d256_noiseless``, ``ctrl_rate_37m5_k5_d16_qpsk_noiseless``,
        ``ctrl_rate_37m5_k5_d1_qpsk_noiseless`` (fail), ``ctrl_commit_fll_clear``.
+   * - R55
+     - A silent fade of 32,000 to 42,000 clocks with valid high in the
+       gateway. Both gains wind up past the hold, the signal returns far
+       above the target, and the locks come back while the gains are still
+       coming down. The equalizer adapted CMA from the start taps on that
+       input and settled on a wrong solution below the DD switch, where the
+       unique-word check does not run, so every later frame left wrong
+       without the abort flag.
+     - data corruption
+     - The equalizer adapts only on a settled level: no in-band fade hold,
+       neither gain stage loud, the in-band level within 6 dB of its target,
+       for 256 clocks. In ``EQ_AUTO`` a CMA state that adapts 2^14 words
+       without reaching the DD switch restarts at the next MER window below
+       it (equalizer chapter).
+     - ``eq/level_block``, ``eq/cma_stuck``, ``eq/cma_stuck_level``,
+       ``eq/ctrl_level``, ``ctrl_fade_eq_relock_s12`` (both builds), the
+       ``ctrl_fade_eq_relock_*`` and ``ctrl_fade_relock_*`` runs of the long
+       lists, ``fade``.
+   * - R56
+     - A step of the input level down by 30 dB to 16 LSB RMS. Both gain loops
+       take it as a fade and hold for 2^13 clocks, and the in-band loop's
+       fade flag holds the timing loop, while the signal is present at a
+       legal level. The timing drifts, and frames received during the hold
+       left without the abort flag with up to 338 bit errors.
+     - data corruption
+     - The words received while the in-band loop holds a fade, while either
+       gain stage is loud, or while the in-band level is more than 6 dB below
+       its target, are marked like loud words, and the carrier recovery closes
+       their frames as aborted (front-end chapter, Level flags). The DC
+       estimate takes the mean residual of the hold when a hold runs out, so
+       the unique-word and header line learnt at the old level is not left
+       on the weaker signal.
+     - ``frontend/mfilt_level_mark``, ``ctrl_level_hold_m30_8psk`` (both
+       builds), the ``ctrl_level_hold_*`` and ``ctrl_level_step_m30_8psk_*``
+       runs of the long lists (some still fail, README).
+   * - R57
+     - QPSK at 6 dB from 200 ppm and 1% carrier offset, frames of 2,240
+       symbols with pilots every 1,024. The pull-in stage switched to
+       tracking only when a pull-in estimate below twice ``interp_limit``
+       armed the switch, and at 6 dB a noisy estimate of the frame with a
+       small residual often failed that test, so carrier lock came one or
+       more frames late, after 20,000 symbols on some channels.
+     - target missed
+     - Every pull-in estimate that is not held arms the switch, and a
+       tracking estimate below ``interp_limit`` also switches when it agrees
+       with the arming estimate within twice the limit (carrier chapter,
+       Stage switch). Some gateway channels still lock after 20,000 symbols
+       (README).
+     - ``carrier/fll_pull_6db_uw32*``, ``ctrl_acquire_s*``,
+       ``ctrl_acquire_drawn_*`` of both builds (some fail).

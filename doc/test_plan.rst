@@ -39,7 +39,8 @@ testbench          checks
                    clocks and then acquired, and the step back, derotation, ramp and its
                    rescale, matched filter impulse response, saturation counts, the loud
                    flag after a fade longer than the hold and none with the gain frozen
-                   or overridden
+                   or overridden, the fade-hold and low flags against the model, and a
+                   step of -28 dB whose flags cover the hold and the wind-up (R56)
 ``sync``           Golay decoding, search, lock, misses, loss of lock, slips, header failure
                    and mismatch, unique words of 16 to 64 symbols, pilots, noise, header
                    tags, dropouts in the unique word, header, data and pilots, cuts, bank
@@ -60,7 +61,9 @@ testbench          checks
                    set, 120 frames at 1 dB without a leave, a recheck decided while the
                    loop is held (R52), pull-in runs over noise and at the arithmetic floor
                    after a loss of lock that must not move F, with and without a carrier
-                   that really moved (R53); the ``rdm_carrier`` wrapper in both builds
+                   that really moved (R53), pull-in of the gateway frame at 6 dB within
+                   15,000 symbols of frame lock (R57); the ``rdm_carrier`` wrapper in both
+                   builds
 ``track``          phase and frequency tracking for every modulation, unique-word phase
                    replacement checked bit-exactly for frames starting in every lane, slips
                    and the aborted frame, dropout, hold, the slicer against its rules, 8PSK
@@ -69,7 +72,8 @@ testbench          checks
                    channels at QPSK and 32APSK, automatic switch, the tracking phase
                    rotation (DR11), two banks with pilots, mode and freeze changes, reset,
                    lock loss, unique-word restarts one symbol early and late, the fade (R2),
-                   saturation
+                   saturation, no write while the level is not settled and the CMA bound
+                   with and without level changes (R55)
 ``demap``          LLRs of every modulation against a model, ring ratios at their ends and
                    random, noise-variance override and saturation, MER windows, a bank per
                    symbol (DR7), reset

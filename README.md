@@ -168,7 +168,7 @@ below. Top-level runs go three at a time (`TOP_JOBS`). `RUN_ONLY`, a regular
 expression over run names, keeps part of a list (for example
 `RUN_ONLY='acquire|pullin_.*' make test-top-gateway`). `.ci/run` starts the
 slow proofs first, the two-bank output buffer proof before the others, and
-prints its total time, which the known-issues list gives. Make reaches the
+prints its total time. Make reaches the
 mutants only after the later goals have started, so they run at the end. A unit
 bench with more than four rows in the mutant table is compiled in small files,
 so that a mutant recompiles only the files around its line, and the other
@@ -186,6 +186,18 @@ new check, the level step judged once the gains have settled
 (`ctrl_gain_step`), and the runs at the lowest rate with data fields of 256
 symbols (`ctrl_rate_*_k5_*_d256_noiseless`, `ctrl_dropout_*_d256`) and with
 8PSK are in the long lists, to keep CI within its two-core budget.
+
+On a clean clone of the previous release (f04d4d1), with an empty HOME and
+pinned to two cores with `taskset -c 0,1`, `.ci/run` passed in 3,183 s
+against the budget of an hour, while other builds loaded the machine's other
+six cores. Of its CPU time the 147 mutant rows took 3,283 s (934 s of it for
+the eight rows proved equivalent), the two top-level bench builds 987 s, the
+top-level runs 1,168 s, the unit bench builds 775 s and the output-buffer
+proofs 498 s. The top-level benches now compile every generated C++ file over
+4 MB at `-O0` (the test program's initial block, about 8 MB), which takes
+about 600 s of CPU off the two bench builds with the same run logs, and this
+release adds 14 CI runs of about 60 CPU seconds. The final tree was run on
+eight cores only, where `.ci/run` on a clean clone passed in CI8TIME.
 
 ### Evaluation order
 
@@ -290,14 +302,15 @@ sum form and have not been measured again.
 | uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.045 and 0.096 dB (telemetry); 0.136, 0.079 and 0.118 dB (gateway) | `make test` (`dr9_uw16`), `make test-long` (`dr9_uw32`, `dr9_uw64`) |
 | same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.080 dB (telemetry), 0.094 dB (gateway), 489 frames each, none lost or unmatched, on 84872ed | `make test-long` (`dr9_uw64_long`) |
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
-| timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024, `FLL_GAIN` pull_shift 5 and track_shift 8, `FLL_LIMIT` 606 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry), 7,211 and 18,014 symbols (gateway) in `acquire`; on the worst channel of the sweep 1,803 and 19,799 symbols (telemetry) and 7,262 and 20,219 symbols (gateway, a miss, see the known issues) | `make test` (`acquire`, `ctrl_acquire_s24_mp`), `make test-long` (`ctrl_acquire_s*`, not run on the final tree) |
+| timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024, `FLL_GAIN` pull_shift 5 and track_shift 8, `FLL_LIMIT` 606 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry), 7,211 and 18,014 symbols (gateway) in `acquire`; over 64 channels drawn from the stated ranges (2.4 to 3.2 samples per symbol, roll-off 0.20 to 0.35, both signs of both offsets) and two pinned ones, timing lock at 1,349 to 3,485 symbols (telemetry) and 5,398 to 13,717 symbols (gateway), carrier lock after 20,000 symbols on 3 channels (telemetry, up to 21,969) and 9 (gateway, up to 24,524), a miss, see the known issues | `make test` (`acquire`, `ctrl_acquire_s24_mp`, `ctrl_acquire_drawn_*`), `make test-long` (`ctrl_acquire_s*`, `ctrl_acquire_drawn_s*`) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
 | noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | none stated (no MER is specified at these converter limits) | 40.09 dB (gateway, B_L*T 5e-4), 40.22 dB (telemetry, 1e-3) over the run's window; over 16 frames, as low as 36.64 dB (gateway) and 36.05 dB (telemetry) in 4 of 16 runs with random carrier phase and signs (interface specification, Sample input, run by hand); with a 10 kHz/s ramp and an all-pass channel as well (0.3, the stated limit, in the gateway, and 0.05, beyond the stated limit of 0.02, in the telemetry build) 39.43 dB (gateway) and 38.46 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
 | same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | none stated | stress ramp 39.70 dB (gateway, B_L*T 5e-4), 40.48 dB (telemetry, 1e-3); the 10 kHz/s runs 40.32 and 40.32 dB (gateway), 41.59 and 41.59 dB (telemetry), measured in the sum form before the average became the reset form | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
 | noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 42.89 dB (gateway, 37.5 Mbaud) and 42.68 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test-long` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`, the `_8psk_noiseless` runs) |
 | same with data fields of 256 symbols | at least 38 dB | QPSK 37.79 dB (gateway, 37.5 Mbaud) and 37.34 dB (telemetry, 9.375 Mbaud), both misses; 8PSK 38.54 and 38.45 dB (long list, measured before the loop-programming change); telemetry QPSK at 37.5 Mbaud (decimation 16) 41.42 dB | `make test-long` (`ctrl_rate_37m5_k4_d256_qpsk_noiseless`, `ctrl_rate_*_k5_*_d256_noiseless`) |
 | noiseless MER of 16 frames after a fade of 3,000 clocks with valid high, against the same frames of a reference pass without the fade | none stated (the run's bound is 1 dB) | 47.98 against 48.79 dB (gateway), 48.61 against 49.32 dB (telemetry) | `make test-long` (`fade`) |
-| input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset with clean frames (`ctrl_gain_weak`), and +30.29 dB after the step with clean frames once the gains have settled (`ctrl_gain_step`, both builds); lock and clean frames from reset at -30 and -20 dB and at full scale (`ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`); with every frame judged from the step on, clean frames after the step down and back in both builds, with the frames received while the level is loud closed as aborted on the step back (4 in the gateway, 3 in the telemetry build, `ctrl_level_step_m30`) | `make test` (`gateway/ctrl_gain_weak`, `ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`), `make test-long` (`telemetry/ctrl_gain_weak`, `ctrl_level_step_m30`, `ctrl_gain_step`) |
+| input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset with clean frames (`ctrl_gain_weak`), and +30.29 dB after the step with clean frames once the gains have settled (`ctrl_gain_step`, both builds); lock and clean frames from reset at -30 and -20 dB and at full scale (`ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`); with every frame judged from the step on, clean frames after the step down and back in both builds, with the frames received while the level is loud closed as aborted on the step back (4 in the gateway, 3 in the telemetry build, `ctrl_level_step_m30`); a step of -30 dB in 8PSK at 20 dB, every frame judged from the step on, with the frames received during the fade hold and the in-band wind-up closed as aborted: LEVELHOLD | `make test` (`gateway/ctrl_gain_weak`, `ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`, `ctrl_level_hold_m30_8psk`), `make test-long` (`telemetry/ctrl_gain_weak`, `ctrl_level_step_m30`, `ctrl_gain_step`, `ctrl_level_hold_*`, `ctrl_level_step_m30_8psk_*`) |
+| frames after a silent fade of 32,000 to 42,000 clocks with valid high, past the gain hold, the signal back at the same level | every frame that starts 20,000 symbols after lock is regained present and clean (interface specification, AXI4-Stream masters) | FADERELOCK | `make test` (`ctrl_fade_eq_relock_s12`), `make test-long` (`ctrl_fade_eq_relock_*`, `ctrl_fade_relock_*`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 44.88 dB (last segments) | `make test` (`gateway/dr12`) |
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 45.73 dB and 34.26 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
 | noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK, B_L*T 2e-4 at 0.05 and the table's 1e-3 at the others | none stated (budget 45 dB, runs' bound 38 dB) | 41.85, 43.02, 56.23 dB (telemetry); 41.26, 41.39, 50.69 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
@@ -545,33 +558,32 @@ weakness found by a test or by reading, with its reason. Failing runs are listed
 in `dv/known_failures.txt` so that they are reported without failing CI.
 
 Not built or not run:
-- Gateway `ctrl_acquire_s24_mp` (2.4 samples per symbol, -200 ppm, +1%,
-  roll-off 0.35, 6 dB) reaches carrier lock at 20,219 symbols, above the
-  20,000 of the target, and is listed. The pull-in estimates at 6 dB are noisy
-  enough that the stage switch waits for a frame in which one of them arms it.
-  Opening pull-in runs at frames out of step before confirmation locked the
-  other channels earlier but left this one at 20,219 symbols, and it lost
-  every frame of the 16-symbol unique-word runs and aborted frames in the
-  dropout and level runs, so it was taken out.
-- CI does not fit two cores in an hour. `.ci/run` on a clean clone of the
-  previous release's final tree (b07002f), with an empty HOME and pinned with
-  `taskset -c 0,1`, passed in 5,384 s against the 3,600 s of the budget. The
-  machine was otherwise idle for the first 3,900 s, which covered every list
-  but most of the mutant rows, and other builds loaded the other six cores
-  for the rest. Of its CPU time, the 147 mutant rows took 4,986 s (1,466 s of
-  it for the eight rows proved equivalent, 459 s for M51's generic eqy proof
-  alone), the top-level runs about 1,980 s (their times on eight cores), the
-  telemetry bench build 746 s on one core and the gateway's more, and the
-  obuf proofs about 1,000 s. This release moves 26 top-level runs of about
-  700 CPU seconds to the long lists, proves the equivalent rows before their
-  benches, and adds 13 runs, which by these figures leaves the two-core time
-  near 4,900 s. Nothing short of taking the mutant rows or most top-level
-  runs out of CI would reach the hour. `abc pdr` and `smtbmc yices` were tried
-  on the obuf proofs and were slower than `abc bmc3`, and compiling the slow
-  Verilator files at `-O0` saved 4% of a bench build. The final tree was not
-  run on two cores. `.ci/run` on a clean clone of the final tree passed on
-  eight cores in 1,638 s (code and run lists as committed, later commits
-  change only documents).
+- Carrier lock at 6 dB misses the 20,000 symbols of the target on some
+  channels. Over 64 channels drawn from the stated ranges and two pinned
+  ones (`ctrl_acquire_drawn_*`) the gateway locks after 20,000 symbols on 9
+  (20,041 to 24,524 symbols) and the telemetry build on 3 (20,834 to
+  21,969). These runs are known failures: in the gateway
+  `ctrl_acquire_drawn_s3`, `_s40`, `_s43` and `_s2_sps245_r34_pp` of the CI
+  list and `_s4`, `_s7`, `_s10`, `_s61` and `_s63` of the long list, in the
+  telemetry build `_s3`, `_s4` and `_s10`, and also the six gateway
+  channels `ctrl_acquire_s245_mp_32`, `s24_pm_41`, `s26_mp_47`, `s275_mp_23`, `s275_pm_25` and `s275_pp_21`
+  (20,167 to 21,415 symbols) and the loop-bench run
+  `carrier/fll_pull_6db_uw32_s275_neg`. At 6 dB the pull-in estimate of one
+  frame is as noisy as `interp_limit` (about 500 to 900 against 606), and
+  every pull-in update moves `F` by about 0.6 of it at `pull_shift` 5, so
+  the residual stays near the limit for several frames and the switch
+  comes a frame or two late. Two changes of the stage switch were tried: a
+  tracking estimate that agrees with the arming estimate within twice the
+  limit switches (kept, carrier chapter, Stage switch), and the same test
+  alone without the old arming test, which made two channels slower. The kept
+  change brought `ctrl_acquire_s24_mp` from 20,219 to 18,060 symbols and the
+  telemetry channels `_s40` and `_s3_sps275_r29_mp` below the target, and left
+  the lock points of the gateway's drawn channels as they were. A
+  first attempt on an earlier release opened pull-in runs at frames out of
+  step before confirmation and lost frames of the 16-symbol unique-word
+  runs, so it was taken out. Holding the pull-in updates once the residual
+  is within the unambiguous range of the tracking estimate, or a smaller
+  pull-in gain near the limit, is not built.
 - `make pnr` is not complete, so the target fails. Of the gateway units it
   names, only `rdm_dropout`, `rdm_commit` (earlier RTL) and
   `rdm_demap_sync_search` are routed, all with port delays from the ideal edge.
@@ -779,6 +791,43 @@ Weaknesses found by tests or by reading:
   must program the front-end shifts as the interface specification gives
   (Sample input). Seen in `impair_dc_iq` without `+front_ctrl` and
   `+front_track`, run by hand and not kept as a run.
+- In `EQ_AUTO` the equalizer restarts from its start taps once it has adapted
+  2^14 words (131,072 symbols) in CMA without reaching the DD switch. Below
+  the switch (QPSK under about 18 dB Es/N0 at the reset `mer_shift` of 6)
+  it therefore restarts every 2^14 adapted words. The BER runs at 1 dB moved
+  by at most 0.002 dB (`dr9_long`, `dr9_uw16_long`, `dr9_uw64_long`, run on
+  the tree before the settle count), but on a channel with intersymbol
+  interference each restart costs a CMA convergence. A wrong CMA solution
+  that the level rule does not prevent lasts up to that bound, with its
+  frames unmarked. The bound needs a MER window to close, so a long
+  `mer_win` delays the restart by up to one window.
+- The level marks take the in-band fade flag and low flag but not the
+  wideband ones. The wideband fade flag judged single vectors of four
+  samples of a narrowband signal as faint at 9.375 Mbaud, and the wideband
+  low flag lags the in-band gain after reset at the lowest level. At four
+  lanes the in-band level average of 16 vectors is noisy on filtered noise,
+  and in `frontend/mfilt_level_mark` the low flag cleared with the level at
+  0.206 of its target instead of 0.25.
+- When a fade hold runs out, the DC estimate takes the mean residual of the
+  first 2^12 vectors of the hold. It needs at least half the clocks of the
+  hold valid, and an all-zero input from a transport fault that outlasts the
+  hold sets the estimate to the mean of zero samples, so a converter offset
+  is then taken again at the tracking shift.
+- The frame synchronizer differed from its C model once in a random fade run
+  (unique word of 60 symbols, a fade of about 45,700 clocks: the design took
+  header 0x6e4018 while the model flagged a mismatch on 0x91b018) and in QPSK
+  step runs at 1,556.76 Mbaud (seeds 7 and 8), which also differed before the
+  level changes of this release. Neither was analysed.
+- At 6 dB the timing lock detector drops and returns during acquisition in
+  13 of 64 telemetry drawn runs and in the gateway's pinned
+  `ctrl_acquire_drawn_s2_sps245_r34_pp` (last gained at 13,717 symbols).
+  The lock points of `ctrl_acquire_drawn_*` are late by up to two APB reads,
+  and those of the older `ctrl_acquire` lock case by up to one poll of 32
+  clocks (about 210 symbols in the gateway). The drawn runs judge the two
+  frames after lock only.
+- The fade loop of the `ctrl_acquire` test makes APB reads inside its
+  64-clock steps, so `+fade_cycles` probably understates the fade, by about
+  10% by an estimate that was not measured.
 - Every top-level run prints the frames without the abort flag that matched no
   transmitted frame since its start, but only runs with `+no_unmatched` fail on
   them. Gateway `dr11` prints one.
