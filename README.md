@@ -309,8 +309,8 @@ sum form and have not been measured again.
 | noiseless MER after lock at the lowest symbol rate, decimation 32, QPSK and 8PSK, frames of 2,048 data symbols | at least 38 dB (the requirements state 38 dB at 2.4 Gbaud) | QPSK 42.89 dB (gateway, 37.5 Mbaud) and 42.68 dB (telemetry, 9.375 Mbaud); 8PSK 44.53 dB and 42.77 dB measured in a bench copy before the MER report was added to the rate test | `make test-long` (`ctrl_rate_37m5_k5_qpsk_noiseless`, `ctrl_rate_9m375_k5_qpsk_noiseless`, the `_8psk_noiseless` runs) |
 | same with data fields of 256 symbols | at least 38 dB | QPSK 37.79 dB (gateway, 37.5 Mbaud) and 37.34 dB (telemetry, 9.375 Mbaud), both misses; 8PSK 38.54 and 38.45 dB (long list, measured before the loop-programming change); telemetry QPSK at 37.5 Mbaud (decimation 16) 41.42 dB | `make test-long` (`ctrl_rate_37m5_k4_d256_qpsk_noiseless`, `ctrl_rate_*_k5_*_d256_noiseless`) |
 | noiseless MER of 16 frames after a fade of 3,000 clocks with valid high, against the same frames of a reference pass without the fade | none stated (the run's bound is 1 dB) | 47.98 against 48.79 dB (gateway), 48.61 against 49.32 dB (telemetry) | `make test-long` (`fade`) |
-| input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset with clean frames (`ctrl_gain_weak`), and +30.29 dB after the step with clean frames once the gains have settled (`ctrl_gain_step`, both builds); lock and clean frames from reset at -30 and -20 dB and at full scale (`ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`); with every frame judged from the step on, clean frames after the step down and back in both builds, with the frames received while the level is loud closed as aborted on the step back (4 in the gateway, 3 in the telemetry build, `ctrl_level_step_m30`); a step of -30 dB in 8PSK at 20 dB, every frame judged from the step on, with the frames received during the fade hold and the in-band wind-up closed as aborted: LEVELHOLD | `make test` (`gateway/ctrl_gain_weak`, `ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`, `ctrl_level_hold_m30_8psk`), `make test-long` (`telemetry/ctrl_gain_weak`, `ctrl_level_step_m30`, `ctrl_gain_step`, `ctrl_level_hold_*`, `ctrl_level_step_m30_8psk_*`) |
-| frames after a silent fade of 32,000 to 42,000 clocks with valid high, past the gain hold, the signal back at the same level | every frame that starts 20,000 symbols after lock is regained present and clean (interface specification, AXI4-Stream masters) | FADERELOCK | `make test` (`ctrl_fade_eq_relock_s12`), `make test-long` (`ctrl_fade_eq_relock_*`, `ctrl_fade_relock_*`) |
+| input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset with clean frames (`ctrl_gain_weak`), and +30.29 dB after the step with clean frames once the gains have settled (`ctrl_gain_step`, both builds); lock and clean frames from reset at -30 and -20 dB and at full scale (`ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`); with every frame judged from the step on, clean frames after the step down and back in both builds, with the frames received while the level is loud closed as aborted on the step back (4 in the gateway, 3 in the telemetry build, `ctrl_level_step_m30`); a step of -30 dB in 8PSK at 20 dB, every frame judged from the step on, with the frames received during the fade hold and the in-band wind-up closed as aborted: no frame with bit errors and without the abort flag in `ctrl_level_hold_m30_8psk` (both builds), in 23 of the 24 random and roll-off variants of the two builds (long lists) and in four of the five `ctrl_level_step_m30_8psk_*` runs (gateway); gateway `ctrl_level_hold_m30_rand_s2` ends before the level is acquired and `_sps3p7` fails on a synchronizer model difference, both listed | `make test` (`gateway/ctrl_gain_weak`, `ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`, `ctrl_level_hold_m30_8psk`), `make test-long` (`telemetry/ctrl_gain_weak`, `ctrl_level_step_m30`, `ctrl_gain_step`, `ctrl_level_hold_*`, `ctrl_level_step_m30_8psk_*`) |
+| frames after a silent fade of 32,000 to 42,000 clocks with valid high, past the gain hold, the signal back at the same level | every frame that starts 20,000 symbols after lock is regained present and clean (interface specification, AXI4-Stream masters) | every judged frame present and clean in `ctrl_fade_eq_relock_s12` (both builds), in the 11 fixed and 10 random runs of the long lists of both builds but gateway `_rand_s2` (a synchronizer model difference, listed) and in the three `ctrl_fade_relock_*` runs; without the settle count of the equalizer 15 of those 24 gateway runs fail | `make test` (`ctrl_fade_eq_relock_s12`), `make test-long` (`ctrl_fade_eq_relock_*`, `ctrl_fade_relock_*`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 44.88 dB (last segments) | `make test` (`gateway/dr12`) |
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 45.73 dB and 34.26 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
 | noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK, B_L*T 2e-4 at 0.05 and the table's 1e-3 at the others | none stated (budget 45 dB, runs' bound 38 dB) | 41.85, 43.02, 56.23 dB (telemetry); 41.26, 41.39, 50.69 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
@@ -813,11 +813,20 @@ Weaknesses found by tests or by reading:
   hold valid, and an all-zero input from a transport fault that outlasts the
   hold sets the estimate to the mean of zero samples, so a converter offset
   is then taken again at the tracking shift.
-- The frame synchronizer differed from its C model once in a random fade run
-  (unique word of 60 symbols, a fade of about 45,700 clocks: the design took
-  header 0x6e4018 while the model flagged a mismatch on 0x91b018) and in QPSK
-  step runs at 1,556.76 Mbaud (seeds 7 and 8), which also differed before the
-  level changes of this release. Neither was analysed.
+- Gateway `ctrl_level_hold_m30_rand_s2` (QPSK at 2.447 samples per symbol, a
+  step of -30 dB) judges the last four frames of the run clean, but the run
+  ends about 1,850 clocks after the fade hold of 2^13 clocks (53,500 symbols
+  at this rate) has run out, while the gains still wind and the frames are
+  marked, so they leave aborted. The run passed before the level marks,
+  when those frames left unmarked. Not lengthened.
+- The frame synchronizer differs from its C model after a fade past the gain
+  hold in gateway `ctrl_fade_eq_relock_rand_s2` (every judged frame clean)
+  and after a level step in `ctrl_level_step_m30_8psk_sps3p7`, and it did
+  once in a random fade run (unique word of 60 symbols, a fade of about 45,700
+  clocks: the design took header 0x6e4018 while the model flagged a mismatch
+  on 0x91b018) and in QPSK step runs at 1,556.76 Mbaud (seeds 7 and 8), which
+  also differed before the level changes of this release. The first two are
+  known failures. None was analysed.
 - At 6 dB the timing lock detector drops and returns during acquisition in
   13 of 64 telemetry drawn runs and in the gateway's pinned
   `ctrl_acquire_drawn_s2_sps245_r34_pp` (last gained at 13,717 symbols).
