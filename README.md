@@ -197,7 +197,7 @@ proofs 498 s. The top-level benches now compile every generated C++ file over
 4 MB at `-O0` (the test program's initial block, about 8 MB), which takes
 about 600 s of CPU off the two bench builds with the same run logs, and this
 release adds 14 CI runs of about 60 CPU seconds. The final tree was run on
-eight cores only, where `.ci/run` on a clean clone passed in CI8TIME.
+eight cores, where `.ci/run` on a clean clone passed in 1,080 s.
 
 ### Evaluation order
 
@@ -608,12 +608,22 @@ Not built or not run:
   the unit whole did not finish synthesis here and its parts come to about
   902,000 cells. The layout list was not changed to its parts, and no layout
   of them was run.
-- Long runs: the BER sweep, the `dr9_*_long` runs and every long random seed
-  were run on 84872ed, which differs from the final tree in the changes that
-  this list and the design review describe. The 10^9-sample strobe count, the
-  1e-4 loop bandwidths, DR10 at 37.5 Mbaud, the ring-ratio ends, the long
-  acquisition run and the other long-list runs were not repeated on this
-  release (`make test-long`). Every long random seed passes: gateway `_5` to
+- Long runs: on the final tree only the long runs that the equalizer, level
+  and FLL changes of this release touch were run (`fade`, the
+  `ctrl_fade_eq_relock_*`, `ctrl_fade_relock_*`, `ctrl_level_hold_*` and
+  `ctrl_level_step_m30*` runs, `ctrl_gain_step`, `ctrl_fade_silent_long`,
+  `ctrl_fade_noisy_10db_40k_s1` and `ctrl_random_14` of both builds, and the
+  telemetry noiseless run at 9.375 Mbaud). The rest of the long lists but
+  the BER sweep, the `dr9_*_long` runs and `timing_long`, the drawn
+  acquisition sweep among them, ran on the tree before the last two
+  changes (the equalizer's settle count of 256 clocks instead of 1,024, and
+  the front end's DC rule with the wideband fade flag out of the marks), with
+  no failure other than those listed here and runs that the final tree
+  passes. The BER sweep, the `dr9_*_long` runs and every long
+  random seed were run on 84872ed, which differs from the final tree in the changes that
+  this list and the design review describe. The long lists of the unit benches
+  (the 10^9-sample strobe count and the 1e-4 loop bandwidths among them) were
+  not repeated on this release. Every long random seed passes: gateway `_5` to
   `_9`, `_11` to `_13`, `_15`, `_16` and `_18` to `_20` on earlier trees of this
   release, gateway `_10`, `_14`, `_17` and `_22` to `_24` and telemetry `_9` to
   `_20` and `_22` on 84872ed, gateway `_21` with the step probe fix, telemetry
