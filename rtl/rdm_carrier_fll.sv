@@ -361,7 +361,10 @@ module rdm_carrier_fll
 
   // estimate that armed the switch, taken when the stage rule takes its estimate
   always_ff @(posedge i_clk) begin
-    if (!cleared && !lost && active && !i_rescale && pv_r && stage_r == STAGE_PULL) begin
+    if (!i_rst_n) begin
+      arm_est_r  <= '0;
+      arm_near_r <= 1'b0;
+    end else if (!cleared && !lost && active && !i_rescale && pv_r && stage_r == STAGE_PULL) begin
       arm_est_r  <= p_est_r;
       arm_near_r <= !p_above_r;
     end
