@@ -180,7 +180,11 @@ the short cases kept after fixes, the random seeds `ctrl_random_1` to `_4` of
 each build, the impairment runs `impair_dc_iq`, `impair_ramp_stress` and
 `impair_all` of both builds, the noiseless QPSK runs at the lowest symbol
 rate of each build, the input-level runs (`ctrl_level_*`, `ctrl_gain_weak`),
-and the resets inside APB transfers (`ctrl_reset_access*`). Longer
+the drawn acquisition channels at 6 dB that miss the lock target or pass near
+it (`ctrl_acquire_drawn_*`), a fade past the gain hold
+(`ctrl_fade_eq_relock_s12`) and a level step that the gains take as a fade
+(`ctrl_level_hold_m30_8psk`), and the resets inside APB transfers
+(`ctrl_reset_access*`). Longer
 measurements, the sweeps around a fixed case, the second sign or length of a
 new check, the level step judged once the gains have settled
 (`ctrl_gain_step`), and the runs at the lowest rate with data fields of 256
@@ -197,7 +201,7 @@ proofs 498 s. The top-level benches now compile every generated C++ file over
 4 MB at `-O0` (the test program's initial block, about 8 MB), which takes
 about 600 s of CPU off the two bench builds with the same run logs, and this
 release adds 14 CI runs of about 60 CPU seconds. The final tree was run on
-eight cores, where `.ci/run` on a clean clone passed in 1,080 s.
+eight cores, where `.ci/run` on a clean clone passed in 1,080 s, and pinned to six cores (`taskset -c 2-7`) in 1,162 s.
 
 ### Evaluation order
 
