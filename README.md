@@ -200,8 +200,10 @@ top-level runs 1,168 s, the unit bench builds 775 s and the output-buffer
 proofs 498 s. The top-level benches now compile every generated C++ file over
 4 MB at `-O0` (the test program's initial block, about 8 MB), which takes
 about 600 s of CPU off the two bench builds with the same run logs, and this
-release adds 14 CI runs of about 60 CPU seconds. The final tree was run on
-eight cores, where `.ci/run` on a clean clone passed in 1,080 s, and pinned to six cores (`taskset -c 2-7`) in 1,162 s.
+release adds 14 CI runs of about 60 CPU seconds. On a clean clone of this
+release `.ci/run` passed on eight cores in 1,080 s, before the last RTL
+commit (the reset of two FLL registers), and with that commit, pinned to six
+cores (`taskset -c 2-7`), in 1,162 s. Pinned to two cores (`taskset -c 0,1`), with an empty HOME, it passed in 3,220 s before that commit, while a six-core CI run took cores 2 to 7 for its first 20 minutes.
 
 ### Evaluation order
 
