@@ -115,9 +115,16 @@ H(z) = (c + z^-1) / (1 + c z^-1) at the converter sample rate, with c the
 coefficient in the table. The gateway's equalizer removes the intersymbol
 interference that it leaves. The telemetry build has no equalizer, so the
 limit there is the largest coefficient at which the noiseless 8PSK MER at
-600 Mbaud, roll-off 0.10, 200 ppm and the other conditions of the table at
-their limits is still 38 dB in every MER window, with the timing loop
-programmed from the timing chapter's table (B_L*T 1e-3). A double-precision
+600 Mbaud, roll-off 0.10 is still 38 dB in every MER window of
+``impair_all_ap02`` and ``impair_all_neg_ap02``. These runs hold the clock
+offset (-200 ppm), the Doppler rate (-10 kHz/s, removed by the ramp register),
+the DC offset and the IQ imbalance at their limits with one set of signs, the
+front end programmed as above and the timing loop from the timing chapter's
+table (B_L*T 1e-3). As without the all-pass, other signs and carrier phases
+can take the noiseless MER over 16 frames below 38 dB at the limits of the
+converter conditions, where no MER is specified. One run with every condition
+of the table at its limit (a carrier offset of -0.92% of the symbol rate and
+c = 0.02) measured 37.94 dB over 16 frames from 219 us after reset. A double-precision
 calculation of the pulse after the all-pass and the raised-cosine response of
 the two matched filters, sampled where the mean Gardner error is zero
 (`scripts/allpass_isi.py`), gives 41.9 dB of MER for the interference alone at
