@@ -21,21 +21,84 @@ always @(posedge clk) begin
              "tracking" : "pull-in", input_symbols());
 end
 
+// Lock points from LOCK and FLL_STATE read back to back, as software polls them. A point is the
+// input symbol count when the read that first saw the lock was issued. It is late by at most one
+// poll (four clocks), and it can come three clocks before the FLL_STATE sample that saw the lock.
+// A lock that is lost clears its point. With stop_held the search ends once both are held.
+real ctl_poll_symbols;
+
+task automatic ctl_poll_lock(real until_symbols, bit stop_held, output bit held);
+  logic [31:0] lock, fll;
+  bit timing_was, carrier_was;
+  real now, last;
+  timing_lock_at = -1.0;
+  carrier_lock_at = -1.0;
+  timing_was = 1'b0;
+  carrier_was = 1'b0;
+  held = 1'b0;
+  ctl_poll_symbols = 0.0;
+  last = input_symbols();
+  while (!(stop_held && held) && input_symbols() < until_symbols) begin
+    bit timing_now, carrier_now;
+    now = input_symbols();
+    apb.read(REG_LOCK, lock);
+    apb.read(REG_FLL_STATE, fll);
+    timing_now = lock[0];
+    carrier_now = lock[1] && fll[1];
+    if (timing_now && !timing_was) timing_lock_at = now;
+    if (!timing_now) timing_lock_at = -1.0;
+    if (carrier_now && !carrier_was) carrier_lock_at = now;
+    if (!carrier_now) carrier_lock_at = -1.0;
+    timing_was = timing_now;
+    carrier_was = carrier_now;
+    held = timing_now && carrier_now;
+    if (now - last > ctl_poll_symbols) ctl_poll_symbols = now - last;
+    last = now;
+  end
+
+  // the count starts at the first sample that the block took after reset
+  $display("%s: lock polled every %.1f symbols at most, from channel sample %0d", run_name,
+           ctl_poll_symbols, first_sample);
+  if (first_sample != 0)
+    fail($sformatf("acquisition: the block took its first vector at channel sample %0d, not 0",
+                   first_sample));
+endtask
+
+// one line of the acquisition sweep, with the lock points against the target
+function automatic void ctl_sweep_line(real sps, real ppm, real cfo, real limit);
+  string verdict;
+  verdict = "missed";
+  if (timing_lock_at >= 0.0 && timing_lock_at <= limit && carrier_lock_at >= 0.0
+      && carrier_lock_at <= limit)
+    verdict = "met";
+  $display("sweep: sps %.2f roll-off %.2f ppm %s%0d cfo %s%.2f%% timing %s carrier %s target %.0f %s",
+           sps, rolloff, ppm < 0.0 ? "-" : "+", int'(ppm < 0.0 ? -ppm : ppm), cfo < 0.0 ? "-" : "+",
+           100.0 * (cfo < 0.0 ? -cfo : cfo),
+           timing_lock_at < 0.0 ? "none" : $sformatf("%.0f", timing_lock_at),
+           carrier_lock_at < 0.0 ? "none" : $sformatf("%.0f", carrier_lock_at), limit, verdict);
+endfunction
+
 // lock from reset on one channel of the acquisition target, counted from the first input sample
 task automatic ctl_test_acquire();
-  real baud, limit;
+  real baud, limit, ppm, cfo;
+  bit held;
   logic [31:0] gain, interp_limit, state;
   baud  = LANES == TM_LANES ? 600.0 : 2400.0;
   limit = 20000.0;
+  ppm = 0.0;
+  cfo = 0.0;
   void'($value$plusargs("baud=%f", baud));
+  void'($value$plusargs("ppm=%f", ppm));
+  void'($value$plusargs("cfo=%f", cfo));
   ctl_fll_trace = 1'b1;
   ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
   apb.read(REG_FLL_GAIN, gain);
   apb.read(REG_FLL_LIMIT, interp_limit);
   $display("%s: roll-off %.2f, FLL_GAIN pull_shift %0d track_shift %0d, FLL_LIMIT %0d", run_name,
            rolloff, gain[4:0], gain[12:8], interp_limit);
-  watch_lock(2.0 * limit);
+  ctl_poll_lock(2.0 * limit, 1'b0, held);
   check_lock_points("acquisition", limit);
+  ctl_sweep_line(ctl_sps, ppm, cfo, limit);
 
   // the lock holds, with the frames after it delivered
   rdm_dpi_sb_restart();
@@ -491,13 +554,11 @@ endfunction
 
 // lock from reset on a channel of the acquisition target drawn from the seed, then the frames
 // begun after lock
-// Lock is polled with no wait between the reads, so that a lock point is late by two APB reads
-// at most, and the search ends as soon as both locks are held to keep the run short.
 task automatic ctl_test_acquire_drawn();
-  real sps, baud, limit, ppm, cfo, phase, delay, now, lock_at, expected_errors, allowed_errors;
+  real sps, baud, limit, ppm, cfo, phase, delay, lock_at, expected_errors, allowed_errors;
   int frames, last_before;
   longint judged, deadline, judged_errors;
-  bit timing_was, carrier_was, held, lost_lock;
+  bit held, lost_lock;
   logic [31:0] lock, fll, gain, interp_limit;
   limit = 20000.0;
   frames = 2;
@@ -533,28 +594,10 @@ task automatic ctl_test_acquire_drawn();
   ctl_drawn_errors_at = rdm_dpi_sb_get("bit_errors");
   ctl_drawn_watch = 1'b1;
 
-  // lock search
-  timing_lock_at = -1.0;
-  carrier_lock_at = -1.0;
-  timing_was = 1'b0;
-  carrier_was = 1'b0;
-  held = 1'b0;
-  while (!held && input_symbols() < 2.0 * limit) begin
-    bit timing_now, carrier_now;
-    now = input_symbols();
-    apb.read(REG_LOCK, lock);
-    apb.read(REG_FLL_STATE, fll);
-    timing_now = lock[0];
-    carrier_now = lock[1] && fll[1];
-    if (timing_now && !timing_was) timing_lock_at = now;
-    if (!timing_now) timing_lock_at = -1.0;
-    if (carrier_now && !carrier_was) carrier_lock_at = now;
-    if (!carrier_now) carrier_lock_at = -1.0;
-    timing_was = timing_now;
-    carrier_was = carrier_now;
-    held = timing_now && carrier_now;
-  end
+  // lock search, ended once both locks are held to keep the run short
+  ctl_poll_lock(2.0 * limit, 1'b1, held);
   check_lock_points("drawn acquisition", limit);
+  ctl_sweep_line(sps, ppm, cfo, limit);
   if (!held) begin
     ctl_drawn_watch = 1'b0;
     return;
