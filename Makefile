@@ -10,7 +10,7 @@ TOP_JOBS ?= 3
 
 LONG_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/runs_long dv/top/*/runs_long))))
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-doc elab test test-model test-units test-top test-long mutants synth synth-whole-gateway pnr pnr-gls clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-doc elab test test-model test-units test-top test-long acquire-sweep mutants synth synth-whole-gateway pnr pnr-gls clean
 .PHONY: $(addprefix test-,$(UNITS)) $(addprefix test-top-,$(BUILDS))
 
 all: lint elab test
@@ -65,6 +65,17 @@ test-long:
 	@set -e; for d in $(LONG_DIRS); do \
 	  RUN_TIMEOUT=$${RUN_TIMEOUT:-7200} dv/scripts/run_unit.sh $$d $(BUILD)/long/$$(basename $$d) long; \
 	done
+
+# every drawn acquisition channel of both builds, from the CI and long lists, outside CI: one
+# line per channel with its lock points, and a failure for any failed run not in the known list
+acquire-sweep:
+	@for b in $(BUILDS); do mkdir -p $(BUILD)/sweep/$$b; for list in ci long; do \
+	  RUN_JOBS=$(TOP_JOBS) RUN_ONLY='ctrl_acquire_drawn_.*' dv/scripts/run_unit.sh $(TOP_TB)/$$b $(BUILD)/sweep/$$b $$list >$(BUILD)/sweep/$$b/$$list.out; \
+	done; done; \
+	for b in $(BUILDS); do for r in $$(awk '$$1 ~ /^ctrl_acquire_drawn_/ { print $$1 }' $(TOP_TB)/$$b/runs*); do \
+	  cat $(BUILD)/sweep/$$b/$$r.log 2>/dev/null | awk -v run=$$b/$$r '/^sweep:/ { line = $$0 } /^TEST PASSED/ { ok = 1 } \
+	    END { print run, (line == "" ? "sweep: no lock points" : line), (ok ? "PASS" : "FAIL") }'; \
+	done; done | tee $(BUILD)/sweep/table | awk '$$NF == "FAIL" { print $$1 }' | grep -vxF -f dv/known_failures.txt | sed 's/$$/ failed/' | (! grep .)
 
 synth: $(addprefix synth-,$(BUILDS))
 
