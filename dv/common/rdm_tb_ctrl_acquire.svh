@@ -108,13 +108,24 @@ task automatic ctl_test_acquire();
   if (!state[1]) fail($sformatf("FLL left the tracking stage after lock, FLL_STATE 0x%08h", state));
 endtask
 
+// A fade lasts exactly +fade_cycles clocks. The reads made in it start every 64 clocks and stop
+// 16 clocks before the end to leave room for the last ones, and a fade that overruns fails.
+task automatic ctl_fade_until(longint start, longint clocks);
+  while (cycle - start < clocks) @(posedge clk);
+endtask
+
+function automatic void ctl_fade_length(longint start, int fade);
+  if (cycle - start != longint'(fade))
+    fail($sformatf("fade: the signal came back after %0d clocks, not %0d", cycle - start, fade));
+endfunction
+
 // The signal fades to zero samples with valid high while the loop tracks, and comes back.
 // F must stay within one interp_limit of its value before the fade, and clean frames must
 // follow within the acquisition bound.
 task automatic ctl_test_fade_silent();
   real baud, limit;
   int fade;
-  longint held, freq, worst, bound;
+  longint held, freq, worst, bound, fade_start;
   logic [31:0] state, interp_limit;
   baud = LANES == TM_LANES ? 600.0 : 2400.0;
   fade = 40000;
@@ -142,13 +153,16 @@ task automatic ctl_test_fade_silent();
   bound = longint'(real'(interp_limit) * 1024.0 / ctl_sps);
   worst = 0;
   ctl_fll_trace = 1'b1;
+  fade_start = cycle;
   rdm_dpi_fade(0.0);
-  for (int c = 0; c < fade; c += 64) begin
-    repeat (64) @(posedge clk);
+  for (longint c = 64; c <= fade - 16; c += 64) begin
+    ctl_fade_until(fade_start, c);
     ctl_fll_freq(freq);
     if (freq - held > worst) worst = freq - held;
     if (held - freq > worst) worst = held - freq;
   end
+  ctl_fade_until(fade_start, fade);
+  ctl_fade_length(fade_start, fade);
   rdm_dpi_fade(1.0);
   apb.read(REG_FLL_STATE, state);
   $display("fade of %0d clocks: F 0x%08h before, furthest %0d away (bound %0d), FLL_STATE 0x%08h at the end",
@@ -265,7 +279,7 @@ task automatic ctl_test_fade_bound();
   real expected_errors, allowed_errors;
   int fade, frames;
   longint held, target, worst_fade, worst_after, bound, first_clean, judged, deadline, structure;
-  longint step, freq, judged_errors;
+  longint step, freq, judged_errors, fade_start;
   bit timing_was, carrier_was, jumped, allow_errors, ok;
   logic [31:0] state, lock, lock_was, interp_limit, integ, derot;
   string judged_as, closed_from;
@@ -333,9 +347,10 @@ task automatic ctl_test_fade_bound();
   if (jump != 0.0) ctl_fade_closed = rdm_dpi_sb_closed();
   jumped = 1'b0;
   step = 0;
+  fade_start = cycle;
   rdm_dpi_fade(0.0);
-  for (int c = 0; c < fade; c += 64) begin
-    repeat (64) @(posedge clk);
+  for (longint c = 64; c <= fade - 16; c += 64) begin
+    ctl_fade_until(fade_start, c);
     ctl_fade_track_freq(held, worst_fade);
     apb.read(REG_LOCK, lock);
     if (lock[5:0] != lock_was[5:0])
@@ -360,6 +375,8 @@ task automatic ctl_test_fade_bound();
   target = held - step;
   ctl_fade_gains("at the end of the fade");
   apb.read(REG_TED_INTEG_LO, integ);
+  ctl_fade_until(fade_start, fade);
+  ctl_fade_length(fade_start, fade);
   rdm_dpi_fade(1.0);
   fade_end = input_symbols();
   apb.read(REG_FLL_STATE, state);
