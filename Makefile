@@ -66,13 +66,16 @@ test-long:
 	  RUN_TIMEOUT=$${RUN_TIMEOUT:-7200} dv/scripts/run_unit.sh $$d $(BUILD)/long/$$(basename $$d) long; \
 	done
 
-# every drawn acquisition channel of both builds, from the CI and long lists, outside CI: one
-# line per channel with its lock points, and a failure for any failed run not in the known list
+# every acquisition channel at 6 dB of both builds, drawn or fixed, from the CI and long lists,
+# outside CI: one line per channel with its lock points, and a failure for any failed run that
+# is not in the known list
+ACQUIRE_RUNS := ctrl_acquire_(drawn_.*|s[0-9].*)
+
 acquire-sweep:
 	@for b in $(BUILDS); do mkdir -p $(BUILD)/sweep/$$b; for list in ci long; do \
-	  RUN_JOBS=$(TOP_JOBS) RUN_ONLY='ctrl_acquire_drawn_.*' dv/scripts/run_unit.sh $(TOP_TB)/$$b $(BUILD)/sweep/$$b $$list >$(BUILD)/sweep/$$b/$$list.out; \
+	  RUN_JOBS=$(TOP_JOBS) RUN_ONLY='$(ACQUIRE_RUNS)' dv/scripts/run_unit.sh $(TOP_TB)/$$b $(BUILD)/sweep/$$b $$list >$(BUILD)/sweep/$$b/$$list.out; \
 	done; done; \
-	for b in $(BUILDS); do for r in $$(awk '$$1 ~ /^ctrl_acquire_drawn_/ { print $$1 }' $(TOP_TB)/$$b/runs*); do \
+	for b in $(BUILDS); do for r in $$(awk '$$1 ~ /^$(ACQUIRE_RUNS)$$/ && !seen[$$1]++ { print $$1 }' $(TOP_TB)/$$b/runs*); do \
 	  cat $(BUILD)/sweep/$$b/$$r.log 2>/dev/null | awk -v run=$$b/$$r '/^sweep:/ { line = $$0 } /^TEST PASSED/ { ok = 1 } \
 	    END { print run, (line == "" ? "sweep: no lock points" : line), (ok ? "PASS" : "FAIL") }'; \
 	done; done | tee $(BUILD)/sweep/table | awk '$$NF == "FAIL" { print $$1 }' | grep -vxF -f dv/known_failures.txt | sed 's/$$/ failed/' | (! grep .)
