@@ -7,6 +7,7 @@ localparam int HOLD_CNT_EQ_ACC_SAT = 41;
 bit hold_watch;
 longint hold_seen;
 longint hold_errors_at;
+real hold_last_close;
 int hold_kind[$];
 longint hold_number[$];
 longint hold_errors[$];
@@ -26,6 +27,7 @@ always @(negedge clk) begin
       hold_number.push_back(rdm_dpi_sb_closed_number(hold_seen));
       hold_errors.push_back(kind == CLOSED_BIT_ERRORS ? total - hold_errors_at : 0);
       hold_closed_at.push_back(input_symbols());
+      hold_last_close = input_symbols();
       hold_seen++;
     end
     hold_errors_at = total;
@@ -36,12 +38,16 @@ end
 // both TIMING_LOCK and FRAME_LOCK set and neither lock-loss counter has moved since the last
 // poll. A loss is placed at the last poll that read lock held and a regain at the first poll
 // that reads it held again, so each window that the rule exempts is wider than the block's
-// own by up to one poll at each end.
+// own by up to one poll at each end. From the event on, lock held with no frame out for
+// 20 / B_L*T symbols after the event, the last regain or the last frame out, whichever is
+// latest, is a failure.
 bit hold_locked;
 real hold_held_at;
 longint hold_losses;
 real hold_lost[$];
 real hold_regained[$];
+real hold_quiet_from;
+bit hold_quiet_seen;
 
 task automatic hold_poll();
   logic [31:0] lock, ted_loss, sync_loss;
@@ -66,6 +72,22 @@ task automatic hold_poll();
   end
   if (both) hold_held_at = now;
   hold_losses = losses;
+
+  // lock held with no frame out
+  if (hold_quiet_from >= 0.0) begin
+    real since;
+    since = hold_quiet_from;
+    if (hold_regained.size() != 0 && hold_regained[$] > since) since = hold_regained[$];
+    if (hold_last_close > since) since = hold_last_close;
+    if (hold_locked && now - since > 20.0 / ctl_bnt) begin
+      if (!hold_quiet_seen)
+        fail($sformatf("level hold: lock held at %.0f symbols with no frame out for %.0f symbols",
+                       now, now - since));
+      hold_quiet_seen = 1'b1;
+    end else begin
+      hold_quiet_seen = 1'b0;
+    end
+  end
 endtask
 
 task automatic hold_run(real stop_at);
@@ -125,20 +147,76 @@ task automatic hold_status(string what, bit taps_too = 1'b1);
   end
 endtask
 
-// format and channel of a random run, each draw pinned by its own plusarg
-function automatic void hold_draw(string which, inout real sps, inout int fade);
+// bounds of a range plusarg low:high
+function automatic void hold_range(string name, string text, inout real low, inout real high);
+  real parsed_low, parsed_high;
+  if (text == "") return;
+  if ($sscanf(text, "%f:%f", parsed_low, parsed_high) != 2 || parsed_high < parsed_low) begin
+    fail($sformatf("run setup: %s=%s not understood", name, text));
+    return;
+  end
+  low  = parsed_low;
+  high = parsed_high;
+endfunction
+
+// Format and channel of a random run, each draw pinned by its own plusarg. With +max_stages
+// the fade draws one to that many halfband stages and 2.8 to 3.8 samples per symbol after
+// them, within +sps_range at the converter, and the fade length from +fade_range.
+function automatic void hold_draw(string which, int max_stages, inout real sps, inout int fade,
+                                  inout int stages);
   ctl_seed(seed, 0);
   modulation = ctl_draw(int'(MOD_QPSK), int'(MOD_8PSK));
   if (which == "fade") begin
-    uw_len = ctl_draw(24, 64);
+    string text;
+    real uw_low, uw_high, data_low, data_high, fade_low, fade_high, sps_low, sps_high;
+    real after_low, after_high;
+    if (max_stages > 0) begin
+      uw_low = 28.0;
+      uw_high = 62.0;
+      data_low = 146.0;
+      data_high = 299.0;
+      fade_low = 35000.0;
+      fade_high = 45000.0;
+    end else begin
+      uw_low = 24.0;
+      uw_high = 64.0;
+      data_low = 100.0;
+      data_high = 300.0;
+      fade_low = 32000.0;
+      fade_high = 42000.0;
+    end
+    text = "";
+    void'($value$plusargs("data_range=%s", text));
+    hold_range("data_range", text, data_low, data_high);
+    text = "";
+    void'($value$plusargs("fade_range=%s", text));
+    hold_range("fade_range", text, fade_low, fade_high);
+
+    uw_len = ctl_draw(int'(uw_low), int'(uw_high));
     uw = {16'(ctl_draw(0, 65535)), 16'(ctl_draw(0, 65535)), 16'(ctl_draw(0, 65535)),
           16'(ctl_draw(0, 65535))};
     if (uw_len < 64) uw &= (64'h1 << uw_len) - 1;
-    data_len = ctl_draw(100, 300);
+    data_len = ctl_draw(int'(data_low), int'(data_high));
     pilot_en = ctl_draw(0, 1);
     pilot_code = ctl_draw(0, 7);
-    sps = real'(ctl_draw(2600, 3400)) / 1000.0;
-    fade = ctl_draw(32000, 42000);
+    if (max_stages > 0) begin
+      sps_low = 0.0;
+      sps_high = 1e9;
+      text = "";
+      void'($value$plusargs("sps_range=%s", text));
+      hold_range("sps_range", text, sps_low, sps_high);
+      stages = ctl_draw(1, max_stages);
+      after_low = sps_low / real'(1 << stages) > 2.8 ? sps_low / real'(1 << stages) : 2.8;
+      after_high = sps_high / real'(1 << stages) < 3.8 ? sps_high / real'(1 << stages) : 3.8;
+      if (after_high < after_low)
+        fail($sformatf("run setup: no rate of 2.8 to 3.8 samples per symbol behind %0d stages within %.2f to %.2f at the converter",
+                       stages, sps_low, sps_high));
+      sps = real'(ctl_draw(int'($ceil(after_low * 1000.0)), int'($floor(after_high * 1000.0))))
+          / 1000.0 * real'(1 << stages);
+    end else begin
+      sps = real'(ctl_draw(2600, 3400)) / 1000.0;
+    end
+    fade = ctl_draw(int'(fade_low), int'(fade_high));
   end else begin
     sps = real'(ctl_draw(2400, 4400)) / 1000.0;
     rolloff = real'(ctl_draw(20, 30)) / 100.0;
@@ -153,17 +231,21 @@ function automatic void hold_draw(string which, inout real sps, inout int fade);
 endfunction
 
 // Acquisition, clean frames, then either a fade of +fade_cycles clocks with valid high and
-// the same signal back (+case=fade), or a step of signal and noise by +step_db (+case=step).
-// Every frame that starts after the fade, or closes after the step, and leaves without the
-// abort flag must be clean unless the lock rule above exempts it, and none may be malformed.
-// After a fade lock must be regained within +lock_limit symbols, and every frame that starts
-// from 20 / B_L*T symbols after the last regain to the end of the run must leave clean. After
-// a step the last +tail_frames frames of the run must leave clean, and the run is stretched
-// until they start 20 / B_L*T symbols after the last regain.
+// the same signal back (+case=fade), or a step of signal and noise by +step_db (+case=step),
+// with +hold_symbols a step back to the run's level that many symbols later. +sps is in
+// converter samples and +stages sets the halfband stages. Every frame that starts after the
+// fade, or closes after the first step, and leaves without the abort flag must be clean unless
+// the lock rule above exempts it, and none may be malformed. After a fade lock must be
+// regained within +lock_limit symbols, and every frame that starts from 20 / B_L*T symbols
+// after the last regain to the end of the run must leave clean. After a step the last
+// +tail_frames frames of the run must leave clean, and the run is stretched until they start
+// 20 / B_L*T symbols after the last regain. The run goes on for +after_symbols from the fade's
+// end or the last step.
 task automatic ctl_test_level_hold();
   string which;
-  real sps, baud, rule_window, lock_limit, event_at, run_symbols, stop_at, clean_from, cap, step_db;
-  int fade, before_frames, tail_frames;
+  real sps, baud, rule_window, lock_limit, event_at, last_event_at, run_symbols, stop_at;
+  real clean_from, cap, step_db, hold_symbols;
+  int fade, before_frames, tail_frames, stages, max_stages;
   longint first, last, judged, missing, wrong, structure;
   int from_index;
   longint fade_start;
@@ -176,14 +258,22 @@ task automatic ctl_test_level_hold();
     return;
   end
   sps = 3.0;
+  stages = 0;
+  max_stages = 0;
+  hold_symbols = 0.0;
+  hold_quiet_from = -1.0;
+  hold_quiet_seen = 1'b0;
   fade = 36000;
   step_db = -30.0;
   before_frames = 3;
   tail_frames = 4;
   lock_limit = 20000.0;
   run_symbols = which == "fade" ? 80000.0 : 60000.0;
-  if ($test$plusargs("random")) hold_draw(which, sps, fade);
+  void'($value$plusargs("max_stages=%d", max_stages));
+  if ($test$plusargs("random")) hold_draw(which, max_stages, sps, fade, stages);
   void'($value$plusargs("sps=%f", sps));
+  void'($value$plusargs("stages=%d", stages));
+  void'($value$plusargs("hold_symbols=%f", hold_symbols));
   void'($value$plusargs("fade_cycles=%d", fade));
   void'($value$plusargs("step_db=%f", step_db));
   void'($value$plusargs("before_frames=%d", before_frames));
@@ -194,11 +284,11 @@ task automatic ctl_test_level_hold();
   rule_window = 20.0 / ctl_bnt;
   baud = CTL_CLOCK_HZ * real'(LANES) / sps;
   rdm_dpi_chan_set("rolloff", rolloff);
-  $display("level hold %s: uw %0d (0x%0h), data %0d, pilots %0d code %0d, modulation %0d, roll-off %.2f, %.3f samples per symbol, B_L*T %.1e, lock rule window %.0f symbols",
-           which, uw_len, uw, data_len, pilot_en, pilot_code, modulation, rolloff, sps, ctl_bnt,
-           rule_window);
+  $display("level hold %s: uw %0d (0x%0h), data %0d, pilots %0d code %0d, modulation %0d, roll-off %.2f, %.3f samples per symbol, %0d halfband stages, B_L*T %.1e, lock rule window %.0f symbols",
+           which, uw_len, uw, data_len, pilot_en, pilot_code, modulation, rolloff, sps, stages,
+           ctl_bnt, rule_window);
   obuf_check_on = 1'b0;
-  ctl_start(baud, 0, esn0_db, ctl_bnt);
+  ctl_start(baud, stages, esn0_db, ctl_bnt);
 
   // lock and clean frames
   ctl_level_watch(0.0, longint'(200000.0 * ctl_sps_in / real'(LANES)), 1'b1);
@@ -210,7 +300,7 @@ task automatic ctl_test_level_hold();
   hold_seen = rdm_dpi_sb_closed();
   hold_errors_at = rdm_dpi_sb_get("bit_errors");
   hold_watch = 1'b1;
-  ctl_frames_after_gap(before_frames, 0.0);
+  ctl_frames_after_gap(before_frames, rule_window);
   check_clean("level hold: before the event", before_frames);
   hold_status("before the event");
   hold_locked = 1'b0;
@@ -232,11 +322,16 @@ task automatic ctl_test_level_hold();
     hold_status("at the end of the fade", 1'b0);
     while (cycle - fade_start < longint'(fade)) @(posedge clk);
     rdm_dpi_fade(1.0);
+    event_at = input_symbols();
+    hold_quiet_from = event_at;
   end else begin
-    longint at;
+    longint at, back_at;
     at = longint'($ceil(ctl_frame_sample(real'(rdm_dpi_samples() + 64 * LANES), uw_len + 48)));
-    if (rdm_dpi_level_step(at, step_db) != 0) begin
-      fail($sformatf("level hold: step at sample %0d refused by the channel", at));
+    back_at = hold_symbols > 0.0 ? longint'($ceil(ctl_frame_sample(
+        real'(at) + hold_symbols * rdm_ctrl_symbol_period(), uw_len + 48))) : -1;
+    if (rdm_dpi_level_step(at, step_db) != 0
+        || (back_at >= 0 && rdm_dpi_level_step(back_at, 0.0) != 0)) begin
+      fail($sformatf("level hold: step at sample %0d or %0d refused by the channel", at, back_at));
       return;
     end
     while (rdm_dpi_samples() < at) begin
@@ -245,12 +340,21 @@ task automatic ctl_test_level_hold();
     end
     $display("level hold: signal and noise stepped by %.1f dB at %.0f symbols", step_db,
              input_symbols());
+    hold_quiet_from = input_symbols();
+    event_at = input_symbols();
+    while (back_at >= 0 && rdm_dpi_samples() < back_at) begin
+      hold_poll();
+      repeat (32) @(posedge clk);
+    end
+    if (back_at >= 0)
+      $display("level hold: signal and noise back at the run's level at %.0f symbols, %.0f after the first step",
+               input_symbols(), input_symbols() - event_at);
   end
-  event_at = input_symbols();
+  last_event_at = input_symbols();
 
   // run on, stretched until the judged frames have started after the last regain
-  cap = event_at + run_symbols + 200000.0;
-  hold_run(event_at + run_symbols);
+  cap = last_event_at + run_symbols + 200000.0;
+  hold_run(last_event_at + run_symbols);
   forever begin
     real regain;
     regain = hold_regained[$];
