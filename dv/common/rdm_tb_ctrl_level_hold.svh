@@ -118,6 +118,16 @@ function automatic real hold_start(longint number);
   return real'(rdm_dpi_frame_first_symbol(number));
 endfunction
 
+// an unmatched frame has no number of its own, so it is named by its close
+function automatic string hold_frame_text(int i, real event_at);
+  if (hold_kind[i] == CLOSED_UNMATCHED || hold_number[i] < 0)
+    return $sformatf("a frame closed %.0f symbols after the event left %s",
+                     hold_closed_at[i] - event_at, ctl_closed_name(hold_kind[i]));
+  return $sformatf("frame %0d from %.0f symbols after the event left %s (%0d bit errors)",
+                   hold_number[i], hold_start(hold_number[i]) - event_at,
+                   ctl_closed_name(hold_kind[i]), hold_errors[i]);
+endfunction
+
 task automatic hold_status(string what, bit taps_too = 1'b1);
   logic [31:0] front, mfilt, eq, sig, err, restarts, uw_restarts, acc_sat;
   real mer;
@@ -418,11 +428,10 @@ task automatic ctl_test_level_hold();
     end else if (hold_kind[i] == CLOSED_BIT_ERRORS || hold_kind[i] == CLOSED_UNMATCHED) begin
       if (!hold_exempt(start)) begin
         wrong++;
-        if (wrong <= 12) $display("level hold: frame %0d from %.0f symbols after the event left %s (%0d bit errors) without the abort flag, in lock",
-                 hold_number[i], start - event_at, ctl_closed_name(hold_kind[i]), hold_errors[i]);
+        if (wrong <= 12)
+          $display("level hold: %s without the abort flag, in lock", hold_frame_text(i, event_at));
       end else if ($test$plusargs("frame_log")) begin
-        $display("level hold: frame %0d from %.0f symbols after the event left %s (%0d bit errors), exempt",
-                 hold_number[i], start - event_at, ctl_closed_name(hold_kind[i]), hold_errors[i]);
+        $display("level hold: %s, exempt", hold_frame_text(i, event_at));
       end
     end
   end
