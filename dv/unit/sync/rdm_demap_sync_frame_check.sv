@@ -1286,12 +1286,266 @@ module rdm_demap_sync_frame_check;
     result = errors;
   endtask
 
+  // Frames lost in lock, a false acquisition 122 symbols into a frame, inside its header, two
+  // slips placed from it, and the frames found again by the search 119 symbols after the start
+  // of the second slip, while its header is still at the header tap. The words come at a low
+  // symbol rate, so that the search is back before the true frame passes.
+  localparam int OVERLAP_FRAMES = 24;
+  localparam int OVERLAP_LOST = 4;
+  localparam int OVERLAP_FALSE = 7;
+  localparam int OVERLAP_INTO = 122;
+  localparam int OVERLAP_GAP = 8;
+  localparam int OVERLAP_WHOLE = 10;
+
+  typedef struct {
+    int  start;
+    bit  search;
+    bit  slip;
+  } decision_seen_t;
+
+  bit             overlap_run;
+  int             overlap_from;
+  int             overlap_until;
+  int             overlap_words;
+  int             overlap_late;
+  int             overlap_bad;
+  int             overlap_frames;
+  int             overlap_id;
+  logic    [23:0] overlap_code;
+  decision_seen_t overlap_decided[$];
+  counts_t        overlap_seen;
+
+  always @(posedge clk) begin
+    if (overlap_run && rst_n) begin
+      if (u_gateway.decide) begin
+        overlap_decided.push_back('{start: int'(u_gateway.decide_info.start),
+                                    search: u_gateway.decide_info.search,
+                                    slip: u_gateway.decide_info.slip});
+      end
+      if (u_gateway.decide != u_telemetry.decide || gw_evt !== tm_evt
+          || gw_stat.state != tm_stat.state) begin
+        $display("builds disagree on decisions, events or state");
+        errors++;
+      end
+      overlap_seen.hdr_fail += int'(gw_evt.hdr_fail || gw_evt.hdr_mismatch);
+      overlap_seen.slip += int'(gw_evt.slip);
+      overlap_seen.lock_gain += int'(gw_evt.lock_gain);
+      overlap_seen.lock_loss += int'(gw_evt.lock_loss);
+
+      // a decision that reaches the output stage after the symbols it labels
+      if (u_gateway.u_out.tag_late && u_gateway.u_out.i_valid && u_gateway.u_out.i_filled
+          || u_telemetry.u_out.tag_late && u_telemetry.u_out.i_valid
+          && u_telemetry.u_out.i_filled) begin
+        overlap_late++;
+      end
+
+      // every frame from the one found again leaves whole and accepted
+      if (gw_valid) begin
+        for (int s = 0; s < WORD_SYMS; s++) begin
+          int       t;
+          int       q;
+          field_e   field;
+          sym_tag_t want;
+          t = overlap_words * WORD_SYMS + s;
+          if (t < overlap_from || t >= overlap_until) continue;
+          q = (t - overlap_from) % frame_length(sc.fmt);
+          field = layout(sc.fmt, q);
+          if (q == 0) begin
+            overlap_id = int'(gw_tags[s].frame_id);
+            overlap_frames++;
+          end
+          want = '{
+              field: field,
+              sof: q == 0,
+              eof: q == frame_length(sc.fmt) - 1,
+              aborted: 1'b0,
+              frame_id: FRAME_ID_W'(overlap_id),
+              bank: 1'b0,
+              hdr_known: field == FLD_HDR,
+              hdr_bit: field == FLD_HDR && overlap_code[(q-sc.fmt.uw_len)/4]
+          };
+          if (gw_tags[s] !== want || tm_tags[s] !== want) begin
+            if (overlap_bad < 20) $display("symbol %0d: got %s (telemetry %s), expected %s", t,
+                                           tag_text(gw_tags[s]), tag_text(tm_tags[s]),
+                                           tag_text(want));
+            overlap_bad++;
+          end
+        end
+        overlap_words++;
+      end
+    end
+  end
+
+  task automatic overlap(output int result);
+    rdm_regs_pkg::word_t thresh;
+    rdm_regs_pkg::word_t control;
+    decision_seen_t      want          [$];
+    int                  length;
+    int                  words;
+    int                  false_start;
+    int                  first;
+    logic [HDR_BITS-1:0] info;
+
+    errors = 0;
+    checking = 1'b0;
+    sc = new();
+    sc.fmt = '{uw_len: 44, data_len: 101, pilot_en: 1'b0, pilot_code: 0, modulation: 1};
+    sc.uw = 64'h0000_0086_3e4f_a97f;
+    sc.freq = 0.0;
+    sc.add_frames(OVERLAP_FRAMES);
+    sc.build(32'h0be1_a900);
+    length = frame_length(sc.fmt);
+
+    // The unique words of frames OVERLAP_LOST to OVERLAP_FALSE are silent, so the flywheel
+    // misses them up to the limit. A copy of the unique word follows 122 symbols into frame
+    // OVERLAP_FALSE, and copies one symbol early and one symbol late lie where the flywheel
+    // predicts the next two frames from it.
+    for (int g = OVERLAP_LOST; g <= OVERLAP_FALSE; g++) begin
+      for (int k = 0; k < sc.fmt.uw_len; k++) begin
+        sc.re[sc.gen_start[g]+k] = 0;
+        sc.im[sc.gen_start[g]+k] = 0;
+      end
+    end
+    false_start = sc.gen_start[OVERLAP_FALSE] + OVERLAP_INTO;
+    want.push_back('{start: false_start, search: 1'b1, slip: 1'b0});
+    want.push_back('{start: false_start + length - 1, search: 1'b0, slip: 1'b1});
+    want.push_back('{start: false_start + 2 * length, search: 1'b0, slip: 1'b1});
+    want.push_back('{start: false_start + 2 * length + 119, search: 1'b1, slip: 1'b0});
+    foreach (want[i]) begin
+      if (i == 0 || i == 3) continue;
+      for (int k = 0; k < sc.fmt.uw_len; k++) begin
+        sc.re[want[i].start+k] = sc.re[sc.gen_start[0]+k];
+        sc.im[want[i].start+k] = sc.im[sc.gen_start[0]+k];
+      end
+    end
+    for (int k = 0; k < sc.fmt.uw_len; k++) begin
+      sc.re[false_start+k] = sc.re[sc.gen_start[0]+k];
+      sc.im[false_start+k] = sc.im[sc.gen_start[0]+k];
+    end
+    overlap_from = want[3].start;
+    if (overlap_from != sc.gen_start[OVERLAP_FALSE+3]) $fatal(1, "overlap: misplaced frame start");
+    for (int g = 1; g <= OVERLAP_WHOLE; g++) begin
+      want.push_back('{start: overlap_from + g * length, search: 1'b0, slip: 1'b0});
+    end
+    info = {4'b0000, 5'(sc.fmt.pilot_code), sc.fmt.pilot_en, 2'(sc.fmt.modulation)};
+    overlap_code = golay_encode(info);
+
+    // the reset values of SYNC_THRESH and SYNC_CTRL
+    thresh  = rdm_regs_pkg::cfg_reset(rdm_regs_pkg::R_SYNC_THRESH);
+    control = rdm_regs_pkg::cfg_reset(rdm_regs_pkg::R_SYNC_CTRL);
+    cfg.search_thresh = thresh[15:0];
+    cfg.check_thresh  = thresh[31:16];
+    cfg.miss_limit    = control[3:0];
+    for (int b = 0; b < 2; b++) begin
+      frame_cfg[b].uw_len     = UW_LEN_W'(sc.fmt.uw_len);
+      frame_cfg[b].uw         = sc.uw;
+      frame_cfg[b].data_len   = DATA_LEN_W'(sc.fmt.data_len);
+      frame_cfg[b].pilot_en   = sc.fmt.pilot_en;
+      frame_cfg[b].pilot_code = PILOT_CODE_W'(sc.fmt.pilot_code);
+      frame_cfg[b].modulation = mod_e'(sc.fmt.modulation);
+    end
+    bank     = 1'b0;
+    step     = '0;
+    arm_hold = 1'b0;
+    in_flush = '0;
+    dropout  = '0;
+    cut      = 1'b0;
+    rst_n    = 1'b0;
+    in_valid = 1'b0;
+    in_freq  = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    words = sc.re.size() / WORD_SYMS;
+    overlap_until = overlap_from + length * ((WORD_SYMS * (words - OUT_DELAY) - overlap_from)
+        / length);
+    overlap_words = 0;
+    overlap_late = 0;
+    overlap_bad = 0;
+    overlap_frames = 0;
+    overlap_id = 0;
+    overlap_decided.delete();
+    overlap_seen = '{default: 0};
+    overlap_run = 1'b1;
+    for (int w = 0; w < words; w++) begin
+      sym_t [GW_WORD_PTS-1:0] gw_word;
+      sym_t [TM_WORD_PTS-1:0] tm_word;
+      for (int s = 0; s < WORD_SYMS; s++) begin
+        sym_t point;
+        point.re = SYM_W'(sc.re[w*WORD_SYMS+s]);
+        point.im = SYM_W'(sc.im[w*WORD_SYMS+s]);
+        gw_word[2*s] = point;
+        gw_word[2*s+1] = '0;
+        tm_word[s] = point;
+      end
+      gw_pts   <= gw_word;
+      tm_pts   <= tm_word;
+      in_freq  <= FREQ_W'(w);
+      in_valid <= 1'b1;
+      @(posedge clk);
+      in_valid <= 1'b0;
+      repeat (OVERLAP_GAP) @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    overlap_run = 1'b0;
+
+    // the decisions from the false acquisition on
+    first = -1;
+    foreach (overlap_decided[i]) begin
+      if (first < 0 && overlap_decided[i].search && overlap_decided[i].start == 16'(false_start))
+        first = i;
+    end
+    if (first < 0) begin
+      $display("overlap: no search decision at symbol %0d", false_start);
+      errors++;
+    end else begin
+      foreach (want[i]) begin
+        decision_seen_t got;
+        if (first + i >= overlap_decided.size()) begin
+          $display("overlap: decision %0d missing, expected at symbol %0d", i, want[i].start);
+          errors++;
+          break;
+        end
+        got = overlap_decided[first+i];
+        if (got.start != int'(16'(want[i].start)) || got.search != want[i].search
+            || got.slip != want[i].slip) begin
+          $display("overlap: decision %0d at symbol %0d search %0b slip %0b, expected at %0d search %0b slip %0b",
+                   i, got.start, got.search, got.slip, 16'(want[i].start), want[i].search,
+                   want[i].slip);
+          errors++;
+        end
+      end
+    end
+    $display("overlap: %0d failed headers, %0d slips, %0d lock losses, %0d lock gains, %0d late tags, %0d frames from symbol %0d checked, %0d tag errors",
+             overlap_seen.hdr_fail, overlap_seen.slip, overlap_seen.lock_loss,
+             overlap_seen.lock_gain, overlap_late, overlap_frames, overlap_from, overlap_bad);
+    // the headers of the three frames placed on silent unique words fail, and that of the
+    // false frame
+    if (overlap_seen.hdr_fail != OVERLAP_FALSE - OVERLAP_LOST + 1 || overlap_seen.slip != 2
+        || overlap_seen.lock_loss != 1 || overlap_seen.lock_gain != 2
+        || gw_stat.state != SYNC_LOCK) begin
+      $display("overlap: events differ from the scenario");
+      errors++;
+    end
+    if (overlap_late != 0 || overlap_bad != 0 || overlap_frames < OVERLAP_WHOLE) begin
+      $display("overlap: decisions late or frames lost after the acquisition");
+      errors++;
+    end
+    errors += model_mismatches();
+    result = errors;
+  endtask
+
   task automatic run(input string test, output int result);
     lcg gaps;
     int words;
     if (test == "search_low") begin
       low_threshold = 1'b1;
       false_peaks(16, result);
+      return;
+    end
+    if (test == "cancel_overlap") begin
+      overlap(result);
       return;
     end
     if (test.substr(0, 4) == "lost_") begin
