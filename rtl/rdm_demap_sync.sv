@@ -204,6 +204,7 @@ module rdm_demap_sync
   logic                                check_unused_valid;
   logic        [CODE_W-1:0]            check_unused_code;
   logic                                check_unused_live;
+  logic                                check_unused_skip;
   logic                                check_unused_omega_valid;
   logic signed [      15:0]            check_unused_omega;
 
@@ -240,6 +241,7 @@ module rdm_demap_sync
       .o_hdr_valid  (check_unused_valid),
       .o_hdr_code   (check_unused_code),
       .o_hdr_live   (check_unused_live),
+      .o_hdr_skip   (check_unused_skip),
       .o_omega_valid(check_unused_omega_valid),
       .o_omega      (check_unused_omega)
   );
@@ -267,6 +269,7 @@ module rdm_demap_sync
   logic                                                    header_valid;
   logic                          [  CODE_W-1:0]            header_code;
   logic                                                    header_live;
+  logic                                                    header_skip;
   logic                                                    golay_live_r;
   logic                                                    header_unused_valid;
   logic                          [         2:0]            header_unused_pass;
@@ -306,6 +309,7 @@ module rdm_demap_sync
       .o_hdr_valid  (header_valid),
       .o_hdr_code   (header_code),
       .o_hdr_live   (header_live),
+      .o_hdr_skip   (header_skip),
       .o_omega_valid(refine_valid),
       .o_omega      (refine_omega)
   );
@@ -327,6 +331,19 @@ module rdm_demap_sync
       golay_live_r <= 1'b0;
     end else if (header_valid) begin
       golay_live_r <= header_live;
+    end
+  end
+
+  // a given-up header takes the decoder's latency, so that results stay in order
+  localparam int DECODE_CLOCKS = 4;
+
+  logic [DECODE_CLOCKS-1:0] skip_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_line_r <= '0;
+    end else begin
+      skip_line_r <= {skip_line_r[DECODE_CLOCKS-2:0], header_skip};
     end
   end
 
@@ -494,6 +511,7 @@ module rdm_demap_sync
       .i_golay_code  (golay_code),
       .i_golay_ok    (golay_ok),
       .i_golay_live  (golay_live_r),
+      .i_skip        (skip_line_r[DECODE_CLOCKS-1]),
       .i_head        (header_head),
       .i_head_valid  (header_head_valid),
       .i_head_cfg    (header_cfg),

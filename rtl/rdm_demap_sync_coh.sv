@@ -39,6 +39,7 @@ module rdm_demap_sync_coh
     output logic                                   o_hdr_valid,
     output logic        [   CODE_W-1:0]            o_hdr_code,
     output logic                                   o_hdr_live,
+    output logic                                   o_hdr_skip,
     output logic                                   o_omega_valid,
     output logic signed [         15:0]            o_omega
 );
@@ -509,6 +510,7 @@ module rdm_demap_sync_coh
         .o_hdr_valid  (o_hdr_valid),
         .o_hdr_code   (o_hdr_code),
         .o_hdr_live   (o_hdr_live),
+        .o_hdr_skip   (o_hdr_skip),
         .o_omega_valid(o_omega_valid),
         .o_omega      (o_omega)
     );
@@ -516,6 +518,7 @@ module rdm_demap_sync_coh
     assign o_hdr_valid   = 1'b0;
     assign o_hdr_code    = '0;
     assign o_hdr_live    = 1'b0;
+    assign o_hdr_skip    = 1'b0;
     assign o_omega_valid = 1'b0;
     assign o_omega       = '0;
   end

@@ -18,6 +18,7 @@ module rdm_demap_sync_ctrl
     input  logic        [    CODE_W-1:0] i_golay_code,
     input  logic                         i_golay_ok,
     input  logic                         i_golay_live,
+    input  logic                         i_skip,
     /* verilator lint_off UNUSEDSIGNAL */
     // the bank of the header frame selects i_head_cfg outside
     input  issue_t                       i_head,
@@ -68,6 +69,7 @@ module rdm_demap_sync_ctrl
   logic        [       IDS-1:0] hdr_done_r;
   logic        [    CODE_W-1:0] code_r        [IDS];
   logic                         header_take;
+  logic                         header_result;
   logic                         cancel;
   logic                         lose;
   logic                         decide;
@@ -89,7 +91,8 @@ module rdm_demap_sync_ctrl
 
   assign header_end = i_head.start + POS_W'(i_head_cfg.uw_len) + $unsigned(POS_W'(HDR_SYMS));
   assign header_cut = i_head.old && $signed(header_end - i_cut_pos) > 0;
-  assign header_take = i_golay_valid && i_head_valid;
+  assign header_result = i_golay_valid && i_head_valid;
+  assign header_take = header_result || (i_skip && i_head_valid);
   assign header_match = i_golay_info[1:0] == 2'(i_head_cfg.modulation)
       && i_golay_info[2] == i_head_cfg.pilot_en && i_golay_info[7:3] == i_head_cfg.pilot_code
       && i_golay_info[HDR_BITS-1:8] == '0 && i_golay_live;
@@ -98,7 +101,7 @@ module rdm_demap_sync_ctrl
 
   // Headers of flywheel frames count in lock, because a window that holds no unique word can
   // still pass the check at a low check_thresh.
-  assign header_count = header_take && !i_head.ignore && !header_cut && !i_head.search
+  assign header_count = header_result && !i_head.ignore && !header_cut && !i_head.search
       && state_r == SYNC_LOCK;
 
   always_comb begin
@@ -121,8 +124,8 @@ module rdm_demap_sync_ctrl
     decide_re = '0;
     decide_im = '0;
 
-    // header results
-    if (header_take && !i_head.ignore && !header_cut) begin
+    // header results, while a given-up header decides nothing
+    if (header_result && !i_head.ignore && !header_cut) begin
       if (!i_golay_ok) begin
         evt.hdr_fail = 1'b1;
       end else if (!header_match) begin
@@ -240,14 +243,14 @@ module rdm_demap_sync_ctrl
         hdr_done_r[next_id_r] <= 1'b0;
       end
       if (header_take) begin
-        known_r[i_head.id]    <= header_ok && !header_cut;
+        known_r[i_head.id]    <= header_result && header_ok && !header_cut;
         hdr_done_r[i_head.id] <= 1'b1;
       end
       if (header_take && !i_head.ignore) begin
         done_r[i_head.id]   <= 1'b1;
-        accept_r[i_head.id] <= header_ok && !header_cut;
+        accept_r[i_head.id] <= header_result && header_ok && !header_cut;
       end
-      if (header_take && i_golay_ok) begin
+      if (header_result && i_golay_ok) begin
         last_header_r <= i_golay_info;
       end
       if (cancel) begin
@@ -267,7 +270,7 @@ module rdm_demap_sync_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (header_take) begin
+    if (header_result) begin
       code_r[i_head.id] <= i_golay_code;
     end
   end
@@ -298,6 +301,9 @@ module rdm_demap_sync_ctrl
       && !cancel);
   a_cancel_in_acquire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel |-> state_r == SYNC_ACQUIRE);
+  a_skip_has_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_skip |-> i_head_valid
+      && !i_golay_valid);
 `endif
 
 endmodule

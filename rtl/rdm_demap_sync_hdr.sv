@@ -30,6 +30,7 @@ module rdm_demap_sync_hdr
     output logic                       o_hdr_valid,
     output logic        [  CODE_W-1:0] o_hdr_code,
     output logic                       o_hdr_live,
+    output logic                       o_hdr_skip,
     output logic                       o_omega_valid,
     output logic signed [        15:0] o_omega
 );
@@ -43,6 +44,7 @@ module rdm_demap_sync_hdr
   localparam int RES_W = 24;
   localparam int ATAN_IN_W = 18;
   localparam int HOLD = 14;
+  localparam int HOLD_TO_CODE = 7;
   localparam int GEAR_MAX = 5;
   localparam int GEAR_W = 3;
   localparam int TAGS = 3;
@@ -58,6 +60,7 @@ module rdm_demap_sync_hdr
   logic                hdr_live_r;
   logic                hdr_copy;
   logic                hdr_end;
+  logic                hdr_skip;
 
   always_comb begin
     hdr_copy = 1'b0;
@@ -77,6 +80,11 @@ module rdm_demap_sync_hdr
       hdr_len_r   <= i_len;
     end
   end
+
+  // A frame copied while an earlier header is still open takes over the slicer. The open header
+  // is given up and reported as a skip in step with its code bits, so that every loaded frame
+  // keeps exactly one result, in order.
+  assign hdr_skip = hdr_copy && hdr_live_r && !hdr_end;
 
   // header symbols are taken only for a copied frame, once
   always_ff @(posedge i_clk) begin
@@ -334,6 +342,7 @@ module rdm_demap_sync_hdr
   rail_t                 hdr_im5_r   [WORD_SYMS];
   logic  [WORD_SYMS-1:0] hdr_in;
   logic  [WORD_SYMS-1:0] done5_r;
+  logic                  skip5_r;
   logic  [   SLOT_W-1:0] slot5_r     [WORD_SYMS];
   rail_t                 prev_re_r   [        3];
   rail_t                 prev_im_r   [        3];
@@ -353,10 +362,12 @@ module rdm_demap_sync_hdr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done5_r <= '0;
+      skip5_r <= 1'b0;
     end else if (i_en) begin
       for (int s = 0; s < WORD_SYMS; s++) begin
         done5_r[s] <= hdr_in[s] && header_index[s][1:0] == 2'd3;
       end
+      skip5_r <= hdr_skip;
     end
   end
 
@@ -417,6 +428,7 @@ module rdm_demap_sync_hdr
   logic signed [MULT_W-1:0] bit_re6_r    [2];
   logic signed [MULT_W-1:0] bit_im6_r    [2];
   logic        [       1:0] bit_valid6_r;
+  logic                     skip6_r;
   logic        [       1:0] bit_live6_r;
   logic        [SLOT_W-1:0] bit_slot6_r  [2];
   logic        [DIST_W-1:0] bit_span6_r  [2];
@@ -424,10 +436,12 @@ module rdm_demap_sync_hdr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bit_valid6_r <= '0;
+      skip6_r      <= 1'b0;
     end else if (i_en) begin
       for (int b = 0; b < 2; b++) begin
         bit_valid6_r[b] <= |done5_r[4*b+:4];
       end
+      skip6_r <= skip5_r;
     end
   end
 
@@ -464,11 +478,12 @@ module rdm_demap_sync_hdr
   } code_bit_t;
 
   typedef code_bit_t [1:0] code_pair_t;
-  typedef logic [$bits(code_pair_t)-1:0] hold_t;
+  typedef logic [$bits(code_pair_t):0] hold_t;
 
   code_pair_t bits_in;
   code_pair_t bits_out;
   hold_t      hold_out;
+  logic       skip_out;
 
   for (genvar b = 0; b < 2; b++) begin : g_bit_in
     assign bits_in[b] = '{
@@ -489,7 +504,7 @@ module rdm_demap_sync_hdr
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_en(i_en),
-      .i_data(hold_t'(bits_in)),
+      .i_data({skip6_r, bits_in}),
       .o_data(hold_out)
   );
 
@@ -508,9 +523,21 @@ module rdm_demap_sync_hdr
   end
 
   always_comb begin
-    bits_out = code_pair_t'(hold_out);
+    bits_out = code_pair_t'(hold_out[$bits(code_pair_t)-1:0]);
     for (int b = 0; b < 2; b++) begin
       bits_out[b].valid = bits_out[b].valid && hold_filled;
+    end
+    skip_out = hold_out[$bits(code_pair_t)] && hold_filled;
+  end
+
+  // skips keep step with the code bits up to the codeword
+  logic [HOLD_TO_CODE-1:0] skip_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_line_r <= '0;
+    end else if (i_en) begin
+      skip_line_r <= {skip_line_r[HOLD_TO_CODE-2:0], skip_out};
     end
   end
 
@@ -673,8 +700,10 @@ module rdm_demap_sync_hdr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_hdr_valid <= 1'b0;
+      o_hdr_skip  <= 1'b0;
     end else begin
       o_hdr_valid <= i_en && last_r;
+      o_hdr_skip  <= i_en && skip_line_r[HOLD_TO_CODE-1];
     end
   end
 
@@ -747,6 +776,8 @@ module rdm_demap_sync_hdr
       i_en && bits_out[1].valid |-> residual_known_r[bits_out[1].tag]);
   a_hdr_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_valid |=> !o_hdr_valid);
+  a_skip_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_skip |-> !o_hdr_valid);
 `endif
 
 endmodule

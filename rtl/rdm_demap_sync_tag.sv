@@ -210,11 +210,12 @@ module rdm_demap_sync_tag
           if (q == data_base && accepted) begin
             beats = cur_r.beats;
           end
-          if (q + POS_W'(1'b1) == cur_end || before_cut) begin
-            tags[s].eof     = 1'b1;
-            tags[s].aborted = cur_cut_r || (accepted && next_valid && queue_slip_r[0]);
-            abort           = tags[s].aborted && !cur_cut_r;
-          end
+        end
+        // the next start can also end a frame in its unique word or header
+        if ((q + POS_W'(1'b1) == cur_end || before_cut) && !pilot_cut) begin
+          tags[s].eof     = 1'b1;
+          tags[s].aborted = cur_cut_r || (accepted && next_valid && queue_slip_r[0]);
+          abort           = tags[s].aborted && !cur_cut_r;
         end
         if (cur_cut_r && q + POS_W'(1'b1) == cur_end && !pilot_cut) begin
           tags[s].eof     = 1'b1;

@@ -600,6 +600,21 @@ pulses ``hdr_mismatch``. Either drops the frame. Headers of frames dropped
 by a slip or by a failed acquisition make no event. ``last_header`` takes
 every decodable h.
 
+The slicer serves one header at a time. A frame takes it over in the word at
+the header tap that holds its symbol 8, and a header that is still open in
+that word (its last symbol lies in a later word) is given up. Frames of one
+chain are at least a frame length apart, so this happens only when the
+search finds a frame while a frame of the stopped chain is still in its
+header at the header tap, for example 119 symbols after a frame placed by a
+failed acquisition with a 44-symbol unique word. A given-up header is
+reported in order with the other header results, at the time its result
+would have come had its last symbol been in the word in which it was given
+up. It drops its frame and leaves ``hdr_known``, ``last_header`` and w_hat
+alone, and it makes no event, decides no acquisition and does not count in
+lock. Every frame loaded into the header engine therefore has exactly one
+result, and that result comes before the first header symbol of the frame
+reaches the output.
+
 Refinement over unique word and header
 --------------------------------------
 
@@ -651,7 +666,9 @@ the frames decided before it, modulo 16, so the first frame after reset has
 id 0. Symbols are tagged by their frame index
 q = position - S as described in the frame format. The frame ends at the
 earlier of S plus its length and the next frame's start, and its last
-symbol carries ``eof``. In the normal case this is the last data symbol.
+symbol carries ``eof``. In the normal case this is the last data symbol. A
+frame found by the search can start in the unique word or header of a frame
+of the stopped chain, which then ends with ``eof`` on that field.
 When the next frame starts one symbol early, the frame loses its last
 symbol. A pilot block that does not end before the last symbol of its frame,
 which a slip or a cut can leave, is not part of the frame. Its symbols are
@@ -854,7 +871,7 @@ to form and the on-time points wait for it in registers.
    * - flush flags of lanes 0 to 3 of the next output word (gateway build only)
      - 64 x 8
    * - code-bit hold in the header engine
-     - 16 x 188
+     - 16 x 190
 
 Limitations
 -----------
@@ -863,6 +880,11 @@ The rule for frames that end in or near the padding sees only flush flags. A
 cut through ``i_cut`` comes without padding, so a frame that ends fewer than 4
 symbols before its C is passed on whole, although the equalizer filters its
 last symbols with the points of the symbols after C. This case is not run.
+
+A frame whose header is given up is dropped even when it is a true frame.
+Frames placed by a failed acquisition are dropped anyway, but after a loss of
+lock by headers the frames placed before it keep their own header results
+unless the search finds a frame in their header. This case is not run.
 
 The check of a predicted frame uses the estimate w_hat held when it is
 armed, which is the estimate of a frame one or more frames earlier. Only the
@@ -1004,6 +1026,20 @@ at a carrier offset of 1% of the symbol rate and requires no unique-word
 miss, which the first prediction after the search counts when it is checked
 with the estimate from before the search.
 
+``cancel_overlap`` runs noiseless frames of 241 symbols (44-symbol unique
+word 0x863E4FA97F, 101 data symbols) with one word every nine clocks and the
+reset values of ``SYNC_THRESH`` and ``SYNC_CTRL``. The unique words of
+frames 4 to 7 are silent, so lock is lost at the check of frame 7. A copy of
+the unique word 122 symbols into frame 7 is found by the search, copies one
+symbol early and one symbol late are placed from it as two slips, its header
+fails, and the search finds frame 10, 119 symbols after the second slip and
+while that slip's header is still open. The run requires this sequence of
+decisions, four failed headers, two slips, one loss of lock, two lock gains
+and lock at the end, no decision at the output stage after the symbols it
+labels in either build, and that every frame from frame 10 on that leaves
+within the run carries exactly the tags of an accepted frame (at least 10
+frames).
+
 The ``dr9`` runs lock at 10 dB on four frames and then hold lock at 1 dB. They
 accept unique-word misses in up to 1 + F / 100 of the F frames at 1 dB, as
 allowed above, and require every frame to be placed, no slip, no header
@@ -1040,8 +1076,11 @@ with the model instead of counting false peaks (it requires at least 20 hits).
 
    * - Run
      - Result
-   * - ``dv/unit/sync``, every line of ``runs`` (59 runs)
+   * - ``dv/unit/sync``, every line of ``runs`` (60 runs)
      - all pass, with no mismatch of w_hat, code bits or flywheel outputs
+   * - ``dv/unit/sync`` ``cancel_overlap``
+     - pass, the header of the second slip is given up, and the 16 frames
+       from frame 10 on leave accepted
    * - ``dv/unit/sync`` ``dropout_pad_end``, ``dropout_pad_near`` and
        ``dropout_pad_clear`` on the RTL and model without the flush rule
      - the first two fail on the missing ``aborted`` (both builds, and the

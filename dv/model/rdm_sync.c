@@ -89,7 +89,7 @@ typedef struct {
 } window_t;
 
 // a decision that waits for an input word and then a number of clocks
-enum { ACT_CHECK, ACT_HEADER, ACT_REFINE, ACT_FOUND };
+enum { ACT_CHECK, ACT_HEADER, ACT_SKIP, ACT_REFINE, ACT_FOUND };
 
 typedef struct {
   int type, extra, w_hat, low;
@@ -523,6 +523,27 @@ static int engine_word(sync_t *m, engine_t *g, int64_t wk, int is_header, window
   }
   g->phase = (g->phase + 8 * wn) & 0xffff;
 
+  // A frame whose symbol 8 is in this word takes over the header slicer, and a header still
+  // open before it is given up. The skip leaves when that header's result would have, had it
+  // ended in this word.
+  for (int i = 0; is_header && i < m->nheads; i++) {
+    int64_t copy = m->heads[i].start + 8;
+    if (copy < p0 || copy > p0 + 7) continue;
+    for (int k = 0; k < i; k++) {
+      header_t *o = &m->heads[k];
+      if (o->start + o->uw_len + 95 <= p0 + 7) continue;
+      window_t w;
+      memset(&w, 0, sizeof(w));
+      w.seq = o->seq;
+      schedule(m, ACT_SKIP, m->words + 27, 5, &w, 0);
+      note(m, "header of frame at %lld given up\n", (long long)o->start);
+      memmove(o, o + 1, (size_t)(m->nheads - k - 1) * sizeof(header_t));
+      m->nheads--;
+      k--;
+      i--;
+    }
+  }
+
   // the check ends with the window of offset +1, the header reference with the unique word
   if (!g->has_act || p0 + 7 < g->act.start + g->act.uw_len - is_header) return 0;
   g->has_act = 0;
@@ -923,7 +944,7 @@ static void run_actions(sync_t *m, int at_end) {
     int late = a.type == ACT_REFINE || a.type == ACT_FOUND;
     if (a.due_clock < 0 || a.due_clock > m->clock || late != at_end) continue;
     if (at_end && a.low != pass) continue;
-    if (!at_end && (a.type == ACT_HEADER) != pass) continue;
+    if (!at_end && (a.type == ACT_HEADER || a.type == ACT_SKIP) != pass) continue;
     memmove(&m->actions[i], &m->actions[i + 1], (size_t)(m->nactions - i - 1) * sizeof(action_t));
     m->nactions--;
     i--;
@@ -932,6 +953,13 @@ static void run_actions(sync_t *m, int at_end) {
       check_outcome(m, &a.r);
     } else if (a.type == ACT_HEADER) {
       if (take_header(m, a.r.seq, &h)) header_decide(m, &h);
+    } else if (a.type == ACT_SKIP) {
+      // a given-up header drops its frame and decides nothing else
+      frame_t *f = frame_by_seq(m, a.r.seq);
+      if (f) {
+        f->status = HDR_DROPPED;
+        f->mute = 1;
+      }
     } else {
       m->w_hat = a.w_hat;
       note(m, "w_hat %d\n", a.w_hat);
