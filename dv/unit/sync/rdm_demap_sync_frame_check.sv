@@ -519,6 +519,19 @@ module rdm_demap_sync_frame_check;
   int          found;
   bit          fail_in_second;
 
+  // flywheel decisions in a clock in which w_hat takes a new value
+  int          refine_decided;
+
+  always @(posedge clk) begin
+    if (checking && rst_n && u_gateway.decide && !u_gateway.decide_info.search
+        && (u_gateway.u_issue.i_atan_valid
+            && u_gateway.u_issue.search_omega != u_gateway.u_issue.o_omega
+            || u_gateway.u_issue.i_refine_valid
+            && u_gateway.u_issue.i_refine_omega != u_gateway.u_issue.o_omega)) begin
+      refine_decided++;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       last_state <= SYNC_SEARCH;
@@ -754,6 +767,20 @@ module rdm_demap_sync_frame_check;
         sc.phase = 3.0;
         sc.set_snr(12.0);
         sc.add_frames(8);
+      end
+      // Frames about as long as the latency from a header to the check of the next frame, so
+      // that w_hat changes now and then in the clock in which a flywheel frame is decided.
+      "refine_decide": begin
+        int frames;
+        int data_len;
+        frames = 40;
+        data_len = 495;
+        void'($value$plusargs("frames=%d", frames));
+        void'($value$plusargs("data_len=%d", data_len));
+        sc.fmt  = '{uw_len: 32, data_len: data_len, pilot_en: 1'b0, pilot_code: 0, modulation: 0};
+        sc.freq = 0.004;
+        sc.set_snr(12.0);
+        sc.add_frames(frames);
       end
       // the first prediction after the search is checked at 1% of the symbol rate
       "freq_1pct": begin
@@ -1563,6 +1590,7 @@ module rdm_demap_sync_frame_check;
     seen            = '{default: 0};
     found           = 0;
     fail_in_second  = 1'b0;
+    refine_decided  = 0;
     setup(test);
     gaps = new(32'h1234);
 
@@ -1715,6 +1743,13 @@ module rdm_demap_sync_frame_check;
       errors++;
     end
 
+    if (test == "refine_decide") begin
+      $display("%0d flywheel decisions in a clock in which w_hat changed", refine_decided);
+      if (refine_decided == 0) begin
+        $display("no flywheel decision met a change of w_hat");
+        errors++;
+      end
+    end
     if (test == "cancel_pending" && !fail_in_second) begin
       $display("the header failure did not come after the second search decision");
       errors++;
