@@ -248,8 +248,9 @@ whose clock the search registered the pick. w_hat takes the same value at the
 end of the 8th clock after the decision (the CORDIC). A prediction armed
 before then is armed with the previous w_hat, and the check engine replaces
 it with the new value in that clock (see below). A frame placed
-by the flywheel takes w_hat, as it is when the frame is decided, as its
-coarse frequency. The header engine then refines the estimate of a found
+by the flywheel takes w_hat, as it is at the end of the clock in which the
+frame is decided, as its coarse frequency, so an estimate that w_hat takes
+in that clock is used. The header engine then refines the estimate of a found
 frame from its own unique word, and that of every frame whose header decodes
 from its unique word and header together (see below).
 
@@ -1040,6 +1041,14 @@ labels in either build, and that every frame from frame 10 on that leaves
 within the run carries exactly the tags of an accepted frame (at least 10
 frames).
 
+``refine_decide`` runs frames of 609 symbols (32-symbol unique word, 481 data
+symbols) at 12 dB with a carrier offset of 0.004 turn per symbol. At this
+length the check of a frame is decided within a few clocks of the refinement
+from the header of the frame before, and the run requires at least one
+flywheel decision in a clock in which w_hat takes a different value. The
+model comparison of w_hat and the code bits then checks that the frame takes
+the new value.
+
 The ``dr9`` runs lock at 10 dB on four frames and then hold lock at 1 dB. They
 accept unique-word misses in up to 1 + F / 100 of the F frames at 1 dB, as
 allowed above, and require every frame to be placed, no slip, no header
@@ -1076,11 +1085,13 @@ with the model instead of counting false peaks (it requires at least 20 hits).
 
    * - Run
      - Result
-   * - ``dv/unit/sync``, every line of ``runs`` (60 runs)
+   * - ``dv/unit/sync``, every line of ``runs`` (61 runs)
      - all pass, with no mismatch of w_hat, code bits or flywheel outputs
    * - ``dv/unit/sync`` ``cancel_overlap``
      - pass, the header of the second slip is given up, and the 16 frames
        from frame 10 on leave accepted
+   * - ``dv/unit/sync`` ``refine_decide``
+     - pass, 5 flywheel decisions in a clock in which w_hat changed
    * - ``dv/unit/sync`` ``dropout_pad_end``, ``dropout_pad_near`` and
        ``dropout_pad_clear`` on the RTL and model without the flush rule
      - the first two fail on the missing ``aborted`` (both builds, and the

@@ -130,6 +130,8 @@ typedef struct {
   frame_t frames[MAX_FRAMES];
   int nframes;
   int64_t seq;
+  // flywheel frame decided in this clock, which takes w_hat as it is at the end of the clock
+  int64_t fly_seq;
 
   engine_t chk, hdr;
   header_t heads[4];
@@ -602,7 +604,7 @@ static void check_outcome(sync_t *m, const window_t *r) {
 
   if (pass[chosen + 1] && at == k.target) {
     m->miss = 0;
-    place(m, at, k.bank, &k.cfg, KIND_FLY, m->w_hat);
+    m->fly_seq = place(m, at, k.bank, &k.cfg, KIND_FLY, m->w_hat)->seq;
   } else if (m->miss + 1 >= limit) {
     // a slip counts as a miss, and neither is placed at the limit
     event(m, pass[chosen + 1] ? RDM_SYNC_SLIP : RDM_SYNC_UW_MISS);
@@ -622,11 +624,11 @@ static void check_outcome(sync_t *m, const window_t *r) {
       }
     }
     shift_after(m, k.seq, (int)(at - k.target));
-    place(m, at, k.bank, &k.cfg, KIND_SLIP, m->w_hat);
+    m->fly_seq = place(m, at, k.bank, &k.cfg, KIND_SLIP, m->w_hat)->seq;
   } else {
     event(m, RDM_SYNC_UW_MISS);
     m->miss++;
-    place(m, k.target, k.bank, &k.cfg, KIND_MISS, m->w_hat);
+    m->fly_seq = place(m, k.target, k.bank, &k.cfg, KIND_MISS, m->w_hat)->seq;
   }
 }
 
@@ -1080,6 +1082,13 @@ void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out) {
     m->regs.hdr_valid = 0;
   }
   run_actions(m, 1);
+  if (m->fly_seq != 0) {
+    frame_t *f = frame_by_seq(m, m->fly_seq);
+    if (f) f->w = m->w_hat;
+    for (int i = 0; i < m->hdr.npend; i++)
+      if (m->hdr.pend[i].seq == m->fly_seq) m->hdr.pend[i].w = m->w_hat;
+    m->fly_seq = 0;
+  }
 
   // pulses that wait their turn; a trimmed record is counted in the clock after the cut
   if (m->cut_pending > 0) {
