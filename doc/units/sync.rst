@@ -884,8 +884,8 @@ last symbols with the points of the symbols after C. This case is not run.
 
 A frame whose header is given up is dropped even when it is a true frame.
 Frames placed by a failed acquisition are dropped anyway, but after a loss of
-lock by headers the frames placed before it keep their own header results
-unless the search finds a frame in their header. This case is not run.
+lock by headers the frames placed before the loss are decided by their own
+headers unless the search finds a frame in one of them. This case is not run.
 
 The check of a predicted frame uses the estimate w_hat held when it is
 armed, which is the estimate of a frame one or more frames earlier. Only the
@@ -1183,6 +1183,15 @@ with the model instead of counting false peaks (it requires at least 20 hits).
      - fail with frames whose two data symbols carry bit errors, also without
        a dropout, while the synchronizer boundary agrees with its model except
        for header code bits, which are reported only
+   * - ``dv/top/telemetry`` every line of ``runs`` and ``runs_ctrl`` (78 runs)
+     - all pass
+   * - ``dv/top/gateway`` every line of ``runs`` and ``runs_ctrl`` (97 runs)
+     - 93 pass, and the four ``ctrl_acquire_drawn`` runs of the known-issues
+       list fail on bit errors after acquisition with no mismatch at the
+       synchronizer boundary
+   * - ``dv/top/gateway`` ``ctrl_fade_eq_relock_rand_s2`` and
+       ``ctrl_level_step_m30_8psk_sps3p7`` (long list)
+     - pass, with no mismatch at the synchronizer boundary
 
 The top-level runs were made with ``RUN_ONLY`` on ``dv/scripts/run_unit.sh``,
 or with the run's binary and arguments and ``+segment``. The coverage figures
