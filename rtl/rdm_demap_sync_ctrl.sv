@@ -69,7 +69,7 @@ module rdm_demap_sync_ctrl
   logic        [       IDS-1:0] hdr_done_r;
   logic        [    CODE_W-1:0] code_r        [IDS];
   logic                         header_take;
-  logic                         header_result;
+  logic                         header_pop;
   logic                         cancel;
   logic                         lose;
   logic                         decide;
@@ -91,8 +91,8 @@ module rdm_demap_sync_ctrl
 
   assign header_end = i_head.start + POS_W'(i_head_cfg.uw_len) + $unsigned(POS_W'(HDR_SYMS));
   assign header_cut = i_head.old && $signed(header_end - i_cut_pos) > 0;
-  assign header_result = i_golay_valid && i_head_valid;
-  assign header_take = header_result || (i_skip && i_head_valid);
+  assign header_take = i_golay_valid && i_head_valid;
+  assign header_pop = header_take || (i_skip && i_head_valid);
   assign header_match = i_golay_info[1:0] == 2'(i_head_cfg.modulation)
       && i_golay_info[2] == i_head_cfg.pilot_en && i_golay_info[7:3] == i_head_cfg.pilot_code
       && i_golay_info[HDR_BITS-1:8] == '0 && i_golay_live;
@@ -101,7 +101,7 @@ module rdm_demap_sync_ctrl
 
   // Headers of flywheel frames count in lock, because a window that holds no unique word can
   // still pass the check at a low check_thresh.
-  assign header_count = header_result && !i_head.ignore && !header_cut && !i_head.search
+  assign header_count = header_take && !i_head.ignore && !header_cut && !i_head.search
       && state_r == SYNC_LOCK;
 
   always_comb begin
@@ -125,7 +125,7 @@ module rdm_demap_sync_ctrl
     decide_im = '0;
 
     // header results, while a given-up header decides nothing
-    if (header_result && !i_head.ignore && !header_cut) begin
+    if (header_take && !i_head.ignore && !header_cut) begin
       if (!i_golay_ok) begin
         evt.hdr_fail = 1'b1;
       end else if (!header_match) begin
@@ -242,15 +242,15 @@ module rdm_demap_sync_ctrl
         known_r[next_id_r]    <= 1'b0;
         hdr_done_r[next_id_r] <= 1'b0;
       end
-      if (header_take) begin
-        known_r[i_head.id]    <= header_result && header_ok && !header_cut;
+      if (header_pop) begin
+        known_r[i_head.id]    <= header_take && header_ok && !header_cut;
         hdr_done_r[i_head.id] <= 1'b1;
       end
-      if (header_take && !i_head.ignore) begin
+      if (header_pop && !i_head.ignore) begin
         done_r[i_head.id]   <= 1'b1;
-        accept_r[i_head.id] <= header_result && header_ok && !header_cut;
+        accept_r[i_head.id] <= header_take && header_ok && !header_cut;
       end
-      if (header_result && i_golay_ok) begin
+      if (header_take && i_golay_ok) begin
         last_header_r <= i_golay_info;
       end
       if (cancel) begin
@@ -270,7 +270,7 @@ module rdm_demap_sync_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (header_result) begin
+    if (header_take) begin
       code_r[i_head.id] <= i_golay_code;
     end
   end
@@ -283,7 +283,7 @@ module rdm_demap_sync_ctrl
   assign o_decide_im   = decide_im;
   assign o_cancel      = cancel;
   assign o_lose        = lose;
-  assign o_header_take = header_take;
+  assign o_header_take = header_pop;
   assign o_evt         = evt;
   assign o_done        = done_r;
   assign o_accept      = accept_r;
