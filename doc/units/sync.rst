@@ -1039,7 +1039,11 @@ decisions, four failed headers, two slips, one loss of lock, two lock gains
 and lock at the end, no decision at the output stage after the symbols it
 labels in either build, and that every frame from frame 10 on that leaves
 within the run carries exactly the tags of an accepted frame (at least 10
-frames).
+frames). ``+into=N`` moves the false copy to N symbols into frame 7, and the
+``runs_long`` lines ``cancel_overlap_into116`` and ``cancel_overlap_into124``
+give up the header at other positions. From 126 symbols on, the cancel comes
+too late for the search to take frame 10, and the run fails on the sequence
+of decisions.
 
 ``refine_decide`` runs frames of 609 symbols (32-symbol unique word, 481 data
 symbols) at 12 dB with a carrier offset of 0.004 turn per symbol. At this

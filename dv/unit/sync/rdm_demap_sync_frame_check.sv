@@ -1410,6 +1410,7 @@ module rdm_demap_sync_frame_check;
     int                  length;
     int                  words;
     int                  false_start;
+    int                  into;
     int                  first;
     logic [HDR_BITS-1:0] info;
 
@@ -1424,20 +1425,22 @@ module rdm_demap_sync_frame_check;
     length = frame_length(sc.fmt);
 
     // The unique words of frames OVERLAP_LOST to OVERLAP_FALSE are silent, so the flywheel
-    // misses them up to the limit. A copy of the unique word follows 122 symbols into frame
-    // OVERLAP_FALSE, and copies one symbol early and one symbol late lie where the flywheel
-    // predicts the next two frames from it.
+    // misses them up to the limit. A copy of the unique word follows 122 symbols (+into) into
+    // frame OVERLAP_FALSE, and copies one symbol early and one symbol late lie where the
+    // flywheel predicts the next two frames from it.
     for (int g = OVERLAP_LOST; g <= OVERLAP_FALSE; g++) begin
       for (int k = 0; k < sc.fmt.uw_len; k++) begin
         sc.re[sc.gen_start[g]+k] = 0;
         sc.im[sc.gen_start[g]+k] = 0;
       end
     end
-    false_start = sc.gen_start[OVERLAP_FALSE] + OVERLAP_INTO;
+    into = OVERLAP_INTO;
+    void'($value$plusargs("into=%d", into));
+    false_start = sc.gen_start[OVERLAP_FALSE] + into;
     want.push_back('{start: false_start, search: 1'b1, slip: 1'b0});
     want.push_back('{start: false_start + length - 1, search: 1'b0, slip: 1'b1});
     want.push_back('{start: false_start + 2 * length, search: 1'b0, slip: 1'b1});
-    want.push_back('{start: false_start + 2 * length + 119, search: 1'b1, slip: 1'b0});
+    want.push_back('{start: false_start + 3 * length - into, search: 1'b1, slip: 1'b0});
     foreach (want[i]) begin
       if (i == 0 || i == 3) continue;
       for (int k = 0; k < sc.fmt.uw_len; k++) begin
