@@ -31,6 +31,7 @@ module rdm_carrier
     output sym_tag_t      [WORD_SYMS-1:0] o_ff_tags,
     output logic          [  BEATS_W-1:0] o_ff_beats,
     output logic                          o_ff_loss_mark,
+    output logic                          o_ff_level_mark,
     input  logic                          i_eq_valid,
     input  sym_t          [WORD_SYMS-1:0] i_eq_syms,
     input  sym_tag_t      [WORD_SYMS-1:0] i_eq_tags,
@@ -286,6 +287,22 @@ module rdm_carrier
 
   assign o_ff_loss_mark = loss_pop;
 
+  // loud marks through the feedforward section, by sequence number like the losses
+  localparam int MARK_W = $clog2(DELAY_WORDS + 1);
+  localparam int MARKS = 1 << MARK_W;
+
+  logic [MARKS-1:0] level_mark_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_mark_r <= '0;
+    end else if (i_valid) begin
+      level_mark_r[in_seq_r[MARK_W-1:0]] <= i_loud_mark;
+    end
+  end
+
+  assign o_ff_level_mark = o_ff_valid && level_mark_r[out_seq_r[MARK_W-1:0]];
+
   // tracking section input, from the equalizer or the on-time points
   logic                     track_valid;
   sym_t     [WORD_SYMS-1:0] track_syms;
@@ -372,6 +389,11 @@ module rdm_carrier
   // a dropout loss leaves the section with a word, and the loss queue never overflows
   a_loss_with_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ff_loss_mark |-> o_ff_valid);
+  a_level_with_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ff_level_mark |-> o_ff_valid);
+  a_level_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    LOSS_SEQ_W'(in_seq_r - out_seq_r) < LOSS_SEQ_W'(MARKS));
   a_loss_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     loss_push |-> loss_count_r < LOSS_COUNT_W'(unsigned'(LOSSES)) || loss_pop);

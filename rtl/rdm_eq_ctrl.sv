@@ -11,6 +11,7 @@ module rdm_eq_ctrl
     input  logic                i_dropout_active,
     input  logic                i_valid,
     input  logic                i_level_steady,
+    input  logic                i_level_mark,
     input  logic                i_loss_mark,
     input  logic    [CNT_W-1:0] i_mer_sig,
     input  logic    [CNT_W-1:0] i_mer_err,
@@ -91,18 +92,27 @@ module rdm_eq_ctrl
     end
   end
 
-  // clocks of steady level
-  // the gains are still moving when the level flags clear, so adaptation waits for
-  // 2^LEVEL_SETTLE_LOG2 clocks of steady level
+  // words received after the last loud word
+  // The gains ahead still move for a while after the level flags clear, and the time they take
+  // grows with the symbol period, so the settle is counted in words that carry the mark. The
+  // flags themselves stop the writes at once, before the first loud words, which are marked a
+  // little late, arrive. Reset leaves the count full, because the words received while the
+  // gains wind up from reset carry the mark.
+  localparam logic [LEVEL_SETTLE_LOG2:0] SETTLE_FULL = {1'b1, LEVEL_SETTLE_LOG2'(0)};
+
   logic [LEVEL_SETTLE_LOG2:0] settle_r;
+  logic                       settled;
   logic                       level_ok;
 
-  assign level_ok = level_r && settle_r[LEVEL_SETTLE_LOG2];
+  assign settled  = settle_r[LEVEL_SETTLE_LOG2];
+  assign level_ok = level_r && settled;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !level_r) begin
+    if (!i_rst_n) begin
+      settle_r <= SETTLE_FULL;
+    end else if (i_level_mark) begin
       settle_r <= '0;
-    end else if (!settle_r[LEVEL_SETTLE_LOG2]) begin
+    end else if (i_valid && !settled) begin
       settle_r <= settle_r + 1'b1;
     end
   end
@@ -208,8 +218,14 @@ module rdm_eq_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_uw_fail |-> o_load);
   a_no_write_unsteady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !level_ok |-> !o_write_ok);
-  a_settle_from_steady :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(level_ok) |-> $past(level_r));
+  a_settle_on_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      settled
+  ) |-> $past(
+      i_valid && !i_level_mark
+  ));
+  a_mark_with_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_level_mark |-> i_valid);
   a_unsteady_drops_gradients :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !level_ok |=> fresh_r == '0);
   a_stuck_restarts_auto_cma :

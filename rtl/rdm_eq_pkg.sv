@@ -25,7 +25,7 @@ package rdm_eq_pkg;
 
   // words adapted in cma before a window below the dd switch restarts the unit
   localparam int CMA_LIMIT_LOG2 = 14;
-  localparam int LEVEL_SETTLE_LOG2 = 8;
+  localparam int LEVEL_SETTLE_LOG2 = 10;
 
   // unique-word check
   localparam int UW_K_W = 7;

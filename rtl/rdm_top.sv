@@ -485,6 +485,7 @@ module rdm_top
   sym_tag_t    [WORD_SYMS-1:0] ff_tags;
   logic        [  BEATS_W-1:0] ff_beats;
   logic                        ff_loss_mark;
+  logic                        ff_level_mark;
   logic                        eq_valid;
   sym_t        [WORD_SYMS-1:0] eq_syms;
   sym_tag_t    [WORD_SYMS-1:0] eq_tags;
@@ -521,6 +522,7 @@ module rdm_top
       .o_ff_tags      (ff_tags),
       .o_ff_beats     (ff_beats),
       .o_ff_loss_mark (ff_loss_mark),
+      .o_ff_level_mark(ff_level_mark),
       .i_eq_valid     (eq_valid),
       .i_eq_syms      (eq_syms),
       .i_eq_tags      (eq_tags),
@@ -550,6 +552,7 @@ module rdm_top
         .i_timing_lock (ted_stat.lock),
         .i_frame_lock  (sync_stat.lock),
         .i_level_steady(level_steady),
+        .i_level_mark  (ff_level_mark),
         .i_mer_sig     (demap_stat.mer_sig),
         .i_mer_err     (demap_stat.mer_err),
         .i_mer_done    (demap_evt.mer_done),
@@ -575,6 +578,7 @@ module rdm_top
     sym_tag_t    [WORD_SYMS-1:0] unused_ff_tags;
     logic        [  BEATS_W-1:0] unused_ff_beats;
     logic                        unused_loss_mark;
+    logic                        unused_level_mark;
     logic signed [         15:0] unused_track_phase;
     eq_cfg_t                     unused_eq_cfg;
     assign unused_ff_valid    = ff_valid;
@@ -582,6 +586,7 @@ module rdm_top
     assign unused_ff_tags     = ff_tags;
     assign unused_ff_beats    = ff_beats;
     assign unused_loss_mark   = ff_loss_mark;
+    assign unused_level_mark  = ff_level_mark;
     assign unused_track_phase = track_phase;
     assign unused_eq_cfg      = eq_cfg;
     /* verilator lint_on UNUSEDSIGNAL */

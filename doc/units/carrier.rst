@@ -125,6 +125,11 @@ section.
      - out
      - 1 bit
      - with ``o_ff_valid``, the output word carries the mark of ``i_loss_mark``
+   * - ``o_ff_level_mark``
+     - out
+     - 1 bit
+     - with ``o_ff_valid``, ``i_loud_mark`` of the same word, to the
+       equalizer's ``i_level_mark``
    * - ``i_eq_valid``, ``i_eq_syms``, ``i_eq_tags``, ``i_eq_beats``
      - in
      - 8 x ``sym_t`` and sideband
@@ -1458,7 +1463,10 @@ the output word of the same number. Two dropouts that end frame lock are
 separated by at least the flush words of the first and a new acquisition (the
 unique word, the header and its decode), about 90 words, while the section
 holds about 175 words, so a third mark is not expected. An assertion checks
-that none is lost.
+that none is lost. The loud mark of every word is kept in a 256-bit register
+indexed by the low 8 bits of the same numbers and given on
+``o_ff_level_mark`` with the output word, which is exact because the section
+never holds 256 words (also checked by an assertion).
 
 Verification
 ------------

@@ -78,7 +78,12 @@ Ports
      - in
      - 1 bit
      - both gain loops ahead of the equalizer (the front end's AGC and the
-       matched filter's in-band gain) are settled near their targets
+       matched filter's in-band gain) are near their targets now
+   * - ``i_level_mark``
+     - in
+     - 1 bit
+     - with ``i_valid``, the word was received while ``i_level_steady`` was
+       low (``o_ff_level_mark`` of the carrier recovery)
    * - ``i_mer_sig``, ``i_mer_err``, ``i_mer_done``
      - in
      - ``CNT_W`` bits, 1 bit
@@ -175,8 +180,8 @@ The marked word is the compactor's partial word, which can still hold the last
 symbols of a frame received whole, and a word is filtered only when the next
 word arrives. The restart therefore waits for that next word, so the marked
 word is filtered with the taps that the frame was received under. ``i_mer_*``,
-``i_frame_cfg``, ``i_demap_cfg``, ``i_track_phase`` and ``i_cfg.tap_sel`` are
-used as they are on the ports.
+``i_frame_cfg``, ``i_demap_cfg``, ``i_track_phase``, ``i_level_mark`` and
+``i_cfg.tap_sel`` are used as they are on the ports.
 
 .. list-table::
    :header-rows: 1
@@ -322,9 +327,17 @@ hold:
   updates and on a settled input level.
 
 The level is settled in a cycle when the registered ``i_level_steady`` is high
-and has been high in the 256 cycles before. The level flags of the gain loops
-clear while the gains are still moving, and CMA started at that point can
-settle on a wrong solution after a fade that outlasts the gain hold.
+and none of the last 1,024 words that arrived before that cycle
+(``LEVEL_SETTLE_LOG2`` 10) had ``i_level_mark`` set. The mark is given at the
+synchronizer's input while ``i_level_steady`` is low, and it travels with the
+word through the synchronizer and the feedforward section, so the count starts
+from the words that the unit filters. The gains are still moving when their
+level flags clear, for longer at lower symbol rates and behind more halfband
+stages, and CMA or DD adapted on such words can settle on a wrong solution.
+Counting in words keeps the wait in step with the symbol rate. The flag itself
+stops the writes as soon as it falls, long before the first marked word
+arrives, because the words that reach the synchronizer just after a level step
+were received before the flags could respond and carry no mark.
 
 Otherwise the word's gradient is dropped, never postponed. The second condition
 is kept as a count of the words filtered in cycles after the last restart,
@@ -548,8 +561,8 @@ one symbol late or early. It also fails for an offset of a half symbol that
 moves more energy to a neighbour than to the tagged position. The decision is
 made in cycle T + 18 of the word that holds the last unique-word symbol, and
 it counts only when the DD state and the write condition of the update hold in
-that cycle. A failure is a restart in cycle T + 19. The check needs a unique word
-whose bit pattern has a low autocorrelation at lag one.
+that cycle. A failure is a restart in cycle T + 19. The check needs a unique
+word whose bit pattern has a low autocorrelation at lag one.
 
 Fades with valid held high
 --------------------------
@@ -570,10 +583,13 @@ that one frame can leave with poor LLRs.
 
 A silent fade that outlasts the gain hold of the interface specification lets
 both gain loops wind up, and the signal returns far above the target level
-while the locks come back. The level is not settled until 256 cycles after
-``i_level_steady`` rises with the gains back near their targets, so the unit, already at the start taps from the restart on the lock
-edge, starts CMA only on a settled level. Should CMA still settle below the DD
-switch, the bound on the CMA state (Modes and restarts) restarts it.
+while the locks come back. The words received until the gains are back near
+their targets carry the level mark, and the level is settled only 1,024 words
+after the last of them, so the unit, already at the start taps from the
+restart on the lock edge, starts CMA only on a settled level. A level step up
+after a long hold at a low level is handled in the same way. Should CMA still
+settle below the DD switch, the bound on the CMA state (Modes and restarts)
+restarts it.
 
 Events and status
 -----------------
@@ -608,7 +624,8 @@ unique-word index (``k`` restarts at 127, so no check is made before the next
 ``sof``), the count of words adapted in CMA and the count of words filtered
 since the last restart, so the first 21 words filtered after reset make no
 write. The registered ``i_level_steady`` reads as 0 in the first cycle after
-reset, and the count of cycles of steady level starts from 0. Words on the inputs during reset are ignored, and words and gradients in
+reset. The count of words since the last marked word is set to 1,024, because
+the words received while the gains wind up after reset carry the mark. Words on the inputs during reset are ignored, and words and gradients in
 the pipeline are lost. A word in the first cycle after reset is the first word
 of the stream and leaves when the next word arrives. The phasor, the stored
 errors and points and the other data registers are not reset.
@@ -766,11 +783,18 @@ which switches before CMA has turned the constellation, and the reset value
      - accumulator saturations counted
    * - ``level_block``
      - as ``auto_apsk_reset_values``, with ``i_level_steady`` low and the
-       input 4 times too large from reset, decaying to the nominal level over
-       800 words, and again 4 times too large for 200 words after DD
-       convergence (word 3,000)
-     - no write and no tap change while the level is unsteady, DD state only
-       after the level settled, no restart, MER at least 32 dB
+       words marked while the input is 4 times too large from reset, decaying
+       to the nominal level over 800 words, and again 4 times too large for
+       200 words from word 3,000, with the marks from 10 words before to 10
+       words after
+     - no write and no tap change while ``i_level_steady`` is low or within
+       1,024 words after a marked word, DD state only after the level
+       settled, no restart, MER at least 32 dB
+   * - ``level_slow``
+     - as ``level_block`` at an 18% word rate, with ``i_level_steady`` 150
+       words ahead of the marks (``+level_lead``), as the flags lead the
+       marked words in the chain
+     - as ``level_block``
    * - ``cma_stuck``
      - QPSK, 25 dB, echo, ``EQ_AUTO`` with ``mer_shift`` 20, so the DD switch
        is never made, 17,000 words
@@ -778,12 +802,14 @@ which switches before CMA has turned the constellation, and the reset value
        words), no DD state
    * - ``cma_stuck_level``
      - as ``cma_stuck`` on the group delay at 90% word rate, with
-       ``i_level_steady`` toggling at random, 40,000 words
+       ``i_level_steady`` and the level mark each turning on and off at
+       random, 40,000 words
      - a restart, none before 16,384 adapted words, no write while the level
-       is unsteady
+       is unsettled
    * - ``ctrl_level``
-     - as ``ctrl_modes`` with ``i_level_steady`` toggling at random
-     - no write while the level is unsteady
+     - as ``ctrl_modes`` with ``i_level_steady`` and the level mark each
+       turning on and off at random
+     - no write while the level is unsettled
 
 The same cases run longer, at other word rates and with other seeds in
 ``runs_long`` (``make test-long``, 12 runs, all passing before the unit radius
@@ -869,11 +895,9 @@ this chapter, and ``eq_modes`` and ``eq_reset`` passed. With ``amp_enable`` 1,
 ``eq_echo_32apsk`` ends at 27.6 dB, below its bound of 30 dB (Register
 settings).
 
-The top-level model of the unit has no ``i_level_steady`` input and takes the
-level as always steady. ``fade`` (48.72 dB before and 48.13 dB after the fade,
-no damaged frame) therefore fails at the equalizer boundary, with 1,150 of
-37,136 output words different from the model, because the writes are blocked
-while the in-band fade hold is on.
+The top-level testbench runs the model of the unit on the unit's own port
+values, ``i_level_mark`` included, so the level rule is checked at the
+equalizer boundary in every run.
 
 Not covered: 8PSK and 16APSK data in the unit testbench, and a tracking phase
 that moves faster than about 2e-5 of a turn per symbol. The phase that the DD

@@ -845,6 +845,7 @@ always @(posedge clk) begin
       int'(`RDM_TB_EQ_PROBE.i_timing_lock),
       int'(`RDM_TB_EQ_PROBE.i_frame_lock),
       int'(`RDM_TB_EQ_PROBE.i_level_steady),
+      int'(`RDM_TB_EQ_PROBE.i_level_mark),
       longint'(`RDM_TB_EQ_PROBE.i_mer_sig),
       longint'(`RDM_TB_EQ_PROBE.i_mer_err),
       int'(`RDM_TB_EQ_PROBE.i_mer_done),

@@ -227,6 +227,7 @@ package rdm_tb_pkg;
     input int timing_lock,
     input int frame_lock,
     input int level_steady,
+    input int level_mark,
     input longint mer_sig,
     input longint mer_err,
     input int mer_done,

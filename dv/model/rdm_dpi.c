@@ -713,7 +713,7 @@ static rdm_eq_out_t eq_out;
 int rdm_dpi_eq(int rst_n, int valid, const svBitVecVal *pts, const svBitVecVal *tags, int beats,
                const svBitVecVal *cfg, int mod0, int mod1, int uw_len0, int uw_len1,
                long long uw0, long long uw1, int ring1, int ring2, int timing_lock,
-               int frame_lock, int level_steady, long long mer_sig, long long mer_err,
+               int frame_lock, int level_steady, int level_mark, long long mer_sig, long long mer_err,
                int mer_done,
                int dropout_start, int dropout_active, int loss_mark, int track_phase,
                svBitVecVal *out_syms,
@@ -740,6 +740,7 @@ int rdm_dpi_eq(int rst_n, int valid, const svBitVecVal *pts, const svBitVecVal *
   in.timing_lock = timing_lock;
   in.frame_lock = frame_lock;
   in.level_steady = level_steady;
+  in.level_mark = level_mark;
   in.mer_sig = (uint32_t)mer_sig;
   in.mer_err = (uint32_t)mer_err;
   in.mer_done = mer_done;

@@ -13,7 +13,7 @@
 #define DLMS_WORDS 21
 // words adapted in EQ_AUTO without the switch to DD, after which a window below it restarts
 #define CMA_LIMIT 16384
-#define LEVEL_SETTLE 256
+#define LEVEL_SETTLE 1024
 
 enum { MODE_AUTO = 0, MODE_CMA = 1, MODE_DD = 2, MODE_OFF = 3 };
 
@@ -102,6 +102,7 @@ void rdm_eq_reset(void) {
   memset(&eq, 0, sizeof(eq));
   start_taps(eq.acc);
   start_taps(eq.prev_acc);
+  eq.settle = LEVEL_SETTLE;
 }
 
 static int64_t tap(int k, int rail) { return eq.acc[k][rail] >> 16; }
@@ -388,8 +389,9 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   else if (filtered_now && eq.allowed[h] && eq.cma_words < CMA_LIMIT) eq.cma_words++;
   if (restart || !level_ok) eq.since_restart = 0;
   else if (filtered_now && eq.since_restart < DLMS_WORDS) eq.since_restart++;
-  if (!r->level_steady) eq.settle = 0;
-  else if (eq.settle < LEVEL_SETTLE) eq.settle++;
+  // words received after the last word marked at an unsteady level
+  if (in->valid && in->level_mark) eq.settle = 0;
+  else if (in->valid && eq.settle < LEVEL_SETTLE) eq.settle++;
   memcpy(eq.prev_acc, eq.acc, sizeof(eq.acc));
   if (restart || r->mode == MODE_OFF) start_taps(eq.next_acc);
   memcpy(eq.acc, eq.next_acc, sizeof(eq.acc));

@@ -209,7 +209,7 @@ typedef struct {
   rdm_eq_tag_t tags[8];
   int beats;
   int track_phase;
-  int timing_lock, frame_lock, level_steady;
+  int timing_lock, frame_lock, level_steady, level_mark;
   uint32_t mer_sig, mer_err;
   int mer_done;
   int dropout_start, dropout_active, loss_mark;

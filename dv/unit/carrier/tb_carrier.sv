@@ -1385,6 +1385,8 @@ module tb_carrier;
   logic                            wg_ff_valid;
   logic                            wg_ff_loss_mark;
   logic                            wt_ff_loss_mark;
+  logic                            wg_ff_level_mark;
+  logic                            wt_ff_level_mark;
   // a dropout's loss mark on one input word in 97, and on every clock without a word
   logic                            in_loss_mark;
   // a loud input level on one input word in 151
@@ -1452,6 +1454,7 @@ module tb_carrier;
       .o_ff_tags      (wg_ff_tags),
       .o_ff_beats     (wg_ff_beats),
       .o_ff_loss_mark (wg_ff_loss_mark),
+      .o_ff_level_mark(wg_ff_level_mark),
       .i_eq_valid     (wg_eq_valid),
       .i_eq_syms      (wg_eq_syms),
       .i_eq_tags      (wg_eq_tags),
@@ -1504,6 +1507,7 @@ module tb_carrier;
       .o_ff_tags      (wt_ff_tags),
       .o_ff_beats     (wt_ff_beats),
       .o_ff_loss_mark (wt_ff_loss_mark),
+      .o_ff_level_mark(wt_ff_level_mark),
       .i_eq_valid     (1'b1),
       .i_eq_syms      (wt_eq_junk),
       .i_eq_tags      (wg_eq_tags),
@@ -1658,6 +1662,10 @@ module tb_carrier;
           errors++;
           $error("gateway wrapper word %0d with loss mark %0d", w, wg_ff_loss_mark);
         end
+        if (wg_ff_level_mark != (w % 151 == 70)) begin
+          errors++;
+          $error("gateway wrapper word %0d with level mark %0d", w, wg_ff_level_mark);
+        end
         for (int s = 0; s < WORD_SYMS; s++) begin
           int k;
           k = w * WORD_SYMS + s;
@@ -1682,6 +1690,10 @@ module tb_carrier;
         if (wt_ff_loss_mark != (w % 97 == 50)) begin
           errors++;
           $error("telemetry wrapper word %0d with loss mark %0d", w, wt_ff_loss_mark);
+        end
+        if (wt_ff_level_mark != (w % 151 == 70)) begin
+          errors++;
+          $error("telemetry wrapper word %0d with level mark %0d", w, wt_ff_level_mark);
         end
         for (int s = 0; s < WORD_SYMS; s++) begin
           int k;

@@ -32,6 +32,7 @@ module tb_eq;
   real                           level_gain = 4.0;
   int                            level_words = 600;
   int                            burst_word = 2000;
+  int                            level_lead = 0;
   bit                            level_toggle = 1'b0;
   bit                            debug = 1'b0;
   bit                            tap_sweep = 1'b0;
@@ -46,6 +47,8 @@ module tb_eq;
   logic                          timing_lock;
   logic                          frame_lock;
   logic                          level_steady;
+  logic                          level_mark;
+  bit                            level_loud = 1'b0;
   logic        [      CNT_W-1:0] mer_sig;
   logic        [      CNT_W-1:0] mer_err;
   logic                          mer_done;
@@ -77,6 +80,7 @@ module tb_eq;
       .i_timing_lock(timing_lock),
       .i_frame_lock (frame_lock),
       .i_level_steady(level_steady),
+      .i_level_mark (level_mark),
       .i_mer_sig    (mer_sig),
       .i_mer_err    (mer_err),
       .i_mer_done   (mer_done),
@@ -335,6 +339,9 @@ module tb_eq;
   bit      level_d1 = 1'b1;
   bit      level_d2 = 1'b1;
   bit      level_d3 = 1'b1;
+  int      quiet_d1 = LEVEL_SETTLE;
+  int      quiet_d2 = LEVEL_SETTLE;
+  int      quiet_d3 = LEVEL_SETTLE;
   sym_t    tap_prev;
   logic    [3:0] tap_sel_prev;
 
@@ -354,6 +361,7 @@ module tb_eq;
     mi.timing_lock = timing_lock;
     mi.frame_lock = frame_lock;
     mi.level_steady = level_steady;
+    mi.level_mark = level_mark;
     mi.mer_sig = mer_sig;
     mi.mer_err = mer_err;
     mi.mer_done = mer_done;
@@ -423,10 +431,14 @@ module tb_eq;
     // Events are counted over the cycles compared with the model. Before the first reset edge
     // the event register holds its random initial value, which differs from build to build.
     if (cycle > 2) begin
-      // the write condition shown in a cycle reads the level of two cycles before
+      // the write condition shown in a cycle reads the level flag and counts the words
+      // received up to two cycles before
       if (stat.adapting && !level_d2) fail("adapting while the level is unsteady");
-      if (scenario == "level" && !level_d3 && cfg.tap_sel == tap_sel_prev && stat.tap != tap_prev)
-        fail("taps moved while the level is unsteady");
+      if (stat.adapting && quiet_d2 < LEVEL_SETTLE)
+        fail($sformatf("adapting %0d words after a loud word", quiet_d2));
+      if (scenario == "level" && (!level_d3 || quiet_d3 < LEVEL_SETTLE)
+          && cfg.tap_sel == tap_sel_prev && stat.tap != tap_prev)
+        fail($sformatf("taps moved %0d words after a loud word", quiet_d3));
       if (stat.dd && dd_word < 0) dd_word = next_word;
       if (evt.restart && restart_word < 0) restart_word = next_word;
       if (stat.adapting && adapt_word < 0) adapt_word = next_word;
@@ -439,6 +451,11 @@ module tb_eq;
     level_d3 = level_d2;
     level_d2 = level_d1;
     level_d1 = level_steady;
+    quiet_d3 = quiet_d2;
+    quiet_d2 = quiet_d1;
+    if (!rst_n) quiet_d1 = LEVEL_SETTLE;
+    else if (in_valid && level_mark) quiet_d1 = 0;
+    else if (in_valid) quiet_d1++;
     tap_prev = stat.tap;
     tap_sel_prev = cfg.tap_sel;
     cycle++;
@@ -514,6 +531,7 @@ module tb_eq;
   task automatic drive_word(bit valid);
     in_valid = valid && next_word < words_total;
     loss_mark = loss_mark_next && in_valid;
+    level_mark = level_loud && in_valid;
     if (in_valid) loss_mark_next = 1'b0;
     // the marked word still takes the old taps, so the restart waits for the word after it
     if (in_valid && mark_sent) begin
@@ -556,8 +574,9 @@ module tb_eq;
     drive_word(int'($urandom % 100) < this_rate);
     // a new tap select in every cycle checks the readback timing against the model
     if (tap_sweep) cfg.tap_sel = 4'($urandom);
-    // level steady and unsteady in turns
+    // level flag and marked words, each on and off in turns
     if (level_toggle && $urandom % 3000 == 0) level_steady = !level_steady;
+    if (level_toggle && $urandom % 3000 == 0) level_loud = !level_loud;
     // ideal tracking loop, at the phase of the word that the equalizer outputs next
     if (freq != 0.0) begin
       real turns = phase_deg / 360.0 + freq * real'(WORD_SYMS * (next_word - 2));
@@ -597,6 +616,7 @@ module tb_eq;
     void'($value$plusargs("level_gain=%f", level_gain));
     void'($value$plusargs("level_words=%d", level_words));
     void'($value$plusargs("burst=%d", burst_word));
+    void'($value$plusargs("level_lead=%d", level_lead));
     level_toggle = $test$plusargs("level_toggle");
     debug = $test$plusargs("debug");
     tap_sweep = $test$plusargs("tap_sweep");
@@ -649,6 +669,8 @@ module tb_eq;
     timing_lock = 1'b0;
     frame_lock = 1'b0;
     level_steady = 1'b1;
+    level_loud = 1'b0;
+    level_mark = 1'b0;
     mer_sig = '0;
     mer_err = '0;
     mer_done = 1'b0;
@@ -681,17 +703,25 @@ module tb_eq;
       end
       "level": begin
         // loud from reset, decaying to the nominal level, and later a loud burst
+        // The flag leads the marks by the words on their way to the unit.
         cfg.mode = EQ_AUTO;
         level_steady = 1'b0;
+        level_loud = 1'b1;
         run_until(lock_word);
         timing_lock = 1'b1;
         frame_lock  = 1'b1;
+        run_until(level_words - level_lead);
+        level_steady = 1'b1;
         run_until(level_words);
-        level_steady = 1'b1;
-        run_until(burst_word - 10);
+        level_loud = 1'b0;
+        run_until(burst_word - 10 - level_lead);
         level_steady = 1'b0;
-        run_until(burst_word + 210);
+        run_until(burst_word - 10);
+        level_loud = 1'b1;
+        run_until(burst_word + 210 - level_lead);
         level_steady = 1'b1;
+        run_until(burst_word + 210);
+        level_loud = 1'b0;
         run_until(words_total);
       end
       "ctrl": begin

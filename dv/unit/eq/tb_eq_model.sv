@@ -6,7 +6,7 @@ package tb_eq_model_pkg;
   localparam int PTS = 16;
   localparam int DLMS = 22;
   localparam int CMA_LIMIT = 16384;
-  localparam int LEVEL_SETTLE = 256;
+  localparam int LEVEL_SETTLE = 1024;
 
   typedef struct {
     logic               rst_n;
@@ -17,6 +17,7 @@ package tb_eq_model_pkg;
     logic               timing_lock;
     logic               frame_lock;
     logic               level_steady;
+    logic               level_mark;
     logic [CNT_W-1:0]   mer_sig;
     logic [CNT_W-1:0]   mer_err;
     logic               mer_done;
@@ -248,7 +249,7 @@ package tb_eq_model_pkg;
       frame_r = 0;
       dropout_r = 0;
       level_r = 0;
-      settle_r = 0;
+      settle_r = LEVEL_SETTLE;
       cma_words_r = 0;
       miss_r = 0;
       restart_prev_r = 0;
@@ -546,8 +547,9 @@ package tb_eq_model_pkg;
         sig_r = in.mer_sig;
         if (restart_c || !level_r || settle_r != LEVEL_SETTLE) fresh_r = 0;
         else if (filtered_c && fresh_r != DLMS - 1) fresh_r++;
-        if (!level_r) settle_r = 0;
-        else if (settle_r != LEVEL_SETTLE) settle_r++;
+        // words after the last word received at an unsteady level
+        if (in.valid && in.level_mark) settle_r = 0;
+        else if (in.valid && settle_r != LEVEL_SETTLE) settle_r++;
         restart_prev_r = cfg_r.restart;
         timing_prev_r = timing_r;
         frame_prev_r = frame_r;
