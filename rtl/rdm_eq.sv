@@ -229,7 +229,7 @@ module rdm_eq
       .i_syms     (out_syms),
       .i_tags     (tags_r[TAG_STAGES-1]),
       .i_frame_cfg(i_frame_cfg),
-      .i_enable   (dd && write_ok),
+      .i_enable   (write_ok),
       .o_fail     (uw_fail)
   );
 

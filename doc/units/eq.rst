@@ -397,8 +397,9 @@ A restart is caused in cycle ``c`` by any of:
 While either lock is low nothing adapts, so the taps stay at the start until
 both are back.
 
-A CMA solution can settle with a MER below the DD switch, and the unique-word
-check runs only in the DD state, so such a state would otherwise last for good.
+A CMA solution can settle with a MER below the DD switch. When it is a symbol
+early or late, the unique-word check (below) restarts it at the first unique
+word, but any other such state would last for good.
 In ``EQ_AUTO`` the unit therefore counts the cycles in which a word is filtered
 and the write is allowed (the condition that ``o_stat.adapting`` shows) while
 the DD flag is 0. The count is cleared in every cycle after one with a restart,
@@ -532,8 +533,9 @@ gain, so software turns ``amp_enable`` on when it turns the equalizer off.
 Unique-word check
 -----------------
 
-A DD equalizer can settle with its main tap one or more symbols away from
-the centre, and then emits a clean constellation one symbol early or late.
+An equalizer in DD or CMA can settle with its main tap one or more symbols
+away from the centre, and then emits a clean constellation one symbol early
+or late.
 The synchronizer decodes headers before the equalizer, so it cannot see this.
 The unit correlates every unique word at the equalizer output against the
 known symbols, at the tagged position and one symbol either side.
@@ -560,9 +562,10 @@ is made at the word that holds the symbol with ``k = uw_len - 1``, provided a
 one symbol late or early. It also fails for an offset of a half symbol that
 moves more energy to a neighbour than to the tagged position. The decision is
 made in cycle T + 18 of the word that holds the last unique-word symbol, and
-it counts only when the DD state and the write condition of the update hold in
-that cycle. A failure is a restart in cycle T + 19. The check needs a unique
-word whose bit pattern has a low autocorrelation at lag one.
+it counts only when the write condition of the update holds in that cycle, in
+CMA as in DD. The check compares magnitudes only, so the free phase of a CMA
+solution does not affect it. A failure is a restart in cycle T + 19. The check
+needs a unique word whose bit pattern has a low autocorrelation at lag one.
 
 Fades with valid held high
 --------------------------
@@ -573,8 +576,8 @@ respond, the falling edge restarts the unit from the start taps, and
 adaptation waits until both locks are back. When the synchronizer rides out
 the fade on its flywheel, the frame lock never falls, headers still decode
 before the equalizer, and the equalizer can reconverge one symbol off. The
-first unique word checked in the DD state then restarts the unit, CMA starts
-again from the centre tap, and the frames after it carry correct symbols. A
+first unique word checked after that restarts the unit, CMA starts again from
+the centre tap, and the frames after it carry correct symbols. A
 unique word checked during the fade itself usually fails too, so the restart
 often comes before the signal returns (``fade_r2`` below). The data of a
 frame whose unique word fails the check while the signal is present is not
@@ -588,7 +591,8 @@ their targets carry the level mark, and the level is settled only 1,024 words
 after the last of them, so the unit, already at the start taps from the
 restart on the lock edge, starts CMA only on a settled level. A level step up
 after a long hold at a low level is handled in the same way. Should CMA still
-settle below the DD switch, the bound on the CMA state (Modes and restarts)
+settle a symbol off, the unique-word check restarts it, and should it settle
+below the DD switch otherwise, the bound on the CMA state (Modes and restarts)
 restarts it.
 
 Events and status
@@ -773,7 +777,11 @@ which switches before CMA has turned the constellation, and the reset value
    * - ``uw_slip``, ``uw_slip_early``
      - one symbol inserted into (removed from) the channel after DD
        convergence, so the output is one symbol late (early) against its tags
-     - at least one unique-word restart
+     - a unique-word restart within 2,500 words of the slip
+   * - ``uw_slip_cma``
+     - as ``uw_slip`` with ``mer_shift`` 20, so the unit is still in CMA at
+       the slip
+     - as ``uw_slip``
    * - ``fade_r2``
      - 200 words of noise at full level with valid and both locks high
        after DD convergence, then the signal again

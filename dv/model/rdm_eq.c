@@ -323,7 +323,7 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
       w->uw_at = t + 10;
     }
     if (w->uw_check && w->uw_at == t) {
-      if (w->uw_check == 1 && eq.dd_state[h] && eq.allowed[h]) eq.uw_fail[h] = 1;
+      if (w->uw_check == 1 && eq.allowed[h]) eq.uw_fail[h] = 1;
       w->uw_check = 0;
     }
     if (w->t + 17 == t) {

@@ -4,6 +4,8 @@ module tb_eq;
 
   localparam real PI = 3.14159265358979;
   localparam int PULSE_HALF = 24;
+  // 20 / B_L*T symbols at 1e-3, in words
+  localparam int ALLOWANCE_WORDS = 2500;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -335,6 +337,7 @@ module tb_eq;
   int      tap_sat_total = 0;
   int      dd_word = -1;
   int      restart_word = -1;
+  int      uw_restart_word = -1;
   int      adapt_word = -1;
   bit      level_d1 = 1'b1;
   bit      level_d2 = 1'b1;
@@ -445,6 +448,7 @@ module tb_eq;
       restarts += int'(evt.restart);
       if (evt.restart && cut_open) fail("restart before the word after the marked word");
       uw_restarts += int'(evt.uw_restart);
+      if (evt.uw_restart && uw_restart_word < 0) uw_restart_word = next_word;
       acc_sat_total += int'(evt.acc_sat);
       tap_sat_total += int'(evt.tap_sat);
     end
@@ -867,7 +871,12 @@ module tb_eq;
           if (!stat.dd) fail("not in the dd state at the end");
         end
         "uw_slip": begin
+          // the first unique word after the slip restarts the unit, in CMA as in DD
           if (uw_restarts == 0) fail("no unique-word restart after the slip");
+          else if (uw_restart_word < slip_sym / WORD_SYMS
+                   || uw_restart_word > slip_sym / WORD_SYMS + ALLOWANCE_WORDS)
+            fail($sformatf("unique-word restart at word %0d, slip at word %0d", uw_restart_word,
+                           slip_sym / WORD_SYMS));
         end
         "lock": begin
           if (restarts < 4) fail($sformatf("%0d restarts, expected at least 4", restarts));

@@ -491,7 +491,7 @@ package tb_eq_model_pkg;
             longint p0 = power(checks[i].c0_re, checks[i].c0_im);
             longint pm = power(checks[i].cm_re, checks[i].cm_im);
             longint pp = power(checks[i].cp_re, checks[i].cp_im);
-            fail_c = dd_c && adapt_c && (pm > p0 || pp > p0);
+            fail_c = adapt_c && (pm > p0 || pp > p0);
           end
         end
       end
