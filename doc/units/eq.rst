@@ -429,7 +429,8 @@ against 0.130, 0.186 and 0.095 dB without the bound.
    * - unit ``auto_apsk_data16`` (16 data symbols a frame)
      - 3,738
    * - unit ``level_block`` (after the level settles)
-     - 1,694
+     - 1,574 adapted, from word 1,847 to word 4,686 less the 1,265 words
+       blocked around the loud burst
    * - gateway ``eq_echo_32apsk`` (DD after 5 frames)
      - fewer than 3,974, the words of the whole run
    * - gateway ``eq_gd_qpsk`` (DD after the first frame)
@@ -825,7 +826,7 @@ on the known fields and not rerun since, MER 21.1 dB for QPSK at 20 dB and 35.3
 to 36.1 dB for 32APSK at 35 dB). The MER is measured over
 the last 600 words (800 for ``mixed_banks_pilots``, 1,000 for
 ``apsk_phase_ramp``, 1,500 for ``noiseless_apsk_echo``). The results of
-``dv/scripts/run_unit.sh dv/unit/eq`` (24 runs, all passing, with the unit
+``dv/scripts/run_unit.sh dv/unit/eq`` (26 runs, all passing, with the unit
 radius on the known fields) were:
 
 .. list-table::
@@ -856,7 +857,7 @@ radius on the known fields) were:
      - 34.3
      - 0 (0)
    * - ``auto_apsk_data16``
-     - 34.0
+     - 36.0
      - 0 (0)
    * - ``apsk_phase_ramp``
      - 35.4
@@ -871,8 +872,8 @@ radius on the known fields) were:
      - 24.5
      - 0 (0)
    * - ``fade_r2``
-     - 25.1
-     - 1 (1)
+     - 24.5
+     - 3 (3)
    * - ``lock_restart``
      - 24.3
      - 4 (0)
@@ -881,19 +882,25 @@ radius on the known fields) were:
      - 2 (0)
    * - ``uw_slip``
      - not aligned by design
-     - 14 (14)
+     - 17 (17)
    * - ``uw_slip_early``
      - not aligned by design
      - 17 (17)
+   * - ``uw_slip_cma``
+     - not aligned by design
+     - 17 (17)
    * - ``level_block``
-     - 33.8
+     - 32.3
+     - 0 (0)
+   * - ``level_slow``
+     - 32.3
      - 0 (0)
    * - ``cma_stuck``
-     - 16.6, CMA only
+     - 18.9, CMA only
      - 1 (0), at word 16,429
    * - ``cma_stuck_level``
-     - 16.1, CMA only
-     - 1 (0), at word 38,204
+     - 17.0, CMA only
+     - 1 (0), at word 25,436
 
 Every run matched the model exactly. In the chain (``dv/top/gateway``, runs
 ``eq_.*`` with the reset values of ``EQ_CTRL`` and ``CARRIER_CTRL``), the
