@@ -362,6 +362,11 @@ module rdm_carrier
   end
 
 `ifndef SYNTHESIS
+  // words in the feedforward section
+  logic [LOSS_SEQ_W-1:0] in_section;
+
+  assign in_section = in_seq_r - out_seq_r;
+
   // a frame is marked at its start while the loop has not confirmed, or by a failed recheck
   a_unconfirmed_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -393,7 +398,7 @@ module rdm_carrier
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ff_level_mark |-> o_ff_valid);
   a_level_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    LOSS_SEQ_W'(in_seq_r - out_seq_r) < LOSS_SEQ_W'(MARKS));
+    in_section < LOSS_SEQ_W'(unsigned'(MARKS)));
   a_loss_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     loss_push |-> loss_count_r < LOSS_COUNT_W'(unsigned'(LOSSES)) || loss_pop);
