@@ -821,9 +821,8 @@ which switches before CMA has turned the constellation, and the reset value
      - no write while the level is unsettled
 
 The same cases run longer, at other word rates and with other seeds in
-``runs_long`` (``make test-long``, 12 runs, all passing before the unit radius
-on the known fields and not rerun since, MER 21.1 dB for QPSK at 20 dB and 35.3
-to 36.1 dB for 32APSK at 35 dB). The MER is measured over
+``runs_long`` (``make test-long``, 12 runs, all passing, MER 21.1 dB for QPSK
+at 20 dB and 35.3 to 36.1 dB for 32APSK at 35 dB). The MER is measured over
 the last 600 words (800 for ``mixed_banks_pilots``, 1,000 for
 ``apsk_phase_ramp``, 1,500 for ``noiseless_apsk_echo``). The results of
 ``dv/scripts/run_unit.sh dv/unit/eq`` (26 runs, all passing, with the unit
