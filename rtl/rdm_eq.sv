@@ -230,6 +230,8 @@ module rdm_eq
       .i_tags     (tags_r[TAG_STAGES-1]),
       .i_frame_cfg(i_frame_cfg),
       .i_enable   (write_ok),
+      .i_dd       (dd),
+      .i_clear    (load),
       .o_fail     (uw_fail)
   );
 

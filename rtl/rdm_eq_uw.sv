@@ -9,6 +9,8 @@ module rdm_eq_uw
     input  sym_tag_t   [WORD_SYMS-1:0] i_tags,
     input  frame_cfg_t [          1:0] i_frame_cfg,
     input  logic                       i_enable,
+    input  logic                       i_dd,
+    input  logic                       i_clear,
     output logic                       o_fail
 );
 
@@ -273,13 +275,30 @@ module rdm_eq_uw
   end
 
   // decision
+  // In CMA a failure counts only after a failure on the unique word before, because a single
+  // check fails now and then on noise at low Es/N0, and a restart there throws away a good
+  // solution and turns the output phase under the tracking loop.
+  logic counted;
+  logic missed;
+  logic fail;
   logic fail_r;
+  logic miss_r;
+
+  assign counted = check_r[2] && i_enable;
+  assign missed  = power_r[1] > power_r[0] || power_r[2] > power_r[0];
+  assign fail    = counted && missed && (i_dd || miss_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fail_r <= 1'b0;
+      miss_r <= 1'b0;
     end else begin
-      fail_r <= check_r[2] && i_enable && (power_r[1] > power_r[0] || power_r[2] > power_r[0]);
+      fail_r <= fail;
+      if (i_clear) begin
+        miss_r <= 1'b0;
+      end else if (counted) begin
+        miss_r <= missed && !fail;
+      end
     end
   end
 
@@ -288,6 +307,10 @@ module rdm_eq_uw
 `ifndef SYNTHESIS
   a_fail_after_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fail |-> $past(check_r[2]));
+  a_cma_fail_after_miss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail && !i_dd |-> miss_r);
+  a_clear_not_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !counted);
   a_check_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check7_r |-> $past(end_sum_r[2]));
 `endif

@@ -398,7 +398,7 @@ While either lock is low nothing adapts, so the taps stay at the start until
 both are back.
 
 A CMA solution can settle with a MER below the DD switch. When it is a symbol
-early or late, the unique-word check (below) restarts it at the first unique
+early or late, the unique-word check (below) restarts it at its second unique
 word, but any other such state would last for good.
 In ``EQ_AUTO`` the unit therefore counts the cycles in which a word is filtered
 and the write is allowed (the condition that ``o_stat.adapting`` shows) while
@@ -565,7 +565,13 @@ moves more energy to a neighbour than to the tagged position. The decision is
 made in cycle T + 18 of the word that holds the last unique-word symbol, and
 it counts only when the write condition of the update holds in that cycle, in
 CMA as in DD. The check compares magnitudes only, so the free phase of a CMA
-solution does not affect it. A failure is a restart in cycle T + 19. The check
+solution does not affect it. In the DD state a failure is a restart in cycle
+T + 19. In CMA it is a restart only when the check counted before it (with no
+restart or ``EQ_OFF`` cycle between) failed too, and otherwise it is only
+remembered. A single check fails now and then on noise at low Es/N0, where
+the unit stays in CMA, and a restart there would throw away a good solution
+and turn the output phase under the tracking loop. A CMA solution a symbol
+off fails every check, so it restarts at its second unique word. The check
 needs a unique word whose bit pattern has a low autocorrelation at lag one.
 
 Fades with valid held high
@@ -592,9 +598,9 @@ their targets carry the level mark, and the level is settled only 1,024 words
 after the last of them, so the unit, already at the start taps from the
 restart on the lock edge, starts CMA only on a settled level. A level step up
 after a long hold at a low level is handled in the same way. Should CMA still
-settle a symbol off, the unique-word check restarts it, and should it settle
-below the DD switch otherwise, the bound on the CMA state (Modes and restarts)
-restarts it.
+settle a symbol off, the unique-word check restarts it within two frames, and
+should it settle below the DD switch otherwise, the bound on the CMA state
+(Modes and restarts) restarts it.
 
 Events and status
 -----------------
@@ -872,7 +878,7 @@ radius on the known fields) were:
      - 0 (0)
    * - ``fade_r2``
      - 24.5
-     - 3 (3)
+     - 2 (2)
    * - ``lock_restart``
      - 24.3
      - 4 (0)
@@ -881,13 +887,13 @@ radius on the known fields) were:
      - 2 (0)
    * - ``uw_slip``
      - not aligned by design
-     - 17 (17)
+     - 14 (14)
    * - ``uw_slip_early``
      - not aligned by design
      - 17 (17)
    * - ``uw_slip_cma``
      - not aligned by design
-     - 17 (17)
+     - 8 (8)
    * - ``level_block``
      - 32.3
      - 0 (0)

@@ -82,6 +82,7 @@ static struct {
   int stat_dd, stat_adapting, stat_frozen;
   int evt_restart, evt_uw_restart, evt_acc_sat;
   int held, marked;
+  int uw_miss;
 } eq;
 
 static const rdm_eq_in_t *port_at(int64_t c) {
@@ -323,7 +324,13 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
       w->uw_at = t + 10;
     }
     if (w->uw_check && w->uw_at == t) {
-      if (w->uw_check == 1 && eq.allowed[h]) eq.uw_fail[h] = 1;
+      // in CMA a failure restarts only after a failure on the unique word before
+      if (eq.allowed[h]) {
+        int missed = w->uw_check == 1;
+        int fail = missed && (eq.dd_state[h] || eq.uw_miss);
+        if (fail) eq.uw_fail[h] = 1;
+        eq.uw_miss = missed && !fail;
+      }
       w->uw_check = 0;
     }
     if (w->t + 17 == t) {
@@ -393,7 +400,10 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   if (in->valid && in->level_mark) eq.settle = 0;
   else if (in->valid && eq.settle < LEVEL_SETTLE) eq.settle++;
   memcpy(eq.prev_acc, eq.acc, sizeof(eq.acc));
-  if (restart || r->mode == MODE_OFF) start_taps(eq.next_acc);
+  if (restart || r->mode == MODE_OFF) {
+    start_taps(eq.next_acc);
+    eq.uw_miss = 0;
+  }
   memcpy(eq.acc, eq.next_acc, sizeof(eq.acc));
   int setting = t >= 2 && eq.set[(t - 2 + HIST) % HIST];
   eq.flag[(t + 1) % HIST] = r->mode == MODE_AUTO && !restart && (eq.flag[h] || setting);

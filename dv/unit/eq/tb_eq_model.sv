@@ -205,6 +205,7 @@ package tb_eq_model_pkg;
     logic [31:0] sig_r;
     bit dd_flag_r;
     bit uw_fail_r;
+    bit uw_miss_r;
 
     // taps
     longint acc_re[TAPS], acc_im[TAPS];
@@ -262,6 +263,7 @@ package tb_eq_model_pkg;
       pass_r = 0;
       dd_flag_r = 0;
       uw_fail_r = 0;
+      uw_miss_r = 0;
       load_start();
       tap_sat_r = 0;
       foreach (hist_re[i, j]) begin
@@ -491,7 +493,12 @@ package tb_eq_model_pkg;
             longint p0 = power(checks[i].c0_re, checks[i].c0_im);
             longint pm = power(checks[i].cm_re, checks[i].cm_im);
             longint pp = power(checks[i].cp_re, checks[i].cp_im);
-            fail_c = adapt_c && (pm > p0 || pp > p0);
+            // in CMA a failure restarts only after a failure on the unique word before
+            if (adapt_c) begin
+              bit missed = pm > p0 || pp > p0;
+              fail_c = missed && (dd_c || uw_miss_r);
+              uw_miss_r = missed && !fail_c;
+            end
           end
         end
       end
@@ -527,7 +534,10 @@ package tb_eq_model_pkg;
           end
         end
       end
-      if (load_c) load_start();
+      if (load_c) begin
+        load_start();
+        uw_miss_r = 0;
+      end
       tap_sat_r = tapsat_nxt;
 
       // control registers
