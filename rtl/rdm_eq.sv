@@ -12,6 +12,7 @@ module rdm_eq
     input  logic                        i_timing_lock,
     input  logic                        i_frame_lock,
     input  logic                        i_level_steady,
+    input  logic                        i_level_mark,
     input  logic        [    CNT_W-1:0] i_mer_sig,
     input  logic        [    CNT_W-1:0] i_mer_err,
     input  logic                        i_mer_done,
@@ -132,6 +133,7 @@ module rdm_eq
       .i_dropout_active(i_dropout.active),
       .i_valid         (i_valid),
       .i_level_steady  (i_level_steady),
+      .i_level_mark    (i_valid && i_level_mark),
       .i_loss_mark     (i_valid && i_loss_mark),
       .i_mer_sig       (i_mer_sig),
       .i_mer_err       (i_mer_err),
@@ -227,7 +229,9 @@ module rdm_eq
       .i_syms     (out_syms),
       .i_tags     (tags_r[TAG_STAGES-1]),
       .i_frame_cfg(i_frame_cfg),
-      .i_enable   (dd && write_ok),
+      .i_enable   (write_ok),
+      .i_dd       (dd),
+      .i_clear    (load),
       .o_fail     (uw_fail)
   );
 

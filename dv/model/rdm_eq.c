@@ -13,7 +13,7 @@
 #define DLMS_WORDS 21
 // words adapted in EQ_AUTO without the switch to DD, after which a window below it restarts
 #define CMA_LIMIT 16384
-#define LEVEL_SETTLE 256
+#define LEVEL_SETTLE 1024
 
 enum { MODE_AUTO = 0, MODE_CMA = 1, MODE_DD = 2, MODE_OFF = 3 };
 
@@ -82,6 +82,7 @@ static struct {
   int stat_dd, stat_adapting, stat_frozen;
   int evt_restart, evt_uw_restart, evt_acc_sat;
   int held, marked;
+  int uw_miss;
 } eq;
 
 static const rdm_eq_in_t *port_at(int64_t c) {
@@ -102,6 +103,7 @@ void rdm_eq_reset(void) {
   memset(&eq, 0, sizeof(eq));
   start_taps(eq.acc);
   start_taps(eq.prev_acc);
+  eq.settle = LEVEL_SETTLE;
 }
 
 static int64_t tap(int k, int rail) { return eq.acc[k][rail] >> 16; }
@@ -322,7 +324,13 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
       w->uw_at = t + 10;
     }
     if (w->uw_check && w->uw_at == t) {
-      if (w->uw_check == 1 && eq.dd_state[h] && eq.allowed[h]) eq.uw_fail[h] = 1;
+      // in CMA a failure restarts only after a failure on the unique word before
+      if (eq.allowed[h]) {
+        int missed = w->uw_check == 1;
+        int fail = missed && (eq.dd_state[h] || eq.uw_miss);
+        if (fail) eq.uw_fail[h] = 1;
+        eq.uw_miss = missed && !fail;
+      }
       w->uw_check = 0;
     }
     if (w->t + 17 == t) {
@@ -388,10 +396,14 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
   else if (filtered_now && eq.allowed[h] && eq.cma_words < CMA_LIMIT) eq.cma_words++;
   if (restart || !level_ok) eq.since_restart = 0;
   else if (filtered_now && eq.since_restart < DLMS_WORDS) eq.since_restart++;
-  if (!r->level_steady) eq.settle = 0;
-  else if (eq.settle < LEVEL_SETTLE) eq.settle++;
+  // words received after the last word marked at an unsteady level
+  if (in->valid && in->level_mark) eq.settle = 0;
+  else if (in->valid && eq.settle < LEVEL_SETTLE) eq.settle++;
   memcpy(eq.prev_acc, eq.acc, sizeof(eq.acc));
-  if (restart || r->mode == MODE_OFF) start_taps(eq.next_acc);
+  if (restart || r->mode == MODE_OFF) {
+    start_taps(eq.next_acc);
+    eq.uw_miss = 0;
+  }
   memcpy(eq.acc, eq.next_acc, sizeof(eq.acc));
   int setting = t >= 2 && eq.set[(t - 2 + HIST) % HIST];
   eq.flag[(t + 1) % HIST] = r->mode == MODE_AUTO && !restart && (eq.flag[h] || setting);

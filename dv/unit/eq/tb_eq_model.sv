@@ -6,7 +6,7 @@ package tb_eq_model_pkg;
   localparam int PTS = 16;
   localparam int DLMS = 22;
   localparam int CMA_LIMIT = 16384;
-  localparam int LEVEL_SETTLE = 256;
+  localparam int LEVEL_SETTLE = 1024;
 
   typedef struct {
     logic               rst_n;
@@ -17,6 +17,7 @@ package tb_eq_model_pkg;
     logic               timing_lock;
     logic               frame_lock;
     logic               level_steady;
+    logic               level_mark;
     logic [CNT_W-1:0]   mer_sig;
     logic [CNT_W-1:0]   mer_err;
     logic               mer_done;
@@ -204,6 +205,7 @@ package tb_eq_model_pkg;
     logic [31:0] sig_r;
     bit dd_flag_r;
     bit uw_fail_r;
+    bit uw_miss_r;
 
     // taps
     longint acc_re[TAPS], acc_im[TAPS];
@@ -248,7 +250,7 @@ package tb_eq_model_pkg;
       frame_r = 0;
       dropout_r = 0;
       level_r = 0;
-      settle_r = 0;
+      settle_r = LEVEL_SETTLE;
       cma_words_r = 0;
       miss_r = 0;
       restart_prev_r = 0;
@@ -261,6 +263,7 @@ package tb_eq_model_pkg;
       pass_r = 0;
       dd_flag_r = 0;
       uw_fail_r = 0;
+      uw_miss_r = 0;
       load_start();
       tap_sat_r = 0;
       foreach (hist_re[i, j]) begin
@@ -490,7 +493,12 @@ package tb_eq_model_pkg;
             longint p0 = power(checks[i].c0_re, checks[i].c0_im);
             longint pm = power(checks[i].cm_re, checks[i].cm_im);
             longint pp = power(checks[i].cp_re, checks[i].cp_im);
-            fail_c = dd_c && adapt_c && (pm > p0 || pp > p0);
+            // in CMA a failure restarts only after a failure on the unique word before
+            if (adapt_c) begin
+              bit missed = pm > p0 || pp > p0;
+              fail_c = missed && (dd_c || uw_miss_r);
+              uw_miss_r = missed && !fail_c;
+            end
           end
         end
       end
@@ -526,7 +534,10 @@ package tb_eq_model_pkg;
           end
         end
       end
-      if (load_c) load_start();
+      if (load_c) begin
+        load_start();
+        uw_miss_r = 0;
+      end
       tap_sat_r = tapsat_nxt;
 
       // control registers
@@ -546,8 +557,9 @@ package tb_eq_model_pkg;
         sig_r = in.mer_sig;
         if (restart_c || !level_r || settle_r != LEVEL_SETTLE) fresh_r = 0;
         else if (filtered_c && fresh_r != DLMS - 1) fresh_r++;
-        if (!level_r) settle_r = 0;
-        else if (settle_r != LEVEL_SETTLE) settle_r++;
+        // words after the last word received at an unsteady level
+        if (in.valid && in.level_mark) settle_r = 0;
+        else if (in.valid && settle_r != LEVEL_SETTLE) settle_r++;
         restart_prev_r = cfg_r.restart;
         timing_prev_r = timing_r;
         frame_prev_r = frame_r;
