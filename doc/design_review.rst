@@ -789,7 +789,8 @@ Findings
      - data corruption
      - The equalizer adapts only on a settled level: no in-band fade hold,
        neither gain stage loud, the in-band level within 6 dB of its target,
-       for 256 clocks. In ``EQ_AUTO`` a CMA state that adapts 2^14 words
+       and none of the last 1,024 words received marked (the level mark
+       travels with the words, R58). In ``EQ_AUTO`` a CMA state that adapts 2^14 words
        without reaching the DD switch restarts at the next MER window below
        it (equalizer chapter).
      - ``eq/level_block``, ``eq/cma_stuck``, ``eq/cma_stuck_level``,
@@ -828,3 +829,47 @@ Findings
        (README).
      - ``carrier/fll_pull_6db_uw32*``, ``ctrl_acquire_s*``,
        ``ctrl_acquire_drawn_*`` of both builds (some fail).
+   * - R58
+     - A level step back up after a hold of 47,000 symbols (gateway, 8PSK at
+       4.05 samples per symbol), and a silent fade behind one or two halfband
+       stages. The equalizer's level rule counted clocks after the present
+       level flags cleared, while the words it adapted on had been received
+       hundreds to thousands of clocks earlier, so it adapted on loud words
+       and on words from the wind-up. Frames left with bit errors and
+       without the abort flag, and after a fade a wrong CMA state lasted to
+       the end of the run.
+     - data corruption
+     - The synchronizer's level mark travels on through the carrier's
+       feedforward line (``o_ff_level_mark``), and the settle is counted in
+       1,024 words after the last marked word. The unique-word check also
+       runs in CMA, on magnitudes, and restarts the unit after two failed
+       checks in a row (equalizer chapter).
+     - ``eq/level_slow``, ``eq/uw_slip_cma``, ``eq/uw_glitch_cma``,
+       ``eq/uw_glitch_dd``, ``ctrl_level_hold_back_8psk``,
+       ``ctrl_fade_hb2_uw42``, ``ctrl_fade_hb1_uw33``, the
+       ``ctrl_fade_hb_rand_*`` and ``ctrl_level_hold_back_rand_*`` runs of
+       the long list.
+   * - R59
+     - A search hit while a frame of a stopped flywheel chain is still in
+       its header at the header tap (telemetry, 8PSK behind three halfband
+       stages, after a silent fade, a false acquisition and two slip
+       placements cancelled by its failed header). The next frame took over
+       the header slicer and the open header gave no result, so every later
+       result was paired with the frame before its own, every decision came
+       late and no frame left while lock was reported.
+     - hang of the data path
+     - The open header is given up as a skip that travels with the code
+       bits through the decoder's latency, in order, and marks its frame
+       done and not accepted. A frame cut short inside its header now has
+       its ``eof`` (synchronizer chapter).
+     - ``sync/cancel_overlap``, ``ctrl_fade_hb3_uw44`` (telemetry), the
+       ``ctrl_fade_hb_rand_*`` runs of the telemetry long list.
+   * - R60
+     - A flywheel frame decided in the clock in which w_hat takes a new
+       value. The RTL placed the frame with the new value, the C model and
+       the synchronizer chapter with the old one.
+     - model mismatch
+     - The chapter and the C model now take w_hat as it is at the end of the
+       decision clock, the newer estimate, which the RTL already used.
+     - ``sync/refine_decide``, ``ctrl_fade_eq_relock_rand_s2``,
+       ``ctrl_level_step_m30_8psk_sps3p7``.

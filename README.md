@@ -154,6 +154,7 @@ the top-level runs.
 | `make formal-long` | the proofs too slow for CI: `rdm_ictl` placement and window sum at 16 lanes, and the commit in lock | outside CI |
 | `make coverage` | line and branch coverage of `rtl/*.sv` and the bins of the covergroups in `dv/coverage` over the CI runs of every testbench, with the exclusions of `dv/coverage/exclusions.tsv` (about 40 CPU minutes) | outside CI |
 | `make test-long` | the `runs_long` and `runs_long_*` lists: the 10^9-sample strobe count, the 10^8-sample window-sum bound, the 1e-4 loop-bandwidth runs, the BER sweep, the gateway `timing` run and the long timing runs, the long acquisition and DR9 runs, ring-ratio ends, DR7 at 32APSK, equalizer convergence at the other modulation, `impair_ramp_reg` and `impair_ramp_fll` of both builds, the telemetry all-pass runs beside the stated limit, further rates, commits, dropout sweeps, first checks and random seeds, DR10 at 37.5 Mbaud, the noiseless runs at the lowest rates, the fade, level-step and noisy-fade grids, DR9 with unique words of 32 and 64 | outside CI |
+| `make acquire-sweep` | every `ctrl_acquire_drawn_*` and `ctrl_acquire_s*` run of both builds, one line per channel with its timing and carrier lock points, in `BUILD/sweep/table` | outside CI |
 | `make synth` | OpenROAD-flow synthesis (slang front end, `-noabc`, ASAP7 with the fakeram macros) and OpenSTA at the slow corner on data pins, one SDC at 360 MHz: `synth-gateway` unit by unit (the largest units as parts, `rdm_demap_sync` with only its correlator and coherent check blackboxed), `synth-telemetry` whole; `synth-whole-gateway` is the one-run flow | outside CI |
 | `make pnr` | the OpenROAD flow through routing (`PNR_ROUTE`) or detailed placement (`PNR_PLACE`) for the telemetry build whole and the gateway unit by unit, setup at WC and hold at BC read into one table by `syn/pnr_summary.py`, then the routed `rdm_commit` in Icarus from X (`pnr-gls`) | outside CI |
 | `make test-<unit>` | one unit testbench, for example `make test-ictl` | by hand |
@@ -316,7 +317,7 @@ sum form and have not been measured again.
 | same with data fields of 256 symbols | at least 38 dB | QPSK 37.79 dB (gateway, 37.5 Mbaud) and 37.34 dB (telemetry, 9.375 Mbaud), both misses; 8PSK 38.54 and 38.45 dB (long list, measured before the loop-programming change); telemetry QPSK at 37.5 Mbaud (decimation 16) 41.42 dB | `make test-long` (`ctrl_rate_37m5_k4_d256_qpsk_noiseless`, `ctrl_rate_*_k5_*_d256_noiseless`) |
 | noiseless MER of 16 frames after a fade of 3,000 clocks with valid high, against the same frames of a reference pass without the fade | none stated (the run's bound is 1 dB) | 47.98 against 48.79 dB (gateway), 48.61 against 49.32 dB (telemetry) | `make test-long` (`fade`) |
 | input level range without software: the weakest stated level (16 LSB RMS) from reset, and a step of -30 dB in mid-stream and back, Es/N0 20 dB | none stated (the interface specification states the range) | the two gains together +30.39 dB (gateway) and +30.38 dB (telemetry) from reset with clean frames (`ctrl_gain_weak`), and +30.29 dB after the step with clean frames once the gains have settled (`ctrl_gain_step`, both builds); lock and clean frames from reset at -30 and -20 dB and at full scale (`ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`); with every frame judged from the step on, clean frames after the step down and back in both builds, with the frames received while the level is loud closed as aborted on the step back (4 in the gateway, 3 in the telemetry build, `ctrl_level_step_m30`); a step of -30 dB in 8PSK at 20 dB, every frame judged from the step on, with the frames received during the fade hold and the in-band wind-up closed as aborted: no frame with bit errors and without the abort flag in `ctrl_level_hold_m30_8psk` (both builds), in 23 of the 24 random and roll-off variants of the two builds (long lists) and in four of the five `ctrl_level_step_m30_8psk_*` runs (gateway); gateway `ctrl_level_hold_m30_rand_s2` ends before the level is acquired and `_sps3p7` fails on a synchronizer model difference, both listed | `make test` (`gateway/ctrl_gain_weak`, `ctrl_level_m30_*`, `ctrl_level_m20_20db`, `ctrl_level_full_scale`, `ctrl_level_hold_m30_8psk`), `make test-long` (`telemetry/ctrl_gain_weak`, `ctrl_level_step_m30`, `ctrl_gain_step`, `ctrl_level_hold_*`, `ctrl_level_step_m30_8psk_*`) |
-| frames after a silent fade of 32,000 to 42,000 clocks with valid high, past the gain hold, the signal back at the same level | every frame that starts 20,000 symbols after lock is regained present and clean (interface specification, AXI4-Stream masters) | every judged frame present and clean in `ctrl_fade_eq_relock_s12` (both builds), in the 11 fixed and 10 random runs of the long lists of both builds but gateway `_rand_s2` (a synchronizer model difference, listed) and in the three `ctrl_fade_relock_*` runs; without the settle count of the equalizer 15 of those 24 gateway runs fail | `make test` (`ctrl_fade_eq_relock_s12`), `make test-long` (`ctrl_fade_eq_relock_*`, `ctrl_fade_relock_*`) |
+| frames after a silent fade of 32,000 to 42,000 clocks with valid high, past the gain hold, the signal back at the same level | every frame that starts 20,000 symbols after lock is regained present and clean (interface specification, AXI4-Stream masters) | every judged frame present and clean in `ctrl_fade_eq_relock_s12` (both builds), in the 11 fixed and 10 random runs of the long lists of both builds and in the three `ctrl_fade_relock_*` runs; behind one or two halfband stages in `ctrl_fade_hb2_uw42`, `ctrl_fade_hb1_uw33` (gateway) and `ctrl_fade_hb3_uw44` (telemetry), which failed before the equalizer's word-counted level rule and the synchronizer's header skip | `make test` (`ctrl_fade_eq_relock_s12`), `make test-long` (`ctrl_fade_eq_relock_*`, `ctrl_fade_relock_*`) |
 | DR12 frame, 32APSK, N 2,047, P 1,024, unique word 64, MER of the last segments | at least 38 dB | 44.88 dB (last segments) | `make test` (`gateway/dr12`) |
 | equalizer from centred taps, noiseless: group-delay channel at QPSK, two-path echo at 32APSK | none stated (runs' bounds 30 dB) | 45.73 dB and 34.26 dB | `make test` (`eq_gd_qpsk`, `eq_echo_32apsk`) |
 | noiseless MER of the chain with the matched-filter sets of roll-off 0.05, 0.10, 0.35, QPSK, B_L*T 2e-4 at 0.05 and the table's 1e-3 at the others | none stated (budget 45 dB, runs' bound 38 dB) | 41.85, 43.02, 56.23 dB (telemetry); 41.26, 41.39, 50.69 dB (gateway) | `make test` (`mer_r05`, `mer_r10`, `mer_r35`) |
@@ -573,7 +574,11 @@ Not built or not run:
   list and `_s4`, `_s7`, `_s10`, `_s61` and `_s63` of the long list, in the
   telemetry build `_s3`, `_s4` and `_s10`, and also the six gateway
   channels `ctrl_acquire_s245_mp_32`, `s24_pm_41`, `s26_mp_47`, `s275_mp_23`, `s275_pm_25` and `s275_pp_21`
-  (20,167 to 21,415 symbols) and the loop-bench run
+  (20,074 to 21,229 symbols with the back-to-back poll), the late seeds of
+  four pinned channels (`ctrl_acquire_drawn_s68_sps275_r29_mp`,
+  `_s67_sps271_r28_mp`, `_s73_sps272_r21_mm` and `_s67_sps245_r34_pp`,
+  20,080 to 24,560 in the gateway and 23,038 in the telemetry build, long
+  lists) and the loop-bench run
   `carrier/fll_pull_6db_uw32_s275_neg`. At 6 dB the pull-in estimate of one
   frame is as noisy as `interp_limit` (about 500 to 900 against 606), and
   every pull-in update moves `F` by about 0.6 of it at `pull_shift` 5, so
@@ -589,7 +594,15 @@ Not built or not run:
   step before confirmation and lost frames of the 16-symbol unique-word
   runs, so it was taken out. Holding the pull-in updates once the residual
   is within the unambiguous range of the tracking estimate, or a smaller
-  pull-in gain near the limit, is not built.
+  pull-in gain near the limit, is not built. A further change was built
+  and not taken into this release: tracking estimates in pull-in set `F`
+  directly once they agree with an arming estimate over the same base, and
+  far pull-in estimates take 3/2 of the step. It brought every drawn and
+  listed channel of both builds to 8,722 to 17,864 symbols, but its landing
+  step changes `F` in the clock in which pilot interpolation starts, which
+  put bit errors into `ctrl_level_m30_noiseless` and `ctrl_level_m30_20db`,
+  and at 4.8 samples per symbol the 3/2 step makes pull-in oscillate
+  (`ctrl_commit_decim_hold`).
 - `make pnr` is not complete, so the target fails. Of the gateway units it
   names, only `rdm_dropout`, `rdm_commit` (earlier RTL) and
   `rdm_demap_sync_search` are routed, all with port delays from the ideal edge.
@@ -622,7 +635,7 @@ Not built or not run:
   telemetry noiseless run at 9.375 Mbaud). The rest of the long lists but
   the BER sweep, the `dr9_*_long` runs and `timing_long`, the drawn
   acquisition sweep among them, ran on the tree before the last two
-  changes (the equalizer's settle count of 256 clocks instead of 1,024, and
+  changes (the equalizer's settle count of 256 clocks, since replaced by a count of 1,024 words, and
   the front end's DC rule with the wideband fade flag out of the marks), with
   no failure other than those listed here and runs that the final tree
   passes. The BER sweep, the `dr9_*_long` runs and every long
@@ -813,10 +826,67 @@ Weaknesses found by tests or by reading:
   it therefore restarts every 2^14 adapted words. The BER runs at 1 dB moved
   by at most 0.002 dB (`dr9_long`, `dr9_uw16_long`, `dr9_uw64_long`, run on
   the tree before the settle count), but on a channel with intersymbol
-  interference each restart costs a CMA convergence. A wrong CMA solution
-  that the level rule does not prevent lasts up to that bound, with its
-  frames unmarked. The bound needs a MER window to close, so a long
-  `mer_win` delays the restart by up to one window.
+  interference each restart costs a CMA convergence. The unique-word check
+  now also runs in CMA and restarts the unit on two failed checks in a row,
+  which catches a CMA state a symbol off, but a wrong CMA solution that
+  passes the check on magnitudes lasts up to the bound of 2^14 words with its
+  frames unmarked, far beyond the 20,000 symbols of the interface. A bound
+  that short would restart normal acquisitions, which take up to 3,974
+  words to the DD switch in the unit runs. The bound needs a MER window to
+  close, so a long `mer_win` delays the restart by up to one window.
+- After reset or any level event the equalizer waits 1,024 words (8,192
+  symbols) before it adapts, so on a channel with echo or group delay the
+  frames of that time pass the start taps. The 1,024 words were sized on
+  runs at up to four halfband stages. If the level is unsteady for less time
+  than the chain delay, the present flags clear before the first marked
+  words arrive and only the 21-word gradient delay drops their updates.
+- A second commit in lock writes the inactive frame bank while frames
+  tagged with that bank are still between the synchronizer output and the
+  demapper (about 1,650 symbols), so the end of a frame before the first
+  commit's target can be demapped with the second commit's modulation
+  (`+test=dr7 +modulation=0 +next_modulation=1 +second_mod=1`, run by hand,
+  one QPSK frame demapped as 8PSK without the abort flag, both builds).
+  Holding a commit in flight until its target start leaves the demapper
+  was built but broke `ctrl_commit_decim_hold` and `ctrl_commit_fll_clear`
+  and is not in this release. Data corruption, not mended.
+- The `other` register group (carrier, equalizer, tracking and demapper
+  settings) applies when the target start leaves the synchronizer, 1,280
+  to 1,650 symbols before those units reach it, so the end of the frames
+  before the target is processed with the new settings. An `EQ_CTRL`
+  restart committed in lock put bit errors into the two frames before the
+  target (run by hand). The commit chapter calls these settings banked,
+  which the RTL does not do. Not mended.
+- A loss of frame lock without a dropout (a silent fade with valid high,
+  or missed unique words or headers) restarts the equalizer at once, while
+  the frames received whole before it are still in the synchronizer's
+  output delay and the feedforward line. In the in-flight test with the
+  stop made as a silent fade (32APSK, echo 0.2, data fields of 150
+  symbols) three whole frames left with 21 to 32 bit errors and without the
+  abort flag at 2.4 and 1.2 Gbaud (run by hand). A dropout carries its loss
+  on the words and is clean. Data corruption, not mended.
+- The tracking section holds on the port's dropout level, as listed below,
+  and the loud mark samples the level flags at the compactor output, up to
+  250 clocks after the samples were taken at five halfband stages, so the
+  end of an unsteady spell can go unmarked (reasoned, not run).
+- Telemetry build, a level step of -20 or -30 dB in mid-stream at three to
+  five halfband stages (`ctrl_level_hold_9m375_k5_m30`, `_m30_back`,
+  `_m20`, `_18m75_k4_m30`, `_37m5_k3_m30`, long list, known failures):
+  after the step the four-sample vectors of the narrowband signal now and
+  then rise above the faint threshold, each such vector ends the front
+  AGC's fade and restarts its hold, so the hold never runs out, the DC
+  estimate learnt at the old level is never replaced, and the MER falls to
+  about 9 dB with frames in lock carrying bit errors without the abort
+  flag. Ending a fade only on a vector within 12 dB of the target made the
+  five runs pass but failed four front-end unit runs and is not in this
+  release. Data corruption, not mended.
+- Gateway `ctrl_level_hold_37m5_k5_m20_back` (long list, 37.5 Mbaud behind
+  five halfband stages, a -20 dB step and back): 3 frames leave with bit
+  errors and without the abort flag in lock after the step. The -30 dB
+  runs and the step up at the same rate pass. Not analysed; it may share the
+  stale DC estimate of the telemetry item above.
+- A header given up because a later frame took over the header slicer drops
+  its frame even when it was a true frame, which after a loss of lock by
+  header failures can drop a real frame (not run).
 - The level marks take the in-band fade flag and low flag but not the
   wideband ones. The wideband fade flag judged single vectors of four
   samples of a narrowband signal as faint at 9.375 Mbaud, and the wideband
@@ -835,24 +905,13 @@ Weaknesses found by tests or by reading:
   at this rate) has run out, while the gains still wind and the frames are
   marked, so they leave aborted. The run passed before the level marks,
   when those frames left unmarked. Not lengthened.
-- The frame synchronizer differs from its C model after a fade past the gain
-  hold in gateway `ctrl_fade_eq_relock_rand_s2` (every judged frame clean)
-  and after a level step in `ctrl_level_step_m30_8psk_sps3p7`, and it did
-  once in a random fade run (unique word of 60 symbols, a fade of about 45,700
-  clocks: the design took header 0x6e4018 while the model flagged a mismatch
-  on 0x91b018) and in QPSK step runs at 1,556.76 Mbaud (seeds 7 and 8), which
-  also differed before the level changes of this release. The first two are
-  known failures. None was analysed.
 - At 6 dB the timing lock detector drops and returns during acquisition in
   13 of 64 telemetry drawn runs and in the gateway's pinned
   `ctrl_acquire_drawn_s2_sps245_r34_pp` (last gained at 13,717 symbols).
-  The lock points of `ctrl_acquire_drawn_*` are late by up to two APB reads,
-  and those of the older `ctrl_acquire` lock case by up to one poll of 32
-  clocks (about 210 symbols in the gateway). The drawn runs judge the two
-  frames after lock only.
-- The fade loop of the `ctrl_acquire` test makes APB reads inside its
-  64-clock steps, so `+fade_cycles` probably understates the fade, by about
-  10% by an estimate that was not measured.
+  The lock points of the `ctrl_acquire` runs are read by back-to-back
+  polls of `LOCK` and `FLL_STATE` and are late by at most one poll (20 to
+  27 symbols in the gateway, 5 to 7 in the telemetry build). The drawn
+  runs judge the two frames after lock only.
 - Every top-level run prints the frames without the abort flag that matched no
   transmitted frame since its start, but only runs with `+no_unmatched` fail on
   them. Gateway `dr11` prints one.
