@@ -45,8 +45,10 @@ testbench          checks
                    and mismatch, unique words of 16 to 64 symbols, pilots, noise, header
                    tags, dropouts in the unique word, header, data and pilots, cuts, bank
                    flips at frame starts, reset, a frame that ends on padding or within the
-                   equalizer's reach of it (R50); both instances against the C model as
-                   at the top level
+                   equalizer's reach of it (R50), a search hit on a frame whose header
+                   overlaps a cancelled frame's open header (R59), a flywheel decision in
+                   the clock of a w_hat update (R60); both instances against the C model
+                   as at the top level
 ``commit``         immediate commits out of lock, the minimum lead (R4), back-to-back
                    requests, decimation change, loss of lock, dropout, reset in mid-commit,
                    the dropout watchdog
@@ -73,7 +75,9 @@ testbench          checks
                    rotation (DR11), two banks with pilots, mode and freeze changes, reset,
                    lock loss, unique-word restarts one symbol early and late, the fade (R2),
                    saturation, no write while the level is not settled and the CMA bound
-                   with and without level changes (R55)
+                   with and without level changes (R55), level marks that arrive 150 words
+                   after the flags, a CMA state a symbol off and single unique-word failures
+                   in CMA and DD (R58)
 ``demap``          LLRs of every modulation against a model, ring ratios at their ends and
                    random, noise-variance override and saturation, MER windows, a bank per
                    symbol (DR7), reset
