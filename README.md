@@ -192,19 +192,12 @@ new check, the level step judged once the gains have settled
 symbols (`ctrl_rate_*_k5_*_d256_noiseless`, `ctrl_dropout_*_d256`) and with
 8PSK are in the long lists, to keep CI within its two-core budget.
 
-On a clean clone of the previous release (f04d4d1), with an empty HOME and
-pinned to two cores with `taskset -c 0,1`, `.ci/run` passed in 3,183 s
-against the budget of an hour, while other builds loaded the machine's other
-six cores. Of its CPU time the 147 mutant rows took 3,283 s (934 s of it for
-the eight rows proved equivalent), the two top-level bench builds 987 s, the
-top-level runs 1,168 s, the unit bench builds 775 s and the output-buffer
-proofs 498 s. The top-level benches now compile every generated C++ file over
-4 MB at `-O0` (the test program's initial block, about 8 MB), which takes
-about 600 s of CPU off the two bench builds with the same run logs, and this
-release adds 14 CI runs of about 60 CPU seconds. On a clean clone of this
-release `.ci/run` passed on eight cores in 1,080 s, before the last RTL
-commit (the reset of two FLL registers), and with that commit, pinned to six
-cores (`taskset -c 2-7`), in 1,162 s. Pinned to two cores (`taskset -c 0,1`), with an empty HOME, it passed in 3,220 s before that commit, while a six-core CI run took cores 2 to 7 for its first 20 minutes.
+On a clean clone of this release (539ce9c), with an empty HOME, `.ci/run`
+passed pinned to two cores (`taskset -c 0,1`) in 2,383 s against the budget
+of an hour, while a second clean clone ran it pinned to the other six cores
+(`taskset -c 2-7`), where it passed in 806 s. The top-level benches compile
+every generated C++ file over 4 MB at `-O0` (the test program's initial
+block, about 8 MB), with the same run logs.
 
 ### Evaluation order
 
