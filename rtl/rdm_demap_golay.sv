@@ -7,7 +7,9 @@ module rdm_demap_golay
     input  logic                i_rst_n,
     input  logic                i_valid,
     input  logic [  CODE_W-1:0] i_code,
+    input  logic                i_skip,
     output logic                o_valid,
+    output logic                o_skip,
     output logic [HDR_BITS-1:0] o_info,
     output logic [  CODE_W-1:0] o_code,
     output logic                o_ok
@@ -31,13 +33,18 @@ module rdm_demap_golay
   endfunction
 
   // valid pipeline
+  // A given-up header has no code bits and decides nothing. It passes with the same latency as
+  // a codeword so that results leave in the order of their frames.
   logic [3:0] valid_r;
+  logic [3:0] skip_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      skip_r  <= '0;
     end else begin
       valid_r <= {valid_r[2:0], i_valid};
+      skip_r  <= {skip_r[2:0], i_skip};
     end
   end
 
@@ -124,6 +131,7 @@ module rdm_demap_golay
   end
 
   assign o_valid = valid_r[3];
+  assign o_skip  = skip_r[3];
   assign o_info  = info4_r;
   assign o_code  = {parity4_r, info4_r};
   assign o_ok    = ok4_r;
@@ -131,6 +139,8 @@ module rdm_demap_golay
 `ifndef SYNTHESIS
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
+  a_skip_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_skip |-> !i_valid);
   a_out_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown({o_info, o_ok}));
 `endif

@@ -251,6 +251,7 @@ module rdm_demap_sync
   logic                          [HDR_BITS-1:0]            golay_info;
   logic                          [  CODE_W-1:0]            golay_code;
   logic                                                    golay_ok;
+  logic                                                    golay_skip;
 
   // decisions waiting for the estimator and the length unit
   rdm_demap_sync_pkg::decision_t                           decision_r;
@@ -319,7 +320,9 @@ module rdm_demap_sync
       .i_rst_n(i_rst_n),
       .i_valid(header_valid),
       .i_code (header_code),
+      .i_skip (header_skip),
       .o_valid(golay_valid),
+      .o_skip (golay_skip),
       .o_info (golay_info),
       .o_code (golay_code),
       .o_ok   (golay_ok)
@@ -331,19 +334,6 @@ module rdm_demap_sync
       golay_live_r <= 1'b0;
     end else if (header_valid) begin
       golay_live_r <= header_live;
-    end
-  end
-
-  // a given-up header takes the decoder's latency, so that results stay in order
-  localparam int DECODE_CLOCKS = 4;
-
-  logic [DECODE_CLOCKS-1:0] skip_line_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      skip_line_r <= '0;
-    end else begin
-      skip_line_r <= {skip_line_r[DECODE_CLOCKS-2:0], header_skip};
     end
   end
 
@@ -511,7 +501,7 @@ module rdm_demap_sync
       .i_golay_code  (golay_code),
       .i_golay_ok    (golay_ok),
       .i_golay_live  (golay_live_r),
-      .i_skip        (skip_line_r[DECODE_CLOCKS-1]),
+      .i_skip        (golay_skip),
       .i_head        (header_head),
       .i_head_valid  (header_head_valid),
       .i_head_cfg    (header_cfg),

@@ -10,6 +10,7 @@ module rdm_demap_sync_golay_check;
   logic                in_valid;
   logic [  CODE_W-1:0] in_code;
   logic                out_valid;
+  logic                out_skip;
   logic [HDR_BITS-1:0] out_info;
   logic                out_ok;
   logic [  CODE_W-1:0] out_code;
@@ -19,7 +20,9 @@ module rdm_demap_sync_golay_check;
       .i_rst_n(rst_n),
       .i_valid(in_valid),
       .i_code (in_code),
+      .i_skip (1'b0),
       .o_valid(out_valid),
+      .o_skip (out_skip),
       .o_info (out_info),
       .o_code (out_code),
       .o_ok   (out_ok)
@@ -41,6 +44,10 @@ module rdm_demap_sync_golay_check;
   int                  errors;
 
   always @(posedge clk) begin
+    if (rst_n && out_skip) begin
+      $error("golay: skip without a skip in");
+      errors++;
+    end
     if (rst_n && out_valid) begin
       if (exp_info.size() == 0) begin
         $error("golay: unexpected output");
