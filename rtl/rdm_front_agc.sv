@@ -89,21 +89,27 @@ module rdm_front_agc
   end
 
   // fade and settled state
-  logic              faint;
-  logic              near_target;
-  logic              fade_r;
-  logic              fade_nxt;
-  logic              settled_r;
-  logic              settled_nxt;
-  logic [HOLD_W-1:0] hold_r;
-  logic [HOLD_W-1:0] hold_nxt;
+  logic               faint;
+  logic               near_target;
+  logic               level_near;
+  logic               fade_r;
+  logic               fade_nxt;
+  logic               settled_r;
+  logic               settled_nxt;
+  logic [ HOLD_W-1:0] hold_r;
+  logic [ HOLD_W-1:0] hold_nxt;
+  logic [POWER_W-1:0] level_r;
 
-  assign faint       = (FADE_W'(power) <<< FADE_SHIFT) < FADE_W'(target_power);
+  assign faint = (FADE_W'(power) <<< FADE_SHIFT) < FADE_W'(target_power);
   assign near_target = (FADE_W'(power) <<< SETTLE_SHIFT) >= FADE_W'(target_power);
+  assign level_near = ($signed(FADE_W'({1'b0, level_r})) <<< SETTLE_SHIFT) >= FADE_W'(target_power);
 
   // A faint vector is taken as a fade with valid high only once the loop has settled, so a weak
   // signal is still acquired from reset. The hold ends after 2^HOLD_W clocks, after which the
-  // loop winds up again, so that a level drop that outlasts a fade is still acquired.
+  // loop winds up again, so that a level drop that outlasts a fade is still acquired. Only a
+  // near vector ends a fade early, because single vectors of a narrowband signal 20 to 30 dB down
+  // rise above the faint level now and then. The loop settles on the level average, because
+  // single vectors of a weak signal come near long before its level does.
   always_comb begin
     fade_nxt    = fade_r;
     settled_nxt = settled_r;
@@ -120,9 +126,9 @@ module rdm_front_agc
     if (power_valid) begin
       if (faint) begin
         fade_nxt = settled_nxt;
-      end else begin
+      end else if (!fade_r || near_target) begin
         fade_nxt    = 1'b0;
-        settled_nxt = settled_nxt || near_target;
+        settled_nxt = settled_nxt || level_near;
         hold_nxt    = '0;
       end
     end
@@ -191,7 +197,6 @@ module rdm_front_agc
   // the target until the loop has come down, and a timing detector driven by it has many times
   // its programmed gain. The flag tells the timing loop to hold. A frozen or overridden gain is
   // the user's, so it raises no flag.
-  logic        [POWER_W-1:0] level_r;
   logic                      loud_r;
   logic                      low_r;
   logic signed [POWER_W+1:0] level_diff;

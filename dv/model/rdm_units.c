@@ -35,14 +35,16 @@ static int64_t clamp64(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo :
 static int log2_lanes(int lanes) { return lanes == 16 ? 4 : lanes == 8 ? 3 : lanes == 4 ? 2 : 1; }
 
 // Fade state of a gain loop for the clock after a decision. A faint vector (more than 24 dB
-// below the target) is a fade only once a vector has come within 12 dB of the target, and the
-// fade flag clears, leaving that settled state, after 2^13 clocks.
+// below the target) is a fade only once the level average, taken before the vector of the
+// decision, has come within 12 dB of the target. A fade ends on a vector within 12 dB of the
+// target, or after 2^13 clocks, which also clears the settled state.
 #define FADE_HOLD_LAST 0x1FFF
 
 typedef struct {
   int fade;
   int settled;
   int hold;
+  int64_t level;
 } fade_state_t;
 
 static void fade_next(fade_state_t *f, int decided, int64_t power, int64_t target) {
@@ -59,11 +61,12 @@ static void fade_next(fade_state_t *f, int decided, int64_t power, int64_t targe
   if (decided) {
     if (power * 256 < target) {
       n.fade = n.settled;
-    } else {
+    } else if (!f->fade || power * 16 >= target) {
       n.fade = 0;
-      n.settled = n.settled || power * 16 >= target;
+      n.settled = n.settled || f->level * 16 >= target;
       n.hold = 0;
     }
+    n.level = f->level + floor_shift(power - f->level, 4);
   }
   *f = n;
 }

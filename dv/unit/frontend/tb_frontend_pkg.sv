@@ -105,7 +105,8 @@ package tb_frontend_pkg;
       end
       error_at.delete(t);
 
-      // a faint vector holds the gain only from a settled loop, and the hold is bounded
+      // a faint vector holds the gain only from a loop settled by its level average, only a
+      // near vector ends the hold early, and the hold is bounded
       fade_next = fade;
       settled_next = settled;
       hold_next = hold;
@@ -123,9 +124,9 @@ package tb_frontend_pkg;
         error_at[t+1] = wanted - power_at[t];
         if ((power_at[t] << 8) < wanted) begin
           fade_next = settled_next;
-        end else begin
+        end else if (!fade || (power_at[t] << 4) >= wanted) begin
           fade_next = 1'b0;
-          settled_next = settled_next || (power_at[t] << 4) >= wanted;
+          settled_next = settled_next || (level << 4) >= wanted;
           hold_next = 0;
         end
         level = level + ((power_at[t] - level) >>> 4);

@@ -9,6 +9,8 @@ module tb_frontend_unit
 
   localparam real TWO_PI = 6.283185307179586;
   localparam real PSK_PHASES[3] = '{0.0, 0.3, -0.6};
+  localparam real NARROW_POLE = 0.9;
+  localparam real NARROW_DRIVE = 0.4358898943540674;
 
   logic                    rst_n;
   int                      errors;
@@ -154,7 +156,8 @@ module tb_frontend_unit
     GEN_FULL_SCALE,
     GEN_I_ONLY,
     GEN_CONST,
-    GEN_IMPULSE
+    GEN_IMPULSE,
+    GEN_NARROW
   } gen_e;
 
   gen_e       front_gen;
@@ -177,6 +180,8 @@ module tb_frontend_unit
   int         mfilt_fades;
   int         mfilt_louds;
   int         front_fades;
+  real        narrow_re;
+  real        narrow_im;
 
   // observed results
   longint     front_sum_re;
@@ -207,6 +212,14 @@ module tb_frontend_unit
     return value > 2047 ? 2047 : (value < -2048 ? -2048 : value);
   endfunction
 
+  // roughly gaussian, unit variance
+  function automatic real rand_normal();
+    real sum;
+    sum = 0.0;
+    for (int k = 0; k < 12; k++) sum += real'($urandom % 65536) / 65536.0;
+    return sum - 6.0;
+  endfunction
+
   task automatic fail(string what);
     errors++;
     if (errors <= 20) $error("L=%0d cycle %0d: %s", LANES, cycle, what);
@@ -216,6 +229,14 @@ module tb_frontend_unit
   always @(posedge i_clk) begin
     #1;
     front_in_valid <= ($urandom % 100) < valid_percent;
+
+    // narrowband gaussian signal, the same on every lane of a vector, drawn only while it is
+    // driven so that the other tests keep their random sequence
+    if (front_gen == GEN_NARROW) begin
+      narrow_re = NARROW_POLE * narrow_re + NARROW_DRIVE * rand_normal();
+      narrow_im = NARROW_POLE * narrow_im + NARROW_DRIVE * rand_normal();
+    end
+
     for (int l = 0; l < LANES; l++) begin
       int a;
       int b;
@@ -239,6 +260,12 @@ module tb_frontend_unit
           angle = carrier_phase + TWO_PI * (0.125 + 0.25 * real'((cycle + l) % 4));
           front_in_vec[l].re <= SMP_W'(int'(real'(noise_amp) * $cos(angle)) + rand_range(-20, 20));
           front_in_vec[l].im <= SMP_W'(int'(real'(noise_amp) * $sin(angle)) + rand_range(-20, 20));
+        end
+        GEN_NARROW: begin
+          a = int'(narrow_re * real'(noise_amp) / $sqrt(3.0));
+          b = int'(narrow_im * real'(noise_amp) / $sqrt(3.0));
+          front_in_vec[l].re <= SMP_W'(clip12(dc_i + a));
+          front_in_vec[l].im <= SMP_W'(clip12(dc_q + b));
         end
         GEN_FULL_SCALE: begin
           front_in_vec[l].re <= SMP_W'(rand_range(-2048, 2047));
@@ -1067,6 +1094,61 @@ module tb_frontend_unit
       fail("dc estimate not at the input mean once the hold has run out");
   endtask
 
+  // front end: after a level step of -30 dB on a narrowband input, whose vectors now and then
+  // rise above the faint level, the hold still runs out and the dc estimate takes the new mean
+  task automatic test_front_narrow_step();
+    real    ratio;
+    longint error_re;
+    longint error_im;
+    int     first;
+    int     ended;
+    set_defaults();
+    front_cfg.iq_freeze = 1'b1;
+    front_cfg.agc_shift = LANES == 16 ? 4'd3 : 4'd1;
+    front_cfg.dc_override = 1'b1;
+    front_cfg.dc_re = 16'(30 * 16);
+    front_cfg.dc_im = 16'(-20 * 16);
+    front_gen = GEN_NARROW;
+    dc_i = 30;
+    dc_q = -20;
+    noise_amp = 1000;
+    apply_reset();
+    wait_cycles(4000);
+    front_cfg.dc_override = 1'b0;
+    wait_cycles(2000);
+    front_level(4000, 2048, ratio);
+    expect_near("output power / target before the step", ratio, 1.0, 0.15);
+
+    // the offset falls with the level
+    dc_i = 3;
+    dc_q = -1;
+    noise_amp = 32;
+    first = -1;
+    ended = -1;
+    for (int c = 0; c < 12000; c++) begin
+      wait_cycles(1);
+      if (u_front.u_agc.o_fade && first < 0) first = c;
+      if (!u_front.u_agc.o_fade && first >= 0 && ended < 0) begin
+        ended = c;
+        front_fades = 0;
+      end
+    end
+    $display("L=%0d fade from clock %0d to %0d after the step, then %0d fade clocks", LANES, first,
+             ended, front_fades);
+    if (first < 0 || first > 40) fail("level step not taken as a fade");
+    if (ended - first != 8192)
+      fail($sformatf("first fade lasted %0d clocks, 8,192 expected", ended - first));
+    error_re = longint'($signed(front_stat.dc_re)) - 3 * 16;
+    error_im = longint'($signed(front_stat.dc_im)) + 1 * 16;
+    $display("dc estimate after the hold: %0d %0d against %0d %0d (x16)",
+             longint'($signed(front_stat.dc_re)), longint'($signed(front_stat.dc_im)), 3 * 16,
+             -1 * 16);
+    if (error_re > 80 || error_re < -80 || error_im > 80 || error_im < -80)
+      fail("dc estimate not near the input mean once the hold has run out");
+    wait_cycles(20000);
+    if (front_stat.agc_gain <= 16'd40000) fail("agc gain not wound up after the hold");
+  endtask
+
   // front end: every saturation site counts
   task automatic test_front_sat();
     set_defaults();
@@ -1470,11 +1552,13 @@ module tb_frontend_unit
     // flag can clear that much early.
     if (ratio < 0.18 || ratio > 4.0) fail("flags cleared more than 7.4 dB from the target");
 
-    // the flag may still toggle near the threshold while the gain winds, never once it has
-    wait_cycles(20000);
+    // The flag may still toggle near the threshold while the gain winds, never once it has. The
+    // in-band power of four lanes of filtered noise spreads by about 3% over 2,000 clocks, so it
+    // is taken over 8,000.
+    wait_cycles(30000);
     clear_observed();
     unsteady = 0;
-    for (int c = 0; c < 2000; c++) begin
+    for (int c = 0; c < 8000; c++) begin
       wait_cycles(1);
       if (mfilt_fade_hold || mfilt_loud || mfilt_low) unsteady++;
     end
@@ -1559,8 +1643,7 @@ module tb_frontend_unit
     if (first > 1.0 / 256.0)
       fail($sformatf("first outputs %f of the target, not more than 24 dB below it", first));
 
-    // A vector of four lanes can come within 12 dB of the target early, and faint vectors after
-    // it are then held, but the others still wind the gain up.
+    // the loop settles only once its level average comes within 12 dB of the target
     wait_cycles(3000);
     if (mfilt_stat.gain < 16'd16384) fail("in-band gain below 4 after 3,000 clocks on a faint input");
     wait_cycles(9000);
@@ -1677,6 +1760,7 @@ module tb_frontend_unit
       "front_agc_weak": test_front_agc_weak();
       "front_level_step": test_front_level_step();
       "front_dc_step": test_front_dc_step();
+      "front_narrow_step": test_front_narrow_step();
       "mfilt_agc_weak": test_mfilt_agc_weak();
       "derot_rotate": test_derot_rotate();
       "derot_ramp": test_derot_ramp();
