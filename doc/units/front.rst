@@ -137,9 +137,22 @@ clock, in this order, and the new values are held from the next cycle:
 1. While the fade flag is set, the hold count is incremented. A flag that has
    been set for 2^13 clocks (hold count 8,191) is cleared instead, together
    with the settled flag and the count.
-2. A faint vector then sets the fade flag to the settled flag, and any other
-   vector clears the fade flag and the count and sets the settled flag if it
-   is near.
+2. A faint vector then sets the fade flag to the settled flag. A near
+   vector, or any vector that is not faint while the fade flag is clear,
+   clears the fade flag and the count, and sets the settled flag if the
+   level average A of the cycle before (Level flags, below) is within 12 dB
+   of the target (``16 A >= L 2^7 T``). A vector that is neither faint nor
+   near leaves a set fade flag and its count as they are.
+
+A fade therefore ends early only on a vector within 12 dB of the target, and
+the loop settles on its level average rather than on one vector. Both rules
+matter at the lowest symbol rates, where the L samples of a vector are nearly
+equal and the power of single vectors spreads widely. After a level step down
+of 20 or 30 dB in the telemetry build, a vector rises above the faint level
+now and then, and would restart the hold each time if it ended the fade. While
+the gain winds up from far below the target, single vectors come near long
+before the level does, and a loop settled by one of them would hold the faint
+vectors that follow for up to 2^13 clocks.
 
 The AGC skips rule 3 of the loops in every cycle in which the fade flag is
 set. So a fade with valid high holds the gain from a settled loop for up to

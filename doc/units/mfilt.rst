@@ -105,10 +105,12 @@ limit are those of the front end's AGC with the same delay.
 
 The fade flag, the settled flag and the hold count follow the rules of the
 front end's AGC (front-end chapter, Input level and fade) with T =
-``agc_target``. A faint vector of a settled loop is a fade and leaves the
-accumulator unchanged, and the flag clears after 2^13 clocks. ``o_fade`` is
-the fade flag, which takes the decision on the vector presented on ``o_vec``
-in cycle c_o from cycle c_o + 3 + log2 L, and is 0 after reset. It holds the
+``agc_target``. The loop settles once its level average is within 12 dB of
+the target. A faint vector of a settled loop is a fade and leaves the
+accumulator unchanged, and the flag clears on a vector within 12 dB of the
+target or after 2^13 clocks. ``o_fade`` is the fade flag, which takes the
+decision on the vector presented on ``o_vec`` in cycle c_o from cycle
+c_o + 3 + log2 L, and is 0 after reset. It holds the
 timing loop's integrator (see the detector chapter), because a faded vector
 gives the detector nothing but noise to integrate.
 
@@ -128,8 +130,8 @@ form ``level_steady`` (front-end chapter,
 Level flags). While it is clear, the words that reach the frame synchronizer
 are marked, and the carrier recovery closes their frames (carrier recovery
 chapter, Frames received at a loud level). A fade hold on a signal that is
-still there, after a level step down of more than 24 dB, is covered in this
-way, because the timing drifts while the hold lasts.
+still there, after a level step down that leaves its vectors faint, is
+covered in this way, because the timing drifts while the hold lasts.
 
 Timing
 ------
