@@ -1,9 +1,8 @@
-// frames in flight at a dropout
+// frames in flight at a dropout or a fade
 
-// Each dropout that ends frame lock must be marked on the first word received after the cut, as
-// that word leaves the synchronizer and again as it leaves the carrier's feedforward section.
-// Words are counted at both ends of each section, so a mark is checked against the index of the
-// word it was made for.
+// Each loss of frame lock must be marked on the first word received after it, as that word leaves
+// the synchronizer and again as it leaves the carrier's feedforward section. Words are counted at
+// both ends of each section, so a mark is checked against the index of the word it was made for.
 rdm_boundary b_loss = new("loss-mark");
 longint ctl_sync_in;
 longint ctl_sync_out;
@@ -13,6 +12,7 @@ longint ctl_sync_due[$];
 longint ctl_car_due[$];
 longint ctl_sync_marks;
 longint ctl_car_marks;
+longint ctl_sync_losses;
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -24,8 +24,10 @@ always @(posedge clk) begin
     ctl_car_due.delete();
   end else begin
     // synchronizer
-    if (u_dut.u_top.u_sync.i_dropout.start && u_dut.u_top.u_sync.o_stat.lock)
+    if (u_dut.u_top.u_sync.evt.lock_loss) begin
       ctl_sync_due.push_back(ctl_sync_in + longint'(u_dut.u_top.u_sync.i_valid));
+      ctl_sync_losses++;
+    end
     if (u_dut.u_top.u_sync.o_loss_mark) begin
       b_loss.compare(u_dut.u_top.u_sync.o_valid && ctl_sync_due.size() != 0
                      && ctl_sync_due[0] == ctl_sync_out,
@@ -71,6 +73,10 @@ end
 // last frame before the cut, which may then end after the chain's cut, may also leave aborted;
 // it must never leave with bit errors and without the abort flag.
 //
+// With +fade_cut the input is not stopped but faded to silence with valid high for the same
+// +gap clocks. Frame lock is then lost on missed unique words or headers, a while after the fade,
+// and the frames received whole before the fade are judged in the same way.
+//
 // With +cut_last the run stops the input once at each symbol from +cut_sym to +cut_last in turn,
 // each time after the equalizer and the loops have settled again, and judges the last frame
 // before every stop as with +last_may_abort.
@@ -110,11 +116,11 @@ task automatic ctl_test_dropout_inflight();
     foreach (results[i]) $display("inflight: stop at symbol %0d: %s", cut_sym + i, results[i]);
 
   b_loss.report();
-  $display("inflight: %0d stops, %0d marks at the synchronizer and %0d at the feedforward section",
-           cuts, ctl_sync_marks, ctl_car_marks);
-  if (b_loss.mismatches != 0 || ctl_sync_marks != cuts || ctl_car_marks != cuts
-      || ctl_sync_due.size() != 0 || ctl_car_due.size() != 0)
-    fail("inflight: the loss of lock was not marked on the first word after each cut");
+  $display("inflight: %0d stops, %0d losses of frame lock, %0d marks at the synchronizer and %0d at the feedforward section",
+           cuts, ctl_sync_losses, ctl_sync_marks, ctl_car_marks);
+  if (b_loss.mismatches != 0 || ctl_sync_losses < cuts || ctl_sync_marks != ctl_sync_losses
+      || ctl_car_marks != ctl_sync_losses || ctl_sync_due.size() != 0 || ctl_car_due.size() != 0)
+    fail("inflight: a loss of frame lock was not marked on the first word received after it");
   ctl_check_counters();
 endtask
 
@@ -173,7 +179,15 @@ task automatic ctl_inflight_cut(int cut_sym, int gap, int settle, int after_fram
       end
     end
   join_none
-  ctl_dropout_at(t, gap);
+  if ($test$plusargs("fade_cut")) begin
+    while (real'(rdm_dpi_samples()) + real'(LANES) < t) @(posedge clk);
+    $display("inflight: silent fade with valid high for %0d clocks at cycle %0d", gap, cycle);
+    rdm_dpi_fade(0.0);
+    repeat (gap) @(posedge clk);
+    rdm_dpi_fade(1.0);
+  end else begin
+    ctl_dropout_at(t, gap);
+  end
   limit = longint'(after_frames + 2) * ctl_frame_clocks + longint'(60000.0 * ctl_sps_in / real'(LANES));
   late = 0;
   while (late < after_frames && limit > 0) begin
