@@ -88,8 +88,9 @@ Dropout
 
 Equalizer adaptation
    The equalizer adapts only while timing lock and frame lock hold. On the loss
-   of either it reloads the centre-tap start and returns to CMA, after a dropout
-   with the word that follows the first word received after the cut. After
+   of either it reloads the centre-tap start and returns to CMA, with the word
+   that follows the first word received after the loss, which the synchronizer
+   marks. After
    convergence the unique word is checked at its tagged position on the
    equalizer output, and a mismatch restarts the adaptation, because CMA is blind
    to a delay of whole T/2 positions.

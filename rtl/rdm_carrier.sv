@@ -18,6 +18,7 @@ module rdm_carrier
     input  logic signed   [          3:0] i_rescale_shift,
     input  logic                          i_lock_loss,
     input  logic                          i_loss_mark,
+    input  logic                          i_cut_mark,
     input  logic                          i_loud_mark,
     input  logic                          i_valid,
     input  sym_t          [ WORD_PTS-1:0] i_pts,
@@ -51,8 +52,9 @@ module rdm_carrier
 
   localparam int PTS_PER_SYM = WORD_PTS / WORD_SYMS;
   localparam int FRAME_IDS = 1 << FRAME_ID_W;
-  localparam int LOSSES = 2;
+  localparam int LOSSES = 4;
   localparam int LOSS_COUNT_W = $clog2(LOSSES + 1);
+  localparam int LOSS_IDX_W = $clog2(LOSSES);
   // more sequence numbers than words the section can hold
   localparam int LOSS_SEQ_W = $clog2(2 * DELAY_WORDS);
 
@@ -118,12 +120,12 @@ module rdm_carrier
   // The words received before a dropout are still in the synchronizer's output delay at the
   // cut and reach the loop during the flush. The loop estimates over them as over any other
   // words, so that a unique word received whole can still settle a pending recheck, and it
-  // holds from the word that carries the loss of lock until the input returns.
+  // holds from the word that carries the dropout's loss of lock until the input returns.
   dropout_t fll_dropout;
   logic     fll_cut_r;
   logic     fll_gap_r;
 
-  assign fll_dropout.start  = i_valid && i_loss_mark && fll_cut_r;
+  assign fll_dropout.start  = i_valid && i_cut_mark && fll_cut_r;
   assign fll_dropout.active = fll_dropout.start || (fll_gap_r && i_dropout.active);
 
   always_ff @(posedge i_clk) begin
@@ -246,19 +248,26 @@ module rdm_carrier
     end
   end
 
-  // dropout losses of lock through the feedforward section
+  // losses of lock through the feedforward section
   // The section passes every word once and in order, so a loss marked on an input word is given
-  // out with the output word of the same sequence number. Losses come at least one acquisition
-  // apart, so no more than two are in the section at once.
+  // out with the output word of the same sequence number. A lock period gives a mark when timing
+  // lock falls and one when frame lock falls, and periods are an acquisition apart, so four
+  // entries hold every mark at the reset lock windows. A timing lock that flickers faster than
+  // the section drains can still fill the queue, and a mark that finds it full moves the newest
+  // entry to its own word, so the equalizer restarts late rather than never.
   logic [  LOSS_SEQ_W-1:0] in_seq_r;
   logic [  LOSS_SEQ_W-1:0] out_seq_r;
   logic [  LOSS_SEQ_W-1:0] loss_seq_r   [LOSSES];
   logic [LOSS_COUNT_W-1:0] loss_count_r;
   logic                    loss_push;
   logic                    loss_pop;
+  logic                    loss_full;
+  logic                    loss_grow;
 
   assign loss_push = i_valid && i_loss_mark;
   assign loss_pop  = o_ff_valid && loss_count_r != '0 && out_seq_r == loss_seq_r[0];
+  assign loss_full = loss_count_r == LOSS_COUNT_W'(unsigned'(LOSSES)) && !loss_pop;
+  assign loss_grow = loss_push && !loss_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -272,16 +281,20 @@ module rdm_carrier
       if (o_ff_valid) begin
         out_seq_r <= out_seq_r + 1'b1;
       end
-      loss_count_r <= loss_count_r + LOSS_COUNT_W'(loss_push) - LOSS_COUNT_W'(loss_pop);
+      loss_count_r <= loss_count_r + LOSS_COUNT_W'(loss_grow) - LOSS_COUNT_W'(loss_pop);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (loss_pop) begin
-      loss_seq_r[0] <= loss_seq_r[1];
+      for (int i = 0; i < LOSSES - 1; i++) begin
+        loss_seq_r[i] <= loss_seq_r[i+1];
+      end
     end
-    if (loss_push) begin
-      loss_seq_r[1'(loss_count_r-LOSS_COUNT_W'(loss_pop))] <= in_seq_r;
+    if (loss_push && loss_full) begin
+      loss_seq_r[LOSSES-1] <= in_seq_r;
+    end else if (loss_push) begin
+      loss_seq_r[LOSS_IDX_W'(loss_count_r-LOSS_COUNT_W'(loss_pop))] <= in_seq_r;
     end
   end
 
@@ -391,7 +404,7 @@ module rdm_carrier
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fll_dropout.active && !fll_dropout.start |-> i_dropout.active);
 
-  // a dropout loss leaves the section with a word, and the loss queue never overflows
+  // a loss leaves the section with a word, and the loss queue holds at most its entries
   a_loss_with_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ff_loss_mark |-> o_ff_valid);
   a_level_with_word :
@@ -401,7 +414,7 @@ module rdm_carrier
     in_section < LOSS_SEQ_W'(unsigned'(MARKS)));
   a_loss_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    loss_push |-> loss_count_r < LOSS_COUNT_W'(unsigned'(LOSSES)) || loss_pop);
+    loss_count_r <= LOSS_COUNT_W'(unsigned'(LOSSES)));
 
   // the derotator steering moves only while the loop is enabled
   a_fll_disabled :

@@ -18,6 +18,7 @@ module rdm_demap_sync
     input  logic       [   FREQ_W-1:0] i_freq,
     input  logic       [   STEP_W-1:0] i_step,
     input  logic                       i_loud,
+    input  logic                       i_timing_lock,
     output logic                       o_valid,
     output sym_t       [ WORD_PTS-1:0] o_pts,
     output logic       [   FREQ_W-1:0] o_freq,
@@ -26,6 +27,7 @@ module rdm_demap_sync
     output logic       [  BEATS_W-1:0] o_beats,
     output logic       [WORD_SYMS-1:0] o_flush,
     output logic                       o_loss_mark,
+    output logic                       o_cut_mark,
     output logic                       o_loud_mark,
     output logic                       o_lock_loss,
     output logic       [         31:0] o_out_sym,
@@ -606,49 +608,68 @@ module rdm_demap_sync
   );
 
   // loss of lock for the units behind the output delay
-  // A dropout ends frame lock at the cut, while the words received before it are still in the
-  // delay. Its loss is therefore marked on the first word received after the cut and given out
-  // with that word. Any other loss of lock is given out at once. A word received while the input
-  // level is loud carries a mark of its own on the same line.
+  // Frame lock is lost at the check or the header, or at a cut, while the words of the frames
+  // placed before the loss are still in the delay. Every loss is therefore marked on the first
+  // word received after it and given out with that word, and so is a fall of timing lock in
+  // frame lock. A second bit tells a dropout loss from the others, because the FLL takes a
+  // dropout loss from its mark and any other loss at once. A word received while the input level
+  // is loud carries a mark of its own on the same line.
+  logic timing_prev_r;
+  logic timing_fall;
+  logic lock_end;
   logic loss_mark_r;
+  logic cut_mark_r;
   logic loss_mark_out;
+  logic cut_mark_out;
   logic loud_mark_out;
   logic loss_now_r;
 
+  assign timing_fall = timing_prev_r && !i_timing_lock && state_r == SYNC_LOCK;
+  assign lock_end = evt.lock_loss || timing_fall;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      loss_mark_r <= 1'b0;
-    end else if (i_dropout.start && evt.lock_loss) begin
-      loss_mark_r <= 1'b1;
-    end else if (i_valid) begin
-      loss_mark_r <= 1'b0;
+      timing_prev_r <= 1'b0;
+      loss_mark_r   <= 1'b0;
+      cut_mark_r    <= 1'b0;
+    end else begin
+      timing_prev_r <= i_timing_lock;
+      if (lock_end) begin
+        loss_mark_r <= 1'b1;
+        cut_mark_r  <= (cut_mark_r && !i_valid) || (i_dropout.start && evt.lock_loss);
+      end else if (i_valid) begin
+        loss_mark_r <= 1'b0;
+        cut_mark_r  <= 1'b0;
+      end
     end
   end
 
   rdm_demap_sync_delay #(
-      .WIDTH(2),
+      .WIDTH(3),
       .DELAY(OUT_DELAY)
   ) u_mark_line (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_valid),
-      .i_data ({i_loud, loss_mark_r}),
-      .o_data ({loud_mark_out, loss_mark_out})
+      .i_data ({i_loud, cut_mark_r, loss_mark_r}),
+      .o_data ({loud_mark_out, cut_mark_out, loss_mark_out})
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_loss_mark <= 1'b0;
+      o_cut_mark  <= 1'b0;
       o_loud_mark <= 1'b0;
       loss_now_r  <= 1'b0;
     end else begin
       o_loss_mark <= i_valid && filled && loss_mark_out;
+      o_cut_mark  <= i_valid && filled && cut_mark_out;
       o_loud_mark <= i_valid && filled && loud_mark_out;
       loss_now_r  <= evt.lock_loss && !i_dropout.start;
     end
   end
 
-  assign o_lock_loss = loss_now_r || o_loss_mark;
+  assign o_lock_loss = loss_now_r || o_cut_mark;
 
   // flywheel view for the commit sequencer
   function automatic logic [31:0] extend(input logic [POS_W-1:0] position);
@@ -684,8 +705,10 @@ module rdm_demap_sync
   ) > 16);
   a_lock_loss_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.lock_loss |-> o_stat.state == SYNC_SEARCH);
-  a_dropout_loss_with_word :
+  a_loss_with_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loss_mark |-> o_valid);
+  a_cut_is_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cut_mark |-> o_loss_mark);
   a_loud_mark_with_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loud_mark |-> o_valid);
   a_lock_loss_with_event :

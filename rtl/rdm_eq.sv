@@ -123,13 +123,19 @@ module rdm_eq
   logic        uw_restart_evt;
   logic        uw_fail;
 
+  // the controller holds lock on the carried loss mark, so the dropout start is not read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        unused_dropout_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_dropout_start = i_dropout.start;
+
   rdm_eq_ctrl u_ctrl (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg           (i_cfg),
       .i_timing_lock   (i_timing_lock),
       .i_frame_lock    (i_frame_lock),
-      .i_dropout_start (i_dropout.start),
       .i_dropout_active(i_dropout.active),
       .i_valid         (i_valid),
       .i_level_steady  (i_level_steady),

@@ -7,7 +7,6 @@ module rdm_eq_ctrl
     input  eq_cfg_t             i_cfg,
     input  logic                i_timing_lock,
     input  logic                i_frame_lock,
-    input  logic                i_dropout_start,
     input  logic                i_dropout_active,
     input  logic                i_valid,
     input  logic                i_level_steady,
@@ -34,12 +33,13 @@ module rdm_eq_ctrl
   localparam logic [FRESH_W-1:0] FRESH_FULL = FRESH_W'(DLMS_WORDS - 1);
   localparam int CMA_WORDS_W = CMA_LIMIT_LOG2 + 1;
 
-  // frame lock held for the words received before a dropout
-  // A dropout ends frame lock at the cut, while the words of the frames received whole before it
-  // have still to pass. The lock is held for them and falls with the word after the first word
-  // received after the cut, even when the synchronizer has locked again by then. The marked word
-  // can still hold the last symbols of a whole frame, and it is filtered only when the next word
-  // arrives, so the restart waits for that word to leave the marked word on the old taps.
+  // lock held for the words received before its loss
+  // Frame and timing lock fall while the words of the frames received whole before the loss have
+  // still to pass. The synchronizer marks the first word received after every such loss, and
+  // both locks are held until the word after that word, even when they have returned by then.
+  // The marked word can still hold the last symbols of a whole frame, and it is filtered only
+  // when the next word arrives, so the restart waits for that word to leave the marked word on
+  // the old taps.
   logic held_r;
   logic marked_r;
   logic lock_fall;
@@ -51,7 +51,7 @@ module rdm_eq_ctrl
       held_r   <= 1'b0;
       marked_r <= 1'b0;
     end else begin
-      if (i_dropout_start && i_frame_lock) begin
+      if (i_frame_lock && i_timing_lock) begin
         held_r <= 1'b1;
       end
       if (i_loss_mark) begin
@@ -82,7 +82,7 @@ module rdm_eq_ctrl
       frame_prev_r   <= 1'b0;
     end else begin
       cfg_r          <= i_cfg;
-      timing_r       <= i_timing_lock;
+      timing_r       <= (i_timing_lock || held_r) && !lock_fall;
       frame_r        <= (i_frame_lock || held_r) && !lock_fall;
       dropout_r      <= i_dropout_active;
       level_r        <= i_level_steady;
@@ -210,8 +210,10 @@ module rdm_eq_ctrl
 `ifndef SYNTHESIS
   a_no_write_after_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_req |=> !o_write_ok);
-  a_dropout_loss_restarts :
+  a_loss_restarts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_fall && frame_r |=> o_load);
+  a_held_until_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r && !lock_fall |=> frame_r && timing_r);
   a_mark_before_fall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loss_mark |-> i_valid && !marked_r);
   a_uw_is_restart :

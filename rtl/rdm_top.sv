@@ -387,6 +387,7 @@ module rdm_top
   logic     [         31:0] sync_out_sym;
   logic     [WORD_SYMS-1:0] sync_flush;
   logic                     sync_loss_mark;
+  logic                     sync_cut_mark;
   logic                     sync_loud_mark;
   logic                     level_steady;
   logic                     level_mark;
@@ -406,38 +407,40 @@ module rdm_top
   rdm_demap_sync #(
       .WORD_PTS(WORD_PTS)
   ) u_sync (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (sync_cfg),
-      .i_frame_cfg (frame_cfg),
-      .i_bank      (frame_bank),
-      .i_dropout   (dropout),
-      .i_cut       (commit_sync_cut),
-      .i_arm_hold  (commit_arm_hold),
-      .i_valid     (word_valid),
-      .i_pts       (word_pts),
-      .i_freq      (word_freq),
-      .i_step      (ictl_cfg.step),
-      .i_flush     (word_flush),
-      .i_loud      (level_mark),
-      .o_valid     (sync_valid),
-      .o_pts       (sync_pts),
-      .o_freq      (sync_freq),
-      .o_step      (sync_step),
-      .o_tags      (sync_tags),
-      .o_beats     (sync_beats),
-      .o_flush     (sync_flush),
-      .o_loss_mark (sync_loss_mark),
-      .o_loud_mark (sync_loud_mark),
-      .o_lock_loss (sync_lock_loss),
-      .o_out_sym   (sync_out_sym),
-      .o_next_valid(sync_next_valid),
-      .o_next_sym  (sync_next_sym),
-      .o_frame_len (sync_frame_len),
-      .o_arm       (sync_arm),
-      .o_arm_sym   (sync_arm_sym),
-      .o_stat      (sync_stat),
-      .o_evt       (sync_evt)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (sync_cfg),
+      .i_frame_cfg  (frame_cfg),
+      .i_bank       (frame_bank),
+      .i_dropout    (dropout),
+      .i_cut        (commit_sync_cut),
+      .i_arm_hold   (commit_arm_hold),
+      .i_valid      (word_valid),
+      .i_pts        (word_pts),
+      .i_freq       (word_freq),
+      .i_step       (ictl_cfg.step),
+      .i_flush      (word_flush),
+      .i_loud       (level_mark),
+      .i_timing_lock(ted_stat.lock),
+      .o_valid      (sync_valid),
+      .o_pts        (sync_pts),
+      .o_freq       (sync_freq),
+      .o_step       (sync_step),
+      .o_tags       (sync_tags),
+      .o_beats      (sync_beats),
+      .o_flush      (sync_flush),
+      .o_loss_mark  (sync_loss_mark),
+      .o_cut_mark   (sync_cut_mark),
+      .o_loud_mark  (sync_loud_mark),
+      .o_lock_loss  (sync_lock_loss),
+      .o_out_sym    (sync_out_sym),
+      .o_next_valid (sync_next_valid),
+      .o_next_sym   (sync_next_sym),
+      .o_frame_len  (sync_frame_len),
+      .o_arm        (sync_arm),
+      .o_arm_sym    (sync_arm_sym),
+      .o_stat       (sync_stat),
+      .o_evt        (sync_evt)
   );
 
   rdm_commit #(
@@ -509,6 +512,7 @@ module rdm_top
       .i_rescale_shift(commit_rescale_shift),
       .i_lock_loss    (sync_lock_loss),
       .i_loss_mark    (sync_loss_mark),
+      .i_cut_mark     (sync_cut_mark),
       .i_loud_mark    (sync_loud_mark),
       .i_valid        (sync_valid),
       .i_pts          (sync_pts),

@@ -97,8 +97,12 @@ section.
    * - ``i_loss_mark``
      - in
      - 1 bit
-     - with ``i_valid``, the word is the first received after a dropout that
-       ended frame lock
+     - with ``i_valid``, the word is the first received after a loss of frame
+       or timing lock (the synchronizer's ``o_loss_mark``)
+   * - ``i_cut_mark``
+     - in
+     - 1 bit
+     - with ``i_loss_mark``, the loss came with a dropout
    * - ``i_loud_mark``
      - in
      - 1 bit
@@ -332,7 +336,7 @@ Estimates are discarded, and ``F`` and the stage hold, while ``hold`` is set,
 during the loop's dropout, and while ``enable`` is clear.
 
 The loop's dropout starts with the first word after ``i_dropout.start`` that
-carries ``i_loss_mark``, which is the first word received after the cut, and
+carries ``i_cut_mark``, which is the first word received after the cut, and
 lasts until ``i_dropout.active`` falls (at least that one clock). The words
 received before the cut are still in the synchronizer's output delay and pass
 the loop during the flush, so the loop estimates over them as over any other
@@ -341,8 +345,9 @@ recheck that an earlier gap left pending, and the frame received before it
 leaves without a provisional mark. The start of the loop's dropout also
 discards the estimates still in the estimator's pipeline, as a pull-in update
 does, because the hold can end before they come out. A dropout that ends no
-frame lock sends no loss mark, and the loop then does not hold, since only
-untagged filler words reach it.
+frame lock sends no dropout mark, and the loop then does not hold, since only
+untagged filler words reach it. A loss mark without ``i_cut_mark`` starts no
+hold.
 
 Settling
 ~~~~~~~~
@@ -1383,7 +1388,7 @@ A dropout reaches the unit in three ways: ``i_dropout`` from the dropout
 watchdog, the flush words that the compactor pushes through the chain (zero
 points tagged ``FLD_NONE`` after the cut), and ``i_lock_loss`` when the frame
 synchronizer was in frame lock. ``i_lock_loss`` then comes with the first word
-received after the cut (``i_loss_mark``), so the frames received whole before
+received after the cut (``i_cut_mark``), so the frames received whole before
 the gap, which are still in the synchronizer's output delay at the cut, reach
 the unit before it. They are not marked for the recheck and keep the
 tracking stage's pilot interpolation. The first frame after the gap is found by a
@@ -1458,12 +1463,15 @@ bandwidth.
 
 The feedforward section passes every word once and in order. The unit numbers
 its input and output words modulo 512, more than the section can hold, keeps
-the numbers of up to two marked input words and sets ``o_ff_loss_mark`` with
-the output word of the same number. Two dropouts that end frame lock are
-separated by at least the flush words of the first and a new acquisition (the
-unique word, the header and its decode), about 90 words, while the section
-holds about 175 words, so a third mark is not expected. An assertion checks
-that none is lost. The loud mark of every word is kept in a 256-bit register
+the numbers of up to four marked input words and sets ``o_ff_loss_mark`` with
+the output word of the same number. A lock period gives at most a timing mark
+and a frame mark unless timing lock falls and returns within it, and two
+periods are separated by a new acquisition (the unique word, the header and
+its decode), about 90 words, while the section holds about 175 words. Four
+entries therefore hold the marks of two periods. A mark that finds the queue
+full replaces the newest entry, so with a timing lock that flickers within a
+few windows the equalizer restarts at a later marked word and never misses
+the restart. The loud mark of every word is kept in a 256-bit register
 indexed by the low 8 bits of the same numbers and given on
 ``o_ff_level_mark`` with the output word, which is exact because the section
 never holds 256 words (also checked by an assertion).

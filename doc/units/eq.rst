@@ -91,13 +91,12 @@ Ports
    * - ``i_dropout``
      - in
      - ``dropout_t``
-     - input dropout, ``active`` stops adaptation and ``start`` holds the
-       frame lock
+     - input dropout, ``active`` stops adaptation (``start`` is not used)
    * - ``i_loss_mark``
      - in
      - 1 bit
-     - with ``i_valid``, the word is the first received after a dropout that
-       ended frame lock (``o_ff_loss_mark`` of the carrier recovery)
+     - with ``i_valid``, the word is the first received after a loss of
+       frame or timing lock (``o_ff_loss_mark`` of the carrier recovery)
    * - ``i_track_phase``
      - in
      - 16-bit signed
@@ -168,14 +167,15 @@ Pipeline timing
 All cycles below are relative to ``T`` of the word. ``i_cfg`` (except
 ``tap_sel``), ``i_timing_lock``, ``i_frame_lock``, ``i_level_steady`` and
 ``i_dropout.active`` are registered once, so a rule that reads one of them "as
-registered in cycle ``c``" uses its value on the port in cycle ``c - 1``. The
-frame lock on the port is taken as 1 from the cycle after one with
-``i_dropout.start`` and ``i_frame_lock`` both high up to the first cycle with
+registered in cycle ``c``" uses its value on the port in cycle ``c - 1``.
+Both locks on the ports are taken as 1 from the cycle after one with
+``i_timing_lock`` and ``i_frame_lock`` both high up to the first cycle with
 ``i_valid`` high after the cycle with ``i_valid`` and ``i_loss_mark`` high, and
-as 0 in that cycle whatever ``i_frame_lock`` is. The words received before the
-cut, which are still on their way to the unit, are therefore treated as in
-frame lock, and the restart on its falling edge comes with the word that
-follows the marked word, also when the synchronizer has locked again by then.
+as 0 in that cycle whatever the ports are. The words received before a loss of
+lock, which are still on their way to the unit, are therefore treated as in
+lock, and the restart on the falling edge comes with the word that follows the
+marked word, also when the locks are back by then. A fade, missed unique words
+and a dropout all end the locks this way.
 The marked word is the compactor's partial word, which can still hold the last
 symbols of a frame received whole, and a word is filtered only when the next
 word arrives. The restart therefore waits for that next word, so the marked
@@ -579,8 +579,9 @@ Fades with valid held high
 
 A fade that keeps ``i_valid`` high gives the equalizer noise. While the locks
 hold, the taps follow the noise and may drift. When the lock detectors
-respond, the falling edge restarts the unit from the start taps, and
-adaptation waits until both locks are back. When the synchronizer rides out
+respond, the restart on the marked word loads the start taps after the last
+word received before the loss, and adaptation waits until both locks are
+back. When the synchronizer rides out
 the fade on its flywheel, the frame lock never falls, headers still decode
 before the equalizer, and the equalizer can reconverge one symbol off. The
 first unique word checked after that restarts the unit, CMA starts again from
@@ -774,8 +775,9 @@ which switches before CMA has turned the constellation, and the reset value
        cycle after it
      - model only
    * - ``lock_restart``
-     - falling timing lock, falling frame lock, a dropout, two ``restart``
-       edges, every third frame ends with an ``aborted`` symbol
+     - falling timing lock, falling frame lock (each with the word 12 words
+       later marked), a dropout, two ``restart`` edges, every third frame ends
+       with an ``aborted`` symbol
      - at least 4 restarts
    * - ``dropout_hold``
      - two dropouts that end frame lock, with the first word after the cut

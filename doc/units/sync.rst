@@ -75,6 +75,9 @@ Ports
      - in
      - the input level is not steady, ``level_steady`` of ``rdm_top`` low
        (a gain loop loud or held by a fade, or the in-band level low)
+   * - ``i_timing_lock``
+     - in
+     - the timing loop's lock (``o_stat.lock`` of ``rdm_ted``)
    * - ``o_valid``, ``o_pts``, ``o_freq``, ``o_step``, ``o_flush``
      - out
      - the input word 100 words earlier, with its flush flags
@@ -83,15 +86,18 @@ Ports
      - tags of the 8 output symbols and the beat count of the word
    * - ``o_loss_mark``
      - out
-     - with ``o_valid``, the output word is the first received after a
-       dropout that ended frame lock
+     - with ``o_valid``, the output word is the first received after a loss
+       of frame lock, or after a fall of ``i_timing_lock`` in frame lock
+   * - ``o_cut_mark``
+     - out
+     - with ``o_loss_mark``, the loss came with a dropout
    * - ``o_loud_mark``
      - out
      - with ``o_valid``, ``i_loud`` was set when the output word was received
    * - ``o_lock_loss``
      - out
      - loss of frame lock for the units after the synchronizer:
-       ``o_loss_mark`` after a dropout, otherwise with ``lock_loss``
+       ``o_cut_mark`` after a dropout, otherwise with ``lock_loss``
    * - ``o_out_sym``
      - out
      - symbol number of the first output symbol without a flush flag, or of
@@ -136,8 +142,8 @@ since reset, and ``o_flush`` is 0 while ``o_valid`` is low. ``o_valid`` stays lo
 the first 100 words after reset, while the delay line fills, and no frame is
 searched for during that time. ``o_freq`` and ``o_step`` are ``i_freq`` and
 ``i_step`` of the same word.
-``o_loud_mark`` is ``i_loud`` of the same word, carried on a second bit of the
-line that carries the dropout mark (Dropout and cut). It is 0 while
+``o_loud_mark`` is ``i_loud`` of the same word, carried on the line that
+carries the loss marks (Dropout and cut). It is 0 while
 ``o_valid`` is low. The synchronizer does not act on it, and the carrier
 recovery closes the frames of the marked words (carrier recovery chapter, Frames
 received at a loud level).
@@ -713,13 +719,16 @@ if the state was lock, the flywheel stops and outstanding checks are
 discarded, as on a loss of lock. A check, search or lock event decided in the
 same clock is dropped.
 
-When ``i_dropout.start`` ends frame lock, the first word received after that
-clock is marked. The mark travels through a line beside the output
-delay and sets ``o_loss_mark`` with that word on the outputs, and
-``o_lock_loss`` is high in the same clock instead of with ``lock_loss``. The
-frames received whole before the gap are still in the output delay at the cut,
-so the units after the synchronizer see the loss of lock only after their
-last word.
+Every loss of frame lock (``lock_loss``, from a check, the header count or a
+cut) and every fall of ``i_timing_lock`` in a clock whose state is lock marks
+the first word received after that clock. Losses owed to the same word make
+one mark. The mark travels through a line beside the output delay and sets
+``o_loss_mark`` with that word on the outputs, and ``o_cut_mark`` as well when
+the loss came with ``i_dropout.start``. The frames received whole before the
+loss are still in the output delay, so the units after the synchronizer see
+the loss only after their last word. ``o_lock_loss`` is high with
+``o_cut_mark`` after a dropout and with ``lock_loss`` otherwise, because the
+carrier loop takes every other loss at once.
 
 Every frame placed before the cut is handled against C:
 

@@ -1,8 +1,10 @@
 // frames in flight at a dropout or a fade
 
-// Each loss of frame lock must be marked on the first word received after it, as that word leaves
-// the synchronizer and again as it leaves the carrier's feedforward section. Words are counted at
-// both ends of each section, so a mark is checked against the index of the word it was made for.
+// Each loss of frame lock, and each fall of timing lock in frame lock, must be marked on the first
+// word received after it, as that word leaves the synchronizer and again as it leaves the
+// carrier's feedforward section. A dropout's loss carries the dropout mark as well. Words are
+// counted at both ends of each section, so a mark is checked against the index of the word it
+// was made for.
 rdm_boundary b_loss = new("loss-mark");
 longint ctl_sync_in;
 longint ctl_sync_out;
@@ -13,6 +15,8 @@ longint ctl_car_due[$];
 longint ctl_sync_marks;
 longint ctl_car_marks;
 longint ctl_sync_losses;
+bit ctl_timing_was;
+bit ctl_cut_due[$];
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -22,24 +26,43 @@ always @(posedge clk) begin
     ctl_car_out  = 0;
     ctl_sync_due.delete();
     ctl_car_due.delete();
+    ctl_cut_due.delete();
+    ctl_timing_was = 1'b0;
   end else begin
-    // synchronizer
-    if (u_dut.u_top.u_sync.evt.lock_loss) begin
-      ctl_sync_due.push_back(ctl_sync_in + longint'(u_dut.u_top.u_sync.i_valid));
-      ctl_sync_losses++;
+    // synchronizer, where losses owed to the same word make one mark
+    if (u_dut.u_top.u_sync.evt.lock_loss || (ctl_timing_was && !u_dut.u_top.u_sync.i_timing_lock
+                                              && u_dut.u_top.u_sync.o_stat.lock)) begin
+      longint due;
+      bit cut_now;
+      due = ctl_sync_in + longint'(u_dut.u_top.u_sync.i_valid);
+      cut_now = u_dut.u_top.u_sync.i_dropout.start && u_dut.u_top.u_sync.evt.lock_loss;
+      if (ctl_sync_due.size() != 0 && ctl_sync_due[$] == due) begin
+        ctl_cut_due[$] = ctl_cut_due[$] || cut_now;
+      end else begin
+        ctl_sync_due.push_back(due);
+        ctl_cut_due.push_back(cut_now);
+        ctl_sync_losses++;
+      end
     end
+    ctl_timing_was = u_dut.u_top.u_sync.i_timing_lock;
     if (u_dut.u_top.u_sync.o_loss_mark) begin
       b_loss.compare(u_dut.u_top.u_sync.o_valid && ctl_sync_due.size() != 0
-                     && ctl_sync_due[0] == ctl_sync_out,
-                     $sformatf("cycle %0d synchronizer word %0d marked, %0d due", cycle,
-                               ctl_sync_out, ctl_sync_due.size() != 0 ? ctl_sync_due[0] : -1));
-      if (ctl_sync_due.size() != 0) void'(ctl_sync_due.pop_front());
+                     && ctl_sync_due[0] == ctl_sync_out
+                     && u_dut.u_top.u_sync.o_cut_mark == ctl_cut_due[0],
+                     $sformatf("cycle %0d synchronizer word %0d marked (dropout %b), %0d due",
+                               cycle, ctl_sync_out, u_dut.u_top.u_sync.o_cut_mark,
+                               ctl_sync_due.size() != 0 ? ctl_sync_due[0] : -1));
+      if (ctl_sync_due.size() != 0) begin
+        void'(ctl_sync_due.pop_front());
+        void'(ctl_cut_due.pop_front());
+      end
       ctl_sync_marks++;
     end else if (u_dut.u_top.u_sync.o_valid && ctl_sync_due.size() != 0
                  && ctl_sync_due[0] == ctl_sync_out) begin
       b_loss.compare(1'b0, $sformatf("cycle %0d synchronizer word %0d left without its mark",
                                      cycle, ctl_sync_out));
       void'(ctl_sync_due.pop_front());
+      void'(ctl_cut_due.pop_front());
     end
     if (u_dut.u_top.u_sync.i_valid) ctl_sync_in++;
     if (u_dut.u_top.u_sync.o_valid) ctl_sync_out++;
@@ -116,11 +139,11 @@ task automatic ctl_test_dropout_inflight();
     foreach (results[i]) $display("inflight: stop at symbol %0d: %s", cut_sym + i, results[i]);
 
   b_loss.report();
-  $display("inflight: %0d stops, %0d losses of frame lock, %0d marks at the synchronizer and %0d at the feedforward section",
+  $display("inflight: %0d stops, %0d losses of lock, %0d marks at the synchronizer and %0d at the feedforward section",
            cuts, ctl_sync_losses, ctl_sync_marks, ctl_car_marks);
   if (b_loss.mismatches != 0 || ctl_sync_losses < cuts || ctl_sync_marks != ctl_sync_losses
       || ctl_car_marks != ctl_sync_losses || ctl_sync_due.size() != 0 || ctl_car_due.size() != 0)
-    fail("inflight: a loss of frame lock was not marked on the first word received after it");
+    fail("inflight: a loss of lock was not marked on the first word received after it");
   ctl_check_counters();
 endtask
 

@@ -13,6 +13,7 @@ module rdm_tb_sync_check
     input dropout_t                   i_dropout,
     input logic                       i_cut,
     input logic                       i_arm_hold,
+    input logic                       i_timing_lock,
     input logic                       i_valid,
     input sym_t       [ WORD_PTS-1:0] i_pts,
     input logic       [WORD_SYMS-1:0] i_flush,
@@ -25,6 +26,8 @@ module rdm_tb_sync_check
     input sym_tag_t   [WORD_SYMS-1:0] i_out_tags,
     input logic       [  BEATS_W-1:0] i_out_beats,
     input logic       [WORD_SYMS-1:0] i_out_flush,
+    input logic                       i_out_loss_mark,
+    input logic                       i_out_cut_mark,
     input logic       [         31:0] i_out_sym,
     input logic                       i_next_valid,
     input logic       [         31:0] i_next_sym,
@@ -48,6 +51,7 @@ module rdm_tb_sync_check
     input int dropout_active,
     input int cut,
     input int arm_hold,
+    input int timing_lock,
     input int valid,
     input bit [511:0] pts,
     input int word_pts,
@@ -56,7 +60,7 @@ module rdm_tb_sync_check
     input longint step,
     output bit [511:0] out_pts,
     output bit [103:0] out_tags,
-    output longint vals[27]
+    output longint vals[29]
   );
   import "DPI-C" function longint rdm_dpi_sync_get(
     input int inst,
@@ -83,6 +87,8 @@ module rdm_tb_sync_check
   localparam int VAL_HEADER_VALID = 24;
   localparam int VAL_HEADER_CODE = 25;
   localparam int VAL_STEP = 26;
+  localparam int VAL_LOSS_MARK = 27;
+  localparam int VAL_CUT_MARK = 28;
 
   // items pair up in the same clock
   localparam longint SLACK_CLOCKS = 0;
@@ -122,7 +128,7 @@ module rdm_tb_sync_check
 
   bit [511:0] want_pts;
   bit [103:0] want_tags;
-  longint want[27];
+  longint want[29];
   bit started;
   bit trace;
 
@@ -241,9 +247,12 @@ module rdm_tb_sync_check
         if (ok && i_out_valid)
           ok = (512'(i_out_pts) & mask) == (want_pts & mask) && i_out_freq == want[VAL_FREQ]
               && i_out_step == STEP_W'(want[VAL_STEP]) && i_out_flush == want[VAL_FLUSH] && i_out_sym == want[VAL_OUT_SYM];
+        if (ok)
+          ok = i_out_loss_mark == (want[VAL_LOSS_MARK] != 0)
+              && i_out_cut_mark == (want[VAL_CUT_MARK] != 0);
         if (!ok)
           mismatch($sformatf(
-                   "clock %0d word %0d valid %0d/%0d freq %h/%h step %h/%h flush %h/%h out_sym %0d/%0d",
+                   "clock %0d word %0d valid %0d/%0d freq %h/%h step %h/%h flush %h/%h out_sym %0d/%0d loss %0d%0d/%0d%0d",
                    clock,
                    words,
                    i_out_valid,
@@ -255,7 +264,11 @@ module rdm_tb_sync_check
                    i_out_flush,
                    want[VAL_FLUSH],
                    i_out_sym,
-                   want[VAL_OUT_SYM]
+                   want[VAL_OUT_SYM],
+                   i_out_loss_mark,
+                   i_out_cut_mark,
+                   want[VAL_LOSS_MARK],
+                   want[VAL_CUT_MARK]
                    ));
         if (i_out_valid && want[VAL_VALID] != 0) begin
           checked++;
@@ -365,6 +378,7 @@ module rdm_tb_sync_check
         int'(i_dropout.active),
         int'(i_cut),
         int'(i_arm_hold),
+        int'(i_timing_lock),
         int'(i_valid),
         512'(i_pts),
         WORD_PTS,

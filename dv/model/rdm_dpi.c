@@ -855,9 +855,11 @@ int rdm_dpi_eq_get(const char *key) {
 // miss_limit 4; banks hold uw_len, uw, data_len, pilot_en, pilot_code and modulation of bank 0
 // and then of bank 1; vals returns valid, freq, flush, beats, out_sym, next_valid, next_sym,
 // frame_len, arm, arm_sym, state, lock, last_header, frame_id, the 9 event pulses, w_hat, and
-// the sliced header codeword with its valid
+// the sliced header codeword with its valid, the step, and the loss and dropout marks of the
+// output word
 int rdm_dpi_sync(int inst, int rst_n, const svBitVecVal *cfg, const long long *banks, int bank,
-                 int dropout_start, int dropout_active, int cut, int arm_hold, int valid,
+                 int dropout_start, int dropout_active, int cut, int arm_hold, int timing_lock,
+                 int valid,
                  const svBitVecVal *pts, int word_pts, int flush, int freq, long long step,
                  svBitVecVal *out_pts, svBitVecVal *out_tags, long long *vals) {
   rdm_sync_in_t in;
@@ -880,6 +882,7 @@ int rdm_dpi_sync(int inst, int rst_n, const svBitVecVal *cfg, const long long *b
   in.dropout_active = dropout_active;
   in.cut = cut;
   in.arm_hold = arm_hold;
+  in.timing_lock = timing_lock;
   in.valid = valid;
   in.word_pts = word_pts;
   get_pts(pts, word_pts, in.pts);
@@ -900,6 +903,8 @@ int rdm_dpi_sync(int inst, int rst_n, const svBitVecVal *cfg, const long long *b
   vals[24] = out.hdr_valid;
   vals[25] = out.hdr_code;
   vals[26] = (long long)out.step;
+  vals[27] = out.loss_mark;
+  vals[28] = out.cut_mark;
   return out.valid;
 }
 

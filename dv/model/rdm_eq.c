@@ -259,15 +259,16 @@ int rdm_eq_clock(int rst_n, const rdm_eq_in_t *in, rdm_eq_out_t *out) {
     eq.cycle = t + 1;
     return 0;
   }
-  // frame lock held from a dropout's cut until the word after the first word received after it
+  // frame and timing lock held from a loss until the word after the first word received after it
   eq.port[h] = *in;
   int fall = in->valid && eq.marked;
   eq.port[h].frame_lock = (in->frame_lock || eq.held) && !fall;
+  eq.port[h].timing_lock = (in->timing_lock || eq.held) && !fall;
   if (fall) {
     eq.held = 0;
     eq.marked = 0;
   } else {
-    if (in->dropout_start && in->frame_lock) eq.held = 1;
+    if (in->frame_lock && in->timing_lock) eq.held = 1;
     if (in->valid && in->loss_mark) eq.marked = 1;
   }
   const rdm_eq_in_t *r = reg_at(t), *rp = reg_at(t - 1);

@@ -296,6 +296,7 @@ typedef struct {
   rdm_sync_bank_t bank_cfg[2];
   int bank;
   int dropout_start, dropout_active, cut, arm_hold;
+  int timing_lock;
   int valid;
   int word_pts;
   int pts[16][2];
@@ -322,6 +323,7 @@ typedef struct {
   int evt[RDM_SYNC_EVENTS];
   int w_hat, hdr_valid;
   uint32_t hdr_code;
+  int loss_mark, cut_mark;
 } rdm_sync_out_t;
 
 void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out);

@@ -38,6 +38,7 @@ typedef struct {
   int flush;
   int v;
   int bank, search_thresh;
+  int loss_mark, cut_mark;
   rdm_sync_bank_t cfg;
 } word_t;
 
@@ -139,6 +140,10 @@ typedef struct {
 
   int cut_pending, cut_taken;
   int slip_drop_pending;
+
+  // loss of lock owed to the next input word, and whether it came with a dropout
+  int loss_owed, cut_owed;
+  int timing_prev;
 
   rdm_sync_out_t regs;
 } sync_t;
@@ -1023,6 +1028,10 @@ void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out) {
     wd->bank = in->bank & 1;
     wd->cfg = in->bank_cfg[wd->bank];
     wd->search_thresh = in->search_thresh;
+    wd->loss_mark = m->loss_owed;
+    wd->cut_mark = m->cut_owed;
+    m->loss_owed = 0;
+    m->cut_owed = 0;
 
     // decisions that wait for this word; a header's codeword is registered in its clock
     m->regs.hdr_valid = 0;
@@ -1069,10 +1078,14 @@ void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out) {
       m->regs.flush = ow->flush;
       m->regs.out_sym = m->out_sym;
       tag_word(m, wk, &m->regs);
+      m->regs.loss_mark = ow->loss_mark;
+      m->regs.cut_mark = ow->cut_mark;
       for (int s = 0; s < 8; s++)
         if (!((ow->flush >> s) & 1)) m->out_sym++;
     } else {
       m->regs.valid = 0;
+      m->regs.loss_mark = 0;
+      m->regs.cut_mark = 0;
     }
     m->words++;
     m->sym += (uint32_t)nonflush;
@@ -1080,6 +1093,8 @@ void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out) {
     m->regs.valid = 0;
     m->regs.flush = 0;
     m->regs.hdr_valid = 0;
+    m->regs.loss_mark = 0;
+    m->regs.cut_mark = 0;
   }
   run_actions(m, 1);
   if (m->fly_seq != 0) {
@@ -1101,6 +1116,14 @@ void rdm_sync_clock(int inst, const rdm_sync_in_t *in, rdm_sync_out_t *out) {
     event(m, RDM_SYNC_SLIP_DROP);
     m->slip_drop_pending--;
   }
+
+  // every loss of frame lock, and a fall of timing lock in frame lock, is owed to the next word
+  int lock_lost = m->regs.evt[RDM_SYNC_LOCK_LOSS] != 0;
+  if (lock_lost || (m->timing_prev && !in->timing_lock && state == ST_LOCK)) {
+    m->loss_owed = 1;
+    if (lock_lost && in->dropout_start) m->cut_owed = 1;
+  }
+  m->timing_prev = in->timing_lock;
 
   m->regs.state = m->state;
   m->regs.lock = m->state == ST_LOCK;

@@ -564,14 +564,14 @@ package tb_eq_model_pkg;
         timing_prev_r = timing_r;
         frame_prev_r = frame_r;
         cfg_r = in.cfg;
-        timing_r = in.timing_lock;
-        // frame lock held from a dropout's cut to the word after the first word received after it
+        // frame and timing lock held from a loss to the word after the first word received after it
+        timing_r = (in.timing_lock || held_r) && !(in.valid && marked_r);
         frame_r = (in.frame_lock || held_r) && !(in.valid && marked_r);
         if (in.valid && marked_r) begin
           held_r   = 0;
           marked_r = 0;
         end else begin
-          if (in.dropout_start && in.frame_lock) held_r = 1;
+          if (in.frame_lock && in.timing_lock) held_r = 1;
           if (in.valid && in.loss_mark) marked_r = 1;
         end
         dropout_r = in.dropout_active;

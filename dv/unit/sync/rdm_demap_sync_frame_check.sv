@@ -48,6 +48,14 @@ module rdm_demap_sync_frame_check;
   logic       [  WORD_SYMS-1:0] tm_out_flush;
   logic                         gw_loud_mark;
   logic                         tm_loud_mark;
+  logic                         gw_loss_mark;
+  logic                         tm_loss_mark;
+  logic                         gw_cut_mark;
+  logic                         tm_cut_mark;
+  logic                         timing_lock;
+
+  // timing lock falls now and then, so that its marks are compared too
+  assign timing_lock = in_freq[7:0] != 8'h00;
   logic                         tm_next_valid;
   logic       [           31:0] tm_next_sym;
   logic       [           13:0] tm_frame_len;
@@ -71,6 +79,7 @@ module rdm_demap_sync_frame_check;
       .i_step     (step),
       .i_flush    (in_flush),
       .i_loud     (^in_freq[2:0]),
+      .i_timing_lock(timing_lock),
       .o_valid    (gw_valid),
       .o_pts      (gw_out_pts),
       .o_freq     (gw_freq),
@@ -78,6 +87,8 @@ module rdm_demap_sync_frame_check;
       .o_tags     (gw_tags),
       .o_beats    (gw_beats),
       .o_flush    (gw_out_flush),
+      .o_loss_mark(gw_loss_mark),
+      .o_cut_mark (gw_cut_mark),
       .o_loud_mark(gw_loud_mark),
       .o_out_sym  (gw_out_sym),
       .o_next_valid(gw_next_valid),
@@ -106,6 +117,7 @@ module rdm_demap_sync_frame_check;
       .i_step     (step),
       .i_flush    (in_flush),
       .i_loud     (^in_freq[2:0]),
+      .i_timing_lock(timing_lock),
       .o_valid    (tm_valid),
       .o_pts      (tm_out_pts),
       .o_freq     (tm_freq),
@@ -113,6 +125,8 @@ module rdm_demap_sync_frame_check;
       .o_tags     (tm_tags),
       .o_beats    (tm_beats),
       .o_flush    (tm_out_flush),
+      .o_loss_mark(tm_loss_mark),
+      .o_cut_mark (tm_cut_mark),
       .o_loud_mark(tm_loud_mark),
       .o_out_sym  (tm_out_sym),
       .o_next_valid(tm_next_valid),
@@ -138,6 +152,7 @@ module rdm_demap_sync_frame_check;
       .i_dropout  (dropout),
       .i_cut      (cut),
       .i_arm_hold (arm_hold),
+      .i_timing_lock(timing_lock),
       .i_valid    (in_valid),
       .i_pts      (gw_pts),
       .i_flush    (in_flush),
@@ -150,6 +165,8 @@ module rdm_demap_sync_frame_check;
       .i_out_tags (gw_tags),
       .i_out_beats(gw_beats),
       .i_out_flush(gw_out_flush),
+      .i_out_loss_mark(gw_loss_mark),
+      .i_out_cut_mark(gw_cut_mark),
       .i_out_sym  (gw_out_sym),
       .i_next_valid(gw_next_valid),
       .i_next_sym (gw_next_sym),
@@ -176,6 +193,7 @@ module rdm_demap_sync_frame_check;
       .i_dropout  (dropout),
       .i_cut      (cut),
       .i_arm_hold (arm_hold),
+      .i_timing_lock(timing_lock),
       .i_valid    (in_valid),
       .i_pts      (tm_pts),
       .i_flush    (in_flush),
@@ -188,6 +206,8 @@ module rdm_demap_sync_frame_check;
       .i_out_tags (tm_tags),
       .i_out_beats(tm_beats),
       .i_out_flush(tm_out_flush),
+      .i_out_loss_mark(tm_loss_mark),
+      .i_out_cut_mark(tm_cut_mark),
       .i_out_sym  (tm_out_sym),
       .i_next_valid(tm_next_valid),
       .i_next_sym (tm_next_sym),
