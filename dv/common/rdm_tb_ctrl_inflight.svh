@@ -264,8 +264,10 @@ task automatic ctl_inflight_cut(int cut_sym, int gap, int settle, int after_fram
   if (late < after_frames) fail("inflight: no re-acquisition after the gap");
   if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0)
     fail("inflight: a frame left spliced or partial");
-  // a frame cut before its data is never admitted at the output buffer
-  if (rdm_dpi_sb_get("aborted") > (cut_sym < uw_len + 96 ? 0 : 1) + int'(last_may_abort))
+  // a frame cut before its data is never admitted at the output buffer, while a fade leaves the
+  // frame it falls in to the header check and the abort flag
+  if (rdm_dpi_sb_get("aborted") > (cut_sym < uw_len + 96 && !$test$plusargs("fade_cut") ? 0 : 1)
+      + int'(last_may_abort))
     fail($sformatf("inflight: %0d frames aborted", rdm_dpi_sb_get("aborted")));
   if (longint'(abort_after - abort_before) != rdm_dpi_sb_get("aborted"))
     fail($sformatf("inflight: %0d aborted frames at the port, counter %0d",
