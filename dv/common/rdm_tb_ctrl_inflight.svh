@@ -1,9 +1,10 @@
-// frames in flight at a dropout
+// frames in flight at a dropout or a fade
 
-// Each dropout that ends frame lock must be marked on the first word received after the cut, as
-// that word leaves the synchronizer and again as it leaves the carrier's feedforward section.
-// Words are counted at both ends of each section, so a mark is checked against the index of the
-// word it was made for.
+// Each loss of frame lock, and each fall of timing lock in frame lock, must be marked on the first
+// word received after it, as that word leaves the synchronizer and again as it leaves the
+// carrier's feedforward section. A dropout's loss carries the dropout mark as well. Words are
+// counted at both ends of each section, so a mark is checked against the index of the word it
+// was made for.
 rdm_boundary b_loss = new("loss-mark");
 longint ctl_sync_in;
 longint ctl_sync_out;
@@ -13,6 +14,9 @@ longint ctl_sync_due[$];
 longint ctl_car_due[$];
 longint ctl_sync_marks;
 longint ctl_car_marks;
+longint ctl_sync_losses;
+bit ctl_timing_was;
+bit ctl_cut_due[$];
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -22,22 +26,43 @@ always @(posedge clk) begin
     ctl_car_out  = 0;
     ctl_sync_due.delete();
     ctl_car_due.delete();
+    ctl_cut_due.delete();
+    ctl_timing_was = 1'b0;
   end else begin
-    // synchronizer
-    if (u_dut.u_top.u_sync.i_dropout.start && u_dut.u_top.u_sync.o_stat.lock)
-      ctl_sync_due.push_back(ctl_sync_in + longint'(u_dut.u_top.u_sync.i_valid));
+    // synchronizer, where losses owed to the same word make one mark
+    if (u_dut.u_top.u_sync.evt.lock_loss || (ctl_timing_was && !u_dut.u_top.u_sync.i_timing_lock
+                                              && u_dut.u_top.u_sync.o_stat.lock)) begin
+      longint due;
+      bit cut_now;
+      due = ctl_sync_in + longint'(u_dut.u_top.u_sync.i_valid);
+      cut_now = u_dut.u_top.u_sync.i_dropout.start && u_dut.u_top.u_sync.evt.lock_loss;
+      if (ctl_sync_due.size() != 0 && ctl_sync_due[$] == due) begin
+        ctl_cut_due[$] = ctl_cut_due[$] || cut_now;
+      end else begin
+        ctl_sync_due.push_back(due);
+        ctl_cut_due.push_back(cut_now);
+        ctl_sync_losses++;
+      end
+    end
+    ctl_timing_was = u_dut.u_top.u_sync.i_timing_lock;
     if (u_dut.u_top.u_sync.o_loss_mark) begin
       b_loss.compare(u_dut.u_top.u_sync.o_valid && ctl_sync_due.size() != 0
-                     && ctl_sync_due[0] == ctl_sync_out,
-                     $sformatf("cycle %0d synchronizer word %0d marked, %0d due", cycle,
-                               ctl_sync_out, ctl_sync_due.size() != 0 ? ctl_sync_due[0] : -1));
-      if (ctl_sync_due.size() != 0) void'(ctl_sync_due.pop_front());
+                     && ctl_sync_due[0] == ctl_sync_out
+                     && u_dut.u_top.u_sync.o_cut_mark == ctl_cut_due[0],
+                     $sformatf("cycle %0d synchronizer word %0d marked (dropout %b), %0d due",
+                               cycle, ctl_sync_out, u_dut.u_top.u_sync.o_cut_mark,
+                               ctl_sync_due.size() != 0 ? ctl_sync_due[0] : -1));
+      if (ctl_sync_due.size() != 0) begin
+        void'(ctl_sync_due.pop_front());
+        void'(ctl_cut_due.pop_front());
+      end
       ctl_sync_marks++;
     end else if (u_dut.u_top.u_sync.o_valid && ctl_sync_due.size() != 0
                  && ctl_sync_due[0] == ctl_sync_out) begin
       b_loss.compare(1'b0, $sformatf("cycle %0d synchronizer word %0d left without its mark",
                                      cycle, ctl_sync_out));
       void'(ctl_sync_due.pop_front());
+      void'(ctl_cut_due.pop_front());
     end
     if (u_dut.u_top.u_sync.i_valid) ctl_sync_in++;
     if (u_dut.u_top.u_sync.o_valid) ctl_sync_out++;
@@ -70,6 +95,10 @@ end
 // channel of the run. The chain loses about 20 symbols at the stop, so with +last_may_abort the
 // last frame before the cut, which may then end after the chain's cut, may also leave aborted;
 // it must never leave with bit errors and without the abort flag.
+//
+// With +fade_cut the input is not stopped but faded to silence with valid high for the same
+// +gap clocks. Frame lock is then lost on missed unique words or headers, a while after the fade,
+// and the frames received whole before the fade are judged in the same way.
 //
 // With +cut_last the run stops the input once at each symbol from +cut_sym to +cut_last in turn,
 // each time after the equalizer and the loops have settled again, and judges the last frame
@@ -110,11 +139,11 @@ task automatic ctl_test_dropout_inflight();
     foreach (results[i]) $display("inflight: stop at symbol %0d: %s", cut_sym + i, results[i]);
 
   b_loss.report();
-  $display("inflight: %0d stops, %0d marks at the synchronizer and %0d at the feedforward section",
-           cuts, ctl_sync_marks, ctl_car_marks);
-  if (b_loss.mismatches != 0 || ctl_sync_marks != cuts || ctl_car_marks != cuts
-      || ctl_sync_due.size() != 0 || ctl_car_due.size() != 0)
-    fail("inflight: the loss of lock was not marked on the first word after each cut");
+  $display("inflight: %0d stops, %0d losses of lock, %0d marks at the synchronizer and %0d at the feedforward section",
+           cuts, ctl_sync_losses, ctl_sync_marks, ctl_car_marks);
+  if (b_loss.mismatches != 0 || ctl_sync_losses < cuts || ctl_sync_marks != ctl_sync_losses
+      || ctl_car_marks != ctl_sync_losses || ctl_sync_due.size() != 0 || ctl_car_due.size() != 0)
+    fail("inflight: a loss of lock was not marked on the first word received after it");
   ctl_check_counters();
 endtask
 
@@ -173,7 +202,15 @@ task automatic ctl_inflight_cut(int cut_sym, int gap, int settle, int after_fram
       end
     end
   join_none
-  ctl_dropout_at(t, gap);
+  if ($test$plusargs("fade_cut")) begin
+    while (real'(rdm_dpi_samples()) + real'(LANES) < t) @(posedge clk);
+    $display("inflight: silent fade with valid high for %0d clocks at cycle %0d", gap, cycle);
+    rdm_dpi_fade(0.0);
+    repeat (gap) @(posedge clk);
+    rdm_dpi_fade(1.0);
+  end else begin
+    ctl_dropout_at(t, gap);
+  end
   limit = longint'(after_frames + 2) * ctl_frame_clocks + longint'(60000.0 * ctl_sps_in / real'(LANES));
   late = 0;
   while (late < after_frames && limit > 0) begin
@@ -227,8 +264,10 @@ task automatic ctl_inflight_cut(int cut_sym, int gap, int settle, int after_fram
   if (late < after_frames) fail("inflight: no re-acquisition after the gap");
   if (rdm_dpi_sb_get("unmatched") != 0 || rdm_dpi_sb_get("structure_errors") != 0)
     fail("inflight: a frame left spliced or partial");
-  // a frame cut before its data is never admitted at the output buffer
-  if (rdm_dpi_sb_get("aborted") > (cut_sym < uw_len + 96 ? 0 : 1) + int'(last_may_abort))
+  // a frame cut before its data is never admitted at the output buffer, while a fade leaves the
+  // frame it falls in to the header check and the abort flag
+  if (rdm_dpi_sb_get("aborted") > (cut_sym < uw_len + 96 && !$test$plusargs("fade_cut") ? 0 : 1)
+      + int'(last_may_abort))
     fail($sformatf("inflight: %0d frames aborted", rdm_dpi_sb_get("aborted")));
   if (longint'(abort_after - abort_before) != rdm_dpi_sb_get("aborted"))
     fail($sformatf("inflight: %0d aborted frames at the port, counter %0d",
