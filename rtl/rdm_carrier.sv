@@ -153,6 +153,8 @@ module rdm_carrier
       .i_rescale      (i_rescale),
       .i_rescale_shift(i_rescale_shift),
       .i_lock_loss    (i_lock_loss),
+      .i_word_valid   (i_valid),
+      .i_word_freq    (i_freq),
       .i_known_valid  (known_valid),
       .i_known_re     (known_re),
       .i_known_im     (known_im),

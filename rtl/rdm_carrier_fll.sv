@@ -9,6 +9,8 @@ module rdm_carrier_fll
     input  logic                                  i_rescale,
     input  logic signed [           3:0]          i_rescale_shift,
     input  logic                                  i_lock_loss,
+    input  logic                                  i_word_valid,
+    input  logic        [    FREQ_W-1:0]          i_word_freq,
     input  logic                                  i_known_valid,
     input  logic        [ WORD_SYMS-1:0][Z_W-1:0] i_known_re,
     input  logic        [ WORD_SYMS-1:0][Z_W-1:0] i_known_im,
@@ -42,6 +44,8 @@ module rdm_carrier_fll
   localparam int LEAVE_SUM_W = LIMIT_W + LEAVE_COUNT_W;
   localparam int SETTLE_W = $clog2(FLL_SETTLE_WORDS + 1);
   localparam logic [SETTLE_W-1:0] SETTLE_DONE = SETTLE_W'(FLL_SETTLE_WORDS);
+  localparam int STEADY_W = $clog2(FLL_BASE_CLOCKS + 1);
+  localparam logic [STEADY_W-1:0] STEADY_DONE = STEADY_W'(FLL_BASE_CLOCKS);
   // clocks after an update in which an estimate can still come from a run closed before it
   localparam int BLANK_W = 5;
   localparam logic signed [FREQ_W-1:0] FREQ_MAX = signed'({1'b0, {(FREQ_W - 1) {1'b1}}});
@@ -85,10 +89,13 @@ module rdm_carrier_fll
 
   // steps and residuals
   logic signed [ PULL_W-1:0] pull_wide;
+  logic                      est_far;
+  logic signed [TRACK_W-1:0] pull_step_wide;
   logic signed [TRACK_W-1:0] track_wide;
   logic signed [TRACK_W-1:0] near_wide;
   logic signed [TRACK_W-1:0] far_wide;
   logic signed [TRACK_W-1:0] track_res_wide;
+  logic signed [TRACK_W-1:0] fine_wide;
   logic signed [LIMIT_W-1:0] limit;
   logic signed [LIMIT_W-1:0] limit2;
   logic signed [LIMIT_W-1:0] limit4;
@@ -96,15 +103,25 @@ module rdm_carrier_fll
 
   // The gain per update falls with the distance below the knee, so that pilots every 32 symbols
   // keep the loop stable against its delay of more than 800 symbols.
-  assign near_wide      = (TRACK_W'(i_adv_step) <<< FLL_NEAR_SCALE) >>> i_cfg.track_shift;
-  assign far_wide       = (TRACK_W'(i_adv_slope) <<< FLL_TRACK_SCALE) >>> i_cfg.track_shift;
+  assign near_wide = (TRACK_W'(i_adv_step) <<< FLL_NEAR_SCALE) >>> i_cfg.track_shift;
+  assign far_wide = (TRACK_W'(i_adv_slope) <<< FLL_TRACK_SCALE) >>> i_cfg.track_shift;
 
-  assign pull_wide      = (PULL_W'(est) <<< FLL_PULL_SCALE) >>> i_cfg.pull_shift;
-  assign track_wide     = i_adv_near ? near_wide : far_wide;
+  assign pull_wide = (PULL_W'(est) <<< FLL_PULL_SCALE) >>> i_cfg.pull_shift;
+  assign track_wide = i_adv_near ? near_wide : far_wide;
   assign track_res_wide = TRACK_W'(i_adv_slope >>> FLL_TRACK_RES_SHIFT);
-  assign limit          = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit}));
-  assign limit2         = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit, 1'b0}));
-  assign limit4         = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit, 2'b0}));
+  assign limit = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit}));
+  assign limit2 = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit, 1'b0}));
+  assign limit4 = signed'(LIMIT_W'({1'b0, i_cfg.interp_limit, 2'b0}));
+
+  // pull-in step of a tracking estimate at the full resolution of the slope
+  assign fine_wide = (TRACK_W'(i_adv_slope) <<< FLL_FINE_SCALE) >>> i_cfg.pull_shift;
+
+  // An estimate of at least four times the limit takes 3/2 of the step, so that the gains of
+  // 0.6 to 0.8 that one pull_shift gives over 2.4 to 3.2 samples per symbol still take a residual
+  // of 1% of the symbol rate into the range of the fine updates in two frames.
+  assign est_far = LIMIT_W'(est) >= limit4 || LIMIT_W'(est) <= -limit4;
+  assign pull_step_wide = est_far ? TRACK_W'(pull_wide) + (TRACK_W'(pull_wide) >>> 1)
+                        : TRACK_W'(pull_wide);
 
   // each estimate enters the leave rule clipped to four times the limit
   always_comb begin
@@ -151,6 +168,8 @@ module rdm_carrier_fll
   logic                          t_below_r;
   logic signed [      RES_W-1:0] t_res_r;
   logic signed [TRACK_RES_W-1:0] t_full_r;
+  logic signed [     FREQ_W-1:0] t_fine_r;
+  logic                          t_land_r;
   logic                          step_sat_r;
 
   always_ff @(posedge i_clk) begin
@@ -163,7 +182,8 @@ module rdm_carrier_fll
       pv_r <= est_use;
       void_r <= est_void;
       tv_r <= i_adv_valid;
-      step_sat_r <= (est_valid && (pull_wide > PULL_W'(FREQ_MAX) || pull_wide < PULL_W'(FREQ_MIN)))
+      step_sat_r <= (est_valid && (pull_step_wide > TRACK_W'(FREQ_MAX)
+                                   || pull_step_wide < TRACK_W'(FREQ_MIN)))
                   || (i_adv_valid && (track_wide > TRACK_W'(FREQ_MAX)
                                       || track_wide < TRACK_W'(FREQ_MIN)));
     end
@@ -176,7 +196,7 @@ module rdm_carrier_fll
   assign held_diff = LIMIT_W'(est) - LIMIT_W'(held_est_r);
 
   always_ff @(posedge i_clk) begin
-    p_step_r  <= clamp_freq(TRACK_W'(pull_wide));
+    p_step_r  <= clamp_freq(pull_step_wide);
     p_res_r   <= clamp_res(TRACK_W'(est));
     p_est_r   <= est;
     p_below_r <= LIMIT_W'(est) < limit && LIMIT_W'(est) > -limit;
@@ -187,6 +207,8 @@ module rdm_carrier_fll
     t_res_r   <= clamp_res(track_res_wide);
     t_full_r  <= TRACK_RES_W'(track_res_wide);
     t_below_r <= track_res_wide < TRACK_W'(limit) && track_res_wide > -TRACK_W'(limit);
+    t_fine_r  <= clamp_freq(fine_wide);
+    t_land_r  <= track_res_wide < TRACK_W'(limit2) && track_res_wide > -TRACK_W'(limit2);
   end
 
   // frequency, stage and counts
@@ -220,10 +242,104 @@ module rdm_carrier_fll
   logic                            confirmed_r;
   logic                            held_valid_r;
   logic                            pull_held;
+  logic        [       FREQ_W-1:0] arm_base_r;
+  logic                            arm_base_ok_r;
+  logic        [       FREQ_W-1:0] fine_word_r;
+  logic                            fine_valid_r;
+  logic                            hold_next_r;
+  logic                            t_close;
+  logic                            fine_update;
+  logic                            fine_drop;
+  logic                            fine_land;
+  logic signed [         FREQ_W:0] fine_sum;
+  logic signed [       FREQ_W-1:0] fine_freq;
+  logic                            fine_sat;
 
   assign cleared = !i_cfg.enable || i_cfg.clear;
   assign active = !i_cfg.hold && !i_dropout.active;
   assign lost = i_lock_loss && stage_r == STAGE_TRACK && !i_cfg.track_only;
+
+  // frequency of the input words, and the base of each tracking estimate
+  // The step of reference g is measured against the frequency of the word that ended reference
+  // g - 1. That word is on the inputs 28 clocks before the estimate of g - 1, so a frequency that
+  // the input words have kept for FLL_BASE_CLOCKS clocks at that estimate is the base of the next.
+  logic        [  FREQ_W-1:0] word_freq_r;
+  logic        [STEADY_W-1:0] steady_r;
+  logic                       steady;
+  logic                       base_break;
+  logic        [  FREQ_W-1:0] next_base_r;
+  logic                       next_base_ok_r;
+  logic        [  FREQ_W-1:0] base_r;
+  logic                       base_ok_r;
+  logic        [  FREQ_W-1:0] p_base_r;
+  logic                       p_base_ok_r;
+  logic        [SETTLE_W-1:0] quiet_r;
+  logic                       quiet;
+  logic signed [  FREQ_W-1:0] last_freq_r;
+  logic        [  FREQ_W-1:0] other_r;
+  logic                       other_ok_r;
+
+  assign steady = steady_r == STEADY_DONE;
+  assign quiet = quiet_r == SETTLE_DONE && freq_r == last_freq_r;
+  assign base_break = cleared || i_rescale || i_lock_loss || i_dropout.start || i_dropout.active
+                   || (i_sof_any && !i_sof_in_step);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_freq_r    <= '0;
+      steady_r       <= '0;
+      next_base_ok_r <= 1'b0;
+      base_ok_r      <= 1'b0;
+      p_base_ok_r    <= 1'b0;
+    end else begin
+      if (i_word_valid) begin
+        word_freq_r <= i_word_freq;
+      end
+      if (i_word_valid && i_word_freq != word_freq_r) begin
+        steady_r <= '0;
+      end else if (!steady) begin
+        steady_r <= steady_r + STEADY_W'(1'b1);
+      end
+      if (base_break) begin
+        next_base_ok_r <= 1'b0;
+        base_ok_r      <= 1'b0;
+      end else if (i_adv_valid) begin
+        base_r         <= next_base_r;
+        base_ok_r      <= next_base_ok_r;
+        next_base_r    <= word_freq_r;
+        next_base_ok_r <= steady;
+      end
+      p_base_r    <= word_freq_r;
+      p_base_ok_r <= steady && !base_break;
+    end
+  end
+
+  // The input words carry the sum of F and the derotator's other terms (its frequency register
+  // and ramp). Those terms are taken once FLL_SETTLE_WORDS words have passed since F last
+  // changed and the words have kept one frequency for FLL_BASE_CLOCKS, and dropped when the
+  // word frequency moves after that without a change of F.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r     <= '0;
+      last_freq_r <= '0;
+      other_ok_r  <= 1'b0;
+    end else begin
+      last_freq_r <= freq_r;
+      if (freq_r != last_freq_r) begin
+        quiet_r <= '0;
+      end else if (i_word_valid && !quiet) begin
+        quiet_r <= quiet_r + SETTLE_W'(1'b1);
+      end
+      if (cleared || i_rescale) begin
+        other_ok_r <= 1'b0;
+      end else if (quiet && i_word_valid && i_word_freq != word_freq_r) begin
+        other_ok_r <= 1'b0;
+      end else if (quiet && steady) begin
+        other_r    <= word_freq_r - unsigned'(freq_r);
+        other_ok_r <= 1'b1;
+      end
+    end
+  end
 
   // With a confirmed frequency in pull-in, an estimate of at least the limit is held back unless
   // it lies within the limit of the one held before it. An estimate over a fade that passes the
@@ -231,13 +347,32 @@ module rdm_carrier_fll
   // gives agreeing estimates because a held estimate leaves F unchanged.
   assign pull_held  = pv_r && confirmed_r && stage_r == STAGE_PULL && !p_below_r
                    && !(held_valid_r && p_agree_r);
-  assign step_valid = stage_r == STAGE_PULL ? pv_r && !pull_held : tv_r;
+  assign step_valid = stage_r == STAGE_PULL ? pv_r && !pull_held && !hold_next_r : tv_r;
   assign step = stage_r == STAGE_PULL ? p_step_r : t_step_r;
   assign sum = (FREQ_W + 1)'(freq_r) + (FREQ_W + 1)'(step);
 
   // tracking estimate against the pull-in estimate that armed the switch
   assign agree_diff = AGREE_W'(t_full_r) - AGREE_W'(arm_est_r);
-  assign t_agree = arm_near_r || (agree_diff < AGREE_W'(limit2) && agree_diff > -AGREE_W'(limit2));
+  assign t_close = agree_diff < AGREE_W'(limit2) && agree_diff > -AGREE_W'(limit2);
+  assign t_agree = arm_near_r || t_close;
+
+  // A tracking estimate in pull-in measures the residual against its base, but only modulo the
+  // step of the phase advance. An arming estimate over the same frequency picks the step. The
+  // fine update replaces F by the base plus the pull-in gain times the estimate, so a noisy
+  // pull-in update after the base drops out. Over the frequency that it set the residual must
+  // then be small, so an estimate there that is not below twice the limit drops the fine update
+  // instead of chaining another one on a step that may be wrong.
+  assign fine_update = tv_r && stage_r == STAGE_PULL && base_ok_r
+                    && other_ok_r
+                    && ((fine_valid_r && base_r == fine_word_r && t_land_r)
+                     || (!fine_valid_r && armed_r && arm_base_ok_r && base_r == arm_base_r && t_close));
+  assign fine_drop = tv_r && stage_r == STAGE_PULL && base_ok_r && fine_valid_r
+                  && base_r == fine_word_r && !t_land_r;
+  assign fine_land = fine_update && t_land_r;
+  assign fine_sum = (FREQ_W + 1)'(signed'(base_r - other_r)) + (FREQ_W + 1)'(t_fine_r);
+  assign fine_sat = fine_sum > (FREQ_W + 1)'(FREQ_MAX) || fine_sum < (FREQ_W + 1)'(FREQ_MIN);
+  assign fine_freq = fine_sum > (FREQ_W + 1)'(FREQ_MAX) ? FREQ_MAX
+                   : fine_sum < (FREQ_W + 1)'(FREQ_MIN) ? FREQ_MIN : FREQ_W'(fine_sum);
 
   always_comb begin
     if (i_rescale_shift >= 4'sd0) begin
@@ -289,6 +424,9 @@ module rdm_carrier_fll
     if (tv_r && stage_r == STAGE_PULL && armed_r && t_below_r && t_agree) begin
       stage_nxt = STAGE_TRACK;
     end
+    if (fine_land) begin
+      stage_nxt = STAGE_TRACK;
+    end
     if (i_cfg.track_only) begin
       stage_nxt = STAGE_TRACK;
     end
@@ -330,6 +468,10 @@ module rdm_carrier_fll
           freq_r         <= scaled > SCALE_W'(FREQ_MAX) ? FREQ_MAX
                           : scaled < SCALE_W'(FREQ_MIN) ? FREQ_MIN : FREQ_W'(scaled);
           o_evt.freq_sat <= scale_sat;
+        end else if (active && fine_update) begin
+          freq_r         <= fine_freq;
+          o_evt.freq_sat <= fine_sat;
+          residual_r     <= t_res_r;
         end else if (active && step_valid) begin
           freq_r <= sum > (FREQ_W + 1)'(FREQ_MAX) ? FREQ_MAX
                   : sum < (FREQ_W + 1)'(FREQ_MIN) ? FREQ_MIN : FREQ_W'(sum);
@@ -362,11 +504,37 @@ module rdm_carrier_fll
   // estimate that armed the switch, taken when the stage rule takes its estimate
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      arm_est_r  <= '0;
-      arm_near_r <= 1'b0;
+      arm_est_r     <= '0;
+      arm_near_r    <= 1'b0;
+      arm_base_ok_r <= 1'b0;
     end else if (!cleared && !lost && active && !i_rescale && pv_r && stage_r == STAGE_PULL) begin
-      arm_est_r  <= p_est_r;
-      arm_near_r <= !p_above_r;
+      arm_est_r     <= p_est_r;
+      arm_near_r    <= !p_above_r;
+      arm_base_r    <= p_base_r;
+      arm_base_ok_r <= p_base_ok_r;
+    end
+  end
+
+  // frequency of the last fine update that stayed in pull-in, and the pull-in estimate it holds
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fine_valid_r <= 1'b0;
+      hold_next_r  <= 1'b0;
+    end else if (cleared || lost || i_rescale || i_lock_loss || i_dropout.start
+                 || i_dropout.active || stage_r != STAGE_PULL) begin
+      fine_valid_r <= 1'b0;
+      hold_next_r  <= 1'b0;
+    end else if (active) begin
+      if (fine_update) begin
+        fine_valid_r <= !fine_land;
+        hold_next_r  <= !fine_land;
+        fine_word_r  <= unsigned'(fine_freq) + other_r;
+      end else if (step_valid || fine_drop) begin
+        fine_valid_r <= 1'b0;
+      end
+      if ((pv_r && !fine_update) || fine_drop) begin
+        hold_next_r <= 1'b0;
+      end
     end
   end
 
@@ -379,9 +547,10 @@ module rdm_carrier_fll
   logic [SETTLE_W-1:0] settle_r;
   logic [ BLANK_W-1:0] blank_r;
 
-  assign pull_update = !cleared && !i_rescale && active && step_valid && stage_r == STAGE_PULL;
-  assign settled     = settle_r == SETTLE_DONE;
-  assign est_use     = est_valid && blank_r == '0;
+  assign pull_update = !cleared && !i_rescale && active && (step_valid || fine_update)
+                    && stage_r == STAGE_PULL;
+  assign settled = settle_r == SETTLE_DONE;
+  assign est_use = est_valid && blank_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -466,7 +635,7 @@ module rdm_carrier_fll
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       freq_r
   ) |-> $past(
-      !i_rst_n || cleared || i_rescale || (active && step_valid)
+      !i_rst_n || cleared || i_rescale || (active && (step_valid || fine_update))
   ));
 
   // a stage change needs its run of estimates, a loss of lock or the track-only bit
@@ -501,7 +670,7 @@ module rdm_carrier_fll
   // a held estimate leaves F, the open run and the settle count alone
   a_held_no_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pull_held && !cleared && !i_rescale |-> !pull_update ##1 $stable(
+    pull_held && !fine_update && !cleared && !i_rescale |-> !pull_update ##1 $stable(
       freq_r
   ));
 
@@ -510,7 +679,19 @@ module rdm_carrier_fll
   a_track_switch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stage_r == STAGE_PULL && stage_nxt == STAGE_TRACK && !pv_r && !leave_due_r
-    && !i_cfg.track_only |-> tv_r && armed_r && t_below_r && t_agree);
+    && !i_cfg.track_only |-> tv_r && ((armed_r && t_below_r && t_agree) || fine_land));
+
+  // a fine update takes the frequency of the arming estimate or of the last fine update as base
+  a_fine_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fine_update |-> base_ok_r && other_ok_r && (base_r == arm_base_r || (fine_valid_r && base_r == fine_word_r
+                                                            && fine_land)));
+
+  // a fine update that stays in pull-in holds the update of the next pull-in estimate
+  a_fine_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fine_update && !fine_land && active && !cleared && !lost && !i_rescale && !i_lock_loss
+    && !i_dropout.start |=> hold_next_r);
 
   // a held estimate neither arms the switch nor ends a recheck
   a_held_quiet :

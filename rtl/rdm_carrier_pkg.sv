@@ -46,6 +46,10 @@ package rdm_carrier_pkg;
   // words at the input before a pull-in update has reached them, the synchronizer's delay of
   // 100 words and at most 42 words in the derotator to compactor path, with a margin
   localparam int FLL_SETTLE_WORDS = 160;
+  // clocks without a change of the input word frequency before a tracking estimate that make it
+  // the base of the next, the 28 clocks from the word that ends a reference block with a margin
+  localparam int FLL_BASE_CLOCKS = 32;
+  localparam int FLL_FINE_SCALE = 4;
 
   // slope used by a symbol
   typedef enum logic [1:0] {

@@ -190,7 +190,8 @@ the derotator's per-sample units is folded into the two gain shifts, so
 software sets them from the samples per symbol ``sps`` after decimation. An
 update changes the per-symbol frequency by ``g`` times the estimate, with
 ``g = sps 2^(3 - pull_shift)`` in pull-in and ``g = sps 2^(4 - track_shift)``
-in tracking. A tracking update from a reference fewer than 512 symbols after
+in tracking, and a pull-in estimate of at least ``4 interp_limit`` moves it
+by ``3 g / 2``. A tracking update from a reference fewer than 512 symbols after
 the previous one is scaled by ``L / 512`` for that distance ``L`` in symbols,
 so that dense pilots do not raise the gain per symbol (Loop delay). The reset
 values (6 and 10) give ``g`` = 0.41 and 0.05 at ``sps`` = 3.3. A pull-in gain
@@ -314,11 +315,12 @@ A reference fewer than 1,024 half-symbols after the previous one
 Updates
 ~~~~~~~
 
-A pull-in estimate in the pull-in stage that is not held (Held estimates),
-and a tracking estimate in the tracking stage, update the frequency with the
-step
+A pull-in estimate in the pull-in stage that is not held (Held estimates and
+Fine updates), and a tracking estimate in the tracking stage, update the
+frequency with the step
 
-``delta_p = (r_p 2^13) >>> pull_shift``
+``delta_p = d + (d >>> 1)`` for ``|r_p| >= 4 interp_limit`` and ``delta_p =
+d`` otherwise, with ``d = (r_p 2^13) >>> pull_shift``
 
 ``delta_t = (s_g 2^5) >>> track_shift``, or ``(d_g 2^11) >>> track_shift``
 for a reference fewer than 1,024 half-symbols after the previous one
@@ -343,6 +345,91 @@ discards the estimates still in the estimator's pipeline, as a pull-in update
 does, because the hold can end before they come out. A dropout that ends no
 frame lock sends no loss mark, and the loop then does not hold, since only
 untagged filler words reach it.
+
+Fine updates
+~~~~~~~~~~~~
+
+In the pull-in stage a tracking estimate can also set ``F``. The step ``d_g``
+is taken against the frequency of the word that ended reference ``g - 1``, so
+``r_t`` is the residual against the ``F`` that word was derotated with, the
+base of the estimate, whatever updates came after it. The loop reads the
+frequency ``W`` of every input word on ``i_freq`` (with ``i_valid``) and
+counts the clocks since a word came with a frequency other than the one before
+it, up to ``FLL_BASE_CLOCKS`` = 32. The word that ends a reference block is on the
+inputs ``REF_LAT`` = 28 clocks before the estimate of that reference, so at
+each tracking estimate a full count makes the frequency of the last input word
+the base of the next tracking estimate, and a count that is not full leaves
+that base unknown. A pull-in estimate takes its base in the same way in the
+clock in which it leaves the estimator, because every word of a settled run
+carries one frequency. Reset, ``clear``, ``enable`` low, ``i_rescale``,
+``i_lock_loss``, the loop's dropout and the ``sof`` of a frame that is not in
+step make both the base in hand and the next one unknown, since the next
+estimate may then come from a reference that follows one without an estimate.
+
+``W`` is ``F`` plus the derotator's other terms, its frequency register and
+ramp. The loop takes that other part ``O = (W - F) mod 2^32`` from the input
+words once ``FLL_SETTLE_WORDS`` words have passed since ``F`` last changed and
+the count above is full, and drops it at a rescale, ``clear`` or ``enable``
+low, and when a word of another frequency comes after those 160 words, as when
+the register is written or the ramp runs. Without ``O`` there is no fine
+update.
+
+A tracking estimate in the pull-in stage whose base ``B`` is known gives a
+fine update when either
+
+- no fine update is open, the switch is armed, ``B`` is the base of the
+  arming estimate ``r_a``, and ``|r_t - r_a| < 2 interp_limit``, or
+- a fine update is open, ``B`` is the word frequency of the ``F`` that it set
+  (that ``F`` plus ``O``), and ``|r_t| < 2 interp_limit``.
+
+The fine update sets
+
+``F = sat_32(((B - O) mod 2^32) + ((s_g 2^4) >>> pull_shift))``
+
+with the difference read as signed, which is a pull-in update by ``r_t`` at
+the full resolution of ``s_g``, taken from the ``F`` of the base rather than
+from the present one. ``fll_stat.residual`` takes ``r_t``
+saturated to 16 bits. With ``|r_t| < 2 interp_limit`` the loop moves to the
+tracking stage in the same clock (Stage switch). Otherwise the fine update is
+open: the loop keeps the frequency that it set, and the next pull-in estimate
+arms the switch but leaves ``F`` alone. A tracking estimate over that
+frequency with ``|r_t| >= 2 interp_limit`` closes the open fine update and
+leaves ``F`` as it is, and so do a pull-in update, a change of stage, reset,
+``clear``, ``enable`` low, ``i_rescale``, ``i_lock_loss`` and the loop's
+dropout. For the settle count and the estimator a fine update
+is a pull-in update.
+
+At 6 dB with a unique word of 32 symbols one pull-in estimate has a spread of
+about the limit that ``P`` = 1,024 allows, and every pull-in update adds ``g``
+times that noise to the residual, which then stays near the limit for several
+frames. A tracking estimate over references a frame or a pilot spacing apart
+is far less noisy, but it is ambiguous in steps of ``2^22 / d`` for
+references ``d`` symbols apart (3,641 for the 1,152 symbols from a unique word
+of 32 to the first pilot block with ``P`` = 1,024). An arming estimate over
+the same base picks the step, and it picks a wrong one only when it is off by
+more than ``2^22 / d - 2 interp_limit`` (2,429 for ``interp_limit`` = 606, four
+times the spread at 6 dB). Because the update is taken from the base, it
+replaces a noisy pull-in update made after the base instead of adding to it,
+and a second estimate over the same base sets the same ``F`` again to within
+its own noise. The residual against the new frequency is ``(1 - g) r_t``, at
+most 0.4 of half the step for ``0.6 <= g <= 1.4``, so an estimate taken
+against it is below ``2 interp_limit`` unless the step was wrong or the
+estimate was disturbed. Such an estimate closes the fine update rather than
+build another on it, and the pull-in estimates take over again. A fine update
+that switches leaves at most ``|1 - g| 2 interp_limit`` of residual, within
+``interp_limit`` for ``0.5 <= g <= 1.5``.
+
+The base of a tracking estimate is the frequency of a word that the loop
+delay (below) placed before it, so it lags ``F`` by about two references in
+the gateway and one in the telemetry build. The first fine update comes with
+the first tracking estimate over the base of an arming estimate within about
+``2^22 / (2 d)`` of the carrier, and the switch follows at the first tracking
+estimate over the frequency that it set, two references later in the gateway
+and one or two in the telemetry build. With ``3 g / 2`` between 0.9 and 1.2 a
+residual of 1% of the symbol rate is within that range after the second
+pull-in update, so with pilots every 1,024 symbols and a unique word of 32 the
+loop reaches its tracking stage about four frames after its first pull-in
+estimate.
 
 Settling
 ~~~~~~~~
@@ -372,19 +459,20 @@ for frames of ``L`` symbols. That is the 160 words of the count (1,280
 symbols), at most one frame to the next start, the unique word and header of
 that frame with the block alignment (at most 168 symbols) and the 28 clocks
 from its closing word to the update (at most 187 symbols at 6.67 symbols per
-clock). Without noise each settled estimate is ``1 - g`` times the one before
-for the pull-in gain ``g``. With ``0.5 <= g <= 1.5`` and a residual within 2% of
+clock). Without noise each settled estimate is ``1 - 3 g / 2`` times the one
+before while it is at least ``4 interp_limit``, and ``1 - g`` times it below,
+for the pull-in gain ``g``. With ``0.5 <= g <= 1`` and a residual within 2% of
 the symbol rate (83,886) the ninth and tenth estimates are below an
 ``interp_limit`` of 512, so the loop reaches its tracking stage and confirms
 within ``10 (L + 1,700)`` symbols of the first frame in step, the second after
 a search. For the legal frames this is at most 18,140 symbols (unique word 16,
 2 data symbols, ``L`` = 114), 18,620 (unique word 64, 2 data symbols) and
 59,240 (unique word 64, N 2,048, P 32, ``L`` = 4,224). With pilots the armed
-switch can confirm earlier. The bound assumes estimates whose noise is well
-below ``interp_limit``. At low Es/N0 with a short unique word the stage switch
-waits for two estimates in a row below the limit (Stage switch), and the
-frames stay closed meanwhile. The loop bench measures the bound for the
-shortest frames (``fll_short_uw16``, ``fll_short_uw64``, ``fll_short_p32``).
+switch and the fine updates can confirm earlier. The bound assumes estimates
+whose noise is well below ``interp_limit``. At low Es/N0 with a short unique
+word the pull-in estimates alone rarely pass the limit twice in a row, and the
+switch then comes from a fine update (Fine updates). The loop bench measures
+the bound for the shortest frames (``fll_short_uw16``, ``fll_short_uw64``, ``fll_short_p32``).
 
 Loop delay
 ~~~~~~~~~~
@@ -478,10 +566,12 @@ pull-in estimate is compared with the limit:
 
 - Two estimates in a row with ``|r_p| < interp_limit`` switch to tracking.
 - A pull-in estimate ``r_a`` that is not held arms the switch, and one that is
-  held disarms it. While it is armed, a tracking estimate with
-  ``|r_t| < interp_limit`` switches to tracking when ``|r_a| < 2
-  interp_limit`` or ``|r_t - r_a| < 2 interp_limit``. Tracking estimates never
-  update ``F`` in pull-in.
+  held disarms it. A pull-in estimate held by an open fine update arms it.
+  While it is armed, a tracking estimate with ``|r_t| < interp_limit``
+  switches to tracking when ``|r_a| < 2 interp_limit`` or ``|r_t - r_a| < 2
+  interp_limit``.
+- A fine update with ``|r_t| < 2 interp_limit`` switches to tracking (Fine
+  updates). Tracking estimates change ``F`` in pull-in only by fine updates.
 - A run of 2 blocks or more that closes without signal (Pull-in estimator)
   restarts the count of estimates in a row and disarms the switch, in the
   clock in which its estimate would have come. Without this, an estimate taken
@@ -757,6 +847,9 @@ Clocks are counted from the clock in which a word is on the inputs of
    * - ``F`` after ``o_adv_valid`` of the feedforward section, in tracking
      - 2 (30 from the word that ends the block, which reaches the table after
        ``REF_LAT`` = 28)
+   * - ``F`` after ``o_adv_valid`` of the feedforward section, fine update in
+       pull-in
+     - 2
    * - ``F`` after ``i_rescale``, ``clear`` or ``enable`` low
      - 1
    * - pull-in stage after ``i_lock_loss``

@@ -8,9 +8,10 @@ module tb_carrier_fll;
   // clocks from the word that closes a run to the estimate, and from the estimate to the frequency
   localparam int EST_LAT = 26;
   localparam int UPDATE_LAT = 2;
-  // the acquisition target less 5,000 symbols of timing lock and frame search, which the bench
-  // starts without
-  localparam int LOCK_LIMIT_6DB = 15000;
+  // the acquisition target less 10,000 symbols of timing lock and frame search, which the bench
+  // starts without (the top-level acquisition runs reach their first frame in step after 5,300 to
+  // 9,900 symbols)
+  localparam int LOCK_LIMIT_6DB = 10000;
   localparam int PILOT_Q[PILOT_SYMS] = '{
       0,
       1,
@@ -168,6 +169,8 @@ module tb_carrier_fll;
       .i_rescale      (rescale),
       .i_rescale_shift(rescale_shift),
       .i_lock_loss    (lock_loss),
+      .i_word_valid   (in_valid),
+      .i_word_freq    (in_freq),
       .i_known_valid  (known_valid),
       .i_known_re     (known_re),
       .i_known_im     (known_im),
@@ -612,7 +615,18 @@ module tb_carrier_fll;
           ) && $past(
               fll_cfg.enable
           )) begin
-        if (!$past(fll_stat.tracking)) begin
+        if (model_fine_done) begin
+          if (longint'(fll_stat.freq) != model_fine_want) begin
+            errors++;
+            $error("fine update to %0d, expected %0d", fll_stat.freq, model_fine_want);
+          end
+          if (longint'(fll_stat.residual) != clamp(
+                  longint'($past(adv_slope, UPDATE_LAT)) >>> 9, 16
+              )) begin
+            errors++;
+            $error("fine update residual %0d", fll_stat.residual);
+          end
+        end else if (!$past(fll_stat.tracking)) begin
           longint step;
           longint want;
           if (!$past(u_fll.est_valid, UPDATE_LAT)) begin
@@ -623,7 +637,12 @@ module tb_carrier_fll;
             errors++;
             $error("pull-in update without an estimate");
           end else begin
-            step = clamp((pending_est[pending_est.size()-1] <<< 13) >>> fll_cfg.pull_shift, 32);
+            step = (pending_est[pending_est.size()-1] <<< 13) >>> fll_cfg.pull_shift;
+            // 3/2 of the step for an estimate of at least four times the limit
+            if (pending_est[pending_est.size()-1] >= 4 * longint'(fll_cfg.interp_limit)
+                || pending_est[pending_est.size()-1] <= -4 * longint'(fll_cfg.interp_limit))
+              step = step + (step >>> 1);
+            step = clamp(step, 32);
             want = clamp(longint'($past(fll_stat.freq)) + step, 32);
             if (longint'(fll_stat.freq) != want) begin
               errors++;
@@ -723,6 +742,145 @@ module tb_carrier_fll;
   bit     model_held_valid;
   longint model_held_est;
   int     held_seen;
+  // frequency of the input words, bases of the tracking estimates and fine updates
+  localparam int BASE_CLOCKS = 32;
+  localparam int QUIET_WORDS = 160;
+  logic   [31:0] model_word_freq;
+  int            model_steady;
+  logic   [31:0] model_next_base;
+  bit            model_next_base_ok;
+  logic   [31:0] model_base;
+  bit            model_base_ok;
+  logic   [31:0] model_p_base;
+  bit            model_p_base_ok;
+  logic   [31:0] model_arm_base;
+  bit            model_arm_base_ok;
+  longint        model_fine_step;
+  bit            model_fine_valid;
+  logic   [31:0] model_fine_word;
+  int            model_quiet;
+  longint        model_last_freq;
+  logic   [31:0] model_other;
+  bit            model_other_ok;
+  bit            model_hold_next;
+  bit            model_fine_done;
+  longint        model_fine_want;
+  int            fine_seen;
+
+  // a tracking estimate in pull-in whose base is that of the arming estimate, with the two
+  // within twice the limit, or the frequency of the last fine update with the estimate itself
+  // within twice the limit
+  function automatic bit model_fine();
+    longint limit;
+    longint diff;
+    bit     land_band;
+    limit = longint'(fll_cfg.interp_limit);
+    diff  = model_track_res - model_arm_est;
+    land_band = model_track_res < 2 * limit && model_track_res > -2 * limit;
+    return model_tv && !model_track && model_base_ok && model_other_ok
+        && ((model_fine_valid && model_base == model_fine_word && land_band)
+         || (!model_fine_valid && model_armed && model_arm_base_ok && model_base == model_arm_base
+             && diff < 2 * limit && diff > -2 * limit));
+  endfunction
+
+  // an estimate over the frequency of the last fine update that is not small drops it
+  function automatic bit model_fine_drop();
+    longint limit;
+    limit = longint'(fll_cfg.interp_limit);
+    return model_tv && !model_track && model_base_ok && model_fine_valid
+        && model_base == model_fine_word
+        && !(model_track_res < 2 * limit && model_track_res > -2 * limit);
+  endfunction
+
+  function automatic bit model_fine_land();
+    longint limit;
+    limit = longint'(fll_cfg.interp_limit);
+    return model_fine() && model_track_res < 2 * limit && model_track_res > -2 * limit;
+  endfunction
+
+  function automatic longint model_fine_target();
+    logic [31:0] loop_part;
+    loop_part = model_base - model_other;
+    return clamp(longint'(signed'(loop_part)) + model_fine_step, 32);
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_word_freq    <= '0;
+      model_steady       <= 0;
+      model_next_base_ok <= 1'b0;
+      model_base_ok      <= 1'b0;
+      model_p_base_ok    <= 1'b0;
+      model_fine_valid   <= 1'b0;
+      model_hold_next    <= 1'b0;
+      model_fine_done    <= 1'b0;
+      model_quiet        <= 0;
+      model_last_freq    <= 0;
+      model_other_ok     <= 1'b0;
+    end else begin
+      bit break_chain;
+      bit lost;
+      bit fine;
+      bit land;
+      break_chain = fll_cfg.clear || !fll_cfg.enable || rescale || lock_loss || dropout.start
+          || dropout.active || (sof_any && !sof_in_step);
+      if (in_valid) model_word_freq <= in_freq;
+      if (in_valid && in_freq != model_word_freq) model_steady <= 0;
+      else if (model_steady < BASE_CLOCKS) model_steady <= model_steady + 1;
+      if (break_chain) begin
+        model_next_base_ok <= 1'b0;
+        model_base_ok      <= 1'b0;
+      end else if (adv_valid) begin
+        model_base         <= model_next_base;
+        model_base_ok      <= model_next_base_ok;
+        model_next_base    <= model_word_freq;
+        model_next_base_ok <= model_steady == BASE_CLOCKS;
+      end
+      model_p_base    <= model_word_freq;
+      model_p_base_ok <= model_steady == BASE_CLOCKS && !break_chain;
+
+      // the derotator's terms other than F, from words that carry the present F
+      model_last_freq <= longint'(fll_freq);
+      if (longint'(fll_freq) != model_last_freq) model_quiet <= 0;
+      else if (in_valid && model_quiet < QUIET_WORDS) model_quiet <= model_quiet + 1;
+      if (fll_cfg.clear || !fll_cfg.enable || rescale) begin
+        model_other_ok <= 1'b0;
+      end else if (model_quiet == QUIET_WORDS && longint'(fll_freq) == model_last_freq && in_valid
+                   && in_freq != model_word_freq) begin
+        model_other_ok <= 1'b0;
+      end else if (model_quiet == QUIET_WORDS && longint'(fll_freq) == model_last_freq
+                   && model_steady == BASE_CLOCKS) begin
+        model_other    <= model_word_freq - 32'(fll_freq);
+        model_other_ok <= 1'b1;
+      end
+      model_fine_step <= clamp((longint'(adv_slope) <<< 4) >>> fll_cfg.pull_shift, 32);
+
+      // the fine update moves F when the loop is active, as every other update
+      fine = model_fine();
+      land = model_fine_land();
+      lost = lock_loss && model_track && !fll_cfg.track_only;
+      model_fine_done <= fine && fll_cfg.enable && !fll_cfg.clear && !rescale && !fll_cfg.hold
+          && !dropout.active;
+      model_fine_want <= model_fine_target();
+      if (fll_cfg.clear || !fll_cfg.enable || lost || rescale || lock_loss || dropout.start
+          || dropout.active || model_track) begin
+        model_fine_valid <= 1'b0;
+        model_hold_next  <= 1'b0;
+      end else if (!fll_cfg.hold) begin
+        if (fine) begin
+          model_fine_valid <= !land;
+          model_hold_next  <= !land;
+          model_fine_word  <= 32'(model_fine_target()) + model_other;
+          if (enabled) fine_seen++;
+          $display("fine update from base %0d by %0d%s", signed'(model_base), model_fine_step,
+                   land ? ", tracking stage" : "");
+        end else if ((model_pv && !model_held() && !model_hold_next) || model_fine_drop()) begin
+          model_fine_valid <= 1'b0;
+        end
+        if ((model_pv && !fine) || model_fine_drop()) model_hold_next <= 1'b0;
+      end
+    end
+  end
 
   // With a confirmed frequency in pull-in, an estimate of at least the limit is held unless it
   // lies within the limit of the estimate held before it.
@@ -834,8 +992,10 @@ module tb_carrier_fll;
         if (model_pv && !model_track) begin
           next_below = magnitude < limit ? model_below + 1 : 0;
           next_armed = !held;
-          model_arm_est  <= model_est;
-          model_arm_near <= magnitude < 2 * limit;
+          model_arm_est     <= model_est;
+          model_arm_near    <= magnitude < 2 * limit;
+          model_arm_base    <= model_p_base;
+          model_arm_base_ok <= model_p_base_ok;
           if (next_below == 2) next_track = 1'b1;
         end else if (model_void && !model_track) begin
           next_below = 0;
@@ -858,6 +1018,7 @@ module tb_carrier_fll;
                                    && model_track_res - model_arm_est > -2 * limit))) begin
           next_track = 1'b1;
         end
+        if (model_fine_land()) next_track = 1'b1;
         if (fll_cfg.track_only) next_track = 1'b1;
         if (next_track != model_track) begin
           next_below = 0;
@@ -913,6 +1074,10 @@ module tb_carrier_fll;
 
   task automatic setup();
     real snr_db;
+    int  noise_seed;
+    if ($value$plusargs("NOISE_SEED=%d", noise_seed)) begin
+      rng_state = rng_state ^ (64'(noise_seed) * 64'h9e3779b97f4a7c15);
+    end
     frame_cfg[0]         = make_cfg(64, 1200, 1'b1, 7);
     frame_cfg[1]         = frame_cfg[0];
     freq0                = 0.02;
@@ -1193,6 +1358,9 @@ module tb_carrier_fll;
       end
       default:        $fatal(1, "unknown scenario %s", scenario);
     endcase
+    // channel overrides of the sweeps in the long list
+    void'($value$plusargs("SPS=%f", sps));
+    void'($value$plusargs("FREQ0=%f", freq0));
     noise_sigma = amplitude / $sqrt(2.0 * $pow(10.0, snr_db / 10.0));
   endtask
 
@@ -1221,7 +1389,8 @@ module tb_carrier_fll;
     end else begin
       bit abort;
       model_pull_update = fll_cfg.enable && !fll_cfg.clear && !rescale && !fll_cfg.hold
-          && !dropout.active && model_pv && !model_track && !model_held();
+          && !dropout.active && !model_track
+          && ((model_pv && !model_held() && !model_hold_next) || model_fine());
       abort = dropout.start || dropout.active || model_pull_update;
       if (known_valid) begin
         if (model_words.size() == 0) begin
@@ -1466,8 +1635,8 @@ module tb_carrier_fll;
       repeat (80) @(posedge i_clk);
 
       // summary
-      $display("scenario %s: %0d estimates, %0d stage changes, lock at symbol %0d", scenario,
-               est_seen, stage_changes, lock_symbol);
+      $display("scenario %s: %0d estimates, %0d fine updates, %0d stage changes, lock at symbol %0d",
+               scenario, est_seen, fine_seen, stage_changes, lock_symbol);
       $display("%0d tracking updates checked, stage checked in %0d clocks", track_updates,
                stage_checks);
       $display("final frequency %0d, residual %0.3e of the symbol rate, tracking %0d", fll_freq,
