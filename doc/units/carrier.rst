@@ -427,9 +427,13 @@ the first tracking estimate over the base of an arming estimate within about
 estimate over the frequency that it set, two references later in the gateway
 and one or two in the telemetry build. With ``3 g / 2`` between 0.9 and 1.2 a
 residual of 1% of the symbol rate is within that range after the second
-pull-in update, so with pilots every 1,024 symbols and a unique word of 32 the
-loop reaches its tracking stage about four frames after its first pull-in
-estimate.
+pull-in update. Over the 66 drawn acquisition channels at 6 dB (unique word
+32, ``P`` = 1,024) the tracking stage came 3,251 to 9,892 symbols after the
+first pull-in estimate in the gateway and 3,247 to 7,676 in the telemetry
+build. A sweep of the loop bench over 2.4 to 3.2 samples per symbol, both
+signs and six noise seeds puts 59 of 60 runs within 11,304 symbols of the
+first frame and one at 14,664, where a tracking estimate over a changing
+frequency gave a fine update that fell short and a second one was needed.
 
 Settling
 ~~~~~~~~

@@ -8,10 +8,10 @@ module tb_carrier_fll;
   // clocks from the word that closes a run to the estimate, and from the estimate to the frequency
   localparam int EST_LAT = 26;
   localparam int UPDATE_LAT = 2;
-  // the acquisition target less 10,000 symbols of timing lock and frame search, which the bench
-  // starts without (the top-level acquisition runs reach their first frame in step after 5,300 to
-  // 9,900 symbols)
-  localparam int LOCK_LIMIT_6DB = 10000;
+  // The acquisition target less the timing lock and frame search that the bench starts without.
+  // The top-level acquisition runs reach their first frame in step after up to 9,900 symbols,
+  // and the bench after 2,240 (its second frame), which leaves 12,340.
+  localparam int LOCK_LIMIT_6DB = 12000;
   localparam int PILOT_Q[PILOT_SYMS] = '{
       0,
       1,
