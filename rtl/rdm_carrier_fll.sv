@@ -88,18 +88,22 @@ module rdm_carrier_fll
   );
 
   // steps and residuals
-  logic signed [ PULL_W-1:0] pull_wide;
-  logic                      est_far;
-  logic signed [TRACK_W-1:0] pull_step_wide;
-  logic signed [TRACK_W-1:0] track_wide;
-  logic signed [TRACK_W-1:0] near_wide;
-  logic signed [TRACK_W-1:0] far_wide;
-  logic signed [TRACK_W-1:0] track_res_wide;
-  logic signed [TRACK_W-1:0] fine_wide;
-  logic signed [LIMIT_W-1:0] limit;
-  logic signed [LIMIT_W-1:0] limit2;
-  logic signed [LIMIT_W-1:0] limit4;
-  logic signed [LIMIT_W-1:0] clip;
+  logic signed [   PULL_W-1:0] pull_wide;
+  logic                        est_far;
+  logic signed [  TRACK_W-1:0] pull_step_wide;
+  logic signed [  TRACK_W-1:0] track_wide;
+  logic signed [  TRACK_W-1:0] near_wide;
+  logic signed [  TRACK_W-1:0] far_wide;
+  logic signed [  TRACK_W-1:0] track_res_wide;
+  logic signed [  TRACK_W-1:0] fine_wide;
+  logic signed [  LIMIT_W-1:0] limit;
+  logic signed [  LIMIT_W-1:0] limit2;
+  logic signed [  LIMIT_W-1:0] limit4;
+  logic signed [  LIMIT_W-1:0] clip;
+
+  // previous pull-in estimate of the pull-in stage
+  logic                        prev_valid_r;
+  logic signed [FLL_EST_W-1:0] arm_est_r;
 
   // The gain per update falls with the distance below the knee, so that pilots every 32 symbols
   // keep the loop stable against its delay of more than 800 symbols.
@@ -118,8 +122,11 @@ module rdm_carrier_fll
 
   // An estimate of at least four times the limit takes 3/2 of the step, so that the gains of
   // 0.6 to 0.8 that one pull_shift gives over 2.4 to 3.2 samples per symbol still take a residual
-  // of 1% of the symbol rate into the range of the fine updates in two frames.
-  assign est_far = LIMIT_W'(est) >= limit4 || LIMIT_W'(est) <= -limit4;
+  // of 1% of the symbol rate into the range of the fine updates in two frames. An estimate whose
+  // sign differs from the previous pull-in estimate shows an overshoot and takes the plain step,
+  // so that gains above 1 do not oscillate.
+  assign est_far = (LIMIT_W'(est) >= limit4 || LIMIT_W'(est) <= -limit4)
+                && !(prev_valid_r && est[FLL_EST_W-1] != arm_est_r[FLL_EST_W-1]);
   assign pull_step_wide = est_far ? TRACK_W'(pull_wide) + (TRACK_W'(pull_wide) >>> 1)
                         : TRACK_W'(pull_wide);
 
@@ -216,7 +223,6 @@ module rdm_carrier_fll
   stage_e                          stage_r;
   logic        [      COUNT_W-1:0] below_r;
   logic                            armed_r;
-  logic signed [    FLL_EST_W-1:0] arm_est_r;
   logic                            arm_near_r;
   logic signed [      AGREE_W-1:0] agree_diff;
   logic                            t_agree;
@@ -239,6 +245,10 @@ module rdm_carrier_fll
   logic signed [  LEAVE_SUM_W-1:0] leave_sum_nxt;
   logic        [LEAVE_COUNT_W-1:0] leave_count_nxt;
   logic                            leave_due_nxt;
+  logic                            switch_ask;
+  logic                            switch_go;
+  logic                            pending_r;
+  logic                            pending_nxt;
   logic                            confirmed_r;
   logic                            held_valid_r;
   logic                            pull_held;
@@ -248,6 +258,7 @@ module rdm_carrier_fll
   logic                            fine_valid_r;
   logic                            hold_next_r;
   logic                            t_close;
+  logic                            fine_hit;
   logic                            fine_update;
   logic                            fine_drop;
   logic                            fine_land;
@@ -361,14 +372,15 @@ module rdm_carrier_fll
   // fine update replaces F by the base plus the pull-in gain times the estimate, so a noisy
   // pull-in update after the base drops out. Over the frequency that it set the residual must
   // then be small, so an estimate there that is not below twice the limit drops the fine update
-  // instead of chaining another one on a step that may be wrong.
-  assign fine_update = tv_r && stage_r == STAGE_PULL && base_ok_r
-                    && other_ok_r
-                    && ((fine_valid_r && base_r == fine_word_r && t_land_r)
-                     || (!fine_valid_r && armed_r && arm_base_ok_r && base_r == arm_base_r && t_close));
+  // instead of chaining another one on a step that may be wrong. An estimate below the limit
+  // leaves F to the tracking stage, so that the switch does not wait for the words to settle.
+  assign fine_hit = tv_r && stage_r == STAGE_PULL && base_ok_r && other_ok_r && !pending_r
+                 && ((fine_valid_r && base_r == fine_word_r && t_land_r)
+                  || (!fine_valid_r && armed_r && arm_base_ok_r && base_r == arm_base_r && t_close));
+  assign fine_update = fine_hit && !t_below_r;
   assign fine_drop = tv_r && stage_r == STAGE_PULL && base_ok_r && fine_valid_r
                   && base_r == fine_word_r && !t_land_r;
-  assign fine_land = fine_update && t_land_r;
+  assign fine_land = fine_hit && t_land_r;
   assign fine_sum = (FREQ_W + 1)'(signed'(base_r - other_r)) + (FREQ_W + 1)'(t_fine_r);
   assign fine_sat = fine_sum > (FREQ_W + 1)'(FREQ_MAX) || fine_sum < (FREQ_W + 1)'(FREQ_MIN);
   assign fine_freq = fine_sum > (FREQ_W + 1)'(FREQ_MAX) ? FREQ_MAX
@@ -394,11 +406,13 @@ module rdm_carrier_fll
     leave_sum_nxt   = leave_sum_r;
     leave_count_nxt = leave_count_r;
     leave_due_nxt   = 1'b0;
+    switch_ask      = 1'b0;
     if (pv_r && stage_r == STAGE_PULL) begin
       below_nxt = p_below_r ? below_r + COUNT_W'(1'b1) : '0;
       armed_nxt = !pull_held;
       if (below_nxt == PULL_RUNS) begin
-        stage_nxt = STAGE_TRACK;
+        below_nxt  = '0;
+        switch_ask = 1'b1;
       end
     end else if (void_r && stage_r == STAGE_PULL) begin
       // a run without signal, as over a fade, breaks the estimates in a row and disarms
@@ -422,15 +436,24 @@ module rdm_carrier_fll
     // the right step of the phase advance. So an estimate past twice the limit still counts when
     // the tracking estimate lies within twice the limit of it.
     if (tv_r && stage_r == STAGE_PULL && armed_r && t_below_r && t_agree) begin
-      stage_nxt = STAGE_TRACK;
+      switch_ask = 1'b1;
     end
     if (fine_land) begin
+      switch_ask = 1'b1;
+    end
+
+    // A frame that starts in the tracking stage is interpolated, so all of its words must carry
+    // one F. The switch therefore waits until the words have settled since the last pull-in
+    // update, and F holds while it waits.
+    pending_nxt = pending_r || switch_ask;
+    if (pending_nxt && switch_go) begin
       stage_nxt = STAGE_TRACK;
     end
     if (i_cfg.track_only) begin
       stage_nxt = STAGE_TRACK;
     end
     if (stage_nxt != stage_r) begin
+      pending_nxt     = 1'b0;
       below_nxt       = '0;
       armed_nxt       = 1'b0;
       leave_sum_nxt   = '0;
@@ -448,6 +471,7 @@ module rdm_carrier_fll
       leave_sum_r   <= '0;
       leave_count_r <= '0;
       leave_due_r   <= 1'b0;
+      pending_r     <= 1'b0;
       residual_r    <= '0;
       o_evt         <= '0;
     end else begin
@@ -462,6 +486,7 @@ module rdm_carrier_fll
         leave_sum_r   <= '0;
         leave_count_r <= '0;
         leave_due_r   <= 1'b0;
+        pending_r     <= 1'b0;
         residual_r    <= '0;
       end else begin
         if (i_rescale) begin
@@ -497,6 +522,13 @@ module rdm_carrier_fll
           leave_due_r        <= leave_due_nxt;
           o_evt.stage_change <= stage_nxt != stage_r;
         end
+
+        // a waiting switch is given up when the words may no longer follow F
+        if (i_rescale || i_lock_loss || i_dropout.start || i_dropout.active) begin
+          pending_r <= 1'b0;
+        end else if (active) begin
+          pending_r <= pending_nxt;
+        end
       end
     end
   end
@@ -507,11 +539,15 @@ module rdm_carrier_fll
       arm_est_r     <= '0;
       arm_near_r    <= 1'b0;
       arm_base_ok_r <= 1'b0;
-    end else if (!cleared && !lost && active && !i_rescale && pv_r && stage_r == STAGE_PULL) begin
+      prev_valid_r  <= 1'b0;
+    end else if (cleared || stage_r != STAGE_PULL) begin
+      prev_valid_r <= 1'b0;
+    end else if (active && !i_rescale && pv_r) begin
       arm_est_r     <= p_est_r;
       arm_near_r    <= !p_above_r;
       arm_base_r    <= p_base_r;
       arm_base_ok_r <= p_base_ok_r;
+      prev_valid_r  <= 1'b1;
     end
   end
 
@@ -550,6 +586,7 @@ module rdm_carrier_fll
   assign pull_update = !cleared && !i_rescale && active && (step_valid || fine_update)
                     && stage_r == STAGE_PULL;
   assign settled = settle_r == SETTLE_DONE;
+  assign switch_go = stage_r == STAGE_PULL && settled && !pull_update;
   assign est_use = est_valid && blank_r == '0;
 
   always_ff @(posedge i_clk) begin
@@ -643,8 +680,21 @@ module rdm_carrier_fll
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       stage_r
   ) |-> $past(
-      !i_rst_n || pv_r || tv_r || leave_due_r || cleared || lost || i_cfg.track_only
+      !i_rst_n || pv_r || tv_r || pending_r || leave_due_r || cleared || lost || i_cfg.track_only
   ));
+
+  // the tracking stage starts with F unchanged for the settle count
+  a_switch_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_r == STAGE_PULL && stage_nxt == STAGE_TRACK && active && !cleared && !lost && !i_rescale
+    && !i_cfg.track_only |-> settled && !pull_update ##1 $stable(
+      freq_r
+  ));
+
+  // F holds while a switch waits
+  a_pending_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pending_r && !cleared && !i_rescale |-> !pull_update);
 
   // estimates are at least a frame apart, so a set is judged before the next estimate
   a_leave_spacing :
@@ -674,18 +724,19 @@ module rdm_carrier_fll
       freq_r
   ));
 
-  // a tracking estimate leaves pull-in only below the limit and with an arming estimate near
-  // zero or near itself
+  // a tracking estimate asks for the switch only below the limit with an arming estimate near
+  // zero or near itself, or with a fine update below twice the limit
   a_track_switch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_r == STAGE_PULL && stage_nxt == STAGE_TRACK && !pv_r && !leave_due_r
+    stage_r == STAGE_PULL && stage_nxt == STAGE_TRACK && !pv_r && !leave_due_r && !pending_r
     && !i_cfg.track_only |-> tv_r && ((armed_r && t_below_r && t_agree) || fine_land));
 
-  // a fine update takes the frequency of the arming estimate or of the last fine update as base
+  // a fine update takes the frequency of the arming estimate or of the last fine update as base,
+  // and only for an estimate of at least the limit
   a_fine_base :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fine_update |-> base_ok_r && other_ok_r && (base_r == arm_base_r || (fine_valid_r && base_r == fine_word_r
-                                                            && fine_land)));
+    fine_update |-> base_ok_r && other_ok_r && !t_below_r
+    && (base_r == arm_base_r || (fine_valid_r && base_r == fine_word_r && fine_land)));
 
   // a fine update that stays in pull-in holds the update of the next pull-in estimate
   a_fine_hold :

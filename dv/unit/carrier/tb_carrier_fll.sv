@@ -565,6 +565,7 @@ module tb_carrier_fll;
   int     est_sat_seen;
   int     stage_changes;
   int     track_symbol;
+  bit     was_tracking;
 
   always @(posedge i_clk) begin
     if (enabled && i_rst_n && cycle > quiet_until) begin
@@ -603,9 +604,14 @@ module tb_carrier_fll;
 
   // the frequency moves by exactly the documented step
   longint pending_est[$];
+  bit     pending_turn[$];
   always @(posedge i_clk) begin
     if (enabled && i_rst_n && cycle > quiet_until) begin
-      if (u_fll.est_valid) pending_est.push_back(longint'(u_fll.est));
+      if (u_fll.est_valid) begin
+        pending_est.push_back(longint'(u_fll.est));
+        // an estimate whose sign differs from the previous one of the pull-in stage
+        pending_turn.push_back(model_prev_valid && ((u_fll.est < 0) != (model_arm_est < 0)));
+      end
       if (fll_stat.freq != $past(
               fll_stat.freq
           ) && !$past(
@@ -638,9 +644,11 @@ module tb_carrier_fll;
             $error("pull-in update without an estimate");
           end else begin
             step = (pending_est[pending_est.size()-1] <<< 13) >>> fll_cfg.pull_shift;
-            // 3/2 of the step for an estimate of at least four times the limit
-            if (pending_est[pending_est.size()-1] >= 4 * longint'(fll_cfg.interp_limit)
-                || pending_est[pending_est.size()-1] <= -4 * longint'(fll_cfg.interp_limit))
+            // 3/2 of the step for an estimate of at least four times the limit with the sign of
+            // the previous pull-in estimate
+            if ((pending_est[pending_est.size()-1] >= 4 * longint'(fll_cfg.interp_limit)
+                 || pending_est[pending_est.size()-1] <= -4 * longint'(fll_cfg.interp_limit))
+                && !pending_turn[pending_turn.size()-1])
               step = step + (step >>> 1);
             step = clamp(step, 32);
             want = clamp(longint'($past(fll_stat.freq)) + step, 32);
@@ -730,6 +738,10 @@ module tb_carrier_fll;
   longint model_est;
   bit     model_armed;
   longint model_arm_est;
+  bit     model_prev_valid;
+  bit     model_pending;
+  bit     model_settled_now;
+  bit     model_pull_update;
   bit     model_arm_near;
   bit     model_tv;
   longint model_track_res;
@@ -770,17 +782,24 @@ module tb_carrier_fll;
   // a tracking estimate in pull-in whose base is that of the arming estimate, with the two
   // within twice the limit, or the frequency of the last fine update with the estimate itself
   // within twice the limit
-  function automatic bit model_fine();
+  function automatic bit model_fine_hit();
     longint limit;
     longint diff;
     bit     land_band;
     limit = longint'(fll_cfg.interp_limit);
     diff  = model_track_res - model_arm_est;
     land_band = model_track_res < 2 * limit && model_track_res > -2 * limit;
-    return model_tv && !model_track && model_base_ok && model_other_ok
+    return model_tv && !model_track && model_base_ok && model_other_ok && !model_pending
         && ((model_fine_valid && model_base == model_fine_word && land_band)
          || (!model_fine_valid && model_armed && model_arm_base_ok && model_base == model_arm_base
              && diff < 2 * limit && diff > -2 * limit));
+  endfunction
+
+  // the fine update moves F only for an estimate of at least the limit
+  function automatic bit model_fine();
+    longint limit;
+    limit = longint'(fll_cfg.interp_limit);
+    return model_fine_hit() && !(model_track_res < limit && model_track_res > -limit);
   endfunction
 
   // an estimate over the frequency of the last fine update that is not small drops it
@@ -795,7 +814,7 @@ module tb_carrier_fll;
   function automatic bit model_fine_land();
     longint limit;
     limit = longint'(fll_cfg.interp_limit);
-    return model_fine() && model_track_res < 2 * limit && model_track_res > -2 * limit;
+    return model_fine_hit() && model_track_res < 2 * limit && model_track_res > -2 * limit;
   endfunction
 
   function automatic longint model_fine_target();
@@ -901,6 +920,8 @@ module tb_carrier_fll;
       model_pv          <= 1'b0;
       model_void        <= 1'b0;
       model_armed       <= 1'b0;
+      model_prev_valid  <= 1'b0;
+      model_pending     <= 1'b0;
       model_tv          <= 1'b0;
       model_leave_sum   <= 0;
       model_leave_count <= 0;
@@ -910,6 +931,8 @@ module tb_carrier_fll;
       model_held_valid  <= 1'b0;
     end else begin
       bit     next_track;
+      bit     ask;
+      bit     next_pending;
       bit     held;
       bit     active;
       bit     leave_over;
@@ -989,6 +1012,7 @@ module tb_carrier_fll;
         next_due   = 1'b0;
         magnitude  = model_est < 0 ? -model_est : model_est;
         track_magnitude = model_track_res < 0 ? -model_track_res : model_track_res;
+        ask        = 1'b0;
         if (model_pv && !model_track) begin
           next_below = magnitude < limit ? model_below + 1 : 0;
           next_armed = !held;
@@ -996,7 +1020,10 @@ module tb_carrier_fll;
           model_arm_near    <= magnitude < 2 * limit;
           model_arm_base    <= model_p_base;
           model_arm_base_ok <= model_p_base_ok;
-          if (next_below == 2) next_track = 1'b1;
+          if (next_below == 2) begin
+            next_below = 0;
+            ask        = 1'b1;
+          end
         end else if (model_void && !model_track) begin
           next_below = 0;
           next_armed = 1'b0;
@@ -1016,11 +1043,17 @@ module tb_carrier_fll;
         if (model_tv && !model_track && model_armed && track_magnitude < limit
             && (model_arm_near || (model_track_res - model_arm_est < 2 * limit
                                    && model_track_res - model_arm_est > -2 * limit))) begin
+          ask = 1'b1;
+        end
+        if (model_fine_land()) ask = 1'b1;
+        // the switch waits for the words to settle after the last pull-in update
+        next_pending = model_pending || ask;
+        if (next_pending && !model_track && model_settled_now && !model_pull_update) begin
           next_track = 1'b1;
         end
-        if (model_fine_land()) next_track = 1'b1;
         if (fll_cfg.track_only) next_track = 1'b1;
         if (next_track != model_track) begin
+          next_pending = 1'b0;
           next_below = 0;
           next_armed = 1'b0;
           next_sum   = 0;
@@ -1028,12 +1061,24 @@ module tb_carrier_fll;
           next_due   = 1'b0;
         end
         model_track       <= next_track;
+        model_pending     <= next_pending;
         model_below       <= next_below;
         model_armed       <= next_armed;
         model_leave_sum   <= next_sum;
         model_leave_count <= next_count;
         model_leave_due   <= next_due;
         model_change      <= next_track != model_track;
+      end
+
+      // previous pull-in estimate and the waiting switch
+      if (fll_cfg.clear || !fll_cfg.enable || model_track) begin
+        model_prev_valid <= 1'b0;
+      end else if (!rescale && !fll_cfg.hold && !dropout.active && model_pv) begin
+        model_prev_valid <= 1'b1;
+      end
+      if (fll_cfg.clear || !fll_cfg.enable || rescale || lock_loss || dropout.start
+          || dropout.active) begin
+        model_pending <= 1'b0;
       end
     end
   end
@@ -1177,12 +1222,12 @@ module tb_carrier_fll;
         expect_recheck  = 1;
       end
       "fll_lock_loss_hold": begin
-        // the loop held from frame 7 on, so the recheck after the loss of lock must still be
+        // the loop held from frame 8 on, so the recheck after the loss of lock must still be
         // decided by its estimate while the frequency stays where it is
         freq0           = -0.008;
-        hold_frame      = 7;
-        lock_loss_frame = 9;
-        frames          = 14;
+        hold_frame      = 8;
+        lock_loss_frame = 10;
+        frames          = 15;
         expect_track    = 1'b0;
         expect_changes  = 2;
         expect_recheck  = 1;
@@ -1307,16 +1352,18 @@ module tb_carrier_fll;
         track_rms_limit  = 8.0e-5;
       end
       "fll_pull_6db_uw32", "fll_pull_6db_uw32_neg", "fll_pull_6db_uw32_s245",
-          "fll_pull_6db_uw32_s275", "fll_pull_6db_uw32_s275_neg": begin
+          "fll_pull_6db_uw32_s275", "fll_pull_6db_uw32_s275_neg", "fll_pull_6db_uw32_s48": begin
         // the gateway acquisition frame, where the pull-in gain is 0.6 to 0.7 and the spread of
-        // one estimate is about the limit
+        // one estimate is about the limit, and at 4.8 samples per symbol a gain of 1.2 that
+        // overshoots
         frame_cfg[0]         = make_cfg(32, 2048, 1'b1, 31);
         frame_cfg[1]         = frame_cfg[0];
         freq0                = scenario == "fll_pull_6db_uw32_neg"
                             || scenario == "fll_pull_6db_uw32_s275_neg" ? -0.01 : 0.01;
         sps                  = scenario == "fll_pull_6db_uw32_s245" ? 2.45
                              : scenario == "fll_pull_6db_uw32_s275"
-                            || scenario == "fll_pull_6db_uw32_s275_neg" ? 2.75 : 2.4;
+                            || scenario == "fll_pull_6db_uw32_s275_neg" ? 2.75
+                             : scenario == "fll_pull_6db_uw32_s48" ? 4.8 : 2.4;
         snr_db               = 6.0;
         frames               = 16;
         settle_frames        = 10;
@@ -1324,7 +1371,9 @@ module tb_carrier_fll;
         fll_cfg.interp_limit = 16'd606;
         track_mean_limit     = 4.0e-5;
         track_rms_limit      = 8.0e-5;
-        lock_limit           = LOCK_LIMIT_6DB;
+        // a gain above 1 may overshoot once with the 3/2 step, which costs at most one frame
+        lock_limit           = scenario == "fll_pull_6db_uw32_s48" ? LOCK_LIMIT_6DB + 2240
+                             : LOCK_LIMIT_6DB;
       end
       "fll_short_uw16": begin
         // frames of 2 data symbols without pilots, so the next frame starts in the word that
@@ -1335,7 +1384,7 @@ module tb_carrier_fll;
         frames       = 300;
         settle_frames = 200;
         sync_words   = 100;
-        lock_limit   = 10 * (114 + 1700);
+        lock_limit   = 10 * (114 + 1700) + 1280;
       end
       "fll_short_uw64": begin
         frame_cfg[0] = make_cfg(64, 2, 1'b0, 0);
@@ -1344,7 +1393,7 @@ module tb_carrier_fll;
         frames       = 200;
         settle_frames = 130;
         sync_words   = 100;
-        lock_limit   = 10 * (162 + 1700);
+        lock_limit   = 10 * (162 + 1700) + 1280;
       end
       "fll_short_p32": begin
         // one pilot block in a frame of 64 data symbols
@@ -1354,7 +1403,7 @@ module tb_carrier_fll;
         frames       = 150;
         settle_frames = 100;
         sync_words   = 100;
-        lock_limit   = 10 * (208 + 1700);
+        lock_limit   = 10 * (208 + 1700) + 1280;
       end
       default:        $fatal(1, "unknown scenario %s", scenario);
     endcase
@@ -1378,11 +1427,12 @@ module tb_carrier_fll;
   int          model_settle;
   int          model_blank;
   int          model_blank_now;
-  bit          model_pull_update;
 
   always @(negedge i_clk) begin
     if (!i_rst_n) begin
       model_settle    = SETTLE_WORDS;
+      model_settled_now = 1'b1;
+      model_pull_update = 1'b0;
       model_blank     = 0;
       model_blank_now = 0;
       model_words.delete();
@@ -1392,6 +1442,7 @@ module tb_carrier_fll;
           && !dropout.active && !model_track
           && ((model_pv && !model_held() && !model_hold_next) || model_fine());
       abort = dropout.start || dropout.active || model_pull_update;
+      model_settled_now = model_settle == SETTLE_WORDS;
       if (known_valid) begin
         if (model_words.size() == 0) begin
           errors++;
@@ -1502,6 +1553,7 @@ module tb_carrier_fll;
       track_sq    = 0.0;
       track_count = 0;
       lock_symbol = -1;
+      was_tracking = 1'b0;
       for (word = 0; word < nwords; word++) begin
         int rx_re [WORD_SYMS];
         int rx_im [WORD_SYMS];
@@ -1536,6 +1588,7 @@ module tb_carrier_fll;
           expect_cycle.delete();
           void_cycle.delete();
           pending_est.delete();
+          pending_turn.delete();
           quiet_until = cycle + 8;
           if (!fll_stat.tracking) begin
             errors++;
@@ -1617,6 +1670,14 @@ module tb_carrier_fll;
           end
         end
         if (lock_symbol < 0 && fll_stat.tracking) lock_symbol = word * WORD_SYMS;
+        // the first word after a switch to tracking already carries the F of the switch
+        if (fll_stat.tracking && !was_tracking && !fll_cfg.track_only
+            && applied != longint'(fll_freq)) begin
+          errors++;
+          $error("tracking stage from word %0d, derotated with %0d while F is %0d", word, applied,
+                 fll_freq);
+        end
+        was_tracking = fll_stat.tracking;
         if (reset_left == 0) begin
           model_word_t w;
           w.first = word * WORD_SYMS;
