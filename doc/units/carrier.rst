@@ -191,7 +191,7 @@ software sets them from the samples per symbol ``sps`` after decimation. An
 update changes the per-symbol frequency by ``g`` times the estimate, with
 ``g = sps 2^(3 - pull_shift)`` in pull-in and ``g = sps 2^(4 - track_shift)``
 in tracking, and a pull-in estimate of at least ``4 interp_limit`` moves it
-by ``3 g / 2``. A tracking update from a reference fewer than 512 symbols after
+by ``3 g / 2`` unless its sign differs from the previous pull-in estimate. A tracking update from a reference fewer than 512 symbols after
 the previous one is scaled by ``L / 512`` for that distance ``L`` in symbols,
 so that dense pilots do not raise the gain per symbol (Loop delay). The reset
 values (6 and 10) give ``g`` = 0.41 and 0.05 at ``sps`` = 3.3. A pull-in gain
@@ -320,7 +320,9 @@ Fine updates), and a tracking estimate in the tracking stage, update the
 frequency with the step
 
 ``delta_p = d + (d >>> 1)`` for ``|r_p| >= 4 interp_limit`` and ``delta_p =
-d`` otherwise, with ``d = (r_p 2^13) >>> pull_shift``
+d`` otherwise, with ``d = (r_p 2^13) >>> pull_shift``, except that an estimate
+whose sign differs from that of the previous pull-in estimate of the same
+pull-in stage takes ``delta_p = d``
 
 ``delta_t = (s_g 2^5) >>> track_shift``, or ``(d_g 2^11) >>> track_shift``
 for a reference fewer than 1,024 half-symbols after the previous one
@@ -332,6 +334,19 @@ do not reach), and
 
 Estimates are discarded, and ``F`` and the stage hold, while ``hold`` is set,
 during the loop's dropout, and while ``enable`` is clear.
+
+Without noise an update leaves ``1 - 3 g / 2`` or ``1 - g`` times the
+estimate as residual. The larger step brings 1% of the symbol rate into the
+range of the fine updates (below) in two updates for ``0.6 <= g <= 0.8``, the
+gains that one ``pull_shift`` gives over 2.4 to 3.2 samples per symbol. A
+change of sign shows that the last update overshot, so the larger step is
+not taken again then. For ``g > 1`` every update overshoots, so only the first
+estimate of a pull-in stage can take the larger step, and the worst case is
+one step that leaves ``|1 - 3 g / 2|`` of the residual followed by steps that
+leave ``|1 - g|`` of it. At 4.8 samples per symbol with ``pull_shift`` 5
+(``g`` = 1.2) these are 0.8 and 0.2, where a larger step on every far
+estimate would leave 0.8 at every step. For ``2/3 < g < 1`` the two steps
+alternate. The larger step leaves more than the residual only for ``g > 4/3``.
 
 The loop's dropout starts with the first word after ``i_dropout.start`` that
 carries ``i_loss_mark``, which is the first word received after the cut, and
@@ -374,23 +389,26 @@ low, and when a word of another frequency comes after those 160 words, as when
 the register is written or the ramp runs. Without ``O`` there is no fine
 update.
 
-A tracking estimate in the pull-in stage whose base ``B`` is known gives a
-fine update when either
+A tracking estimate in the pull-in stage whose base ``B`` is known, taken
+while no switch to tracking waits (Stage switch), is used when either
 
 - no fine update is open, the switch is armed, ``B`` is the base of the
   arming estimate ``r_a``, and ``|r_t - r_a| < 2 interp_limit``, or
 - a fine update is open, ``B`` is the word frequency of the ``F`` that it set
   (that ``F`` plus ``O``), and ``|r_t| < 2 interp_limit``.
 
-The fine update sets
+A used estimate with ``|r_t| < interp_limit`` asks for the tracking stage
+and leaves ``F`` to it. One with ``|r_t| >= interp_limit`` gives a fine
+update, which sets
 
 ``F = sat_32(((B - O) mod 2^32) + ((s_g 2^4) >>> pull_shift))``
 
 with the difference read as signed, which is a pull-in update by ``r_t`` at
 the full resolution of ``s_g``, taken from the ``F`` of the base rather than
 from the present one. ``fll_stat.residual`` takes ``r_t``
-saturated to 16 bits. With ``|r_t| < 2 interp_limit`` the loop moves to the
-tracking stage in the same clock (Stage switch). Otherwise the fine update is
+saturated to 16 bits. With ``|r_t| < 2 interp_limit`` the fine update also
+asks for the tracking stage, which then waits until the words carry the new
+``F`` (Stage switch). Otherwise the fine update is
 open: the loop keeps the frequency that it set, and the next pull-in estimate
 arms the switch but leaves ``F`` alone. A tracking estimate over that
 frequency with ``|r_t| >= 2 interp_limit`` closes the open fine update and
@@ -416,24 +434,23 @@ most 0.4 of half the step for ``0.6 <= g <= 1.4``, so an estimate taken
 against it is below ``2 interp_limit`` unless the step was wrong or the
 estimate was disturbed. Such an estimate closes the fine update rather than
 build another on it, and the pull-in estimates take over again. A fine update
-that switches leaves at most ``|1 - g| 2 interp_limit`` of residual, within
-``interp_limit`` for ``0.5 <= g <= 1.5``.
+that asks for the switch leaves at most ``|1 - g| 2 interp_limit`` of
+residual, within ``interp_limit`` for ``0.5 <= g <= 1.5``, and an estimate
+below the limit leaves its own ``r_t`` to the tracking stage. Changing ``F``
+then would delay the switch by the settle count, and with it the first
+interpolated frame by one frame in most cases.
 
 The base of a tracking estimate is the frequency of a word that the loop
 delay (below) placed before it, so it lags ``F`` by about two references in
-the gateway and one in the telemetry build. The first fine update comes with
-the first tracking estimate over the base of an arming estimate within about
-``2^22 / (2 d)`` of the carrier, and the switch follows at the first tracking
-estimate over the frequency that it set, two references later in the gateway
-and one or two in the telemetry build. With ``3 g / 2`` between 0.9 and 1.2 a
-residual of 1% of the symbol rate is within that range after the second
-pull-in update. Over the 66 drawn acquisition channels at 6 dB (unique word
-32, ``P`` = 1,024) the tracking stage came 3,251 to 9,892 symbols after the
-first pull-in estimate in the gateway and 3,247 to 7,676 in the telemetry
-build. A sweep of the loop bench over 2.4 to 3.2 samples per symbol, both
-signs and six noise seeds puts 59 of 60 runs within 11,304 symbols of the
-first frame and one at 14,664, where a tracking estimate over a changing
-frequency gave a fine update that fell short and a second one was needed.
+the gateway and one in the telemetry build. An open fine update is therefore
+followed by the estimate over the frequency that it set two references later
+in the gateway and one or two in the telemetry build. The time to the first
+interpolated frame is bounded in Confirmation bound. ``make acquire-sweep``
+measures it from the first input sample on every acquisition channel of the
+lists at 6 dB (unique word 32, ``P`` = 1,024, 93 per build): 9,272 to 18,877
+symbols in the gateway and 8,947 to 17,541 in the telemetry build. The loop
+bench sweep (``fll_pull_6db_uw32`` runs of the long list) reaches the
+tracking stage 6,072 to 11,536 symbols after the first symbol.
 
 Settling
 ~~~~~~~~
@@ -451,7 +468,8 @@ a run only when that count has reached ``FLL_SETTLE_WORDS`` = 160 at its
 still in the pipeline, which are dropped for the 31 clocks after it. Reset
 leaves the count settled, because the derotator has applied zero since its own
 reset. Tracking updates and rescales do not restart the count, so the tracking
-stage and its leave rule see every estimate. Frames of 1,700 symbols or more
+stage and its leave rule see every estimate. The switch to the tracking stage
+also waits for the count (Stage switch). Frames of 1,700 symbols or more
 lose no estimate, because the next frame starts more than 160 words after the
 update of the previous one.
 
@@ -463,20 +481,42 @@ for frames of ``L`` symbols. That is the 160 words of the count (1,280
 symbols), at most one frame to the next start, the unique word and header of
 that frame with the block alignment (at most 168 symbols) and the 28 clocks
 from its closing word to the update (at most 187 symbols at 6.67 symbols per
-clock). Without noise each settled estimate is ``1 - 3 g / 2`` times the one
-before while it is at least ``4 interp_limit``, and ``1 - g`` times it below,
-for the pull-in gain ``g``. With ``0.5 <= g <= 1`` and a residual within 2% of
-the symbol rate (83,886) the ninth and tenth estimates are below an
-``interp_limit`` of 512, so the loop reaches its tracking stage and confirms
-within ``10 (L + 1,700)`` symbols of the first frame in step, the second after
-a search. For the legal frames this is at most 18,140 symbols (unique word 16,
-2 data symbols, ``L`` = 114), 18,620 (unique word 64, 2 data symbols) and
-59,240 (unique word 64, N 2,048, P 32, ``L`` = 4,224). With pilots the armed
-switch and the fine updates can confirm earlier. The bound assumes estimates
+clock). Without noise each settled estimate is at most half the one before
+for a pull-in gain ``0.5 <= g <= 1`` (Updates). With a residual within 2% of
+the symbol rate (83,886) the ninth and tenth estimates are then below an
+``interp_limit`` of 512, and the switch waits 160 words (1,280 symbols) after
+the update of the tenth. So the loop reaches its tracking stage and confirms
+within ``10 (L + 1,700) + 1,280`` symbols of the first frame in step, the
+second after a search. For the legal frames this is at most 19,420 symbols
+(unique word 16, 2 data symbols, ``L`` = 114), 19,900 (unique word 64, 2 data
+symbols) and 60,520 (unique word 64, N 2,048, P 32, ``L`` = 4,224). With
+pilots the armed switch and the fine updates can confirm earlier. The bound assumes estimates
 whose noise is well below ``interp_limit``. At low Es/N0 with a short unique
 word the pull-in estimates alone rarely pass the limit twice in a row, and the
 switch then comes from a fine update (Fine updates). The loop bench measures
 the bound for the shortest frames (``fll_short_uw16``, ``fll_short_uw64``, ``fll_short_p32``).
+
+For the acquisition frame of the lock target (unique word 32, N 2,048, P
+1,024, ``L`` = 2,208 symbols) at 6 dB, with ``interp_limit`` 606 and
+``pull_shift`` 5 over 2.4 to 3.2 samples per symbol (``0.6 <= g <= 0.8``),
+the first interpolated frame starts within ``4 L`` = 8,832 symbols of the
+first frame in step. Every frame in step gives a pull-in estimate at most 355
+symbols after its start, because the count after the update of the frame
+before ends earlier. Without noise the first two updates leave at most 1,678
+of a carrier of 1% of the symbol rate (41,943), the first with ``|1 - 3 g /
+2| <= 0.2`` and the second with 0.2 at ``g`` = 0.8 (plain step after the
+overshoot) or 0.1 at ``g`` = 0.6 (larger step). The third estimate arms the
+switch, and the tracking estimate of the pilot reference of the same frame,
+at most 1,371 symbols after its start, has the same base and resolves the
+residual within its step of 3,641. Below the limit it asks for the switch,
+which comes when the arming update has settled, 1,635 symbols into the frame,
+so the fourth frame is interpolated. Otherwise it gives a fine update that
+leaves at most 0.4 of the residual. The switch then comes 1,280 symbols after
+it or with the estimate over the new frequency two references later, both in
+the fourth frame, so the fifth frame is interpolated. The third estimate must
+lie within ``2 interp_limit`` of the residual, about two standard deviations
+of one estimate at 6 dB. Each estimate that does not costs one frame, so the
+bound is ``5 L`` = 11,040 symbols with one such estimate.
 
 Loop delay
 ~~~~~~~~~~
@@ -565,22 +605,40 @@ Stage switch
 ~~~~~~~~~~~~
 
 Reset puts the loop in pull-in with ``F`` = 0, and so do ``clear`` and
-``enable`` low (in tracking when ``track_only`` is set). In pull-in every
-pull-in estimate is compared with the limit:
+``enable`` low (in tracking when ``track_only`` is set). In pull-in the
+following ask for the tracking stage:
 
-- Two estimates in a row with ``|r_p| < interp_limit`` switch to tracking.
-- A pull-in estimate ``r_a`` that is not held arms the switch, and one that is
-  held disarms it. A pull-in estimate held by an open fine update arms it.
-  While it is armed, a tracking estimate with ``|r_t| < interp_limit``
-  switches to tracking when ``|r_a| < 2 interp_limit`` or ``|r_t - r_a| < 2
-  interp_limit``.
-- A fine update with ``|r_t| < 2 interp_limit`` switches to tracking (Fine
-  updates). Tracking estimates change ``F`` in pull-in only by fine updates.
-- A run of 2 blocks or more that closes without signal (Pull-in estimator)
-  restarts the count of estimates in a row and disarms the switch, in the
-  clock in which its estimate would have come. Without this, an estimate taken
-  before a fade would keep the switch armed through it, and a tracking
-  estimate over noise could then start the tracking stage.
+- Two pull-in estimates in a row with ``|r_p| < interp_limit``.
+- A tracking estimate with ``|r_t| < interp_limit`` while the switch is armed,
+  when ``|r_a| < 2 interp_limit`` or ``|r_t - r_a| < 2 interp_limit`` for the
+  arming estimate ``r_a``. A pull-in estimate that is not held arms the switch,
+  and one that is held disarms it. A pull-in estimate held by an open fine
+  update arms it.
+- A tracking estimate used by the fine updates with ``|r_t| < 2
+  interp_limit`` (Fine updates). Tracking estimates change ``F`` in pull-in
+  only by fine updates.
+
+A run of 2 blocks or more that closes without signal (Pull-in estimator)
+restarts the count of estimates in a row and disarms the switch, in the clock
+in which its estimate would have come. Without this, an estimate taken before
+a fade would keep the switch armed through it, and a tracking estimate over
+noise could then start the tracking stage.
+
+The loop moves to tracking in the first clock from the request on in which
+the settle count (Settling) is full and no pull-in update is made. Every frame
+that starts in the tracking stage uses pilot interpolation, and the count
+spans the loop delay, so the words of such a frame were all derotated with
+the ``F`` of the switch or of later tracking updates. While a request waits,
+``F`` holds, because the estimator opens no run before the count is full and
+the fine updates take no estimate. A waiting request is dropped by
+``i_rescale``, ``i_lock_loss``, the start of the loop's dropout, ``clear`` and
+``enable`` low, and it waits through ``hold``. A request in the clock of a
+pull-in update, as from the second of two estimates in a row or a fine
+update, waits 160 words. One from a tracking estimate after the arming update
+waits for the rest of them. With the acquisition frame (unique word 32,
+``P`` = 1,024) the arming estimate comes about 340 symbols into its frame, so
+a request of the first pilot reference still switches before the next frame
+starts.
 
 The loop leaves tracking for pull-in in two cases, and never when
 ``track_only`` is set:
@@ -633,7 +691,7 @@ bounds the weight of any one estimate. A real residual of ``4 interp_limit``
 leaves tracking within two sets.
 
 Each switch pulses ``stage_change`` in the first clock of the new stage,
-clears the counts and the set and disarms. A return to the first stage by
+clears the counts, the set and the waiting request and disarms. A return to the first stage by
 ``clear`` or ``enable`` gives no pulse. While the loop is active,
 ``track_only`` holds it in tracking, so after reset it moves there in the
 first clock with ``stage_change``. ``interp_en`` and ``tracking`` are both 1
@@ -1655,10 +1713,10 @@ run says otherwise.
        axis, checked against the bit-exact model only
    * - ``wrapper``
      - both builds of ``rdm_carrier``, 70% valid words, the loop's enable per
-       frame 0, 0, 1, 1, 0, 0, 1, 1 (pull-in with the first frame not in step,
-       tracking confirmed by a pilot reference of frame 1, a ``clear`` in
-       mid-frame 3, frame 4 too soon after it to open a run, pull-in and
-       tracking again)
+       frame 0, 0, 0, 1, 0, 0, 0, 1 (pull-in with the first frame not in step,
+       tracking asked by a pilot reference of frame 1 and reached in frame 2
+       once the words have settled, a ``clear`` in mid-frame 3, frame 4 too
+       soon after it to open a run, pull-in and tracking again)
    * - ``wrapper_full``
      - as ``wrapper`` with a word every clock
    * - ``wrapper_reset``
@@ -1672,8 +1730,8 @@ frequency per symbol is ``3.3 F 2^-32``), and a word reaches the feedforward
 section 100 words after that, as the frame synchronizer's output delay holds
 it. It puts the applied frequency on ``i_freq``. ``i_lock_loss`` is low except for one clock in the
 ``fll_lock_loss`` and ``fll_fade`` runs.
-A model of the stage rule, the held estimates and the recheck follows the
-loop, and every clock the enable on the loop's output, ``fll_stat.interp_en``,
+A model of the stage rule, the waiting switch, the fine updates, the held
+estimates and the recheck follows the loop, and every clock the enable on the loop's output, ``fll_stat.interp_en``,
 ``fll_stat.tracking``, ``stage_change``, ``o_confirmed`` and ``o_recheck``
 must equal it. A bit-exact model of the pull-in estimator from this chapter
 checks every estimate and the clock in which it appears (26 clocks after the
@@ -1682,8 +1740,9 @@ step rule and its clock (2 clocks after the estimate or the reference's
 ``o_adv_valid``), that ``F``
 holds while ``hold`` or ``i_dropout.active`` is set, that ``clear`` and
 ``enable`` low return it to zero and pull-in, every rescale against
-``sat_32(F 2^shift)``, and the ``freq_sat`` and ``est_sat`` events. It
-measures the true residual frequency over the data symbols of the tracking
+``sat_32(F 2^shift)``, and the ``freq_sat`` and ``est_sat`` events. At every
+switch to tracking outside ``track_only`` the word on the inputs must already
+carry the ``F`` of the switch. It measures the true residual frequency over the data symbols of the tracking
 stage, from a settle frame and at least 3,000 symbols after the switch. The
 runs use ``pull_shift`` 5 and ``track_shift`` 8, ``interp_limit`` 512, 12 dB,
 unique word 64, N 1,200 and P 256 unless stated.
@@ -1698,66 +1757,66 @@ unique word 64, N 1,200 and P 256 unless stated.
      - limit mean, rms
    * - ``fll_pull_pos``
      - +2% of the symbol rate, headers decoded from frame 1
-     - 11,096
-     - -4.2e-7, 2.2e-6
+     - 10,512
+     - 6.0e-7, 2.0e-6
      - 2e-5, 4e-5
    * - ``fll_pull_neg``
      - -2%, 70% valid words
-     - 11,024
-     - 2.6e-6, 5.2e-6
+     - 9,360
+     - 2.5e-6, 5.3e-6
      - 2e-5, 4e-5
    * - ``fll_pull_6db``
      - +1%, 6 dB, N 2,000, P 1,024
-     - 10,216
-     - 3.1e-7, 2.3e-6
+     - 11,504
+     - -4.4e-7, 1.9e-6
      - 4e-5, 8e-5
    * - ``fll_uw_only``
      - +1.2%, headers never decoded, unique word 32, N 900, P 128,
        ``interp_limit`` 4,369
-     - 6,784
-     - 1.9e-7, 2.1e-6
+     - 5,728
+     - 2.8e-7, 2.3e-6
      - 4e-5, 8e-5
    * - ``fll_dropout``
      - -1.5%, ``i_dropout.active`` over the second half of frame 2 and the
        next unique word
-     - 12,584
-     - 2.2e-6, 3.2e-6
+     - 10,896
+     - 3.2e-6, 4.9e-6
      - 2e-5, 4e-5
    * - ``fll_rescale``
      - +1.8%, rescale by 2^-1 in frame 3
-     - 17,048 (first)
-     - 1.8e-7, 2.2e-6
+     - 15,360 (first)
+     - 6.3e-7, 2.8e-6
      - 2e-5, 4e-5
    * - ``fll_controls``
      - +1.6%, ``hold`` over frames 2 and 3, ``clear`` in the tracking stage
        (frame 12), ``enable`` low in frame 24, three switches to tracking
-     - 12,584 (first)
-     - 1.1e-7, 2.2e-6
+     - 10,896 (first)
+     - -5.3e-7, 2.3e-6
      - 2e-5, 4e-5
    * - ``fll_leave``
      - +1.2%, a carrier jump of +0.5% in frame 10 of the tracking stage, back
        to pull-in at the end of the first set of 64 estimates and to tracking
        again (three switches), 84 frames
-     - 11,096 (first)
-     - -2.0e-6, 2.9e-6
+     - 9,408 (first)
+     - -9.4e-7, 2.6e-6
      - 2e-5, 4e-5
    * - ``fll_lock_loss``
      - -0.8%, ``i_lock_loss`` in frame 9 of the tracking stage, back to
        pull-in and to tracking again (three switches)
-     - 11,096 (first)
-     - 6.5e-7, 2.7e-6
+     - 9,408 (first)
+     - -4.9e-7, 2.2e-6
      - 2e-5, 4e-5
    * - ``fll_lock_loss_jump``
      - as ``fll_lock_loss`` with a carrier jump of +1.2% at the loss of lock,
        so the recheck fails, back to pull-in and to tracking again, 26 frames
-     - 11,096 (first)
-     - 2.8e-7, 1.5e-6
+     - 9,408 (first)
+     - 6.6e-7, 2.2e-6
      - 2e-5, 4e-5
    * - ``fll_lock_loss_hold``
-     - as ``fll_lock_loss`` with ``hold`` set from frame 7 on, so the loop
-       stays in pull-in after the loss of lock and the recheck must pass
-       (two switches), 14 frames
-     - 8,696 (first)
+     - as ``fll_lock_loss`` with ``i_lock_loss`` in frame 10 and ``hold`` set
+       from frame 8 on, so the loop stays in pull-in after the loss of lock
+       and the recheck must pass (two switches), 15 frames
+     - 9,408 (first)
      - not measured
      - none
    * - ``fll_noise_1db``
@@ -1775,8 +1834,8 @@ unique word 64, N 1,200 and P 256 unless stated.
      - -1.7%, a reset in the tracking stage (frame 9) with words on the inputs,
        then a word in the first clock after it, and a new pull-in, 28 frames,
        residual from frame 22
-     - 11,096 (before the reset)
-     - -1.4e-7, 1.9e-6
+     - 10,512 (before the reset)
+     - -8.9e-7, 2.8e-6
      - 2e-5, 4e-5
    * - ``fll_saturate``
      - open loop at +2% with ``pull_shift`` 0 and no pilots, ``F`` runs into
@@ -1787,52 +1846,91 @@ unique word 64, N 1,200 and P 256 unless stated.
    * - ``fll_pilots_p32``
      - +1%, unique word 32, N 2,048, P 32, ``interp_limit`` 8,192, with the
        synchronizer's delay of 100 words
-     - 8,808
-     - -8.2e-7, 3.2e-6
+     - 10,096
+     - -2.1e-7, 2.2e-6
      - 2e-5, 4e-5
    * - ``fll_uw_only_sync``
      - as ``fll_uw_only`` with the synchronizer's delay of 100 words and
        ``interp_limit`` 2,730
-     - 6,784
-     - -3.8e-9, 2.1e-6
+     - 6,008
+     - -2.3e-7, 2.1e-6
      - 4e-5, 8e-5
    * - ``fll_short_uw16``
      - +1%, unique word 16, 2 data symbols, no pilots, the synchronizer's
-       delay, 300 frames, residual from frame 200, bound 18,140
-     - 5,720
-     - -1.4e-7, 2.4e-6
+       delay, 300 frames, residual from frame 200, bound 19,420
+     - 5,184
+     - 3.4e-8, 2.8e-6
      - 2e-5, 4e-5
    * - ``fll_short_uw64``
      - -1%, unique word 64, 2 data symbols, no pilots, the synchronizer's
-       delay, 200 frames, bound 18,620
-     - 5,968
-     - 7.4e-9, 1.5e-6
+       delay, 200 frames, bound 19,900
+     - 5,808
+     - -7.7e-8, 1.5e-6
      - 2e-5, 4e-5
    * - ``fll_short_p32``
      - +2%, unique word 16, N 64, P 32 (one pilot block), the synchronizer's
-       delay, 150 frames, bound 19,080
-     - 5,816
-     - -5.3e-7, 3.3e-6
+       delay, 150 frames, bound 20,360
+     - 5,656
+     - 3.4e-7, 3.2e-6
      - 2e-5, 4e-5
    * - ``fll_fade_noise``
      - +0.1%, unique word 16, N 64, no pilots, ``i_lock_loss`` 168 symbols into
        frame 80 of the tracking stage, from that frame 20 frames at the arithmetic floor (noise of 2
        LSB) and 500 frames of noise at the signal level without a decoded
        header, then the signal again, 680 frames, residual from frame 620
-     - 3,240 (first)
-     - -5.0e-7, 3.0e-6
+     - 3,648 (first)
+     - -1.7e-7, 3.0e-6
      - 2e-5, 4e-5
    * - ``fll_fade_noise_jump``
      - as ``fll_fade_noise`` with a carrier jump of +1.2% when the signal
        returns (frame 600), 760 frames, residual from frame 700
-     - 3,064 (first)
-     - -2.2e-7, 3.4e-6
+     - 3,576 (first)
+     - -2.4e-7, 3.1e-6
      - 2e-5, 4e-5
+   * - ``fll_pull_6db_uw32``
+     - +1%, 6 dB, unique word 32, N 2,048, P 1,024, ``interp_limit``
+       606, ``sps`` 2.4, the synchronizer's delay, 16 frames, bound 12,000
+     - 9,328
+     - -1.8e-6, 3.3e-6
+     - 4e-5, 8e-5
+   * - ``fll_pull_6db_uw32_neg``
+     - as ``fll_pull_6db_uw32`` at -1%
+     - 9,328
+     - 1.5e-6, 3.1e-6
+     - 4e-5, 8e-5
+   * - ``fll_pull_6db_uw32_s245``
+     - as ``fll_pull_6db_uw32`` at ``sps`` 2.45
+     - 8,280
+     - -1.3e-6, 2.7e-6
+     - 4e-5, 8e-5
+   * - ``fll_pull_6db_uw32_s275``
+     - as ``fll_pull_6db_uw32`` at ``sps`` 2.75
+     - 9,328
+     - 1.4e-6, 3.8e-6
+     - 4e-5, 8e-5
+   * - ``fll_pull_6db_uw32_s275_neg``
+     - as ``fll_pull_6db_uw32`` at -1% and ``sps`` 2.75
+     - 9,096
+     - -1.7e-6, 5.9e-6
+     - 4e-5, 8e-5
+   * - ``fll_pull_6db_uw32_s48``
+     - as ``fll_pull_6db_uw32`` at ``sps`` 4.8 (``g`` = 1.2), bound
+       14,240
+     - 12,696
+     - 1.6e-6, 5.6e-6
+     - 4e-5, 8e-5
 
 In ``fll_pull_6db`` the loop pulls 1% of the symbol rate into the tracking
-stage within 10,216 symbols, inside the 20,000 symbols of the lock target, but
-this bench has no timing loop and no symbol-clock offset, so it does not
-measure that target.
+stage within 11,504 symbols, but this bench has no timing loop and no
+symbol-clock offset, so it does not measure the lock target. The
+``fll_pull_6db_uw32`` runs use the acquisition frame of that target and fail
+when the tracking stage starts more than 12,000 symbols after the first
+symbol. Their first frame in step starts at 2,208 symbols, and the top-level
+acquisition runs reach theirs after up to 9,900 symbols. The long list repeats
+them over 2.4 to 3.2 samples per symbol, both signs and six noise seeds (60
+runs). ``fll_pull_6db_uw32_s48`` runs the same frame at 4.8 samples per
+symbol, where ``g`` = 1.2, with one frame more in its bound for the overshoot
+of the first update (Updates).
 
 Every run except ``fll_pilots_p32``, ``fll_uw_only_sync`` and the
 ``fll_short`` runs applies the steering after 40 clocks only, so they check the
