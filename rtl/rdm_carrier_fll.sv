@@ -122,11 +122,11 @@ module rdm_carrier_fll
 
   // An estimate of at least four times the limit takes 3/2 of the step, so that the gains of
   // 0.6 to 0.8 that one pull_shift gives over 2.4 to 3.2 samples per symbol still take a residual
-  // of 1% of the symbol rate into the range of the fine updates in two frames. An estimate whose
-  // sign differs from the previous pull-in estimate shows an overshoot and takes the plain step,
-  // so that gains above 1 do not oscillate.
+  // of 1% of the symbol rate into the range of the fine updates in two frames. It needs a
+  // previous pull-in estimate of the same sign, because a change of sign shows an overshoot and
+  // gains above 1 would oscillate.
   assign est_far = (LIMIT_W'(est) >= limit4 || LIMIT_W'(est) <= -limit4)
-                && !(prev_valid_r && est[FLL_EST_W-1] != arm_est_r[FLL_EST_W-1]);
+                && prev_valid_r && est[FLL_EST_W-1] == arm_est_r[FLL_EST_W-1];
   assign pull_step_wide = est_far ? TRACK_W'(pull_wide) + (TRACK_W'(pull_wide) >>> 1)
                         : TRACK_W'(pull_wide);
 
@@ -247,6 +247,10 @@ module rdm_carrier_fll
   logic                            leave_due_nxt;
   logic                            switch_ask;
   logic                            switch_go;
+  logic signed [      TRACK_W-1:0] move_limit;
+  logic signed [         FREQ_W:0] fine_move;
+  logic                            pull_big;
+  logic                            moved_r;
   logic                            pending_r;
   logic                            pending_nxt;
   logic                            confirmed_r;
@@ -442,9 +446,9 @@ module rdm_carrier_fll
       switch_ask = 1'b1;
     end
 
-    // A frame that starts in the tracking stage is interpolated, so all of its words must carry
-    // one F. The switch therefore waits until the words have settled since the last pull-in
-    // update, and F holds while it waits.
+    // A frame that starts in the tracking stage is interpolated, so its words must not carry F
+    // from both sides of a large step. The switch waits for that (switch_go), and F holds while
+    // it waits.
     pending_nxt = pending_r || switch_ask;
     if (pending_nxt && switch_go) begin
       stage_nxt = STAGE_TRACK;
@@ -586,8 +590,30 @@ module rdm_carrier_fll
   assign pull_update = !cleared && !i_rescale && active && (step_valid || fine_update)
                     && stage_r == STAGE_PULL;
   assign settled = settle_r == SETTLE_DONE;
-  assign switch_go = stage_r == STAGE_PULL && settled && !pull_update;
+
+  // A pull-in update no larger than the tracking update of an estimate at the limit lets the
+  // switch go at once, because pilot interpolation takes such a step as it takes a tracking
+  // update. After a larger one the switch waits until the words have settled.
+  assign move_limit = (TRACK_W'(limit) <<< (FLL_TRACK_RES_SHIFT + FLL_TRACK_SCALE))
+                   >>> i_cfg.track_shift;
+  assign fine_move = (FREQ_W + 1)'(fine_freq) - (FREQ_W + 1)'(freq_r);
+  assign pull_big = pull_update
+                 && (fine_update ? TRACK_W'(fine_move) > move_limit || TRACK_W'(fine_move) < -move_limit
+                   : TRACK_W'(p_step_r) > move_limit || TRACK_W'(p_step_r) < -move_limit);
+  assign switch_go = stage_r == STAGE_PULL && !pull_big && (!moved_r || settled);
   assign est_use = est_valid && blank_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_r <= 1'b0;
+    end else if (cleared) begin
+      moved_r <= 1'b0;
+    end else if (pull_big) begin
+      moved_r <= 1'b1;
+    end else if (settled) begin
+      moved_r <= 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -683,13 +709,11 @@ module rdm_carrier_fll
       !i_rst_n || pv_r || tv_r || pending_r || leave_due_r || cleared || lost || i_cfg.track_only
   ));
 
-  // the tracking stage starts with F unchanged for the settle count
+  // the tracking stage starts with no large update of F within the settle count
   a_switch_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stage_r == STAGE_PULL && stage_nxt == STAGE_TRACK && active && !cleared && !lost && !i_rescale
-    && !i_cfg.track_only |-> settled && !pull_update ##1 $stable(
-      freq_r
-  ));
+    && !i_cfg.track_only |-> !pull_big && (!moved_r || settled));
 
   // F holds while a switch waits
   a_pending_hold :

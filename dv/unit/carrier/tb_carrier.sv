@@ -2000,24 +2000,23 @@ module tb_carrier;
         check_frames = '{1, 2, 3, 4, 5, 6};
       end
       "wrapper", "wrapper_full", "wrapper_reset": begin
-        // the first estimate arms the switch, a pilot reference of the same frame asks for it and
-        // the loop switches in frame 2 once the words have settled, a clear in frame 3 sends the
-        // loop back to pull-in, and frame 4 starts before the words steered ahead of the clear
-        // have passed, so it opens no run
+        // the first estimate arms the switch and a pilot reference of the same frame
+        // confirms it, a clear in frame 3 sends the loop back to pull-in, and frame 4 starts
+        // before the words steered ahead of the clear have passed, so it opens no run
         frame_cfg[0]  = make_cfg(64, 700, 1'b1, 3);
         frame_cfg[1]  = frame_cfg[0];
         freq          = 2.0e-5;
         noise_sigma   = 300.0;
         valid_percent = scenario == "wrapper_full" ? 100 : 70;
         // a reset in the tracking stage of the traffic before the checked stream
-        if (scenario == "wrapper_reset") reset_words = 370;
+        if (scenario == "wrapper_reset") reset_words = 300;
         amp_enable           = 1'b1;
         wrapper_run          = 1'b1;
         fll_cfg.interp_limit = 16'd4369;
-        frame_interp         = '{0, 0, 0, 1, 0, 0, 0, 1};
+        frame_interp         = '{0, 0, 1, 1, 0, 0, 1, 1};
         for (int f = 0; f < 8; f++)
         frames.push_back('{bank: 0, gap_before: 0, length: 0, drop: 1'b0, fake: 1'b0});
-        check_frames = '{3, 7};
+        check_frames = '{2, 3, 6};
       end
       "bypass": begin
         frame_cfg[0] = make_cfg(32, 300, 1'b1, 2);

@@ -609,8 +609,8 @@ module tb_carrier_fll;
     if (enabled && i_rst_n && cycle > quiet_until) begin
       if (u_fll.est_valid) begin
         pending_est.push_back(longint'(u_fll.est));
-        // an estimate whose sign differs from the previous one of the pull-in stage
-        pending_turn.push_back(model_prev_valid && ((u_fll.est < 0) != (model_arm_est < 0)));
+        // an estimate without a previous one of the pull-in stage, or of the other sign
+        pending_turn.push_back(model_no_boost(longint'(u_fll.est)));
       end
       if (fll_stat.freq != $past(
               fll_stat.freq
@@ -742,6 +742,29 @@ module tb_carrier_fll;
   bit     model_pending;
   bit     model_settled_now;
   bit     model_pull_update;
+  bit     model_pull_big;
+  bit     model_moved;
+  bit     model_moved_now;
+
+  // the 3/2 step needs a previous pull-in estimate of the pull-in stage with the same sign
+  function automatic bit model_no_boost(longint est);
+    return !model_prev_valid || ((est < 0) != (model_arm_est < 0));
+  endfunction
+
+  // largest pull-in move of F after which the switch need not wait, the tracking step of an
+  // estimate at the limit
+  function automatic longint model_move_limit();
+    return (longint'(fll_cfg.interp_limit) <<< 14) >>> fll_cfg.track_shift;
+  endfunction
+
+  function automatic longint model_pull_step(longint est);
+    longint step;
+    longint limit;
+    limit = longint'(fll_cfg.interp_limit);
+    step  = (est <<< 13) >>> fll_cfg.pull_shift;
+    if ((est >= 4 * limit || est <= -4 * limit) && !model_no_boost(est)) step = step + (step >>> 1);
+    return clamp(step, 32);
+  endfunction
   bit     model_arm_near;
   bit     model_tv;
   longint model_track_res;
@@ -1048,7 +1071,8 @@ module tb_carrier_fll;
         if (model_fine_land()) ask = 1'b1;
         // the switch waits for the words to settle after the last pull-in update
         next_pending = model_pending || ask;
-        if (next_pending && !model_track && model_settled_now && !model_pull_update) begin
+        if (next_pending && !model_track && !model_pull_big && (!model_moved_now || model_settled_now))
+        begin
           next_track = 1'b1;
         end
         if (fll_cfg.track_only) next_track = 1'b1;
@@ -1222,12 +1246,12 @@ module tb_carrier_fll;
         expect_recheck  = 1;
       end
       "fll_lock_loss_hold": begin
-        // the loop held from frame 8 on, so the recheck after the loss of lock must still be
+        // the loop held from frame 7 on, so the recheck after the loss of lock must still be
         // decided by its estimate while the frequency stays where it is
         freq0           = -0.008;
-        hold_frame      = 8;
-        lock_loss_frame = 10;
-        frames          = 15;
+        hold_frame      = 7;
+        lock_loss_frame = 9;
+        frames          = 14;
         expect_track    = 1'b0;
         expect_changes  = 2;
         expect_recheck  = 1;
@@ -1355,7 +1379,7 @@ module tb_carrier_fll;
           "fll_pull_6db_uw32_s275", "fll_pull_6db_uw32_s275_neg", "fll_pull_6db_uw32_s48": begin
         // the gateway acquisition frame, where the pull-in gain is 0.6 to 0.7 and the spread of
         // one estimate is about the limit, and at 4.8 samples per symbol a gain of 1.2 that
-        // overshoots
+        // overshoots at every update and so never takes the 3/2 step
         frame_cfg[0]         = make_cfg(32, 2048, 1'b1, 31);
         frame_cfg[1]         = frame_cfg[0];
         freq0                = scenario == "fll_pull_6db_uw32_neg"
@@ -1371,9 +1395,7 @@ module tb_carrier_fll;
         fll_cfg.interp_limit = 16'd606;
         track_mean_limit     = 4.0e-5;
         track_rms_limit      = 8.0e-5;
-        // a gain above 1 may overshoot once with the 3/2 step, which costs at most one frame
-        lock_limit           = scenario == "fll_pull_6db_uw32_s48" ? LOCK_LIMIT_6DB + 2240
-                             : LOCK_LIMIT_6DB;
+        lock_limit           = LOCK_LIMIT_6DB;
       end
       "fll_short_uw16": begin
         // frames of 2 data symbols without pilots, so the next frame starts in the word that
@@ -1433,6 +1455,9 @@ module tb_carrier_fll;
       model_settle    = SETTLE_WORDS;
       model_settled_now = 1'b1;
       model_pull_update = 1'b0;
+      model_pull_big  = 1'b0;
+      model_moved     = 1'b0;
+      model_moved_now = 1'b0;
       model_blank     = 0;
       model_blank_now = 0;
       model_words.delete();
@@ -1443,6 +1468,15 @@ module tb_carrier_fll;
           && ((model_pv && !model_held() && !model_hold_next) || model_fine());
       abort = dropout.start || dropout.active || model_pull_update;
       model_settled_now = model_settle == SETTLE_WORDS;
+      begin
+        longint move;
+        move = model_fine() ? model_fine_target() - longint'(fll_freq) : model_pull_step(model_est);
+        model_pull_big = model_pull_update && (move > model_move_limit() || move < -model_move_limit());
+      end
+      model_moved_now = model_moved;
+      if (!fll_cfg.enable || fll_cfg.clear) model_moved = 1'b0;
+      else if (model_pull_big) model_moved = 1'b1;
+      else if (model_settled_now) model_moved = 1'b0;
       if (known_valid) begin
         if (model_words.size() == 0) begin
           errors++;
@@ -1670,9 +1704,11 @@ module tb_carrier_fll;
           end
         end
         if (lock_symbol < 0 && fll_stat.tracking) lock_symbol = word * WORD_SYMS;
-        // the first word after a switch to tracking already carries the F of the switch
+        // the first word after a switch to tracking carries the F of the switch to within a
+        // tracking update at the limit
         if (fll_stat.tracking && !was_tracking && !fll_cfg.track_only
-            && applied != longint'(fll_freq)) begin
+            && (applied - longint'(fll_freq) > model_move_limit()
+                || applied - longint'(fll_freq) < -model_move_limit())) begin
           errors++;
           $error("tracking stage from word %0d, derotated with %0d while F is %0d", word, applied,
                  fll_freq);
