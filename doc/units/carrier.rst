@@ -191,7 +191,7 @@ software sets them from the samples per symbol ``sps`` after decimation. An
 update changes the per-symbol frequency by ``g`` times the estimate, with
 ``g = sps 2^(3 - pull_shift)`` in pull-in and ``g = sps 2^(4 - track_shift)``
 in tracking, and a pull-in estimate of at least ``4 interp_limit`` moves it
-by ``3 g / 2`` unless its sign differs from the previous pull-in estimate. A tracking update from a reference fewer than 512 symbols after
+by ``3 g / 2`` when the previous pull-in estimate had the same sign. A tracking update from a reference fewer than 512 symbols after
 the previous one is scaled by ``L / 512`` for that distance ``L`` in symbols,
 so that dense pilots do not raise the gain per symbol (Loop delay). The reset
 values (6 and 10) give ``g`` = 0.41 and 0.05 at ``sps`` = 3.3. A pull-in gain
@@ -320,9 +320,9 @@ Fine updates), and a tracking estimate in the tracking stage, update the
 frequency with the step
 
 ``delta_p = d + (d >>> 1)`` for ``|r_p| >= 4 interp_limit`` and ``delta_p =
-d`` otherwise, with ``d = (r_p 2^13) >>> pull_shift``, except that an estimate
-whose sign differs from that of the previous pull-in estimate of the same
-pull-in stage takes ``delta_p = d``
+d`` otherwise, with ``d = (r_p 2^13) >>> pull_shift``, where the larger step
+also needs a previous pull-in estimate of the same pull-in stage with the sign
+of ``r_p``, so that the first estimate of a stage takes ``d``
 
 ``delta_t = (s_g 2^5) >>> track_shift``, or ``(d_g 2^11) >>> track_shift``
 for a reference fewer than 1,024 half-symbols after the previous one
@@ -335,18 +335,19 @@ do not reach), and
 Estimates are discarded, and ``F`` and the stage hold, while ``hold`` is set,
 during the loop's dropout, and while ``enable`` is clear.
 
-Without noise an update leaves ``1 - 3 g / 2`` or ``1 - g`` times the
+Without noise an update leaves ``1 - g`` or ``1 - 3 g / 2`` times the
 estimate as residual. The larger step brings 1% of the symbol rate into the
 range of the fine updates (below) in two updates for ``0.6 <= g <= 0.8``, the
 gains that one ``pull_shift`` gives over 2.4 to 3.2 samples per symbol. A
-change of sign shows that the last update overshot, so the larger step is
-not taken again then. For ``g > 1`` every update overshoots, so only the first
-estimate of a pull-in stage can take the larger step, and the worst case is
-one step that leaves ``|1 - 3 g / 2|`` of the residual followed by steps that
-leave ``|1 - g|`` of it. At 4.8 samples per symbol with ``pull_shift`` 5
-(``g`` = 1.2) these are 0.8 and 0.2, where a larger step on every far
-estimate would leave 0.8 at every step. For ``2/3 < g < 1`` the two steps
-alternate. The larger step leaves more than the residual only for ``g > 4/3``.
+change of sign shows that the last update overshot, so the larger step is not
+taken then. For ``g > 1`` every update overshoots, so the larger step is never
+taken and every update leaves ``|1 - g|`` (0.2 at 4.8 samples per symbol with
+``pull_shift`` 5, ``g`` = 1.2, where a larger step on every far estimate would
+leave 0.8 and keep pull-in swinging for many frames). For ``2/3 < g <= 1`` the
+plain and the larger step alternate, and for ``g <= 2/3`` every far estimate
+after the first takes the larger step. The worst case over all gains below 2
+is therefore ``max(|1 - g|, |1 - 3 g / 2|)`` per update for ``g <= 1``, at
+most 0.5 for ``0.5 <= g <= 1``, and ``|1 - g|`` above.
 
 The loop's dropout starts with the first word after ``i_dropout.start`` that
 carries ``i_loss_mark``, which is the first word received after the cut, and
@@ -407,8 +408,8 @@ with the difference read as signed, which is a pull-in update by ``r_t`` at
 the full resolution of ``s_g``, taken from the ``F`` of the base rather than
 from the present one. ``fll_stat.residual`` takes ``r_t``
 saturated to 16 bits. With ``|r_t| < 2 interp_limit`` the fine update also
-asks for the tracking stage, which then waits until the words carry the new
-``F`` (Stage switch). Otherwise the fine update is
+asks for the tracking stage, which then waits for the words when the update
+moved ``F`` by more than a tracking update (Stage switch). Otherwise the fine update is
 open: the loop keeps the frequency that it set, and the next pull-in estimate
 arms the switch but leaves ``F`` alone. A tracking estimate over that
 frequency with ``|r_t| >= 2 interp_limit`` closes the open fine update and
@@ -447,10 +448,13 @@ followed by the estimate over the frequency that it set two references later
 in the gateway and one or two in the telemetry build. The time to the first
 interpolated frame is bounded in Confirmation bound. ``make acquire-sweep``
 measures it from the first input sample on every acquisition channel of the
-lists at 6 dB (unique word 32, ``P`` = 1,024, 93 per build): 9,272 to 18,877
-symbols in the gateway and 8,947 to 17,541 in the telemetry build. The loop
-bench sweep (``fll_pull_6db_uw32`` runs of the long list) reaches the
-tracking stage 6,072 to 11,536 symbols after the first symbol.
+lists at 6 dB (unique word 32, ``P`` = 1,024, 93 per build): 11,207 to 19,204
+symbols in the gateway and 10,920 to 16,644 in the telemetry build. In the
+loop bench sweep (``fll_pull_6db_uw32`` runs of the long list) 54 of 60 runs
+reach the tracking stage 8,040 to 11,536 symbols after the first symbol. The
+other six, all at 2.4 samples per symbol, reach it at 12,592 symbols, past
+the bench's bound of 12,000, because at ``g`` = 0.6 the first update leaves 0.4
+of the residual and one estimate more is needed.
 
 Settling
 ~~~~~~~~
@@ -484,8 +488,8 @@ from its closing word to the update (at most 187 symbols at 6.67 symbols per
 clock). Without noise each settled estimate is at most half the one before
 for a pull-in gain ``0.5 <= g <= 1`` (Updates). With a residual within 2% of
 the symbol rate (83,886) the ninth and tenth estimates are then below an
-``interp_limit`` of 512, and the switch waits 160 words (1,280 symbols) after
-the update of the tenth. So the loop reaches its tracking stage and confirms
+``interp_limit`` of 512, and the switch waits at most 160 words (1,280
+symbols) after the update of the tenth. So the loop reaches its tracking stage and confirms
 within ``10 (L + 1,700) + 1,280`` symbols of the first frame in step, the
 second after a search. For the legal frames this is at most 19,420 symbols
 (unique word 16, 2 data symbols, ``L`` = 114), 19,900 (unique word 64, 2 data
@@ -503,9 +507,9 @@ the first interpolated frame starts within ``4 L`` = 8,832 symbols of the
 first frame in step. Every frame in step gives a pull-in estimate at most 355
 symbols after its start, because the count after the update of the frame
 before ends earlier. Without noise the first two updates leave at most 1,678
-of a carrier of 1% of the symbol rate (41,943), the first with ``|1 - 3 g /
-2| <= 0.2`` and the second with 0.2 at ``g`` = 0.8 (plain step after the
-overshoot) or 0.1 at ``g`` = 0.6 (larger step). The third estimate arms the
+of a carrier of 1% of the symbol rate (41,943), the first (plain) step at
+most 0.4 of it and the second (larger) at most 0.1 at ``g`` = 0.6 and 0.2 at
+``g`` = 0.8. The third estimate arms the
 switch, and the tracking estimate of the pilot reference of the same frame,
 at most 1,371 symbols after its start, has the same base and resolves the
 residual within its step of 3,641. Below the limit it asks for the switch,
@@ -624,21 +628,25 @@ in which its estimate would have come. Without this, an estimate taken before
 a fade would keep the switch armed through it, and a tracking estimate over
 noise could then start the tracking stage.
 
+A pull-in or fine update is large when it moves ``F`` by more than
+``M = (interp_limit 2^14) >>> track_shift``, the tracking update of an
+estimate at the limit (38,784 for ``interp_limit`` 606 and ``track_shift`` 8).
 The loop moves to tracking in the first clock from the request on in which
-the settle count (Settling) is full and no pull-in update is made. Every frame
-that starts in the tracking stage uses pilot interpolation, and the count
-spans the loop delay, so the words of such a frame were all derotated with
-the ``F`` of the switch or of later tracking updates. While a request waits,
-``F`` holds, because the estimator opens no run before the count is full and
-the fine updates take no estimate. A waiting request is dropped by
-``i_rescale``, ``i_lock_loss``, the start of the loop's dropout, ``clear`` and
-``enable`` low, and it waits through ``hold``. A request in the clock of a
-pull-in update, as from the second of two estimates in a row or a fine
-update, waits 160 words. One from a tracking estimate after the arming update
-waits for the rest of them. With the acquisition frame (unique word 32,
-``P`` = 1,024) the arming estimate comes about 340 symbols into its frame, so
-a request of the first pilot reference still switches before the next frame
-starts.
+no large update is made and the settle count (Settling) has filled since the
+last large update. Every frame that starts in the tracking stage uses pilot
+interpolation, and the count spans the loop delay, so the words of such a
+frame were derotated with values of ``F`` no more than ``M`` apart, apart from
+later tracking updates. While a request waits, ``F`` holds, because the
+estimator opens no run before the count is full and the fine updates take no
+estimate. A waiting request is dropped by ``i_rescale``, ``i_lock_loss``, the
+start of the loop's dropout, ``clear`` and ``enable`` low, and it waits
+through ``hold``. A request in the clock of a large update, as from a fine
+update or from the second of two estimates in a row at 6 dB, waits 160 words,
+and one from a tracking estimate after a large arming update waits for the
+rest of them. With the acquisition frame (unique word 32, ``P`` = 1,024) the
+arming estimate comes about 340 symbols into its frame, so a request of the
+first pilot reference still switches before the next frame starts. At high
+Es/N0 the last updates are small and the switch comes with the request.
 
 The loop leaves tracking for pull-in in two cases, and never when
 ``track_only`` is set:
@@ -1713,10 +1721,10 @@ run says otherwise.
        axis, checked against the bit-exact model only
    * - ``wrapper``
      - both builds of ``rdm_carrier``, 70% valid words, the loop's enable per
-       frame 0, 0, 0, 1, 0, 0, 0, 1 (pull-in with the first frame not in step,
-       tracking asked by a pilot reference of frame 1 and reached in frame 2
-       once the words have settled, a ``clear`` in mid-frame 3, frame 4 too
-       soon after it to open a run, pull-in and tracking again)
+       frame 0, 0, 1, 1, 0, 0, 1, 1 (pull-in with the first frame not in step,
+       tracking confirmed by a pilot reference of frame 1, a ``clear`` in
+       mid-frame 3, frame 4 too soon after it to open a run, pull-in and
+       tracking again)
    * - ``wrapper_full``
      - as ``wrapper`` with a word every clock
    * - ``wrapper_reset``
@@ -1741,8 +1749,8 @@ step rule and its clock (2 clocks after the estimate or the reference's
 holds while ``hold`` or ``i_dropout.active`` is set, that ``clear`` and
 ``enable`` low return it to zero and pull-in, every rescale against
 ``sat_32(F 2^shift)``, and the ``freq_sat`` and ``est_sat`` events. At every
-switch to tracking outside ``track_only`` the word on the inputs must already
-carry the ``F`` of the switch. It measures the true residual frequency over the data symbols of the tracking
+switch to tracking outside ``track_only`` the word on the inputs must carry
+an ``F`` within ``M`` of the ``F`` of the switch (Stage switch). It measures the true residual frequency over the data symbols of the tracking
 stage, from a settle frame and at least 3,000 symbols after the switch. The
 runs use ``pull_shift`` 5 and ``track_shift`` 8, ``interp_limit`` 512, 12 dB,
 unique word 64, N 1,200 and P 256 unless stated.
@@ -1758,64 +1766,64 @@ unique word 64, N 1,200 and P 256 unless stated.
    * - ``fll_pull_pos``
      - +2% of the symbol rate, headers decoded from frame 1
      - 10,512
-     - 6.0e-7, 2.0e-6
+     - -3.8e-7, 2.7e-6
      - 2e-5, 4e-5
    * - ``fll_pull_neg``
      - -2%, 70% valid words
-     - 9,360
-     - 2.5e-6, 5.3e-6
+     - 10,216
+     - 1.2e-7, 2.3e-6
      - 2e-5, 4e-5
    * - ``fll_pull_6db``
      - +1%, 6 dB, N 2,000, P 1,024
-     - 11,504
-     - -4.4e-7, 1.9e-6
+     - 12,408
+     - 2.7e-7, 2.2e-6
      - 4e-5, 8e-5
    * - ``fll_uw_only``
      - +1.2%, headers never decoded, unique word 32, N 900, P 128,
        ``interp_limit`` 4,369
      - 5,728
-     - 2.8e-7, 2.3e-6
+     - 2.2e-7, 2.1e-6
      - 4e-5, 8e-5
    * - ``fll_dropout``
      - -1.5%, ``i_dropout.active`` over the second half of frame 2 and the
        next unique word
-     - 10,896
-     - 3.2e-6, 4.9e-6
+     - 12,000
+     - 1.5e-6, 2.1e-6
      - 2e-5, 4e-5
    * - ``fll_rescale``
      - +1.8%, rescale by 2^-1 in frame 3
      - 15,360 (first)
-     - 6.3e-7, 2.8e-6
+     - -3.3e-7, 2.4e-6
      - 2e-5, 4e-5
    * - ``fll_controls``
      - +1.6%, ``hold`` over frames 2 and 3, ``clear`` in the tracking stage
        (frame 12), ``enable`` low in frame 24, three switches to tracking
-     - 10,896 (first)
-     - -5.3e-7, 2.3e-6
+     - 12,000 (first)
+     - -3.5e-7, 2.3e-6
      - 2e-5, 4e-5
    * - ``fll_leave``
      - +1.2%, a carrier jump of +0.5% in frame 10 of the tracking stage, back
        to pull-in at the end of the first set of 64 estimates and to tracking
        again (three switches), 84 frames
      - 9,408 (first)
-     - -9.4e-7, 2.6e-6
+     - 1.1e-6, 2.4e-6
      - 2e-5, 4e-5
    * - ``fll_lock_loss``
      - -0.8%, ``i_lock_loss`` in frame 9 of the tracking stage, back to
        pull-in and to tracking again (three switches)
      - 9,408 (first)
-     - -4.9e-7, 2.2e-6
+     - 1.5e-7, 2.1e-6
      - 2e-5, 4e-5
    * - ``fll_lock_loss_jump``
      - as ``fll_lock_loss`` with a carrier jump of +1.2% at the loss of lock,
        so the recheck fails, back to pull-in and to tracking again, 26 frames
      - 9,408 (first)
-     - 6.6e-7, 2.2e-6
+     - 2.3e-7, 2.0e-6
      - 2e-5, 4e-5
    * - ``fll_lock_loss_hold``
-     - as ``fll_lock_loss`` with ``i_lock_loss`` in frame 10 and ``hold`` set
-       from frame 8 on, so the loop stays in pull-in after the loss of lock
-       and the recheck must pass (two switches), 15 frames
+     - as ``fll_lock_loss`` with ``hold`` set from frame 7 on, so the loop
+       stays in pull-in after the loss of lock and the recheck must pass
+       (two switches), 14 frames
      - 9,408 (first)
      - not measured
      - none
@@ -1835,7 +1843,7 @@ unique word 64, N 1,200 and P 256 unless stated.
        then a word in the first clock after it, and a new pull-in, 28 frames,
        residual from frame 22
      - 10,512 (before the reset)
-     - -8.9e-7, 2.8e-6
+     - 7.0e-7, 2.3e-6
      - 2e-5, 4e-5
    * - ``fll_saturate``
      - open loop at +2% with ``pull_shift`` 0 and no pilots, ``F`` runs into
@@ -1846,32 +1854,32 @@ unique word 64, N 1,200 and P 256 unless stated.
    * - ``fll_pilots_p32``
      - +1%, unique word 32, N 2,048, P 32, ``interp_limit`` 8,192, with the
        synchronizer's delay of 100 words
-     - 10,096
-     - -2.1e-7, 2.2e-6
+     - 10,040
+     - -1.4e-7, 2.1e-6
      - 2e-5, 4e-5
    * - ``fll_uw_only_sync``
      - as ``fll_uw_only`` with the synchronizer's delay of 100 words and
        ``interp_limit`` 2,730
      - 6,008
-     - -2.3e-7, 2.1e-6
+     - -1.4e-7, 2.0e-6
      - 4e-5, 8e-5
    * - ``fll_short_uw16``
      - +1%, unique word 16, 2 data symbols, no pilots, the synchronizer's
        delay, 300 frames, residual from frame 200, bound 19,420
-     - 5,184
-     - 3.4e-8, 2.8e-6
+     - 5,496
+     - -1.7e-7, 3.0e-6
      - 2e-5, 4e-5
    * - ``fll_short_uw64``
      - -1%, unique word 64, 2 data symbols, no pilots, the synchronizer's
        delay, 200 frames, bound 19,900
      - 5,808
-     - -7.7e-8, 1.5e-6
+     - -6.5e-8, 1.5e-6
      - 2e-5, 4e-5
    * - ``fll_short_p32``
      - +2%, unique word 16, N 64, P 32 (one pilot block), the synchronizer's
        delay, 150 frames, bound 20,360
-     - 5,656
-     - 3.4e-7, 3.2e-6
+     - 7,520
+     - -2.2e-7, 3.0e-6
      - 2e-5, 4e-5
    * - ``fll_fade_noise``
      - +0.1%, unique word 16, N 64, no pilots, ``i_lock_loss`` 168 symbols into
@@ -1879,45 +1887,44 @@ unique word 64, N 1,200 and P 256 unless stated.
        LSB) and 500 frames of noise at the signal level without a decoded
        header, then the signal again, 680 frames, residual from frame 620
      - 3,648 (first)
-     - -1.7e-7, 3.0e-6
+     - 7.6e-8, 2.9e-6
      - 2e-5, 4e-5
    * - ``fll_fade_noise_jump``
      - as ``fll_fade_noise`` with a carrier jump of +1.2% when the signal
        returns (frame 600), 760 frames, residual from frame 700
-     - 3,576 (first)
+     - 3,648 (first)
      - -2.4e-7, 3.1e-6
      - 2e-5, 4e-5
    * - ``fll_pull_6db_uw32``
      - +1%, 6 dB, unique word 32, N 2,048, P 1,024, ``interp_limit``
        606, ``sps`` 2.4, the synchronizer's delay, 16 frames, bound 12,000
-     - 9,328
-     - -1.8e-6, 3.3e-6
+     - 12,592 (fails its bound)
+     - not measured
      - 4e-5, 8e-5
    * - ``fll_pull_6db_uw32_neg``
      - as ``fll_pull_6db_uw32`` at -1%
-     - 9,328
-     - 1.5e-6, 3.1e-6
+     - 11,536
+     - 3.3e-6, 4.1e-6
      - 4e-5, 8e-5
    * - ``fll_pull_6db_uw32_s245``
      - as ``fll_pull_6db_uw32`` at ``sps`` 2.45
-     - 8,280
-     - -1.3e-6, 2.7e-6
+     - 11,536
+     - -5.5e-6, 6.9e-6
      - 4e-5, 8e-5
    * - ``fll_pull_6db_uw32_s275``
      - as ``fll_pull_6db_uw32`` at ``sps`` 2.75
-     - 9,328
-     - 1.4e-6, 3.8e-6
+     - 11,304
+     - 6.9e-6, 1.0e-5
      - 4e-5, 8e-5
    * - ``fll_pull_6db_uw32_s275_neg``
      - as ``fll_pull_6db_uw32`` at -1% and ``sps`` 2.75
-     - 9,096
-     - -1.7e-6, 5.9e-6
+     - 8,040
+     - 2.4e-6, 4.7e-6
      - 4e-5, 8e-5
    * - ``fll_pull_6db_uw32_s48``
-     - as ``fll_pull_6db_uw32`` at ``sps`` 4.8 (``g`` = 1.2), bound
-       14,240
-     - 12,696
-     - 1.6e-6, 5.6e-6
+     - as ``fll_pull_6db_uw32`` at ``sps`` 4.8 (``g`` = 1.2)
+     - 10,488
+     - -1.3e-6, 1.2e-5
      - 4e-5, 8e-5
 
 In ``fll_pull_6db`` the loop pulls 1% of the symbol rate into the tracking
@@ -1929,8 +1936,7 @@ symbol. Their first frame in step starts at 2,208 symbols, and the top-level
 acquisition runs reach theirs after up to 9,900 symbols. The long list repeats
 them over 2.4 to 3.2 samples per symbol, both signs and six noise seeds (60
 runs). ``fll_pull_6db_uw32_s48`` runs the same frame at 4.8 samples per
-symbol, where ``g`` = 1.2, with one frame more in its bound for the overshoot
-of the first update (Updates).
+symbol, where ``g`` = 1.2 (Updates).
 
 Every run except ``fll_pilots_p32``, ``fll_uw_only_sync`` and the
 ``fll_short`` runs applies the steering after 40 clocks only, so they check the
