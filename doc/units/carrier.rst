@@ -194,7 +194,8 @@ the derotator's per-sample units is folded into the two gain shifts, so
 software sets them from the samples per symbol ``sps`` after decimation. An
 update changes the per-symbol frequency by ``g`` times the estimate, with
 ``g = sps 2^(3 - pull_shift)`` in pull-in and ``g = sps 2^(4 - track_shift)``
-in tracking. A tracking update from a reference fewer than 512 symbols after
+in tracking, and a pull-in estimate of at least ``4 interp_limit`` moves it
+by ``3 g / 2`` when the previous pull-in estimate had the same sign. A tracking update from a reference fewer than 512 symbols after
 the previous one is scaled by ``L / 512`` for that distance ``L`` in symbols,
 so that dense pilots do not raise the gain per symbol (Loop delay). The reset
 values (6 and 10) give ``g`` = 0.41 and 0.05 at ``sps`` = 3.3. A pull-in gain
@@ -318,11 +319,14 @@ A reference fewer than 1,024 half-symbols after the previous one
 Updates
 ~~~~~~~
 
-A pull-in estimate in the pull-in stage that is not held (Held estimates),
-and a tracking estimate in the tracking stage, update the frequency with the
-step
+A pull-in estimate in the pull-in stage that is not held (Held estimates and
+Fine updates), and a tracking estimate in the tracking stage, update the
+frequency with the step
 
-``delta_p = (r_p 2^13) >>> pull_shift``
+``delta_p = d + (d >>> 1)`` for ``|r_p| >= 4 interp_limit`` and ``delta_p =
+d`` otherwise, with ``d = (r_p 2^13) >>> pull_shift``, where the larger step
+also needs a previous pull-in estimate of the same pull-in stage with the sign
+of ``r_p``, so that the first estimate of a stage takes ``d``
 
 ``delta_t = (s_g 2^5) >>> track_shift``, or ``(d_g 2^11) >>> track_shift``
 for a reference fewer than 1,024 half-symbols after the previous one
@@ -334,6 +338,20 @@ do not reach), and
 
 Estimates are discarded, and ``F`` and the stage hold, while ``hold`` is set,
 during the loop's dropout, and while ``enable`` is clear.
+
+Without noise an update leaves ``1 - g`` or ``1 - 3 g / 2`` times the
+estimate as residual. The larger step brings 1% of the symbol rate into the
+range of the fine updates (below) in two updates for ``0.6 <= g <= 0.8``, the
+gains that one ``pull_shift`` gives over 2.4 to 3.2 samples per symbol. A
+change of sign shows that the last update overshot, so the larger step is not
+taken then. For ``g > 1`` every update overshoots, so the larger step is never
+taken and every update leaves ``|1 - g|`` (0.2 at 4.8 samples per symbol with
+``pull_shift`` 5, ``g`` = 1.2, where a larger step on every far estimate would
+leave 0.8 and keep pull-in swinging for many frames). For ``2/3 < g <= 1`` the
+plain and the larger step alternate, and for ``g <= 2/3`` every far estimate
+after the first takes the larger step. The worst case over all gains below 2
+is therefore ``max(|1 - g|, |1 - 3 g / 2|)`` per update for ``g <= 1``, at
+most 0.5 for ``0.5 <= g <= 1``, and ``|1 - g|`` above.
 
 The loop's dropout starts with the first word after ``i_dropout.start`` that
 carries ``i_cut_mark``, which is the first word received after the cut, and
@@ -348,6 +366,100 @@ does, because the hold can end before they come out. A dropout that ends no
 frame lock sends no dropout mark, and the loop then does not hold, since only
 untagged filler words reach it. A loss mark without ``i_cut_mark`` starts no
 hold.
+
+Fine updates
+~~~~~~~~~~~~
+
+In the pull-in stage a tracking estimate can also set ``F``. The step ``d_g``
+is taken against the frequency of the word that ended reference ``g - 1``, so
+``r_t`` is the residual against the ``F`` that word was derotated with, the
+base of the estimate, whatever updates came after it. The loop reads the
+frequency ``W`` of every input word on ``i_freq`` (with ``i_valid``) and
+counts the clocks since a word came with a frequency other than the one before
+it, up to ``FLL_BASE_CLOCKS`` = 32. The word that ends a reference block is on the
+inputs ``REF_LAT`` = 28 clocks before the estimate of that reference, so at
+each tracking estimate a full count makes the frequency of the last input word
+the base of the next tracking estimate, and a count that is not full leaves
+that base unknown. A pull-in estimate takes its base in the same way in the
+clock in which it leaves the estimator, because every word of a settled run
+carries one frequency. Reset, ``clear``, ``enable`` low, ``i_rescale``,
+``i_lock_loss``, the loop's dropout and the ``sof`` of a frame that is not in
+step make both the base in hand and the next one unknown, since the next
+estimate may then come from a reference that follows one without an estimate.
+
+``W`` is ``F`` plus the derotator's other terms, its frequency register and
+ramp. The loop takes that other part ``O = (W - F) mod 2^32`` from the input
+words once ``FLL_SETTLE_WORDS`` words have passed since ``F`` last changed and
+the count above is full, and drops it at a rescale, ``clear`` or ``enable``
+low, and when a word of another frequency comes after those 160 words, as when
+the register is written or the ramp runs. Without ``O`` there is no fine
+update.
+
+A tracking estimate in the pull-in stage whose base ``B`` is known, taken
+while no switch to tracking waits (Stage switch), is used when either
+
+- no fine update is open, the switch is armed, ``B`` is the base of the
+  arming estimate ``r_a``, and ``|r_t - r_a| < 2 interp_limit``, or
+- a fine update is open, ``B`` is the word frequency of the ``F`` that it set
+  (that ``F`` plus ``O``), and ``|r_t| < 2 interp_limit``.
+
+A used estimate with ``|r_t| < interp_limit`` asks for the tracking stage
+and leaves ``F`` to it. One with ``|r_t| >= interp_limit`` gives a fine
+update, which sets
+
+``F = sat_32(((B - O) mod 2^32) + ((s_g 2^4) >>> pull_shift))``
+
+with the difference read as signed, which is a pull-in update by ``r_t`` at
+the full resolution of ``s_g``, taken from the ``F`` of the base rather than
+from the present one. ``fll_stat.residual`` takes ``r_t``
+saturated to 16 bits. With ``|r_t| < 2 interp_limit`` the fine update also
+asks for the tracking stage, which then waits for the words when the update
+moved ``F`` by more than a tracking update (Stage switch). Otherwise the fine update is
+open: the loop keeps the frequency that it set, and the next pull-in estimate
+arms the switch but leaves ``F`` alone. A tracking estimate over that
+frequency with ``|r_t| >= 2 interp_limit`` closes the open fine update and
+leaves ``F`` as it is, and so do a pull-in update, a change of stage, reset,
+``clear``, ``enable`` low, ``i_rescale``, ``i_lock_loss`` and the loop's
+dropout. For the settle count and the estimator a fine update
+is a pull-in update.
+
+At 6 dB with a unique word of 32 symbols one pull-in estimate has a spread of
+about the limit that ``P`` = 1,024 allows, and every pull-in update adds ``g``
+times that noise to the residual, which then stays near the limit for several
+frames. A tracking estimate over references a frame or a pilot spacing apart
+is far less noisy, but it is ambiguous in steps of ``2^22 / d`` for
+references ``d`` symbols apart (3,641 for the 1,152 symbols from a unique word
+of 32 to the first pilot block with ``P`` = 1,024). An arming estimate over
+the same base picks the step, and it picks a wrong one only when it is off by
+more than ``2^22 / d - 2 interp_limit`` (2,429 for ``interp_limit`` = 606, four
+times the spread at 6 dB). Because the update is taken from the base, it
+replaces a noisy pull-in update made after the base instead of adding to it,
+and a second estimate over the same base sets the same ``F`` again to within
+its own noise. The residual against the new frequency is ``(1 - g) r_t``, at
+most 0.4 of half the step for ``0.6 <= g <= 1.4``, so an estimate taken
+against it is below ``2 interp_limit`` unless the step was wrong or the
+estimate was disturbed. Such an estimate closes the fine update rather than
+build another on it, and the pull-in estimates take over again. A fine update
+that asks for the switch leaves at most ``|1 - g| 2 interp_limit`` of
+residual, within ``interp_limit`` for ``0.5 <= g <= 1.5``, and an estimate
+below the limit leaves its own ``r_t`` to the tracking stage. Changing ``F``
+then would delay the switch by the settle count, and with it the first
+interpolated frame by one frame in most cases.
+
+The base of a tracking estimate is the frequency of a word that the loop
+delay (below) placed before it, so it lags ``F`` by about two references in
+the gateway and one in the telemetry build. An open fine update is therefore
+followed by the estimate over the frequency that it set two references later
+in the gateway and one or two in the telemetry build. The time to the first
+interpolated frame is bounded in Confirmation bound. ``make acquire-sweep``
+measures it from the first input sample on every acquisition channel of the
+lists at 6 dB (unique word 32, ``P`` = 1,024, 93 per build): 11,207 to 19,204
+symbols in the gateway and 10,920 to 16,644 in the telemetry build. In the
+loop bench sweep (``fll_pull_6db_uw32`` runs of the long list) 54 of 60 runs
+reach the tracking stage 8,040 to 11,536 symbols after the first symbol. The
+other six, all at 2.4 samples per symbol, reach it at 12,592 symbols, past
+the bench's bound of 12,000, because at ``g`` = 0.6 the first update leaves 0.4
+of the residual and one estimate more is needed.
 
 Settling
 ~~~~~~~~
@@ -365,7 +477,8 @@ a run only when that count has reached ``FLL_SETTLE_WORDS`` = 160 at its
 still in the pipeline, which are dropped for the 31 clocks after it. Reset
 leaves the count settled, because the derotator has applied zero since its own
 reset. Tracking updates and rescales do not restart the count, so the tracking
-stage and its leave rule see every estimate. Frames of 1,700 symbols or more
+stage and its leave rule see every estimate. The switch to the tracking stage
+also waits for the count (Stage switch). Frames of 1,700 symbols or more
 lose no estimate, because the next frame starts more than 160 words after the
 update of the previous one.
 
@@ -377,19 +490,42 @@ for frames of ``L`` symbols. That is the 160 words of the count (1,280
 symbols), at most one frame to the next start, the unique word and header of
 that frame with the block alignment (at most 168 symbols) and the 28 clocks
 from its closing word to the update (at most 187 symbols at 6.67 symbols per
-clock). Without noise each settled estimate is ``1 - g`` times the one before
-for the pull-in gain ``g``. With ``0.5 <= g <= 1.5`` and a residual within 2% of
-the symbol rate (83,886) the ninth and tenth estimates are below an
-``interp_limit`` of 512, so the loop reaches its tracking stage and confirms
-within ``10 (L + 1,700)`` symbols of the first frame in step, the second after
-a search. For the legal frames this is at most 18,140 symbols (unique word 16,
-2 data symbols, ``L`` = 114), 18,620 (unique word 64, 2 data symbols) and
-59,240 (unique word 64, N 2,048, P 32, ``L`` = 4,224). With pilots the armed
-switch can confirm earlier. The bound assumes estimates whose noise is well
-below ``interp_limit``. At low Es/N0 with a short unique word the stage switch
-waits for two estimates in a row below the limit (Stage switch), and the
-frames stay closed meanwhile. The loop bench measures the bound for the
-shortest frames (``fll_short_uw16``, ``fll_short_uw64``, ``fll_short_p32``).
+clock). Without noise each settled estimate is at most half the one before
+for a pull-in gain ``0.5 <= g <= 1`` (Updates). With a residual within 2% of
+the symbol rate (83,886) the ninth and tenth estimates are then below an
+``interp_limit`` of 512, and the switch waits at most 160 words (1,280
+symbols) after the update of the tenth. So the loop reaches its tracking stage and confirms
+within ``10 (L + 1,700) + 1,280`` symbols of the first frame in step, the
+second after a search. For the legal frames this is at most 19,420 symbols
+(unique word 16, 2 data symbols, ``L`` = 114), 19,900 (unique word 64, 2 data
+symbols) and 60,520 (unique word 64, N 2,048, P 32, ``L`` = 4,224). With
+pilots the armed switch and the fine updates can confirm earlier. The bound assumes estimates
+whose noise is well below ``interp_limit``. At low Es/N0 with a short unique
+word the pull-in estimates alone rarely pass the limit twice in a row, and the
+switch then comes from a fine update (Fine updates). The loop bench measures
+the bound for the shortest frames (``fll_short_uw16``, ``fll_short_uw64``, ``fll_short_p32``).
+
+For the acquisition frame of the lock target (unique word 32, N 2,048, P
+1,024, ``L`` = 2,208 symbols) at 6 dB, with ``interp_limit`` 606 and
+``pull_shift`` 5 over 2.4 to 3.2 samples per symbol (``0.6 <= g <= 0.8``),
+the first interpolated frame starts within ``4 L`` = 8,832 symbols of the
+first frame in step. Every frame in step gives a pull-in estimate at most 355
+symbols after its start, because the count after the update of the frame
+before ends earlier. Without noise the first two updates leave at most 1,678
+of a carrier of 1% of the symbol rate (41,943), the first (plain) step at
+most 0.4 of it and the second (larger) at most 0.1 at ``g`` = 0.6 and 0.2 at
+``g`` = 0.8. The third estimate arms the
+switch, and the tracking estimate of the pilot reference of the same frame,
+at most 1,371 symbols after its start, has the same base and resolves the
+residual within its step of 3,641. Below the limit it asks for the switch,
+which comes when the arming update has settled, 1,635 symbols into the frame,
+so the fourth frame is interpolated. Otherwise it gives a fine update that
+leaves at most 0.4 of the residual. The switch then comes 1,280 symbols after
+it or with the estimate over the new frequency two references later, both in
+the fourth frame, so the fifth frame is interpolated. The third estimate must
+lie within ``2 interp_limit`` of the residual, about two standard deviations
+of one estimate at 6 dB. Each estimate that does not costs one frame, so the
+bound is ``5 L`` = 11,040 symbols with one such estimate.
 
 Loop delay
 ~~~~~~~~~~
@@ -478,20 +614,44 @@ Stage switch
 ~~~~~~~~~~~~
 
 Reset puts the loop in pull-in with ``F`` = 0, and so do ``clear`` and
-``enable`` low (in tracking when ``track_only`` is set). In pull-in every
-pull-in estimate is compared with the limit:
+``enable`` low (in tracking when ``track_only`` is set). In pull-in the
+following ask for the tracking stage:
 
-- Two estimates in a row with ``|r_p| < interp_limit`` switch to tracking.
-- A pull-in estimate ``r_a`` that is not held arms the switch, and one that is
-  held disarms it. While it is armed, a tracking estimate with
-  ``|r_t| < interp_limit`` switches to tracking when ``|r_a| < 2
-  interp_limit`` or ``|r_t - r_a| < 2 interp_limit``. Tracking estimates never
-  update ``F`` in pull-in.
-- A run of 2 blocks or more that closes without signal (Pull-in estimator)
-  restarts the count of estimates in a row and disarms the switch, in the
-  clock in which its estimate would have come. Without this, an estimate taken
-  before a fade would keep the switch armed through it, and a tracking
-  estimate over noise could then start the tracking stage.
+- Two pull-in estimates in a row with ``|r_p| < interp_limit``.
+- A tracking estimate with ``|r_t| < interp_limit`` while the switch is armed,
+  when ``|r_a| < 2 interp_limit`` or ``|r_t - r_a| < 2 interp_limit`` for the
+  arming estimate ``r_a``. A pull-in estimate that is not held arms the switch,
+  and one that is held disarms it. A pull-in estimate held by an open fine
+  update arms it.
+- A tracking estimate used by the fine updates with ``|r_t| < 2
+  interp_limit`` (Fine updates). Tracking estimates change ``F`` in pull-in
+  only by fine updates.
+
+A run of 2 blocks or more that closes without signal (Pull-in estimator)
+restarts the count of estimates in a row and disarms the switch, in the clock
+in which its estimate would have come. Without this, an estimate taken before
+a fade would keep the switch armed through it, and a tracking estimate over
+noise could then start the tracking stage.
+
+A pull-in or fine update is large when it moves ``F`` by more than
+``M = (interp_limit 2^14) >>> track_shift``, the tracking update of an
+estimate at the limit (38,784 for ``interp_limit`` 606 and ``track_shift`` 8).
+The loop moves to tracking in the first clock from the request on in which
+no large update is made and the settle count (Settling) has filled since the
+last large update. Every frame that starts in the tracking stage uses pilot
+interpolation, and the count spans the loop delay, so the words of such a
+frame were derotated with values of ``F`` no more than ``M`` apart, apart from
+later tracking updates. While a request waits, ``F`` holds, because the
+estimator opens no run before the count is full and the fine updates take no
+estimate. A waiting request is dropped by ``i_rescale``, ``i_lock_loss``, the
+start of the loop's dropout, ``clear`` and ``enable`` low, and it waits
+through ``hold``. A request in the clock of a large update, as from a fine
+update or from the second of two estimates in a row at 6 dB, waits 160 words,
+and one from a tracking estimate after a large arming update waits for the
+rest of them. With the acquisition frame (unique word 32, ``P`` = 1,024) the
+arming estimate comes about 340 symbols into its frame, so a request of the
+first pilot reference still switches before the next frame starts. At high
+Es/N0 the last updates are small and the switch comes with the request.
 
 The loop leaves tracking for pull-in in two cases, and never when
 ``track_only`` is set:
@@ -544,7 +704,7 @@ bounds the weight of any one estimate. A real residual of ``4 interp_limit``
 leaves tracking within two sets.
 
 Each switch pulses ``stage_change`` in the first clock of the new stage,
-clears the counts and the set and disarms. A return to the first stage by
+clears the counts, the set and the waiting request and disarms. A return to the first stage by
 ``clear`` or ``enable`` gives no pulse. While the loop is active,
 ``track_only`` holds it in tracking, so after reset it moves there in the
 first clock with ``stage_change``. ``interp_en`` and ``tracking`` are both 1
@@ -762,6 +922,9 @@ Clocks are counted from the clock in which a word is on the inputs of
    * - ``F`` after ``o_adv_valid`` of the feedforward section, in tracking
      - 2 (30 from the word that ends the block, which reaches the table after
        ``REF_LAT`` = 28)
+   * - ``F`` after ``o_adv_valid`` of the feedforward section, fine update in
+       pull-in
+     - 2
    * - ``F`` after ``i_rescale``, ``clear`` or ``enable`` low
      - 1
    * - pull-in stage after ``i_lock_loss``
@@ -1583,8 +1746,8 @@ frequency per symbol is ``3.3 F 2^-32``), and a word reaches the feedforward
 section 100 words after that, as the frame synchronizer's output delay holds
 it. It puts the applied frequency on ``i_freq``. ``i_lock_loss`` is low except for one clock in the
 ``fll_lock_loss`` and ``fll_fade`` runs.
-A model of the stage rule, the held estimates and the recheck follows the
-loop, and every clock the enable on the loop's output, ``fll_stat.interp_en``,
+A model of the stage rule, the waiting switch, the fine updates, the held
+estimates and the recheck follows the loop, and every clock the enable on the loop's output, ``fll_stat.interp_en``,
 ``fll_stat.tracking``, ``stage_change``, ``o_confirmed`` and ``o_recheck``
 must equal it. A bit-exact model of the pull-in estimator from this chapter
 checks every estimate and the clock in which it appears (26 clocks after the
@@ -1593,8 +1756,9 @@ step rule and its clock (2 clocks after the estimate or the reference's
 ``o_adv_valid``), that ``F``
 holds while ``hold`` or ``i_dropout.active`` is set, that ``clear`` and
 ``enable`` low return it to zero and pull-in, every rescale against
-``sat_32(F 2^shift)``, and the ``freq_sat`` and ``est_sat`` events. It
-measures the true residual frequency over the data symbols of the tracking
+``sat_32(F 2^shift)``, and the ``freq_sat`` and ``est_sat`` events. At every
+switch to tracking outside ``track_only`` the word on the inputs must carry
+an ``F`` within ``M`` of the ``F`` of the switch (Stage switch). It measures the true residual frequency over the data symbols of the tracking
 stage, from a settle frame and at least 3,000 symbols after the switch. The
 runs use ``pull_shift`` 5 and ``track_shift`` 8, ``interp_limit`` 512, 12 dB,
 unique word 64, N 1,200 and P 256 unless stated.
@@ -1609,66 +1773,66 @@ unique word 64, N 1,200 and P 256 unless stated.
      - limit mean, rms
    * - ``fll_pull_pos``
      - +2% of the symbol rate, headers decoded from frame 1
-     - 11,096
-     - -4.2e-7, 2.2e-6
+     - 10,512
+     - -3.8e-7, 2.7e-6
      - 2e-5, 4e-5
    * - ``fll_pull_neg``
      - -2%, 70% valid words
-     - 11,024
-     - 2.6e-6, 5.2e-6
+     - 10,216
+     - 1.2e-7, 2.3e-6
      - 2e-5, 4e-5
    * - ``fll_pull_6db``
      - +1%, 6 dB, N 2,000, P 1,024
-     - 10,216
-     - 3.1e-7, 2.3e-6
+     - 12,408
+     - 2.7e-7, 2.2e-6
      - 4e-5, 8e-5
    * - ``fll_uw_only``
      - +1.2%, headers never decoded, unique word 32, N 900, P 128,
        ``interp_limit`` 4,369
-     - 6,784
-     - 1.9e-7, 2.1e-6
+     - 5,728
+     - 2.2e-7, 2.1e-6
      - 4e-5, 8e-5
    * - ``fll_dropout``
      - -1.5%, ``i_dropout.active`` over the second half of frame 2 and the
        next unique word
-     - 12,584
-     - 2.2e-6, 3.2e-6
+     - 12,000
+     - 1.5e-6, 2.1e-6
      - 2e-5, 4e-5
    * - ``fll_rescale``
      - +1.8%, rescale by 2^-1 in frame 3
-     - 17,048 (first)
-     - 1.8e-7, 2.2e-6
+     - 15,360 (first)
+     - -3.3e-7, 2.4e-6
      - 2e-5, 4e-5
    * - ``fll_controls``
      - +1.6%, ``hold`` over frames 2 and 3, ``clear`` in the tracking stage
        (frame 12), ``enable`` low in frame 24, three switches to tracking
-     - 12,584 (first)
-     - 1.1e-7, 2.2e-6
+     - 12,000 (first)
+     - -3.5e-7, 2.3e-6
      - 2e-5, 4e-5
    * - ``fll_leave``
      - +1.2%, a carrier jump of +0.5% in frame 10 of the tracking stage, back
        to pull-in at the end of the first set of 64 estimates and to tracking
        again (three switches), 84 frames
-     - 11,096 (first)
-     - -2.0e-6, 2.9e-6
+     - 9,408 (first)
+     - 1.1e-6, 2.4e-6
      - 2e-5, 4e-5
    * - ``fll_lock_loss``
      - -0.8%, ``i_lock_loss`` in frame 9 of the tracking stage, back to
        pull-in and to tracking again (three switches)
-     - 11,096 (first)
-     - 6.5e-7, 2.7e-6
+     - 9,408 (first)
+     - 1.5e-7, 2.1e-6
      - 2e-5, 4e-5
    * - ``fll_lock_loss_jump``
      - as ``fll_lock_loss`` with a carrier jump of +1.2% at the loss of lock,
        so the recheck fails, back to pull-in and to tracking again, 26 frames
-     - 11,096 (first)
-     - 2.8e-7, 1.5e-6
+     - 9,408 (first)
+     - 2.3e-7, 2.0e-6
      - 2e-5, 4e-5
    * - ``fll_lock_loss_hold``
      - as ``fll_lock_loss`` with ``hold`` set from frame 7 on, so the loop
        stays in pull-in after the loss of lock and the recheck must pass
        (two switches), 14 frames
-     - 8,696 (first)
+     - 9,408 (first)
      - not measured
      - none
    * - ``fll_noise_1db``
@@ -1686,8 +1850,8 @@ unique word 64, N 1,200 and P 256 unless stated.
      - -1.7%, a reset in the tracking stage (frame 9) with words on the inputs,
        then a word in the first clock after it, and a new pull-in, 28 frames,
        residual from frame 22
-     - 11,096 (before the reset)
-     - -1.4e-7, 1.9e-6
+     - 10,512 (before the reset)
+     - 7.0e-7, 2.3e-6
      - 2e-5, 4e-5
    * - ``fll_saturate``
      - open loop at +2% with ``pull_shift`` 0 and no pilots, ``F`` runs into
@@ -1698,52 +1862,89 @@ unique word 64, N 1,200 and P 256 unless stated.
    * - ``fll_pilots_p32``
      - +1%, unique word 32, N 2,048, P 32, ``interp_limit`` 8,192, with the
        synchronizer's delay of 100 words
-     - 8,808
-     - -8.2e-7, 3.2e-6
+     - 10,040
+     - -1.4e-7, 2.1e-6
      - 2e-5, 4e-5
    * - ``fll_uw_only_sync``
      - as ``fll_uw_only`` with the synchronizer's delay of 100 words and
        ``interp_limit`` 2,730
-     - 6,784
-     - -3.8e-9, 2.1e-6
+     - 6,008
+     - -1.4e-7, 2.0e-6
      - 4e-5, 8e-5
    * - ``fll_short_uw16``
      - +1%, unique word 16, 2 data symbols, no pilots, the synchronizer's
-       delay, 300 frames, residual from frame 200, bound 18,140
-     - 5,720
-     - -1.4e-7, 2.4e-6
+       delay, 300 frames, residual from frame 200, bound 19,420
+     - 5,496
+     - -1.7e-7, 3.0e-6
      - 2e-5, 4e-5
    * - ``fll_short_uw64``
      - -1%, unique word 64, 2 data symbols, no pilots, the synchronizer's
-       delay, 200 frames, bound 18,620
-     - 5,968
-     - 7.4e-9, 1.5e-6
+       delay, 200 frames, bound 19,900
+     - 5,808
+     - -6.5e-8, 1.5e-6
      - 2e-5, 4e-5
    * - ``fll_short_p32``
      - +2%, unique word 16, N 64, P 32 (one pilot block), the synchronizer's
-       delay, 150 frames, bound 19,080
-     - 5,816
-     - -5.3e-7, 3.3e-6
+       delay, 150 frames, bound 20,360
+     - 7,520
+     - -2.2e-7, 3.0e-6
      - 2e-5, 4e-5
    * - ``fll_fade_noise``
      - +0.1%, unique word 16, N 64, no pilots, ``i_lock_loss`` 168 symbols into
        frame 80 of the tracking stage, from that frame 20 frames at the arithmetic floor (noise of 2
        LSB) and 500 frames of noise at the signal level without a decoded
        header, then the signal again, 680 frames, residual from frame 620
-     - 3,240 (first)
-     - -5.0e-7, 3.0e-6
+     - 3,648 (first)
+     - 7.6e-8, 2.9e-6
      - 2e-5, 4e-5
    * - ``fll_fade_noise_jump``
      - as ``fll_fade_noise`` with a carrier jump of +1.2% when the signal
        returns (frame 600), 760 frames, residual from frame 700
-     - 3,064 (first)
-     - -2.2e-7, 3.4e-6
+     - 3,648 (first)
+     - -2.4e-7, 3.1e-6
      - 2e-5, 4e-5
+   * - ``fll_pull_6db_uw32``
+     - +1%, 6 dB, unique word 32, N 2,048, P 1,024, ``interp_limit``
+       606, ``sps`` 2.4, the synchronizer's delay, 16 frames, bound 12,000
+     - 12,592 (fails its bound)
+     - not measured
+     - 4e-5, 8e-5
+   * - ``fll_pull_6db_uw32_neg``
+     - as ``fll_pull_6db_uw32`` at -1%
+     - 11,536
+     - 3.3e-6, 4.1e-6
+     - 4e-5, 8e-5
+   * - ``fll_pull_6db_uw32_s245``
+     - as ``fll_pull_6db_uw32`` at ``sps`` 2.45
+     - 11,536
+     - -5.5e-6, 6.9e-6
+     - 4e-5, 8e-5
+   * - ``fll_pull_6db_uw32_s275``
+     - as ``fll_pull_6db_uw32`` at ``sps`` 2.75
+     - 11,304
+     - 6.9e-6, 1.0e-5
+     - 4e-5, 8e-5
+   * - ``fll_pull_6db_uw32_s275_neg``
+     - as ``fll_pull_6db_uw32`` at -1% and ``sps`` 2.75
+     - 8,040
+     - 2.4e-6, 4.7e-6
+     - 4e-5, 8e-5
+   * - ``fll_pull_6db_uw32_s48``
+     - as ``fll_pull_6db_uw32`` at ``sps`` 4.8 (``g`` = 1.2)
+     - 10,488
+     - -1.3e-6, 1.2e-5
+     - 4e-5, 8e-5
 
 In ``fll_pull_6db`` the loop pulls 1% of the symbol rate into the tracking
-stage within 10,216 symbols, inside the 20,000 symbols of the lock target, but
-this bench has no timing loop and no symbol-clock offset, so it does not
-measure that target.
+stage within 11,504 symbols, but this bench has no timing loop and no
+symbol-clock offset, so it does not measure the lock target. The
+``fll_pull_6db_uw32`` runs use the acquisition frame of that target and fail
+when the tracking stage starts more than 12,000 symbols after the first
+symbol. Their first frame in step starts at 2,208 symbols, and the top-level
+acquisition runs reach theirs after up to 9,900 symbols. The long list repeats
+them over 2.4 to 3.2 samples per symbol, both signs and six noise seeds (60
+runs). ``fll_pull_6db_uw32_s48`` runs the same frame at 4.8 samples per
+symbol, where ``g`` = 1.2 (Updates).
 
 Every run except ``fll_pilots_p32``, ``fll_uw_only_sync`` and the
 ``fll_short`` runs applies the steering after 40 clocks only, so they check the

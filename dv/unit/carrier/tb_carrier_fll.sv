@@ -8,9 +8,10 @@ module tb_carrier_fll;
   // clocks from the word that closes a run to the estimate, and from the estimate to the frequency
   localparam int EST_LAT = 26;
   localparam int UPDATE_LAT = 2;
-  // the acquisition target less 5,000 symbols of timing lock and frame search, which the bench
-  // starts without
-  localparam int LOCK_LIMIT_6DB = 15000;
+  // The acquisition target less the timing lock and frame search that the bench starts without.
+  // The top-level acquisition runs reach their first frame in step after up to 9,900 symbols,
+  // and the bench after 2,240 (its second frame), which leaves 12,340.
+  localparam int LOCK_LIMIT_6DB = 12000;
   localparam int PILOT_Q[PILOT_SYMS] = '{
       0,
       1,
@@ -168,6 +169,8 @@ module tb_carrier_fll;
       .i_rescale      (rescale),
       .i_rescale_shift(rescale_shift),
       .i_lock_loss    (lock_loss),
+      .i_word_valid   (in_valid),
+      .i_word_freq    (in_freq),
       .i_known_valid  (known_valid),
       .i_known_re     (known_re),
       .i_known_im     (known_im),
@@ -562,6 +565,7 @@ module tb_carrier_fll;
   int     est_sat_seen;
   int     stage_changes;
   int     track_symbol;
+  bit     was_tracking;
 
   always @(posedge i_clk) begin
     if (enabled && i_rst_n && cycle > quiet_until) begin
@@ -600,9 +604,14 @@ module tb_carrier_fll;
 
   // the frequency moves by exactly the documented step
   longint pending_est[$];
+  bit     pending_turn[$];
   always @(posedge i_clk) begin
     if (enabled && i_rst_n && cycle > quiet_until) begin
-      if (u_fll.est_valid) pending_est.push_back(longint'(u_fll.est));
+      if (u_fll.est_valid) begin
+        pending_est.push_back(longint'(u_fll.est));
+        // an estimate without a previous one of the pull-in stage, or of the other sign
+        pending_turn.push_back(model_no_boost(longint'(u_fll.est)));
+      end
       if (fll_stat.freq != $past(
               fll_stat.freq
           ) && !$past(
@@ -612,7 +621,18 @@ module tb_carrier_fll;
           ) && $past(
               fll_cfg.enable
           )) begin
-        if (!$past(fll_stat.tracking)) begin
+        if (model_fine_done) begin
+          if (longint'(fll_stat.freq) != model_fine_want) begin
+            errors++;
+            $error("fine update to %0d, expected %0d", fll_stat.freq, model_fine_want);
+          end
+          if (longint'(fll_stat.residual) != clamp(
+                  longint'($past(adv_slope, UPDATE_LAT)) >>> 9, 16
+              )) begin
+            errors++;
+            $error("fine update residual %0d", fll_stat.residual);
+          end
+        end else if (!$past(fll_stat.tracking)) begin
           longint step;
           longint want;
           if (!$past(u_fll.est_valid, UPDATE_LAT)) begin
@@ -623,7 +643,14 @@ module tb_carrier_fll;
             errors++;
             $error("pull-in update without an estimate");
           end else begin
-            step = clamp((pending_est[pending_est.size()-1] <<< 13) >>> fll_cfg.pull_shift, 32);
+            step = (pending_est[pending_est.size()-1] <<< 13) >>> fll_cfg.pull_shift;
+            // 3/2 of the step for an estimate of at least four times the limit with the sign of
+            // the previous pull-in estimate
+            if ((pending_est[pending_est.size()-1] >= 4 * longint'(fll_cfg.interp_limit)
+                 || pending_est[pending_est.size()-1] <= -4 * longint'(fll_cfg.interp_limit))
+                && !pending_turn[pending_turn.size()-1])
+              step = step + (step >>> 1);
+            step = clamp(step, 32);
             want = clamp(longint'($past(fll_stat.freq)) + step, 32);
             if (longint'(fll_stat.freq) != want) begin
               errors++;
@@ -711,6 +738,33 @@ module tb_carrier_fll;
   longint model_est;
   bit     model_armed;
   longint model_arm_est;
+  bit     model_prev_valid;
+  bit     model_pending;
+  bit     model_settled_now;
+  bit     model_pull_update;
+  bit     model_pull_big;
+  bit     model_moved;
+  bit     model_moved_now;
+
+  // the 3/2 step needs a previous pull-in estimate of the pull-in stage with the same sign
+  function automatic bit model_no_boost(longint est);
+    return !model_prev_valid || ((est < 0) != (model_arm_est < 0));
+  endfunction
+
+  // largest pull-in move of F after which the switch need not wait, the tracking step of an
+  // estimate at the limit
+  function automatic longint model_move_limit();
+    return (longint'(fll_cfg.interp_limit) <<< 14) >>> fll_cfg.track_shift;
+  endfunction
+
+  function automatic longint model_pull_step(longint est);
+    longint step;
+    longint limit;
+    limit = longint'(fll_cfg.interp_limit);
+    step  = (est <<< 13) >>> fll_cfg.pull_shift;
+    if ((est >= 4 * limit || est <= -4 * limit) && !model_no_boost(est)) step = step + (step >>> 1);
+    return clamp(step, 32);
+  endfunction
   bit     model_arm_near;
   bit     model_tv;
   longint model_track_res;
@@ -723,6 +777,152 @@ module tb_carrier_fll;
   bit     model_held_valid;
   longint model_held_est;
   int     held_seen;
+  // frequency of the input words, bases of the tracking estimates and fine updates
+  localparam int BASE_CLOCKS = 32;
+  localparam int QUIET_WORDS = 160;
+  logic   [31:0] model_word_freq;
+  int            model_steady;
+  logic   [31:0] model_next_base;
+  bit            model_next_base_ok;
+  logic   [31:0] model_base;
+  bit            model_base_ok;
+  logic   [31:0] model_p_base;
+  bit            model_p_base_ok;
+  logic   [31:0] model_arm_base;
+  bit            model_arm_base_ok;
+  longint        model_fine_step;
+  bit            model_fine_valid;
+  logic   [31:0] model_fine_word;
+  int            model_quiet;
+  longint        model_last_freq;
+  logic   [31:0] model_other;
+  bit            model_other_ok;
+  bit            model_hold_next;
+  bit            model_fine_done;
+  longint        model_fine_want;
+  int            fine_seen;
+
+  // a tracking estimate in pull-in whose base is that of the arming estimate, with the two
+  // within twice the limit, or the frequency of the last fine update with the estimate itself
+  // within twice the limit
+  function automatic bit model_fine_hit();
+    longint limit;
+    longint diff;
+    bit     land_band;
+    limit = longint'(fll_cfg.interp_limit);
+    diff  = model_track_res - model_arm_est;
+    land_band = model_track_res < 2 * limit && model_track_res > -2 * limit;
+    return model_tv && !model_track && model_base_ok && model_other_ok && !model_pending
+        && ((model_fine_valid && model_base == model_fine_word && land_band)
+         || (!model_fine_valid && model_armed && model_arm_base_ok && model_base == model_arm_base
+             && diff < 2 * limit && diff > -2 * limit));
+  endfunction
+
+  // the fine update moves F only for an estimate of at least the limit
+  function automatic bit model_fine();
+    longint limit;
+    limit = longint'(fll_cfg.interp_limit);
+    return model_fine_hit() && !(model_track_res < limit && model_track_res > -limit);
+  endfunction
+
+  // an estimate over the frequency of the last fine update that is not small drops it
+  function automatic bit model_fine_drop();
+    longint limit;
+    limit = longint'(fll_cfg.interp_limit);
+    return model_tv && !model_track && model_base_ok && model_fine_valid
+        && model_base == model_fine_word
+        && !(model_track_res < 2 * limit && model_track_res > -2 * limit);
+  endfunction
+
+  function automatic bit model_fine_land();
+    longint limit;
+    limit = longint'(fll_cfg.interp_limit);
+    return model_fine_hit() && model_track_res < 2 * limit && model_track_res > -2 * limit;
+  endfunction
+
+  function automatic longint model_fine_target();
+    logic [31:0] loop_part;
+    loop_part = model_base - model_other;
+    return clamp(longint'(signed'(loop_part)) + model_fine_step, 32);
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_word_freq    <= '0;
+      model_steady       <= 0;
+      model_next_base_ok <= 1'b0;
+      model_base_ok      <= 1'b0;
+      model_p_base_ok    <= 1'b0;
+      model_fine_valid   <= 1'b0;
+      model_hold_next    <= 1'b0;
+      model_fine_done    <= 1'b0;
+      model_quiet        <= 0;
+      model_last_freq    <= 0;
+      model_other_ok     <= 1'b0;
+    end else begin
+      bit break_chain;
+      bit lost;
+      bit fine;
+      bit land;
+      break_chain = fll_cfg.clear || !fll_cfg.enable || rescale || lock_loss || dropout.start
+          || dropout.active || (sof_any && !sof_in_step);
+      if (in_valid) model_word_freq <= in_freq;
+      if (in_valid && in_freq != model_word_freq) model_steady <= 0;
+      else if (model_steady < BASE_CLOCKS) model_steady <= model_steady + 1;
+      if (break_chain) begin
+        model_next_base_ok <= 1'b0;
+        model_base_ok      <= 1'b0;
+      end else if (adv_valid) begin
+        model_base         <= model_next_base;
+        model_base_ok      <= model_next_base_ok;
+        model_next_base    <= model_word_freq;
+        model_next_base_ok <= model_steady == BASE_CLOCKS;
+      end
+      model_p_base    <= model_word_freq;
+      model_p_base_ok <= model_steady == BASE_CLOCKS && !break_chain;
+
+      // the derotator's terms other than F, from words that carry the present F
+      model_last_freq <= longint'(fll_freq);
+      if (longint'(fll_freq) != model_last_freq) model_quiet <= 0;
+      else if (in_valid && model_quiet < QUIET_WORDS) model_quiet <= model_quiet + 1;
+      if (fll_cfg.clear || !fll_cfg.enable || rescale) begin
+        model_other_ok <= 1'b0;
+      end else if (model_quiet == QUIET_WORDS && longint'(fll_freq) == model_last_freq && in_valid
+                   && in_freq != model_word_freq) begin
+        model_other_ok <= 1'b0;
+      end else if (model_quiet == QUIET_WORDS && longint'(fll_freq) == model_last_freq
+                   && model_steady == BASE_CLOCKS) begin
+        model_other    <= model_word_freq - 32'(fll_freq);
+        model_other_ok <= 1'b1;
+      end
+      model_fine_step <= clamp((longint'(adv_slope) <<< 4) >>> fll_cfg.pull_shift, 32);
+
+      // the fine update moves F when the loop is active, as every other update
+      fine = model_fine();
+      land = model_fine_land();
+      lost = lock_loss && model_track && !fll_cfg.track_only;
+      model_fine_done <= fine && fll_cfg.enable && !fll_cfg.clear && !rescale && !fll_cfg.hold
+          && !dropout.active;
+      model_fine_want <= model_fine_target();
+      if (fll_cfg.clear || !fll_cfg.enable || lost || rescale || lock_loss || dropout.start
+          || dropout.active || model_track) begin
+        model_fine_valid <= 1'b0;
+        model_hold_next  <= 1'b0;
+      end else if (!fll_cfg.hold) begin
+        if (fine) begin
+          model_fine_valid <= !land;
+          model_hold_next  <= !land;
+          model_fine_word  <= 32'(model_fine_target()) + model_other;
+          if (enabled) fine_seen++;
+          $display("fine update from base %0d by %0d%s", signed'(model_base), model_fine_step,
+                   land ? ", tracking stage" : "");
+        end else if ((model_pv && !model_held() && !model_hold_next) || model_fine_drop()) begin
+          model_fine_valid <= 1'b0;
+        end
+        if ((model_pv && !fine) || model_fine_drop()) model_hold_next <= 1'b0;
+      end
+    end
+  end
 
   // With a confirmed frequency in pull-in, an estimate of at least the limit is held unless it
   // lies within the limit of the estimate held before it.
@@ -743,6 +943,8 @@ module tb_carrier_fll;
       model_pv          <= 1'b0;
       model_void        <= 1'b0;
       model_armed       <= 1'b0;
+      model_prev_valid  <= 1'b0;
+      model_pending     <= 1'b0;
       model_tv          <= 1'b0;
       model_leave_sum   <= 0;
       model_leave_count <= 0;
@@ -752,6 +954,8 @@ module tb_carrier_fll;
       model_held_valid  <= 1'b0;
     end else begin
       bit     next_track;
+      bit     ask;
+      bit     next_pending;
       bit     held;
       bit     active;
       bit     leave_over;
@@ -831,12 +1035,18 @@ module tb_carrier_fll;
         next_due   = 1'b0;
         magnitude  = model_est < 0 ? -model_est : model_est;
         track_magnitude = model_track_res < 0 ? -model_track_res : model_track_res;
+        ask        = 1'b0;
         if (model_pv && !model_track) begin
           next_below = magnitude < limit ? model_below + 1 : 0;
           next_armed = !held;
-          model_arm_est  <= model_est;
-          model_arm_near <= magnitude < 2 * limit;
-          if (next_below == 2) next_track = 1'b1;
+          model_arm_est     <= model_est;
+          model_arm_near    <= magnitude < 2 * limit;
+          model_arm_base    <= model_p_base;
+          model_arm_base_ok <= model_p_base_ok;
+          if (next_below == 2) begin
+            next_below = 0;
+            ask        = 1'b1;
+          end
         end else if (model_void && !model_track) begin
           next_below = 0;
           next_armed = 1'b0;
@@ -856,10 +1066,18 @@ module tb_carrier_fll;
         if (model_tv && !model_track && model_armed && track_magnitude < limit
             && (model_arm_near || (model_track_res - model_arm_est < 2 * limit
                                    && model_track_res - model_arm_est > -2 * limit))) begin
+          ask = 1'b1;
+        end
+        if (model_fine_land()) ask = 1'b1;
+        // the switch waits for the words to settle after the last pull-in update
+        next_pending = model_pending || ask;
+        if (next_pending && !model_track && !model_pull_big && (!model_moved_now || model_settled_now))
+        begin
           next_track = 1'b1;
         end
         if (fll_cfg.track_only) next_track = 1'b1;
         if (next_track != model_track) begin
+          next_pending = 1'b0;
           next_below = 0;
           next_armed = 1'b0;
           next_sum   = 0;
@@ -867,12 +1085,24 @@ module tb_carrier_fll;
           next_due   = 1'b0;
         end
         model_track       <= next_track;
+        model_pending     <= next_pending;
         model_below       <= next_below;
         model_armed       <= next_armed;
         model_leave_sum   <= next_sum;
         model_leave_count <= next_count;
         model_leave_due   <= next_due;
         model_change      <= next_track != model_track;
+      end
+
+      // previous pull-in estimate and the waiting switch
+      if (fll_cfg.clear || !fll_cfg.enable || model_track) begin
+        model_prev_valid <= 1'b0;
+      end else if (!rescale && !fll_cfg.hold && !dropout.active && model_pv) begin
+        model_prev_valid <= 1'b1;
+      end
+      if (fll_cfg.clear || !fll_cfg.enable || rescale || lock_loss || dropout.start
+          || dropout.active) begin
+        model_pending <= 1'b0;
       end
     end
   end
@@ -913,6 +1143,10 @@ module tb_carrier_fll;
 
   task automatic setup();
     real snr_db;
+    int  noise_seed;
+    if ($value$plusargs("NOISE_SEED=%d", noise_seed)) begin
+      rng_state = rng_state ^ (64'(noise_seed) * 64'h9e3779b97f4a7c15);
+    end
     frame_cfg[0]         = make_cfg(64, 1200, 1'b1, 7);
     frame_cfg[1]         = frame_cfg[0];
     freq0                = 0.02;
@@ -1142,16 +1376,18 @@ module tb_carrier_fll;
         track_rms_limit  = 8.0e-5;
       end
       "fll_pull_6db_uw32", "fll_pull_6db_uw32_neg", "fll_pull_6db_uw32_s245",
-          "fll_pull_6db_uw32_s275", "fll_pull_6db_uw32_s275_neg": begin
+          "fll_pull_6db_uw32_s275", "fll_pull_6db_uw32_s275_neg", "fll_pull_6db_uw32_s48": begin
         // the gateway acquisition frame, where the pull-in gain is 0.6 to 0.7 and the spread of
-        // one estimate is about the limit
+        // one estimate is about the limit, and at 4.8 samples per symbol a gain of 1.2 that
+        // overshoots at every update and so never takes the 3/2 step
         frame_cfg[0]         = make_cfg(32, 2048, 1'b1, 31);
         frame_cfg[1]         = frame_cfg[0];
         freq0                = scenario == "fll_pull_6db_uw32_neg"
                             || scenario == "fll_pull_6db_uw32_s275_neg" ? -0.01 : 0.01;
         sps                  = scenario == "fll_pull_6db_uw32_s245" ? 2.45
                              : scenario == "fll_pull_6db_uw32_s275"
-                            || scenario == "fll_pull_6db_uw32_s275_neg" ? 2.75 : 2.4;
+                            || scenario == "fll_pull_6db_uw32_s275_neg" ? 2.75
+                             : scenario == "fll_pull_6db_uw32_s48" ? 4.8 : 2.4;
         snr_db               = 6.0;
         frames               = 16;
         settle_frames        = 10;
@@ -1170,7 +1406,7 @@ module tb_carrier_fll;
         frames       = 300;
         settle_frames = 200;
         sync_words   = 100;
-        lock_limit   = 10 * (114 + 1700);
+        lock_limit   = 10 * (114 + 1700) + 1280;
       end
       "fll_short_uw64": begin
         frame_cfg[0] = make_cfg(64, 2, 1'b0, 0);
@@ -1179,7 +1415,7 @@ module tb_carrier_fll;
         frames       = 200;
         settle_frames = 130;
         sync_words   = 100;
-        lock_limit   = 10 * (162 + 1700);
+        lock_limit   = 10 * (162 + 1700) + 1280;
       end
       "fll_short_p32": begin
         // one pilot block in a frame of 64 data symbols
@@ -1189,10 +1425,13 @@ module tb_carrier_fll;
         frames       = 150;
         settle_frames = 100;
         sync_words   = 100;
-        lock_limit   = 10 * (208 + 1700);
+        lock_limit   = 10 * (208 + 1700) + 1280;
       end
       default:        $fatal(1, "unknown scenario %s", scenario);
     endcase
+    // channel overrides of the sweeps in the long list
+    void'($value$plusargs("SPS=%f", sps));
+    void'($value$plusargs("FREQ0=%f", freq0));
     noise_sigma = amplitude / $sqrt(2.0 * $pow(10.0, snr_db / 10.0));
   endtask
 
@@ -1210,19 +1449,34 @@ module tb_carrier_fll;
   int          model_settle;
   int          model_blank;
   int          model_blank_now;
-  bit          model_pull_update;
 
   always @(negedge i_clk) begin
     if (!i_rst_n) begin
       model_settle    = SETTLE_WORDS;
+      model_settled_now = 1'b1;
+      model_pull_update = 1'b0;
+      model_pull_big  = 1'b0;
+      model_moved     = 1'b0;
+      model_moved_now = 1'b0;
       model_blank     = 0;
       model_blank_now = 0;
       model_words.delete();
     end else begin
       bit abort;
       model_pull_update = fll_cfg.enable && !fll_cfg.clear && !rescale && !fll_cfg.hold
-          && !dropout.active && model_pv && !model_track && !model_held();
+          && !dropout.active && !model_track
+          && ((model_pv && !model_held() && !model_hold_next) || model_fine());
       abort = dropout.start || dropout.active || model_pull_update;
+      model_settled_now = model_settle == SETTLE_WORDS;
+      begin
+        longint move;
+        move = model_fine() ? model_fine_target() - longint'(fll_freq) : model_pull_step(model_est);
+        model_pull_big = model_pull_update && (move > model_move_limit() || move < -model_move_limit());
+      end
+      model_moved_now = model_moved;
+      if (!fll_cfg.enable || fll_cfg.clear) model_moved = 1'b0;
+      else if (model_pull_big) model_moved = 1'b1;
+      else if (model_settled_now) model_moved = 1'b0;
       if (known_valid) begin
         if (model_words.size() == 0) begin
           errors++;
@@ -1333,6 +1587,7 @@ module tb_carrier_fll;
       track_sq    = 0.0;
       track_count = 0;
       lock_symbol = -1;
+      was_tracking = 1'b0;
       for (word = 0; word < nwords; word++) begin
         int rx_re [WORD_SYMS];
         int rx_im [WORD_SYMS];
@@ -1367,6 +1622,7 @@ module tb_carrier_fll;
           expect_cycle.delete();
           void_cycle.delete();
           pending_est.delete();
+          pending_turn.delete();
           quiet_until = cycle + 8;
           if (!fll_stat.tracking) begin
             errors++;
@@ -1448,6 +1704,16 @@ module tb_carrier_fll;
           end
         end
         if (lock_symbol < 0 && fll_stat.tracking) lock_symbol = word * WORD_SYMS;
+        // the first word after a switch to tracking carries the F of the switch to within a
+        // tracking update at the limit
+        if (fll_stat.tracking && !was_tracking && !fll_cfg.track_only
+            && (applied - longint'(fll_freq) > model_move_limit()
+                || applied - longint'(fll_freq) < -model_move_limit())) begin
+          errors++;
+          $error("tracking stage from word %0d, derotated with %0d while F is %0d", word, applied,
+                 fll_freq);
+        end
+        was_tracking = fll_stat.tracking;
         if (reset_left == 0) begin
           model_word_t w;
           w.first = word * WORD_SYMS;
@@ -1466,8 +1732,8 @@ module tb_carrier_fll;
       repeat (80) @(posedge i_clk);
 
       // summary
-      $display("scenario %s: %0d estimates, %0d stage changes, lock at symbol %0d", scenario,
-               est_seen, stage_changes, lock_symbol);
+      $display("scenario %s: %0d estimates, %0d fine updates, %0d stage changes, lock at symbol %0d",
+               scenario, est_seen, fine_seen, stage_changes, lock_symbol);
       $display("%0d tracking updates checked, stage checked in %0d clocks", track_updates,
                stage_checks);
       $display("final frequency %0d, residual %0.3e of the symbol rate, tracking %0d", fll_freq,
