@@ -24,6 +24,7 @@ module rdm_commit
     input  decim_cfg_t                    i_decim,
     input  decim_cfg_t                    i_decim_active,
     input  logic                          i_bank,
+    input  logic                          i_spare_free,
     input  logic                          i_next_sym_valid,
     input  logic          [         31:0] i_next_sym,
     input  logic          [    LEN_W-1:0] i_frame_len,
@@ -77,7 +78,8 @@ module rdm_commit
     ST_IDLE   = 3'd0,
     ST_FIND   = 3'd1,
     ST_FLIGHT = 3'd2,
-    ST_HOLD   = 3'd3
+    ST_HOLD   = 3'd3,
+    ST_DRAIN  = 3'd4
   } state_e;
 
   // request and mapping state
@@ -88,9 +90,16 @@ module rdm_commit
   logic   decim_change;
   logic   start;
   logic   immediate;
+  logic   bank_settle;
 
+  // A commit starts only once no word of the inactive bank is left in the chain. The bank
+  // flips at the end of the strobe clock and the spare flag follows one clock later, so the
+  // flag is not trusted in the strobe clock and the one after it.
+  logic   settle_r;
+
+  assign bank_settle = o_apply.bank || settle_r;
   assign decim_change = i_decim.stages != i_decim_active.stages;
-  assign start = (pending_r || i_req) && (state_r == ST_IDLE);
+  assign start = (pending_r || i_req) && (state_r == ST_IDLE) && i_spare_free && !bank_settle;
 
   // out of lock or with a new decimation every group applies at once
   assign immediate = !i_sync_lock || decim_change;
@@ -266,6 +275,7 @@ module rdm_commit
       bank_wait_r     <= 1'b0;
       bank_from_r     <= 1'b0;
       hold_r          <= '0;
+      settle_r        <= 1'b0;
       threshold_r     <= '0;
       target_r        <= '0;
       o_apply         <= '0;
@@ -283,6 +293,7 @@ module rdm_commit
       o_sync_cut    <= 1'b0;
       finish_r      <= 1'b0;
       switch_r      <= switch_nxt;
+      settle_r      <= o_apply.bank;
 
       // an immediate commit shows done one clock after its start, so done always rises again
       if (finish_r) done_r <= 1'b1;
@@ -348,8 +359,20 @@ module rdm_commit
           if (bank_wait_r && i_bank != bank_from_r) bank_wait_r <= 1'b0;
           if ((left_r & ~fire) == '0) begin
             bank_wait_r <= 1'b0;
-            done_r      <= !(pending_r || i_req);
-            state_r     <= ST_IDLE;
+            if (!i_sync_lock || i_dropout.active) begin
+              done_r  <= !(pending_r || i_req);
+              state_r <= ST_IDLE;
+            end else begin
+              state_r <= ST_DRAIN;
+            end
+          end
+        end
+
+        // the frames before the target still read the old bank until they reach the demapper
+        ST_DRAIN: begin
+          if (i_spare_free && !bank_settle) begin
+            done_r  <= !(pending_r || i_req);
+            state_r <= ST_IDLE;
           end
         end
 
@@ -372,7 +395,11 @@ module rdm_commit
 
 `ifndef SYNTHESIS
   a_one_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_FLIGHT |-> !(o_stat.done));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_FLIGHT || state_r == ST_DRAIN |-> !(o_stat.done));
+
+  a_start_spare_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> i_spare_free);
 
   a_apply_groups_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -440,6 +440,23 @@ module rdm_top
       .o_evt       (sync_evt)
   );
 
+  // words of each frame bank still ahead of the demapper
+  logic [1:0] bank_free;
+
+  rdm_cfg_bank u_bank (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_bank          (frame_bank),
+      .i_write         (commit_apply.bank),
+      .i_dropout_active(dropout.active),
+      .i_sync_active   (sync_stat.state != SYNC_SEARCH),
+      .i_out_valid     (sync_valid),
+      .i_out_tags      (sync_tags),
+      .i_last_valid    (final_valid),
+      .i_last_tags     (final_tags),
+      .o_free          (bank_free)
+  );
+
   rdm_commit #(
       .LANES(LANES)
   ) u_commit (
@@ -453,6 +470,7 @@ module rdm_top
       .i_decim         (shadow_decim),
       .i_decim_active  (decim_cfg),
       .i_bank          (frame_bank),
+      .i_spare_free    (bank_free[!frame_bank]),
       .i_next_sym_valid(sync_next_valid),
       .i_next_sym      (sync_next_sym),
       .i_frame_len     (sync_frame_len),

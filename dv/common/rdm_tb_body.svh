@@ -1904,10 +1904,21 @@ task automatic test_dr7();
   int ahead;
   real at;
   int next_mod;
-  logic [31:0] status;
+  int pre;
+  int second_mod;
+  bit second;
+  logic [15:0] next_ring1, next_ring2;
+  logic [31:0] next_eq_ctrl;
+  bit eq_change;
+  string next_key;
+  longint waited, errors_before;
+  logic [31:0] status, first_status;
   next_mod = int'(MOD_8PSK);
+  pre = 4;
   void'($value$plusargs("next_modulation=%d", next_mod));
-  wait_frames(4, frame_cycles());
+  void'($value$plusargs("pre_frames=%d", pre));
+  second = $value$plusargs("second_mod=%d", second_mod);
+  wait_frames(pre, frame_cycles());
   rdm_dpi_sb_restart();
 
   // the channel switches at frame n0. The block takes the first frame start that the
@@ -1920,18 +1931,71 @@ task automatic test_dr7();
   void'($value$plusargs("commit_at=%f", at));
   wait_input_frame(n0 - 1, 0.0);
   rdm_dpi_frame_set("modulation", next_mod);
+  next_ring1 = ring1;
+  next_ring2 = ring2;
+  void'($value$plusargs("next_ring1=%h", next_ring1));
+  void'($value$plusargs("next_ring2=%h", next_ring2));
+  rdm_dpi_frame_set("ring1", longint'(next_ring1));
+  rdm_dpi_frame_set("ring2", longint'(next_ring2));
+  ring1 = next_ring1;
+  ring2 = next_ring2;
   rdm_dpi_frame_apply();
   wait_input_frame(n0 - ahead, at);
   apb.write(REG_FRAME_MODE, {11'h0, 5'(pilot_code), 7'h0, 1'(pilot_en), 6'h0, 2'(next_mod)});
+  // settings of the other group committed with the frame set
+  eq_change = $value$plusargs("next_eq_ctrl=%h", next_eq_ctrl);
+  if (eq_change) apb.write(REG_EQ_CTRL, next_eq_ctrl);
+  if ($test$plusargs("next_ring1") || $test$plusargs("next_ring2")) begin
+    apb.write(REG_DEMAP_RING, {ring2, ring1});
+    apb.write(REG_EQ_RADIUS, 32'(rdm_dpi_cma_radius(next_mod, int'(ring1), int'(ring2))));
+  end
   commit_now();
+
+  // A second commit of the frame set, requested as soon as the first has flipped the bank,
+  // must wait until the frames before n0 have left the demapper with the old bank.
+  if (second) begin
+    apb.read(REG_COMMIT_STATUS, first_status);
+    status = first_status;
+    while (status[2] == first_status[2]) apb.read(REG_COMMIT_STATUS, status);
+    apb.write(REG_FRAME_MODE, {11'h0, 5'(pilot_code), 7'h0, 1'(pilot_en), 6'h0, 2'(second_mod)});
+    commit_now();
+    $display("dr7: second commit to modulation %0d requested at cycle %0d, COMMIT_STATUS 0x%08h",
+             second_mod, cycle, status);
+  end
+
+  // An equalizer change restarts the adaptation at n0, so only the frames before n0 must be
+  // clean. They are counted once the scoreboard has matched frame n0 - 1.
+  if (eq_change) begin
+    waited = 0;
+    while (rdm_dpi_sb_get("last_number") < n0 - 1 && waited < 20 * longint'(frame_cycles())) begin
+      @(posedge clk);
+      waited++;
+    end
+    errors_before = rdm_dpi_sb_get("bit_errors") + rdm_dpi_sb_get("structure_errors")
+        + rdm_dpi_sb_get("unmatched") + rdm_dpi_sb_get("lost");
+    $display("dr7: equalizer change at frame %0d, %0d frames up to frame %0d, %0d errors in them",
+             n0, rdm_dpi_sb_get("frames"), rdm_dpi_sb_get("last_number"), errors_before);
+    if (rdm_dpi_sb_get("last_number") < n0 - 1) fail("dr7: frame before the change not delivered");
+    if (errors_before != 0) fail("dr7: frames before the equalizer change not clean");
+  end
   wait_frames(5, frame_cycles());
   apb.read(REG_COMMIT_STATUS, status);
+  for (int k = 0; k < 20 && (status[0] || status[3] || !status[1]); k++) begin
+    wait_frames(1, frame_cycles());
+    apb.read(REG_COMMIT_STATUS, status);
+  end
+  // short frames need more than five frames for the new modulation to reach the port
+  next_key = next_mod == 1 ? "frames_8psk" : next_mod == 2 ? "frames_16apsk" : "frames_32apsk";
+  for (int k = 0; k < 20 && rdm_dpi_sb_get(next_key) == 0; k++) wait_frames(1, frame_cycles());
   $display("dr7: channel switched to modulation %0d at frame %0d, COMMIT_STATUS 0x%08h", next_mod,
            n0, status);
   $display("dr7: %0d qpsk frames and %0d frames of the new modulation", rdm_dpi_sb_get("frames_qpsk"),
-           rdm_dpi_sb_get(next_mod == 1 ? "frames_8psk" : next_mod == 2 ? "frames_16apsk" : "frames_32apsk"));
-  check_clean("dr7", 4);
-  if (rdm_dpi_sb_get("frames_qpsk") == 0 || rdm_dpi_sb_get("frames") == rdm_dpi_sb_get("frames_qpsk"))
+           rdm_dpi_sb_get(next_key));
+  if (status[0] || status[3] || !status[1])
+    fail($sformatf("dr7: commits not done, COMMIT_STATUS 0x%08h", status));
+  if (!eq_change) check_clean("dr7", 4);
+  if (!eq_change && (rdm_dpi_sb_get("frames_qpsk") == 0
+      || rdm_dpi_sb_get("frames") == rdm_dpi_sb_get("frames_qpsk")))
     fail("dr7: frames of both modulations expected");
   if (dm_checked == 0) fail("no demapper beat checked");
 endtask

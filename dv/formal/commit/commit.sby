@@ -11,12 +11,12 @@ progress: mode bmc
 progress: depth 30
 # The in-lock tasks set every upstream latency to 0, which leaves LEAD at 5 * LANES strobes,
 # so that a commit requested in the first clock after reset reaches its switch, its ted
-# strobe and done by clock 9 (the reach task covers each). At the shipped latencies the
+# strobe and done by clock 10 (the reach task covers each). At the shipped latencies the
 # switch lies at least 63 clocks after the start, beyond any depth that the solver reaches.
 # The latencies set only LEAD and the upstream thresholds, whose samples-left input is a
 # free value here.
 reach: mode cover
-reach: depth 10
+reach: depth 11
 long_locked: mode bmc
 long_locked: depth 10
 

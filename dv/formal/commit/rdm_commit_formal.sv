@@ -22,6 +22,7 @@ module rdm_commit_formal
     input decim_cfg_t                 i_decim,
     input decim_cfg_t                 i_decim_active,
     input logic                       i_bank,
+    input logic                       i_spare_free,
     input logic                       i_next_sym_valid,
     input logic       [         31:0] i_next_sym,
     input logic       [    LEN_W-1:0] i_frame_len,
@@ -69,6 +70,7 @@ module rdm_commit_formal
       .i_decim         (i_decim),
       .i_decim_active  (i_decim_active),
       .i_bank          (i_bank),
+      .i_spare_free    (i_spare_free),
       .i_next_sym_valid(i_next_sym_valid),
       .i_next_sym      (i_next_sym),
       .i_frame_len     (i_frame_len),
@@ -100,8 +102,9 @@ module rdm_commit_formal
     ictl_switch <= i_rst_n && ictl_switch_early;
   end
 
-  // out of lock and without new requests the unit goes idle within IDLE_BOUND clocks, which
-  // covers a decimation hold in flight and a second one for the request pending behind it
+  // out of lock, without new requests and with the inactive bank out of the chain, the unit
+  // goes idle within IDLE_BOUND clocks, which covers a decimation hold in flight and a second
+  // one for the request pending behind it
   logic              busy;
   logic              unlocked_wait;
   logic [       4:0] wait_r;
@@ -110,15 +113,18 @@ module rdm_commit_formal
   logic [STEP_W-1:0] step_r;
   logic              init_r = 1'b1;
 
-  // ST_FLIGHT of the unit, which the formal front end cannot reach through the hierarchy
+  // ST_FLIGHT and ST_DRAIN of the unit, which the formal front end cannot reach through the
+  // hierarchy
   localparam logic [2:0] FLIGHT = 3'd2;
+  localparam logic [2:0] DRAIN = 3'd4;
 
   assign busy = stat.pending || stat.in_flight;
-  assign unlocked_wait = busy && !i_sync_lock && !i_req && i_place_valid;
+  assign unlocked_wait = busy && !i_sync_lock && !i_req && i_place_valid && i_spare_free;
 
   always_ff @(posedge i_clk) begin
     init_r       <= 1'b0;
-    start_wait_r <= i_rst_n && stat.pending && !stat.in_flight;
+    start_wait_r <= i_rst_n && stat.pending && !stat.in_flight && i_spare_free
+        && !u_dut.bank_settle;
     switching_r  <= i_rst_n && ictl_switch;
     step_r       <= switch_step;
     if (!i_rst_n || !unlocked_wait) begin
@@ -285,6 +291,8 @@ module rdm_commit_formal
 
 `ifdef FORMAL_LOCKED
   always_comb begin
+    // the frames before each target leave the chain at once
+    assume (i_spare_free);
     assume (i_sync_lock);
     assume (!i_dropout.active);
     assume (i_decim.stages == i_decim_active.stages);
@@ -385,7 +393,8 @@ module rdm_commit_formal
       if (in_flight_r && apply.other) assert (other_fire_ok_r);
 
       // done only when every group has applied once
-      assert (!u_dut.finish_r && 3'(u_dut.state_r) <= FLIGHT);
+      assert (!u_dut.finish_r
+              && (3'(u_dut.state_r) <= FLIGHT || 3'(u_dut.state_r) == DRAIN));
       if (3'(u_dut.state_r) == FLIGHT) assert (u_dut.left_r.other);
       if (3'(u_dut.state_r) != FLIGHT) assert (!u_dut.bank_wait_r);
       if (3'(u_dut.state_r) == FLIGHT) assert (upstream == commit_apply_t'(~u_dut.left_r));
@@ -404,7 +413,9 @@ module rdm_commit_formal
     end
   end
 `elsif FORMAL_PROGRESS
+  // the bound holds once no frame of the inactive bank is left in the chain
   always_comb begin
+    assume (i_spare_free);
     if (i_rst_n && !init_r) assert (wait_r < IDLE_BOUND);
   end
 `else
@@ -413,6 +424,10 @@ module rdm_commit_formal
       // one commit at a time, and done only when nothing is left
       assert (!(stat.done && busy));
       if (start_wait_r) assert (!stat.pending);
+
+      // a commit starts only with the inactive bank out of the chain and settled
+      if (u_dut.start) assert (i_spare_free && !u_dut.bank_settle);
+      if (3'(u_dut.state_r) == DRAIN) assert (!stat.done && u_dut.left_r == '0);
 
       // a group applies at most once per commit
       if (3'(u_dut.state_r) == FLIGHT) assert ((u_dut.fire & ~u_dut.left_r) == '0);
@@ -430,7 +445,7 @@ module rdm_commit_formal
 
   a_pending_starts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stat.pending && !stat.in_flight |=> !stat.pending);
+    stat.pending && !stat.in_flight && i_spare_free && !u_dut.bank_settle |=> !stat.pending);
 
   a_switch_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

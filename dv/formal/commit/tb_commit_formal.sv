@@ -13,6 +13,7 @@ module tb_commit_formal;
   decim_cfg_t                 decim;
   decim_cfg_t                 decim_active;
   logic                       bank;
+  logic                       spare_free;
   logic                       next_sym_valid;
   logic       [         31:0] next_sym;
   logic                       arm;
@@ -39,6 +40,7 @@ module tb_commit_formal;
       .i_decim         (decim),
       .i_decim_active  (decim_active),
       .i_bank          (bank),
+      .i_spare_free    (spare_free),
       .i_next_sym_valid(next_sym_valid),
       .i_next_sym      (next_sym),
       .i_frame_len     (14'd300),
@@ -87,6 +89,9 @@ module tb_commit_formal;
     switch_done = u_props.ictl_switch && pick(0, 49) == 0;
     if (u_props.apply.bank) flip_at = c + pick(1, 6);
     if (c == flip_at) bank = !bank;
+    // the inactive bank stays in use for a while after each flip
+    if (c == flip_at) spare_free = 1'b0;
+    else if (pick(0, 99) == 0) spare_free = 1'b1;
   endtask
 
   always @(posedge clk) begin
@@ -102,6 +107,7 @@ module tb_commit_formal;
     decim = '0;
     decim_active = '0;
     bank = 1'b0;
+    spare_free = 1'b1;
     next_sym_valid = 1'b0;
     next_sym = '0;
     arm = 1'b0;

@@ -12,6 +12,7 @@ module tb_commit;
   localparam longint ARM_AHEAD = 450;
   localparam longint SYNC_LAG = 120;
   localparam longint OUT_LAG = 800;
+  localparam longint DEMAP_LAG = 1650;
   localparam longint ONE = 64'd1 << 32;
 
   logic clk;
@@ -26,6 +27,7 @@ module tb_commit;
   decim_cfg_t decim;
   decim_cfg_t decim_active;
   logic bank;
+  logic spare_free;
   logic next_valid;
   logic [31:0] next_sym;
   logic arm;
@@ -65,6 +67,7 @@ module tb_commit;
       .i_decim         (decim),
       .i_decim_active  (decim_active),
       .i_bank          (bank),
+      .i_spare_free    (spare_free),
       .i_next_sym_valid(next_valid),
       .i_next_sym      (next_sym),
       .i_frame_len     (LEN_W'(FRAME)),
@@ -195,6 +198,7 @@ module tb_commit;
       out_valid = 1'b0;
       out_sym = '0;
       out_flush = '0;
+      spare_free = 1'b1;
       plant_target = 64'h7fff_ffff_ffff;
     end else begin
       longint n;
@@ -234,6 +238,14 @@ module tb_commit;
       next_valid = lock;
       out_valid = 1'b1;
       out_sym = 32'(sync_input() - OUT_LAG);
+
+      // the inactive bank is free once every frame armed with it has passed the demapper
+      spare_free = 1'b1;
+      foreach (frame_bank[f]) begin
+        if (frame_bank[f] != bank && f + FRAME > sync_input() - OUT_LAG - DEMAP_LAG) begin
+          spare_free = 1'b0;
+        end
+      end
       out_flush = '0;
       if (plant && ictl_request) plant_target = (longint'(switch_strobe) - skew) / 2;
       if (plant && plant_left > 0 && sync_input() - OUT_LAG + WORD_SYMS > plant_target) begin
@@ -241,6 +253,17 @@ module tb_commit;
         out_flush = 8'hf0;
         plant_left--;
       end
+    end
+  end
+
+  // no bank strobe while frames armed with the inactive bank are still ahead of the demapper
+  int bank_strobes;
+
+  always @(posedge clk) begin
+    #0.2;
+    if (rst_n && apply.bank) begin
+      bank_strobes++;
+      check(spare_free, "bank strobe while frames of the inactive bank are in flight");
     end
   end
 
@@ -372,6 +395,9 @@ module tb_commit;
     check(stat.done, "commit in lock never finished");
     check(seen == '1, $sformatf("groups applied %b", seen));
     target = (longint'(switch_strobe) - skew) / 2;
+    check(!frame_bank.exists(target - FRAME) || sync_input() - OUT_LAG - DEMAP_LAG >= target,
+          $sformatf("done with the demapper at %0d, before the target %0d",
+                    sync_input() - OUT_LAG - DEMAP_LAG, target));
     if (target != want && target != want + FRAME) begin
       check(0, $sformatf("target %0d, expected %0d", target, want));
     end
@@ -419,6 +445,7 @@ module tb_commit;
     rewrite_step = 1'b0;
     watch_upstream = 1'b0;
     upstream_seen = 0;
+    bank_strobes = 0;
     if (!$value$plusargs("test=%s", test)) test = "unlocked";
     reset_all();
     repeat (3) @(negedge clk);
@@ -486,6 +513,37 @@ module tb_commit;
         wait (stat.done);
         @(negedge clk);
         check(!stat.in_flight && !stat.pending, "a third commit started");
+      end
+      "drain": begin
+        // a second request as soon as the bank flips waits until the first target has
+        // passed the demapper, and a commit cut short by a loss of lock holds the next one
+        // back the same way
+        logic bank_before;
+        lock = 1'b1;
+        repeat (200) @(negedge clk);
+        bank_before = bank;
+        pulse_req();
+        wait (bank != bank_before);
+        pulse_req();
+        check(stat.pending && stat.in_flight, "second request not pending while the first drains");
+        wait (stat.done);
+        check(bank == bank_before, "second commit did not flip the bank back");
+        @(negedge clk);
+        bank_before = bank;
+        pulse_req();
+        wait (bank != bank_before);
+        @(negedge clk);
+        lock = 1'b0;
+        @(negedge clk);
+        @(negedge clk);
+        check(stat.done && !spare_free, "loss of lock with the old bank in flight");
+        pulse_req();
+        check(apply == '0 && stat.pending, "immediate commit applied with the old bank in flight");
+        wait (apply.bank);
+        @(negedge clk);
+        @(negedge clk);
+        check(stat.done, "immediate commit not done after the bank freed");
+        check(bank_strobes == 4, $sformatf("%0d bank strobes, expected 4", bank_strobes));
       end
       "decim": begin
         lock = 1'b1;
