@@ -73,6 +73,7 @@ rtl/rdm_obuf_layout.sv
 rtl/rdm_obuf.sv
 rtl/rdm_dropout.sv
 rtl/rdm_cfg_bank.sv
+rtl/rdm_cfg_hold.sv
 rtl/rdm_commit.sv
 rtl/rdm_eq_filter_sym.sv
 rtl/rdm_eq_filter.sv

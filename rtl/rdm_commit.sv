@@ -39,6 +39,7 @@ module rdm_commit
     input  logic                          i_parity,
     input  logic                          i_switch_done,
     output commit_apply_t                 o_apply,
+    output logic                          o_apply_now,
     output logic                          o_ictl_switch,
     output logic          [   STEP_W-1:0] o_switch_step,
     output logic          [         31:0] o_switch_strobe,
@@ -279,6 +280,7 @@ module rdm_commit
       threshold_r     <= '0;
       target_r        <= '0;
       o_apply         <= '0;
+      o_apply_now     <= 1'b0;
       switch_r        <= 1'b0;
       o_switch_step   <= '0;
       o_switch_strobe <= '0;
@@ -288,6 +290,7 @@ module rdm_commit
       o_sync_cut      <= 1'b0;
     end else begin
       o_apply       <= '0;
+      o_apply_now   <= 1'b0;
       o_decim_flush <= 1'b0;
       o_rescale     <= 1'b0;
       o_sync_cut    <= 1'b0;
@@ -310,7 +313,8 @@ module rdm_commit
             done_r        <= 1'b0;
             o_switch_step <= i_step;
             if (immediate) begin
-              o_apply <= '1;
+              o_apply     <= '1;
+              o_apply_now <= 1'b1;
               if (decim_change) begin
                 o_decim_flush <= 1'b1;
                 o_rescale <= 1'b1;
@@ -335,9 +339,10 @@ module rdm_commit
 
         ST_FIND: begin
           if (!i_sync_lock || i_dropout.active) begin
-            o_apply <= '1;
-            done_r  <= !(pending_r || i_req);
-            state_r <= ST_IDLE;
+            o_apply     <= '1;
+            o_apply_now <= 1'b1;
+            done_r      <= !(pending_r || i_req);
+            state_r     <= ST_IDLE;
           end else if (find_done) begin
             o_switch_strobe <= target_strobe;
             left_r          <= '1;
@@ -353,8 +358,9 @@ module rdm_commit
         end
 
         ST_FLIGHT: begin
-          o_apply <= fire;
-          left_r  <= left_r & ~fire;
+          o_apply     <= fire;
+          o_apply_now <= !i_sync_lock || i_dropout.active;
+          left_r      <= left_r & ~fire;
           if (fire.bank) bank_wait_r <= 1'b1;
           if (bank_wait_r && i_bank != bank_from_r) bank_wait_r <= 1'b0;
           if ((left_r & ~fire) == '0) begin

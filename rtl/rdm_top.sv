@@ -51,6 +51,10 @@ module rdm_top
   track_cfg_t                    track_cfg;
   eq_cfg_t                       eq_cfg;
   demap_cfg_t                    demap_cfg;
+  carrier_cfg_t                  carrier_cfg_held;
+  track_cfg_t                    track_cfg_held;
+  demap_cfg_t                    track_demap_cfg;
+  demap_cfg_t                    demap_cfg_held;
 
   front_stat_t                   front_stat;
   front_evt_t                    front_evt;
@@ -84,6 +88,7 @@ module rdm_top
   logic          [   STEP_W-1:0] shadow_step;
   decim_cfg_t                    shadow_decim;
   commit_apply_t                 commit_apply;
+  logic                          commit_apply_now;
   commit_stat_t                  commit_stat;
   logic          [   STEP_W-1:0] commit_switch_step;
   dropout_t                      dropout;
@@ -485,6 +490,7 @@ module rdm_top
       .i_parity        (place_parity),
       .i_switch_done   (switch_done),
       .o_apply         (commit_apply),
+      .o_apply_now     (commit_apply_now),
       .o_ictl_switch   (commit_switch),
       .o_switch_step   (commit_switch_step),
       .o_switch_strobe (commit_switch_strobe),
@@ -516,11 +522,11 @@ module rdm_top
   ) u_carrier (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_cfg          (carrier_cfg),
+      .i_cfg          (carrier_cfg_held),
       .i_fll_cfg      (fll_cfg),
-      .i_track_cfg    (track_cfg),
+      .i_track_cfg    (track_cfg_held),
       .i_frame_cfg    (frame_cfg),
-      .i_demap_cfg    (demap_cfg),
+      .i_demap_cfg    (track_demap_cfg),
       .i_dropout      (dropout),
       .i_rescale      (commit_rescale),
       .i_rescale_shift(commit_rescale_shift),
@@ -556,15 +562,88 @@ module rdm_top
       .o_evt          (carrier_evt)
   );
 
+  // Settings of the other group that act after the synchronizer. A commit in lock loads them
+  // as its target start leaves the synchronizer, so each reader keeps the earlier value until
+  // the first word that holds only target frame symbols has left it.
+  rdm_cfg_hold #(
+      .WIDTH($bits(carrier_cfg_t))
+  ) u_hold_carrier (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (carrier_cfg),
+      .i_load (commit_apply.other),
+      .i_now  (commit_apply_now),
+      .i_bank (frame_bank),
+      .i_valid(ff_valid),
+      .i_tags (ff_tags),
+      .o_cfg  (carrier_cfg_held)
+  );
+
+  rdm_cfg_hold #(
+      .WIDTH($bits(track_cfg_t) + $bits(demap_cfg_t))
+  ) u_hold_track (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  ({track_cfg, demap_cfg}),
+      .i_load (commit_apply.other),
+      .i_now  (commit_apply_now),
+      .i_bank (frame_bank),
+      .i_valid(final_valid),
+      .i_tags (final_tags),
+      .o_cfg  ({track_cfg_held, track_demap_cfg})
+  );
+
+  // the demapper reads its settings up to its latency after its input
+  localparam int DEMAP_LAT = 17;
+
+  rdm_cfg_hold #(
+      .WIDTH($bits(demap_cfg_t)),
+      .DELAY(DEMAP_LAT)
+  ) u_hold_demap (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (demap_cfg),
+      .i_load (commit_apply.other),
+      .i_now  (commit_apply_now),
+      .i_bank (frame_bank),
+      .i_valid(final_valid),
+      .i_tags (final_tags),
+      .o_cfg  (demap_cfg_held)
+  );
+
   if (HAS_EQ) begin : g_eq
+    eq_cfg_t    eq_cfg_wait;
+    eq_cfg_t    eq_cfg_held;
+    demap_cfg_t eq_demap_cfg;
+
+    rdm_cfg_hold #(
+        .WIDTH($bits(eq_cfg_t) + $bits(demap_cfg_t))
+    ) u_hold_eq (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_cfg  ({eq_cfg, demap_cfg}),
+        .i_load (commit_apply.other),
+        .i_now  (commit_apply_now),
+        .i_bank (frame_bank),
+        .i_valid(eq_valid),
+        .i_tags (eq_tags),
+        .o_cfg  ({eq_cfg_wait, eq_demap_cfg})
+    );
+
+    // the tap select is not shadowed
+    always_comb begin
+      eq_cfg_held = eq_cfg_wait;
+      eq_cfg_held.tap_sel = eq_cfg.tap_sel;
+    end
+
     rdm_eq #(
         .WORD_PTS(WORD_PTS)
     ) u_eq (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_cfg         (eq_cfg),
+        .i_cfg         (eq_cfg_held),
         .i_frame_cfg   (frame_cfg),
-        .i_demap_cfg   (demap_cfg),
+        .i_demap_cfg   (eq_demap_cfg),
         .i_timing_lock (ted_stat.lock),
         .i_frame_lock  (sync_stat.lock),
         .i_level_steady(level_steady),
@@ -623,7 +702,7 @@ module rdm_top
   ) u_demap (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_cfg      (demap_cfg),
+      .i_cfg      (demap_cfg_held),
       .i_frame_cfg(frame_cfg),
       .i_valid    (final_valid),
       .i_syms     (final_syms),

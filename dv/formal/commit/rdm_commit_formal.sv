@@ -39,6 +39,7 @@ module rdm_commit_formal
 );
 
   commit_apply_t              apply;
+  logic                       apply_now;
   logic                       ictl_switch_early;
   logic                       ictl_switch;
   logic          [STEP_W-1:0] switch_step;
@@ -85,6 +86,7 @@ module rdm_commit_formal
       .i_parity        (i_parity),
       .i_switch_done   (i_switch_done),
       .o_apply         (apply),
+      .o_apply_now     (apply_now),
       .o_ictl_switch   (ictl_switch_early),
       .o_switch_step   (switch_step),
       .o_switch_strobe (switch_strobe),
@@ -329,7 +331,7 @@ module rdm_commit_formal
   always_comb begin
     if (i_rst_n && !init_r && run_r) begin
       // no cut, flush or immediate apply in lock without a change of decimation
-      assert (!sync_cut && !decim_flush);
+      assert (!sync_cut && !decim_flush && !apply_now);
       if (start_r) assert (apply == '0);
 
       // the target starts at the next unarmed frame start and moves one frame at a time

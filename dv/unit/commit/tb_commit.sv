@@ -41,6 +41,7 @@ module tb_commit;
   logic switch_done;
 
   commit_apply_t apply;
+  logic apply_now;
   logic ictl_switch;
   logic [STEP_W-1:0] switch_step;
   logic [31:0] switch_strobe;
@@ -82,6 +83,7 @@ module tb_commit;
       .i_parity        (parity),
       .i_switch_done   (switch_done),
       .o_apply         (apply),
+      .o_apply_now     (apply_now),
       .o_ictl_switch   (ictl_switch),
       .o_switch_step   (switch_step),
       .o_switch_strobe (switch_strobe),
@@ -385,6 +387,7 @@ module tb_commit;
       if (apply.bank) fired[1] = cycles;
       if (apply.other) begin
         fired[0] = cycles;
+        check(!apply_now, "other group of a commit in lock marked as applied at once");
         other_flush = out_flush;
         other_sym = longint'(out_sym);
       end
@@ -456,7 +459,7 @@ module tb_commit;
         req = 1'b1;
         @(negedge clk);
         req = 1'b0;
-        check(apply == '1 && !sync_cut, "unlocked commit is not immediate");
+        check(apply == '1 && apply_now && !sync_cut, "unlocked commit is not immediate");
         check(!stat.done && !stat.pending && !stat.in_flight, "status while an unlocked commit applies");
         @(negedge clk);
         check(stat.done && !stat.pending && !stat.in_flight, "status after an unlocked commit");
