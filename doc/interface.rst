@@ -328,9 +328,10 @@ Frames shorter than the latency from the sample input to that check can be
 armed several frames ahead, and the target is then a later frame. Software
 sees ``COMMIT_STATUS.IN_FLIGHT`` while the commit is placed and ``BANK``
 change before the target frame is armed. ``DONE`` and
-``IRQ_STATUS.COMMIT_DONE`` are set when the word that holds the target start
-leaves the synchronizer. Frames from the target on leave with the new
-configuration, and earlier ones with the old.
+``IRQ_STATUS.COMMIT_DONE`` are set when the last word of the frames before the
+target has entered the demapper, about 1,650 symbols after the target start
+leaves the synchronizer, and ``IN_FLIGHT`` stays set until then. Frames from
+the target on leave with the new configuration, and earlier ones with the old.
 
 =========  ==================================================  =======================================
 group      registers                                           active structure
@@ -377,8 +378,26 @@ are queued or merged by the sequencer as its chapter states.
 The frame configuration is banked. ``o_frame_cfg[o_bank]`` is the active bank, the
 synchronizer samples ``o_bank`` at each frame start, and units downstream of the
 synchronizer select the bank per symbol from the tag. The bank strobe writes only
-the inactive bank, so the bank in use never changes under a frame. The other
-configuration structures are not banked and change on their strobe edge.
+the inactive bank, and a commit starts only when no word tagged with the
+inactive bank is left between the synchronizer and the demapper, so the bank
+of a frame never changes while the frame is in the chain. In lock this holds
+because each commit stays in flight until the frames before its target have
+reached the demapper. Out of lock, after a commit that flipped the bank at
+once, the next commit waits until a frame of the new bank has left the
+synchronizer or 768 words have left it (a dropout clock counts as a word),
+and until the words of the old bank have entered the demapper. If the
+synchronizer stayed in search since the last flip, only the second condition
+applies.
+
+The other configuration structures are not banked. The settings of the
+``other`` group that are read after the synchronizer (``o_carrier_cfg``,
+``o_track_cfg``, ``o_eq_cfg`` and ``o_demap_cfg``) are held in ``rdm_top`` at
+each reading unit, which takes the new values from the first word that holds
+only target frame symbols at its output (at the demapper, at its input plus
+its latency). Out of lock, and when a commit applies at once, the units take
+them in the clock after the strobe. ``o_sync_cfg``, ``o_fll_cfg`` and the
+dropout limit act on their strobe edge, and the other structures on the strobe
+edge of their group.
 
 The following orders are fixed where requests meet:
 
@@ -388,7 +407,8 @@ requests that meet                                        outcome
 shadow write completing before a group's strobe edge      included in that group
 shadow write completing on a group's strobe edge          not included (the strobe copies the value before that edge)
 frame start in the cycle before the bank strobe edge      synchronizer samples the old ``o_bank`` and the old active bank
-two bank strobes without a frame start in between         the second overwrites the bank the first one filled
+request while a commit is in flight                       starts when the frames before its target have entered the demapper
+request while the inactive bank is still in the chain     waits until its words have entered the demapper (rules above)
 ``CTRL.COMMIT`` and ``CTRL.CNT_CLEAR`` in one write       both act
 ``ICTL_STEP_LO``/``HI`` write after the commit starts     not included, it waits for the next commit
 lock loss or dropout before a commit's target             the commit applies at once and its switch at the target is dropped
@@ -482,7 +502,7 @@ register           bits    field             meaning
 ``CTRL``           0       ``COMMIT``        request a commit
 ``CTRL``           1       ``CNT_CLEAR``     clear every counter
 ``COMMIT_STATUS``  0       ``PENDING``       ``i_commit_stat.pending``, a request waits
-``COMMIT_STATUS``  1       ``DONE``          ``i_commit_stat.done``, the last commit has reached the output
+``COMMIT_STATUS``  1       ``DONE``          ``i_commit_stat.done``, the frames before the last commit's target have reached the demapper
 ``COMMIT_STATUS``  2       ``BANK``          current ``o_bank``
 ``COMMIT_STATUS``  3       ``IN_FLIGHT``     ``i_commit_stat.in_flight``, a commit is being applied
 =================  ======  ================  ============================================

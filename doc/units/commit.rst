@@ -11,6 +11,11 @@ start cannot be honoured, every group applies at once. ``rdm_regs`` copies a
 group of shadow registers to its active registers on the group's strobe of
 ``o_apply``.
 
+Two helpers in ``rdm_top`` complete the sequencer. ``rdm_cfg_bank`` tells it
+when the inactive frame bank is no longer read anywhere in the chain, and one
+``rdm_cfg_hold`` per reader delays the settings of the ``other`` group that are
+read after the synchronizer until the target frame reaches that reader.
+
 Groups
 ------
 
@@ -22,11 +27,12 @@ Group         Registers                                           Applied in loc
 ``derot``     ``derot_cfg``                                       upstream rule below
 ``mfilt``     ``mfilt_cfg``                                       upstream rule below
 ``ted``       ``ted_cfg`` and the ``ictl_cfg`` step               with ``i_switch_done``
-``bank``      ``frame_cfg`` into the inactive bank, bank flip,    before the target frame is
-              banked demapper, carrier, tracking and equalizer    armed (bank rule below)
-              settings
+``bank``      ``frame_cfg`` into the inactive bank, bank flip     before the target frame is
+                                                                  armed (bank rule below)
 ``other``     everything else                                     when the target frame start
-                                                                  leaves the synchronizer
+                                                                  leaves the synchronizer, and
+                                                                  at each reader after it by
+                                                                  the hold rule below
 ============  ==================================================  ==============================
 
 Ports
@@ -44,6 +50,8 @@ Port                     Direction  Use
 ``i_decim``              in         shadow ``decim_cfg_t``
 ``i_decim_active``       in         active ``decim_cfg_t``
 ``i_bank``               in         current bank (``rdm_regs`` ``o_bank``)
+``i_spare_free``         in         no word of the inactive bank is left in
+                                    the chain (``rdm_cfg_bank``)
 ``i_next_sym_valid``     in         ``rdm_demap_sync`` ``o_next_valid``
 ``i_next_sym``           in         ``rdm_demap_sync`` ``o_next_sym``
 ``i_frame_len``          in         ``rdm_demap_sync`` ``o_frame_len``
@@ -58,6 +66,9 @@ Port                     Direction  Use
 ``i_parity``             in         ``rdm_ictl`` ``o_parity``
 ``i_switch_done``        in         ``rdm_ictl`` ``o_switch_done``
 ``o_apply``              out        ``commit_apply_t``, one-clock strobes
+``o_apply_now``          out        the strobes of ``o_apply`` in the same
+                                    clock apply at once (immediate commit,
+                                    loss of lock or dropout)
 ``o_ictl_switch``        out        to ``rdm_ictl`` ``i_switch`` (level, one
                                     clock ahead of the request)
 ``o_switch_step``        out        to ``rdm_ictl`` ``i_switch_step`` and
@@ -107,15 +118,21 @@ Request and status
 ------------------
 
 ``i_req`` sets ``pending``. A request is started in the first clock in which
-no commit is in flight. While one is in flight a further request stays
-pending and starts after it, and requests that arrive while one is pending
-merge with it. ``o_stat`` is registered:
+no commit is in flight, ``i_spare_free`` is high and neither that clock nor
+the one before it carries a ``bank`` strobe. The bank flips at the end of the
+strobe clock and ``rdm_cfg_bank`` sees the flip one clock later, so
+``i_spare_free`` is not used in those two clocks. While one commit is in
+flight a further request stays pending and starts after it, and requests that
+arrive while one is pending merge with it. Every commit writes the inactive
+bank, so the start rule is what keeps a bank from being written while frames
+that read it are still in the chain. ``o_stat`` is registered:
 
 ===============  ================================================================
 Field            Meaning
 ===============  ================================================================
 ``pending``      a request has not started yet
-``in_flight``    a started commit has groups left to apply, or the decimation
+``in_flight``    a started commit has groups left to apply, the frames before
+                 its target have not all reached the demapper, or the decimation
                  hold is running
 ``done``         the last started commit has finished and no request came since
 ===============  ================================================================
@@ -228,15 +245,96 @@ left, ``i_out_valid`` is high and ``i_out_sym`` + n > P (as a signed 32-bit
 difference), where n is the number of zero bits of ``i_out_flush``, that is
 when the word holding the target start leaves the synchronizer. Flush symbols
 are never counted, so a partial or zero word of a flush never completes a
-commit for a later start. ``done`` is set with it.
+commit for a later start. The commit then stays in flight until
+``i_spare_free`` is high, which is when the last word of the frames before the
+target has entered the demapper, and ``done`` is set in the clock after that.
+A loss of lock or a dropout at this point does not end the commit, because
+the words already tagged still pass or are flushed to the demapper. The
+drain takes about 1,650 symbols after the target start leaves the
+synchronizer (250 clocks at 2.4 Gbaud, 15,500 at 37.5 Mbaud and 60,000 at
+9.375 Mbaud). A request that arrives while a commit is in flight therefore
+starts at the earliest when the previous target has reached the demapper, so
+its own target lies at least about 2,450 symbols (the synchronizer and the
+units up to the demapper) after the previous one.
 
 Loss of lock or a dropout (``i_dropout.active``) while a commit is being
-placed applies every group that is left at once and ends the commit.
+placed applies every group that is left at once, with ``o_apply_now`` high,
+and ends the commit.
 The switch request falls at the edge that raises those strobes
 (``o_ictl_switch`` one clock before it), and ``rdm_ictl`` drops the switch if
 it has not applied it yet, so the step
 changes with the ``ted`` strobe instead of at the target. The next commit
 then starts from an idle controller and takes effect by the rules above.
+
+Bank use (rdm_cfg_bank)
+-----------------------
+
+``rdm_cfg_bank`` gives ``o_free`` for each bank, and ``rdm_top`` passes the bit
+of the inactive bank to ``i_spare_free``. A symbol counts for a bank when its
+tag has a field other than ``FLD_NONE`` and that bank bit. A bank is free when
+both of these hold:
+
+- no word with such a symbol is between the synchronizer output and the
+  demapper input (a count per bank, up for each such word leaving the
+  synchronizer and down for each one entering the demapper, whose first stage
+  is the last that reads the frame bank),
+- the span of the bank has run out.
+
+The span covers frames that the synchronizer has armed and still reads but
+has not yet passed out. When the bank goes inactive and the synchronizer had
+left its search (``sync_stat.state`` not ``SYNC_SEARCH``) while the bank was
+active, the span is loaded with ``SPAN_WORDS`` (768 words, one frame of at
+most 4,256 symbols plus the synchronizer delay of 100 words). It counts down by one for every word leaving the synchronizer and
+every clock of ``i_dropout.active``, since the flush moves one word a clock
+and cuts the frames behind it. It is cleared by the first word leaving the
+synchronizer with a symbol of the new bank, because frames leave in the order
+they were armed. In lock that word is the target start, so the span never
+delays a commit in lock. Out of lock, after a commit that flipped the bank at
+once, the next commit waits until a frame of the new bank has left the
+synchronizer or until 768 words have left it, and in both cases until the
+words of the old bank have entered the demapper. If the synchronizer stayed in
+search since the last flip, no span is loaded, so commits made before the first
+samples or during a search are not held.
+
+An assertion checks that the bank strobe writes only a free bank, and that the
+counts neither overflow nor underflow.
+
+Holding the other group (rdm_cfg_hold)
+--------------------------------------
+
+``carrier_cfg``, ``track_cfg``, ``eq_cfg`` and ``demap_cfg`` are read after the
+synchronizer, between about 1,280 and 1,650 symbols behind it. ``rdm_regs``
+loads them with the ``other`` strobe, when the target start leaves the
+synchronizer, and a hold in ``rdm_top`` keeps the earlier value at each reader
+until the target frame has reached it:
+
+=============  ==============================  ======================================
+Hold           Settings                        Switches after
+=============  ==============================  ======================================
+carrier        ``carrier_cfg``                 the feedforward output (``o_ff_*``)
+track          ``track_cfg``, ``demap_cfg``    the carrier output (``o_tags``)
+               of the tracking slicer
+eq (gateway)   ``eq_cfg``, ``demap_cfg`` of    the equalizer output
+               the equalizer slicer
+demap          ``demap_cfg``                   the demapper input, plus 17 clocks
+                                               (its latency)
+=============  ==============================  ======================================
+
+On an ``other`` strobe without ``o_apply_now`` the hold records the current
+bank, which is the bank of the target, and keeps the value from before the
+strobe. It passes the new value from the clock after the first valid word at
+its point that holds a symbol of that bank and none of the other bank, so
+the words of earlier frames never see the new value. Because a unit may read
+a setting anywhere between its input and its output, each hold switches at
+the output of its reader, and the words of the target frame that enter the
+reader within its latency can still be processed with the earlier value. The
+latency is at most 17 clocks (the demapper), which is about 113 symbols at
+2.4 Gbaud and less than one word at 37.5 Mbaud, and the target frame begins
+with its unique word and header (at least 112 symbols). An ``other``
+strobe with ``o_apply_now`` passes the new value in the next clock at every
+hold. ``EQ_TAP_SEL`` is not shadowed and bypasses the hold. The ``other``
+settings read at the synchronizer or before it (``sync_cfg``,
+``dropout_limit``, ``fll_cfg``) act on the strobe.
 
 Reset
 -----
@@ -247,10 +345,13 @@ Assertions
 ----------
 
 A group applies at most once per commit, ``done`` is never set while a commit
-is placed in lock, the target is never armed with the old bank, the switch is
-requested more than LANES strobes before the target, ``o_switch_step`` stays
-stable while the switch is requested, ``o_ictl_switch`` is high only while a
-commit is in progress, and the bank flips within 8 clocks of its strobe.
+is placed or drained in lock, a commit starts only with ``i_spare_free``, the
+target is never armed with the old bank, the switch is requested more than
+LANES strobes before the target, ``o_switch_step`` stays stable while the
+switch is requested, ``o_ictl_switch`` is high only while a commit is in
+progress, and the bank flips within 8 clocks of its strobe. ``rdm_cfg_hold``
+asserts that a commit in lock never loads it while it still waits for the
+previous target.
 
 Limitations
 -----------
@@ -301,11 +402,20 @@ Run                      Content
 ``reset_hold``           reset held with a request and a decimation change at the
                          inputs, every strobe and status output at rest in reset and
                          in the first clock after it
+``drain``                a second request as soon as the bank flips starts only when the
+                         frames of the old bank have passed a demapper 1,650 symbols
+                         behind the output, and after a loss of lock with the old bank
+                         in flight an immediate commit waits the same way
 ``watchdog``             ``rdm_dropout``, see its chapter
 =======================  ==============================================================
 
 The ``dropout_flip`` run of ``dv/unit/sync`` checks the synchronizer side of
 a commit after a dropout (see its chapter).
+
+The unit bench models ``i_spare_free`` from the frames it armed, every
+``done`` of a commit in lock must come after the frame before the target has
+passed the demapper, and every ``bank`` strobe must find the inactive bank
+free.
 
 Inside ``rdm_top``, the top-level ``ctrl_commit`` run of both builds commits
 step changes in lock through the real synchronizer and controller and checks
