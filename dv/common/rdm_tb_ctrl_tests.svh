@@ -1498,6 +1498,9 @@ task automatic ctl_test_commit();
       for (int i = 0; i < 6; i++) begin
         int lead;
         lead = i < 3 ? 3 * rdm_dpi_frame_length() / 4 : $urandom_range(4, CTL_MIN_LEAD - 1);
+        // a different number of frames between the short-lead targets, so that their frame
+        // starts fall on different lanes
+        if (i >= 3) repeat ((i - 2) * ctl_frame_clocks) @(posedge clk);
         ctl_commit_step(i % 2 == 0 ? h + 2.0 ** -13 : h, lead,
                         $sformatf("commit %0d, requested %0d symbols ahead", i, lead), in_vector);
         any_inside |= in_vector;
