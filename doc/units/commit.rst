@@ -289,12 +289,9 @@ every clock of ``i_dropout.active``, since the flush moves one word a clock
 and cuts the frames behind it. It is cleared by the first word leaving the
 synchronizer with a symbol of the new bank, because frames leave in the order
 they were armed. In lock that word is the target start, so the span never
-delays a commit in lock. Out of lock, after a commit that flipped the bank at
-once, the next commit waits until a frame of the new bank has left the
-synchronizer or until 768 words have left it, and in both cases until the
-words of the old bank have entered the demapper. If the synchronizer stayed in
-search since the last flip, no span is loaded, so commits made before the first
-samples or during a search are not held.
+delays a commit in lock. If the synchronizer stayed in search since the last
+flip, no span is loaded, so commits made before the first samples or during a
+search are not held.
 
 An assertion checks that the bank strobe writes only a free bank, and that the
 counts neither overflow nor underflow.
