@@ -204,6 +204,12 @@ task automatic ctl_commit_wait(longint clocks, output bit ok);
   ctl_commit_poll(clocks, ok);
 endtask
 
+// A commit in lock is done once the frames before its target have reached the demapper, about
+// 2,450 symbols after the target start enters the synchronizer, so waits for it allow 3,000.
+function automatic longint ctl_drain_clocks();
+  return longint'(3000.0 * ctl_sps_in / real'(LANES));
+endfunction
+
 bit ctl_commit_open;
 
 task automatic ctl_commit_now();

@@ -1296,7 +1296,7 @@ task automatic ctl_test_random();
           step = ctl_step_value(2.0 * h);
           apb.write(REG_ICTL_STEP_LO, step[31:0]);
           apb.write(REG_ICTL_STEP_HI, {30'h0, step[33:32]});
-          ctl_commit_wait(6 * ctl_frame_clocks + 5000, ok);
+          ctl_commit_wait(6 * ctl_frame_clocks + ctl_drain_clocks() + 5000, ok);
           if (!ok) fail($sformatf("segment %0d: commit in lock not done within six frames", g));
           ctl_h_old = h;
         end else begin
@@ -1359,7 +1359,7 @@ task automatic ctl_commit_step(real h_new, int lead, string what, output bit in_
   while (target - lead < ctl_ontime + 8) target += rdm_dpi_frame_length();
   while (ctl_ontime < target - lead) @(posedge clk);
   request_symbol = ctl_ontime;
-  ctl_commit_wait(6 * ctl_frame_clocks + 5000, ok);
+  ctl_commit_wait(6 * ctl_frame_clocks + ctl_drain_clocks() + 5000, ok);
   if (!ok) fail($sformatf("%s: commit in lock not done within six frames", what));
   limit = 4 * ctl_frame_clocks;
   while (!ctl_switch_seen && limit > 0) begin
@@ -1687,7 +1687,7 @@ task automatic ctl_test_impair();
         if ($sscanf(gears.substr(start, i - 1), "%h", track_ctrl) != 1)
           fail($sformatf("front_track %s not understood", gears));
         apb.write(REG_FRONT_CTRL, 32'(track_ctrl));
-        ctl_commit_wait(6 * ctl_frame_clocks + 5000, ok);
+        ctl_commit_wait(6 * ctl_frame_clocks + ctl_drain_clocks() + 5000, ok);
         if (!ok) fail("front-end tracking shifts not committed");
         ctl_frames(settle, 0.0);
         start = i + 1;
