@@ -24,6 +24,7 @@ module rdm_commit
     input  decim_cfg_t                    i_decim,
     input  decim_cfg_t                    i_decim_active,
     input  logic                          i_bank,
+    input  logic                          i_spare_free,
     input  logic                          i_next_sym_valid,
     input  logic          [         31:0] i_next_sym,
     input  logic          [    LEN_W-1:0] i_frame_len,
@@ -38,6 +39,7 @@ module rdm_commit
     input  logic                          i_parity,
     input  logic                          i_switch_done,
     output commit_apply_t                 o_apply,
+    output logic                          o_apply_now,
     output logic                          o_ictl_switch,
     output logic          [   STEP_W-1:0] o_switch_step,
     output logic          [         31:0] o_switch_strobe,
@@ -77,7 +79,8 @@ module rdm_commit
     ST_IDLE   = 3'd0,
     ST_FIND   = 3'd1,
     ST_FLIGHT = 3'd2,
-    ST_HOLD   = 3'd3
+    ST_HOLD   = 3'd3,
+    ST_DRAIN  = 3'd4
   } state_e;
 
   // request and mapping state
@@ -88,9 +91,16 @@ module rdm_commit
   logic   decim_change;
   logic   start;
   logic   immediate;
+  logic   bank_settle;
 
+  // A commit starts only once no word of the inactive bank is left in the chain. The bank
+  // flips at the end of the strobe clock and the spare flag follows one clock later, so the
+  // flag is not trusted in the strobe clock and the one after it.
+  logic   settle_r;
+
+  assign bank_settle = o_apply.bank || settle_r;
   assign decim_change = i_decim.stages != i_decim_active.stages;
-  assign start = (pending_r || i_req) && (state_r == ST_IDLE);
+  assign start = (pending_r || i_req) && (state_r == ST_IDLE) && i_spare_free && !bank_settle;
 
   // out of lock or with a new decimation every group applies at once
   assign immediate = !i_sync_lock || decim_change;
@@ -266,9 +276,11 @@ module rdm_commit
       bank_wait_r     <= 1'b0;
       bank_from_r     <= 1'b0;
       hold_r          <= '0;
+      settle_r        <= 1'b0;
       threshold_r     <= '0;
       target_r        <= '0;
       o_apply         <= '0;
+      o_apply_now     <= 1'b0;
       switch_r        <= 1'b0;
       o_switch_step   <= '0;
       o_switch_strobe <= '0;
@@ -278,11 +290,13 @@ module rdm_commit
       o_sync_cut      <= 1'b0;
     end else begin
       o_apply       <= '0;
+      o_apply_now   <= 1'b0;
       o_decim_flush <= 1'b0;
       o_rescale     <= 1'b0;
       o_sync_cut    <= 1'b0;
       finish_r      <= 1'b0;
       switch_r      <= switch_nxt;
+      settle_r      <= o_apply.bank;
 
       // an immediate commit shows done one clock after its start, so done always rises again
       if (finish_r) done_r <= 1'b1;
@@ -299,7 +313,8 @@ module rdm_commit
             done_r        <= 1'b0;
             o_switch_step <= i_step;
             if (immediate) begin
-              o_apply <= '1;
+              o_apply     <= '1;
+              o_apply_now <= 1'b1;
               if (decim_change) begin
                 o_decim_flush <= 1'b1;
                 o_rescale <= 1'b1;
@@ -324,9 +339,10 @@ module rdm_commit
 
         ST_FIND: begin
           if (!i_sync_lock || i_dropout.active) begin
-            o_apply <= '1;
-            done_r  <= !(pending_r || i_req);
-            state_r <= ST_IDLE;
+            o_apply     <= '1;
+            o_apply_now <= 1'b1;
+            done_r      <= !(pending_r || i_req);
+            state_r     <= ST_IDLE;
           end else if (find_done) begin
             o_switch_strobe <= target_strobe;
             left_r          <= '1;
@@ -342,14 +358,27 @@ module rdm_commit
         end
 
         ST_FLIGHT: begin
-          o_apply <= fire;
-          left_r  <= left_r & ~fire;
+          o_apply     <= fire;
+          o_apply_now <= !i_sync_lock || i_dropout.active;
+          left_r      <= left_r & ~fire;
           if (fire.bank) bank_wait_r <= 1'b1;
           if (bank_wait_r && i_bank != bank_from_r) bank_wait_r <= 1'b0;
           if ((left_r & ~fire) == '0) begin
             bank_wait_r <= 1'b0;
-            done_r      <= !(pending_r || i_req);
-            state_r     <= ST_IDLE;
+            if (!i_sync_lock || i_dropout.active) begin
+              done_r  <= !(pending_r || i_req);
+              state_r <= ST_IDLE;
+            end else begin
+              state_r <= ST_DRAIN;
+            end
+          end
+        end
+
+        // the frames before the target still read the old bank until they reach the demapper
+        ST_DRAIN: begin
+          if (i_spare_free && !bank_settle) begin
+            done_r  <= !(pending_r || i_req);
+            state_r <= ST_IDLE;
           end
         end
 
@@ -372,7 +401,11 @@ module rdm_commit
 
 `ifndef SYNTHESIS
   a_one_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_FLIGHT |-> !(o_stat.done));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_FLIGHT || state_r == ST_DRAIN |-> !(o_stat.done));
+
+  a_start_spare_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> i_spare_free);
 
   a_apply_groups_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
