@@ -21,9 +21,14 @@ always @(posedge clk) begin
              "tracking" : "pull-in", input_symbols());
 end
 
+// channel symbols from the first input sample, the count in which the lock target is stated
+function automatic real ctl_acquire_symbols();
+  return input_symbols() - rdm_dpi_symbols_at(0.0);
+endfunction
+
 // Lock points from LOCK and FLL_STATE read back to back, as software polls them. A point is the
-// input symbol count when the read that first saw the lock was issued. It is late by at most one
-// poll (four clocks), and it can come three clocks before the FLL_STATE sample that saw the lock.
+// symbol count from the first input sample once both reads that first saw the lock have
+// returned. It is late by at most one poll and never earlier than the samples that saw the lock.
 // A lock that is lost clears its point. With stop_held the search ends once both are held.
 real ctl_poll_symbols;
 
@@ -37,12 +42,12 @@ task automatic ctl_poll_lock(real until_symbols, bit stop_held, output bit held)
   carrier_was = 1'b0;
   held = 1'b0;
   ctl_poll_symbols = 0.0;
-  last = input_symbols();
-  while (!(stop_held && held) && input_symbols() < until_symbols) begin
+  last = ctl_acquire_symbols();
+  while (!(stop_held && held) && ctl_acquire_symbols() < until_symbols) begin
     bit timing_now, carrier_now;
-    now = input_symbols();
     apb.read(REG_LOCK, lock);
     apb.read(REG_FLL_STATE, fll);
+    now = ctl_acquire_symbols();
     timing_now = lock[0];
     carrier_now = lock[1] && fll[1];
     if (timing_now && !timing_was) timing_lock_at = now;
@@ -64,6 +69,29 @@ task automatic ctl_poll_lock(real until_symbols, bit stop_held, output bit held)
                    first_sample));
 endtask
 
+// the frame, channel and FLL programming of the acquisition target, so that no run line can
+// move a run outside the stated conditions
+task automatic ctl_check_target(real sps, real ppm, real cfo);
+  logic [31:0] gain, interp_limit;
+  if (uw_len != 32 || data_len != 2048 || pilot_en != 1 || pilot_code != 31
+      || modulation != int'(MOD_QPSK) || esn0_db != 6.0 || ctl_stages != 0)
+    fail("run setup: acquisition runs take QPSK, UW 32, data 2,048, pilots every 1,024 at 6 dB without decimation");
+  if (sps < 2.40 - 1e-9 || sps > 3.20 + 1e-9)
+    fail($sformatf("run setup: %.4f samples per symbol, outside 2.40 to 3.20", sps));
+  if (rolloff < 0.20 - 1e-9 || rolloff > 0.35 + 1e-9)
+    fail($sformatf("run setup: roll-off %.4f, outside 0.20 to 0.35", rolloff));
+  if (ppm != 200.0 && ppm != -200.0)
+    fail($sformatf("run setup: symbol-clock offset %.1f ppm, not 200 ppm of either sign", ppm));
+  if (cfo != 0.01 && cfo != -0.01)
+    fail($sformatf("run setup: carrier offset %.4f of the symbol rate, not 1%% of either sign", cfo));
+  apb.read(REG_FLL_GAIN, gain);
+  apb.read(REG_FLL_LIMIT, interp_limit);
+  $display("%s: FLL_GAIN pull_shift %0d track_shift %0d, FLL_LIMIT %0d", run_name, gain[4:0],
+           gain[12:8], interp_limit[15:0]);
+  if (gain[4:0] != 5'd5 || gain[12:8] != 5'd8 || interp_limit[15:0] != 16'd606)
+    fail("run setup: acquisition runs take FLL_GAIN pull_shift 5 and track_shift 8 and FLL_LIMIT 606");
+endtask
+
 // one line of the acquisition sweep, with the lock points against the target
 function automatic void ctl_sweep_line(real sps, real ppm, real cfo, real limit);
   string verdict;
@@ -82,7 +110,7 @@ endfunction
 task automatic ctl_test_acquire();
   real baud, limit, ppm, cfo;
   bit held;
-  logic [31:0] gain, interp_limit, state;
+  logic [31:0] lock, state;
   baud  = LANES == TM_LANES ? 600.0 : 2400.0;
   limit = 20000.0;
   ppm = 0.0;
@@ -92,19 +120,22 @@ task automatic ctl_test_acquire();
   void'($value$plusargs("cfo=%f", cfo));
   ctl_fll_trace = 1'b1;
   ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
-  apb.read(REG_FLL_GAIN, gain);
-  apb.read(REG_FLL_LIMIT, interp_limit);
-  $display("%s: roll-off %.2f, FLL_GAIN pull_shift %0d track_shift %0d, FLL_LIMIT %0d", run_name,
-           rolloff, gain[4:0], gain[12:8], interp_limit);
+  $display("%s: roll-off %.2f", run_name, rolloff);
+  ctl_check_target(ctl_sps, ppm, cfo);
   ctl_poll_lock(2.0 * limit, 1'b0, held);
   check_lock_points("acquisition", limit);
   ctl_sweep_line(ctl_sps, ppm, cfo, limit);
 
-  // the lock holds, with the frames after it delivered
+  // the lock holds, with the frames after it delivered and none aborted
   rdm_dpi_sb_restart();
   ctl_wait_frames(4);
   check_delivered("after lock", 3);
+  if (rdm_dpi_sb_get("aborted") != 0)
+    fail($sformatf("acquisition: %0d frames after lock left aborted", rdm_dpi_sb_get("aborted")));
+  apb.read(REG_LOCK, lock);
   apb.read(REG_FLL_STATE, state);
+  if (!lock[0] || !lock[1])
+    fail($sformatf("acquisition: lock lost after the lock point, LOCK 0x%08h", lock));
   if (!state[1]) fail($sformatf("FLL left the tracking stage after lock, FLL_STATE 0x%08h", state));
 endtask
 
@@ -576,13 +607,10 @@ task automatic ctl_test_acquire_drawn();
   int frames, last_before;
   longint judged, deadline, judged_errors;
   bit held, lost_lock;
-  logic [31:0] lock, fll, gain, interp_limit;
+  logic [31:0] lock, fll;
   limit = 20000.0;
   frames = 2;
   void'($value$plusargs("clean_frames=%d", frames));
-  if (uw_len != 32 || data_len != 2048 || pilot_en != 1 || pilot_code != 31
-      || modulation != int'(MOD_QPSK) || esn0_db != 6.0)
-    fail("run setup: the drawn acquisition runs take QPSK, UW 32, data 2,048, pilots every 1,024 at 6 dB");
 
   // the channel of the seed
   ctl_draw_state = 64'(seed);
@@ -603,10 +631,7 @@ task automatic ctl_test_acquire_drawn();
            cfo < 0.0 ? "-" : "+", 100.0 * (cfo < 0.0 ? -cfo : cfo), phase, delay);
   ctl_fll_trace = 1'b1;
   ctl_start(baud, 0, esn0_db, ctl_bnt);
-  apb.read(REG_FLL_GAIN, gain);
-  apb.read(REG_FLL_LIMIT, interp_limit);
-  $display("%s: FLL_GAIN pull_shift %0d track_shift %0d, FLL_LIMIT %0d", run_name, gain[4:0],
-           gain[12:8], interp_limit);
+  ctl_check_target(sps, ppm, cfo);
   ctl_drawn_seen = rdm_dpi_sb_closed();
   ctl_drawn_errors_at = rdm_dpi_sb_get("bit_errors");
   ctl_drawn_watch = 1'b1;
@@ -620,13 +645,14 @@ task automatic ctl_test_acquire_drawn();
     return;
   end
 
-  // the frames begun after lock
+  // the frames begun after lock, with the lock point as a channel symbol index
   lock_at = timing_lock_at > carrier_lock_at ? timing_lock_at : carrier_lock_at;
+  lock_at += rdm_dpi_symbols_at(0.0);
   judged = rdm_dpi_tx_frames() - 1;
   if (rdm_dpi_frame_first_symbol(judged) < longint'(lock_at)) judged++;
   else
     while (judged > 0 && rdm_dpi_frame_first_symbol(judged - 1) >= longint'(lock_at)) judged--;
-  $display("%s: frames %0d to %0d, begun after lock, must leave matched or aborted", run_name, judged,
+  $display("%s: frames %0d to %0d, begun after lock, must leave matched", run_name, judged,
            judged + longint'(frames) - 1);
   lost_lock = 1'b0;
   deadline = cycle + longint'(frames + 4) * ctl_frame_clocks + 5000;
@@ -640,9 +666,8 @@ task automatic ctl_test_acquire_drawn();
     if (!lost_lock && !(lock[0] && lock[1] && fll[1])) begin
       lost_lock = 1'b1;
       fail($sformatf("drawn acquisition: lock lost at %.0f symbols, LOCK 0x%08h, FLL_STATE 0x%08h",
-                     input_symbols(), lock, fll));
+                     ctl_acquire_symbols(), lock, fll));
     end
-    repeat (16) @(posedge clk);
   end
   repeat (2) @(posedge clk);
   ctl_drawn_watch = 1'b0;
@@ -665,6 +690,8 @@ task automatic ctl_test_acquire_drawn();
     int i;
     i = ctl_drawn_find(n);
     if (i < 0) fail($sformatf("drawn acquisition: frame %0d, begun after lock, did not leave", n));
+    else if (ctl_drawn_kind[i] == FADE_CLOSED_ABORTED)
+      fail($sformatf("drawn acquisition: frame %0d, begun after lock, left aborted", n));
     else $display("%s: frame %0d left %s", run_name, n, ctl_closed_name(ctl_drawn_kind[i]));
   end
   expected_errors = real'(frames) * real'(data_len) * 2.0 * rdm_dpi_theory_ber(esn0_db - 0.2);
