@@ -575,6 +575,7 @@ longint ctl_drawn_errors_at;
 int ctl_drawn_kind[$];
 longint ctl_drawn_number[$];
 longint ctl_drawn_errors[$];
+real ctl_drawn_at[$];
 
 always @(negedge clk) begin
   if (ctl_drawn_watch) begin
@@ -584,6 +585,7 @@ always @(negedge clk) begin
       ctl_drawn_kind.push_back(rdm_dpi_sb_closed_kind(ctl_drawn_seen));
       ctl_drawn_number.push_back(rdm_dpi_sb_closed_number(ctl_drawn_seen));
       ctl_drawn_errors.push_back(total - ctl_drawn_errors_at);
+      ctl_drawn_at.push_back(ctl_acquire_symbols());
       ctl_drawn_seen++;
     end
     ctl_drawn_errors_at = total;
@@ -678,6 +680,9 @@ task automatic ctl_test_acquire_drawn();
     if (ctl_drawn_number[i] >= 0 && ctl_drawn_number[i] < judged) last_before = i;
   judged_errors = 0;
   foreach (ctl_drawn_kind[i]) begin
+    $display("%s: frame %0d (begun at symbol %0d) left %s at %.0f symbols", run_name,
+             ctl_drawn_number[i], ctl_drawn_number[i] < 0 ? -1 : rdm_dpi_frame_first_symbol(ctl_drawn_number[i]),
+             ctl_closed_name(ctl_drawn_kind[i]), ctl_drawn_at[i]);
     if (ctl_drawn_kind[i] == DRAWN_CLOSED_STRUCTURE)
       fail($sformatf("drawn acquisition: closed frame %0d left with a structure error", i));
     else if (i > last_before && ctl_drawn_kind[i] == DRAWN_CLOSED_UNMATCHED)
