@@ -80,8 +80,9 @@ endfunction
 
 // lock from reset on one channel of the acquisition target, counted from the first input sample
 task automatic ctl_test_acquire();
-  real baud, limit, ppm, cfo;
-  bit held;
+  real baud, limit, ppm, cfo, coarse, ramp_hz, rate;
+  int ramp;
+  bit held, coarse_set, terms;
   logic [31:0] gain, interp_limit, state;
   baud  = LANES == TM_LANES ? 600.0 : 2400.0;
   limit = 20000.0;
@@ -90,8 +91,12 @@ task automatic ctl_test_acquire();
   void'($value$plusargs("baud=%f", baud));
   void'($value$plusargs("ppm=%f", ppm));
   void'($value$plusargs("cfo=%f", cfo));
+  ctl_acquire_terms(baud * 1e6, coarse_set, coarse, ramp, ramp_hz, rate);
+  terms = coarse_set || ramp != 0;
   ctl_fll_trace = 1'b1;
+  if (coarse_set) smp.hold_low = 1'b1;
   ctl_start(baud * 1e6, 0, esn0_db, ctl_bnt);
+  if (coarse_set) ctl_acquire_coarse(coarse);
   apb.read(REG_FLL_GAIN, gain);
   apb.read(REG_FLL_LIMIT, interp_limit);
   $display("%s: roll-off %.2f, FLL_GAIN pull_shift %0d track_shift %0d, FLL_LIMIT %0d", run_name,
@@ -106,6 +111,66 @@ task automatic ctl_test_acquire();
   check_delivered("after lock", 3);
   apb.read(REG_FLL_STATE, state);
   if (!state[1]) fail($sformatf("FLL left the tracking stage after lock, FLL_STATE 0x%08h", state));
+  if (terms) ctl_acquire_applied(cfo, rate, interp_limit);
+endtask
+
+// The derotator's own terms of an acquisition run. +derot_cfo, a fraction of the symbol rate, is
+// written to DEROT_FREQ before the converter starts. +ramp_hz (Hz/s) or +ramp (register steps,
+// the channel then matching the register exactly) is a Doppler rate in the channel, and
+// +ramp_reg also programs it into DEROT_RAMP with ramp_en.
+task automatic ctl_acquire_terms(real baud_hz, output bit coarse_set, output real coarse,
+                                 output int ramp, output real ramp_hz, output real rate);
+  real fs;
+  coarse = 0.0;
+  ramp = 0;
+  ramp_hz = 0.0;
+  coarse_set = $value$plusargs("derot_cfo=%f", coarse);
+  void'($value$plusargs("ramp=%d", ramp));
+  void'($value$plusargs("ramp_hz=%f", ramp_hz));
+
+  // ramp = round(r L 2^56 / fs^2) (derotator chapter, Register fields)
+  fs = CTL_CLOCK_HZ * real'(LANES);
+  if (ramp != 0) ramp_hz = real'(ramp) * fs * fs / (real'(LANES) * 2.0 ** 56);
+  else ramp = int'(ramp_hz * real'(LANES) * 2.0 ** 56 / (fs * fs));
+  rate = ramp_hz / (baud_hz * baud_hz);
+  rdm_dpi_chan_set("cfo_rate", rate);
+  if ($test$plusargs("ramp_reg")) ctl_ramp = ramp;
+  if (coarse_set || ramp != 0)
+    $display("%s: DEROT_FREQ %s, Doppler rate %.4g Hz/s (%.3e cycles per symbol squared, DEROT_RAMP %0d, %s)",
+             run_name, coarse_set ? $sformatf("%.4f of the symbol rate", coarse) : "0", ramp_hz, rate,
+             ramp, $test$plusargs("ramp_reg") ? "ramp_en" : "off");
+endtask
+
+// DEROT_FREQ committed while the converter is held, so that the first sample already sees it
+task automatic ctl_acquire_coarse(real coarse);
+  bit ok;
+  longint freq;
+  freq = longint'(coarse / ctl_sps * 4294967296.0);
+  apb.write(REG_DEROT_FREQ, 32'(freq));
+  ctl_commit_wait(4000, ok);
+  if (!ok) fail("acquisition: the commit of DEROT_FREQ did not complete before the converter started");
+  $display("%s: DEROT_FREQ 0x%08h (%0d) before the converter starts", run_name, 32'(freq), freq);
+  smp.hold_low = 1'b0;
+endtask
+
+// the applied frequency after lock against the channel's, within one interp_limit
+task automatic ctl_acquire_applied(real cfo, real rate, logic [31:0] interp_limit);
+  logic [31:0] applied, slips;
+  longint loop, channel, bound, distance;
+  apb.read(ADDR_DEROT_FREQ_EST, applied);
+  ctl_fll_freq(loop);
+  channel = longint'((cfo + rate * rdm_dpi_symbols_at(real'(rdm_dpi_samples()))) / ctl_sps
+                     * 4294967296.0);
+  bound = longint'(real'(interp_limit) * 1024.0 / ctl_sps);
+  distance = ctl_fade_distance(longint'(signed'(applied)), channel);
+  read_counter(CNT_TRACK_SLIP, slips);
+  $display("%s: applied frequency %0d (F %0d), channel %0d, %0d away (bound %0d)", run_name,
+           longint'(signed'(applied)), loop, channel, distance, bound);
+  $display("%s: after lock %0d frames aborted, %0d cycle slips since reset", run_name,
+           rdm_dpi_sb_get("aborted"), slips);
+  if (distance > bound)
+    fail($sformatf("acquisition: applied frequency %0d away from the channel's, bound %0d", distance,
+                   bound));
 endtask
 
 // A fade lasts exactly +fade_cycles clocks. The reads made in it start every 64 clocks and stop
@@ -254,6 +319,37 @@ function automatic bit ctl_fade_good(longint number, bit allow_errors);
   return ctl_fade_clean.exists(number) || (allow_errors && ctl_fade_errors.exists(number));
 endfunction
 
+// +fade_mute takes the noise down with the signal, so the fade is silent at any Es/N0, and
+// +fade_dropout holds the input valid low instead, with the samples of that time lost as on a
+// real link
+bit ctl_fade_gap;
+
+always @(negedge clk) begin
+  if (ctl_fade_gap) begin
+    for (int l = 0; l < LANES; l++) begin
+      int re, im;
+      rdm_dpi_sample(re, im);
+    end
+  end
+end
+
+task automatic ctl_fade_begin();
+  if ($test$plusargs("fade_dropout")) begin
+    smp.hold_low = 1'b1;
+    ctl_fade_gap = 1'b1;
+  end else begin
+    rdm_dpi_fade(0.0);
+  end
+  if ($test$plusargs("fade_mute")) rdm_dpi_level_set(0.0);
+endtask
+
+task automatic ctl_fade_end();
+  rdm_dpi_fade(1.0);
+  rdm_dpi_level_set(1.0);
+  smp.hold_low = 1'b0;
+  ctl_fade_gap = 1'b0;
+endtask
+
 // The signal fades with valid high while the FLL tracks, with the channel noise kept on below
 // Es/N0 99 dB, and comes back. F must stay within one interp_limit of its value before the fade,
 // during the fade and through the recovery. Timing and frame lock must be held or regained, with
@@ -273,10 +369,11 @@ endfunction
 // the fade, made by a step of DEROT_FREQ committed out of lock. F must then end within one
 // interp_limit of its value before the fade less the step, and every frame closed from the start
 // of the fade must leave clean or aborted, because frames before a confirmed frequency are closed
-// (carrier chapter, Frames before a confirmed frequency).
+// (carrier chapter, Frames before a confirmed frequency). Where the channel makes bit errors, a
+// frame may instead leave matched with at most one frame's share of the bound above.
 task automatic ctl_test_fade_bound();
   real baud, limit, fade_end, timing_at, carrier_at, lock_at, clean_from, jump, recovery_limits, cfo;
-  real expected_errors, allowed_errors;
+  real expected_errors, allowed_errors, frame_allowed;
   int fade, frames;
   longint held, target, worst_fade, worst_after, bound, first_clean, judged, deadline, structure;
   longint step, freq, judged_errors, fade_start;
@@ -319,12 +416,14 @@ task automatic ctl_test_fade_bound();
   allow_errors = 1'b0;
   expected_errors = 0.0;
   allowed_errors = 0.0;
+  frame_allowed = 0.0;
   if (esn0_db < 99.0) begin
     expected_errors = real'(frames) * real'(data_len) * 2.0 * rdm_dpi_theory_ber(esn0_db - 0.2);
     if (expected_errors >= 0.01) begin
       if (modulation != int'(MOD_QPSK)) fail("fade: bit errors at this Es/N0 are judged for QPSK only");
       allow_errors = 1'b1;
       allowed_errors = expected_errors + 4.0 * $sqrt(expected_errors) + 2.0;
+      frame_allowed = expected_errors / real'(frames) + 4.0 * $sqrt(expected_errors / real'(frames)) + 2.0;
       $display("fade: the judged frames may carry %.1f bit errors in all (%.2f expected 0.2 dB below %.1f dB)",
                allowed_errors, expected_errors, esn0_db);
     end
@@ -348,7 +447,7 @@ task automatic ctl_test_fade_bound();
   jumped = 1'b0;
   step = 0;
   fade_start = cycle;
-  rdm_dpi_fade(0.0);
+  ctl_fade_begin();
   for (longint c = 64; c <= fade - 16; c += 64) begin
     ctl_fade_until(fade_start, c);
     ctl_fade_track_freq(held, worst_fade);
@@ -377,7 +476,7 @@ task automatic ctl_test_fade_bound();
   apb.read(REG_TED_INTEG_LO, integ);
   ctl_fade_until(fade_start, fade);
   ctl_fade_length(fade_start, fade);
-  rdm_dpi_fade(1.0);
+  ctl_fade_end();
   fade_end = input_symbols();
   apb.read(REG_FLL_STATE, state);
   $display("fade of %0d clocks ends at %.0f symbols: F 0x%08h before, furthest %0d away (bound %0d), FLL_STATE 0x%08h, timing integrator 0x%08h",
@@ -461,9 +560,15 @@ task automatic ctl_test_fade_bound();
         && !(allow_errors && ctl_fade_other_kind[i] == FADE_CLOSED_BIT_ERRORS))
       fail($sformatf("fade: frame %0d, begun after the bound, left %s", ctl_fade_other[i],
                      ctl_closed_name(ctl_fade_other_kind[i])));
-    else if (jump != 0.0 && ctl_fade_other_kind[i] != FADE_CLOSED_ABORTED)
-      fail($sformatf("fade: frame %0d, closed from the start of the fade, left %s", ctl_fade_other[i],
-                     ctl_closed_name(ctl_fade_other_kind[i])));
+    else if (jump != 0.0 && ctl_fade_other_kind[i] != FADE_CLOSED_ABORTED
+             && !(allow_errors && ctl_fade_other_kind[i] == FADE_CLOSED_BIT_ERRORS
+                  && ctl_fade_errors.exists(ctl_fade_other[i])
+                  && real'(ctl_fade_errors[ctl_fade_other[i]]) <= frame_allowed))
+      fail($sformatf("fade: frame %0d, closed from the start of the fade, left %s%s",
+                     ctl_fade_other[i], ctl_closed_name(ctl_fade_other_kind[i]),
+                     ctl_fade_errors.exists(ctl_fade_other[i]) ?
+                         $sformatf(" (%0d, at most %.1f allowed)", ctl_fade_errors[ctl_fade_other[i]],
+                                   frame_allowed) : ""));
   end
   judged_errors = 0;
   for (longint n = judged; n < judged + frames; n++) begin
