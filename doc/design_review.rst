@@ -465,8 +465,8 @@ Findings
        and the in-band loop held the timing integrator too, so the signal was
        never acquired unless software overrode the gains.
      - hang (no lock without software)
-     - A faint vector is a fade only once the loop has settled (a vector
-       within 12 dB of the target), and the fade flag clears after 2^13 clocks
+     - A faint vector is a fade only once the loop has settled (its level
+       average within 12 dB of the target), and the fade flag clears after 2^13 clocks
        together with the settled state, so the gain winds up again. The input
        level range is stated in the interface specification.
      - ``frontend/front_agc_weak``, ``frontend/front_level_step``,
@@ -825,10 +825,10 @@ Findings
      - Every pull-in estimate that is not held arms the switch, and a
        tracking estimate below ``interp_limit`` also switches when it agrees
        with the arming estimate within twice the limit (carrier chapter,
-       Stage switch). Some gateway channels still lock after 20,000 symbols
-       (README).
+       Stage switch). The target was still missed on some channels until
+       R61.
      - ``carrier/fll_pull_6db_uw32*``, ``ctrl_acquire_s*``,
-       ``ctrl_acquire_drawn_*`` of both builds (some fail).
+       ``ctrl_acquire_drawn_*`` of both builds.
    * - R58
      - A level step back up after a hold of 47,000 symbols (gateway, 8PSK at
        4.05 samples per symbol), and a silent fade behind one or two halfband
@@ -873,3 +873,63 @@ Findings
        decision clock, the newer estimate, which the RTL already used.
      - ``sync/refine_decide``, ``ctrl_fade_eq_relock_rand_s2``,
        ``ctrl_level_step_m30_8psk_sps3p7``.
+   * - R61
+     - The acquisition channels of R57. At 6 dB one pull-in estimate per
+       frame is about as noisy as ``interp_limit``, and each update moved F
+       by 0.6 to 0.8 of it, so the residual stayed near the limit for two to
+       four frames and carrier lock came after 20,000 symbols on 9 to 39
+       gateway and 3 to 9 telemetry channels. The switch to tracking could
+       also come while the last pull-in update was still on its way to the
+       words, so the first interpolated frame spanned two frequencies.
+     - target missed, bit errors
+     - In pull-in a tracking estimate over the same base frequency as the
+       arming estimate, and agreeing with it, sets F from that base (fine
+       update), and a far pull-in estimate takes 3/2 of the step unless the
+       previous one had the other sign. The switch waits for settled words
+       after a large update (carrier chapter, Updates, Fine updates, Stage
+       switch and Confirmation bound).
+     - ``carrier/fll_pull_6db_uw32*`` (CI and long), ``ctrl_acquire_drawn_*``
+       and ``ctrl_acquire_s*`` of both builds (221 channels each),
+       ``ctrl_level_m30_noiseless``, ``ctrl_commit_decim_hold``.
+   * - R62
+     - A second commit in lock requested as soon as the first has flipped
+       the bank, and an ``other`` setting (``EQ_CTRL`` restart) committed in
+       lock. The bank strobe rewrote the inactive frame bank while frames
+       tagged with it were still between the synchronizer and the demapper,
+       and the ``other`` group applied 1,280 to 1,650 symbols before its
+       readers saw the target. A QPSK frame was demapped as 8PSK, and two
+       frames before the target had bit errors, without the abort flag.
+     - data corruption
+     - A commit starts only once no word of the inactive bank is left in the
+       chain (``rdm_cfg_bank``), a commit in lock stays in flight until its
+       target has reached the demapper, and each reader of the ``other``
+       group holds the old value until the target reaches it
+       (``rdm_cfg_hold``, commit chapter).
+     - ``commit/drain``, ``dr7_second`` (both builds), ``dr7_eq_restart``,
+       ``dr7_second_2000`` (long lists).
+   * - R63
+     - A loss of frame lock without a dropout (a silent fade with valid
+       high). The equalizer restarted at once, while the frames received
+       whole before it were still in the synchronizer's output delay and the
+       feedforward line, and three of them left with 21 to 32 bit errors and
+       without the abort flag.
+     - data corruption
+     - Every loss of frame lock, and a fall of timing lock in frame lock, is
+       marked on the first word received after it, and the equalizer holds
+       both locks until that word has passed (synchronizer and equalizer
+       chapters).
+     - ``ctrl_dropout_inflight_fade`` (CI, listed for its last frame, README),
+       ``ctrl_dropout_inflight_fade_1200`` (long list).
+   * - R64
+     - Telemetry, a level step of -20 or -30 dB behind three to five
+       halfband stages. Single vectors of the narrowband signal rose above
+       the faint level, each ended the AGC's fade and restarted its hold, so
+       the hold never ran out and the DC estimate of the old level stayed.
+       MER fell to about 9 dB with bit errors in frames in lock.
+     - data corruption
+     - A set fade flag ends early only on a vector within 12 dB of the
+       target, and the loop settles on its level average (front-end and
+       matched-filter chapters).
+     - ``frontend/front_narrow_step``, the five ``ctrl_level_hold_*`` runs
+       of the telemetry long list and ``ctrl_level_hold_37m5_k5_m20_back``
+       (gateway).

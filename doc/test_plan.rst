@@ -333,19 +333,25 @@ this order:
 ``+pin_delay`` (converter samples) replace one draw and leave the others of the seed as
 they were. The run prints the drawn channel and the FLL's pull-in estimates.
 ``LOCK`` and ``FLL_STATE`` are read back to back over APB from the first input sample,
-as software polls them, and a lock point is the count of channel symbols at the input
-when the read that first saw the lock was issued. The search stops once timing lock and
+as software polls them, and a lock point is the count of input symbols, from the first
+input sample, once both reads that first saw the lock have returned. A run fails when its
+frame, channel or FLL programming lies outside the target's conditions. The search stops once timing lock and
 carrier lock are held together, or at 40,000 symbols, and both points must be at most
 20,000 symbols. The run then follows the frames that the channel begins after the later
-of the two points. The first two of them must leave matched or aborted, with no more bit
-errors in all than the uncoded QPSK BER at 5.8 dB gives, plus four standard deviations
-and two, and lock must hold until they have left. No frame closed after the last frame
+of the two points. The first two of them must leave matched and not aborted, with no
+more bit errors in all than the uncoded QPSK BER at 5.8 dB gives, plus four standard
+deviations and two, and lock must hold until they have left, read back to back. No frame closed after the last frame
 begun before lock may leave unmatched, and no frame of the run may leave malformed.
-The CI list of the gateway holds seeds 3, 40 and 43, and two pinned channels:
-``_s3_sps275_r29_mp`` (seed 3 at 2.75 samples per symbol, roll-off 0.29, -200 ppm and
-+1%) and ``_s2_sps245_r34_pp`` (seed 2 at 2.45 samples per symbol, roll-off 0.34,
-+200 ppm and +1%). The long lists hold seeds 1 to 64 of both builds, less those three
-in the gateway, and the two pinned channels in the telemetry build.
+The CI lists hold four pinned channels at several seeds each: 2.75 samples per symbol,
+roll-off 0.29, -200 ppm and +1% (``_s3_sps275_r29_mp``, ``_s65_...``, ``_s68_...``),
+2.71, 0.28, -200 ppm and +1% (``_s66_sps271_r28_mp``, ``_s67_...``), 2.72, 0.21, -200
+ppm and -1% (``_s67_sps272_r21_mm``, ``_s73_...``) and 2.45, 0.34, +200 ppm and +1%
+(``_s2_sps245_r34_pp``, ``_s67_...``, ``_s68_...``), and the gateway list also seeds 3,
+40 and 43. The long lists hold seeds 1 to 160 of both builds, less those of the CI
+lists, and the 16 corners of the ranges (2.40 and 3.20 samples per symbol, roll-off
+0.20 and 0.35, both signs of both offsets) at two seeds each (``_s161_sps240_r20_pp``
+to ``_s192_sps320_r35_mm``). ``make acquire-sweep`` runs every acquisition channel of
+both builds and prints one line per channel.
 
 The input-level runs use QPSK with pilots every 1,024 symbols, 200 ppm and a carrier
 offset of 1% of the symbol rate at the top rate of the build. The front end chapter

@@ -122,11 +122,11 @@ module rdm_carrier_fll
 
   // An estimate of at least four times the limit takes 3/2 of the step, so that the gains of
   // 0.6 to 0.8 that one pull_shift gives over 2.4 to 3.2 samples per symbol still take a residual
-  // of 1% of the symbol rate into the range of the fine updates in two frames. It needs a
-  // previous pull-in estimate of the same sign, because a change of sign shows an overshoot and
-  // gains above 1 would oscillate.
+  // of 1% of the symbol rate into the range of the fine updates in two frames. An estimate of the
+  // other sign than the previous pull-in estimate shows an overshoot and takes the plain step,
+  // so gains above 1 do not oscillate.
   assign est_far = (LIMIT_W'(est) >= limit4 || LIMIT_W'(est) <= -limit4)
-                && prev_valid_r && est[FLL_EST_W-1] == arm_est_r[FLL_EST_W-1];
+                && !(prev_valid_r && est[FLL_EST_W-1] != arm_est_r[FLL_EST_W-1]);
   assign pull_step_wide = est_far ? TRACK_W'(pull_wide) + (TRACK_W'(pull_wide) >>> 1)
                         : TRACK_W'(pull_wide);
 

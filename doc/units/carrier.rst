@@ -195,7 +195,7 @@ software sets them from the samples per symbol ``sps`` after decimation. An
 update changes the per-symbol frequency by ``g`` times the estimate, with
 ``g = sps 2^(3 - pull_shift)`` in pull-in and ``g = sps 2^(4 - track_shift)``
 in tracking, and a pull-in estimate of at least ``4 interp_limit`` moves it
-by ``3 g / 2`` when the previous pull-in estimate had the same sign. A tracking update from a reference fewer than 512 symbols after
+by ``3 g / 2`` unless the previous pull-in estimate had the other sign. A tracking update from a reference fewer than 512 symbols after
 the previous one is scaled by ``L / 512`` for that distance ``L`` in symbols,
 so that dense pilots do not raise the gain per symbol (Loop delay). The reset
 values (6 and 10) give ``g`` = 0.41 and 0.05 at ``sps`` = 3.3. A pull-in gain
@@ -325,8 +325,8 @@ frequency with the step
 
 ``delta_p = d + (d >>> 1)`` for ``|r_p| >= 4 interp_limit`` and ``delta_p =
 d`` otherwise, with ``d = (r_p 2^13) >>> pull_shift``, where the larger step
-also needs a previous pull-in estimate of the same pull-in stage with the sign
-of ``r_p``, so that the first estimate of a stage takes ``d``
+is not taken when the previous pull-in estimate of the same pull-in stage had
+the other sign than ``r_p``, so that the first estimate of a stage can take it
 
 ``delta_t = (s_g 2^5) >>> track_shift``, or ``(d_g 2^11) >>> track_shift``
 for a reference fewer than 1,024 half-symbols after the previous one
@@ -344,14 +344,16 @@ estimate as residual. The larger step brings 1% of the symbol rate into the
 range of the fine updates (below) in two updates for ``0.6 <= g <= 0.8``, the
 gains that one ``pull_shift`` gives over 2.4 to 3.2 samples per symbol. A
 change of sign shows that the last update overshot, so the larger step is not
-taken then. For ``g > 1`` every update overshoots, so the larger step is never
-taken and every update leaves ``|1 - g|`` (0.2 at 4.8 samples per symbol with
-``pull_shift`` 5, ``g`` = 1.2, where a larger step on every far estimate would
-leave 0.8 and keep pull-in swinging for many frames). For ``2/3 < g <= 1`` the
-plain and the larger step alternate, and for ``g <= 2/3`` every far estimate
-after the first takes the larger step. The worst case over all gains below 2
-is therefore ``max(|1 - g|, |1 - 3 g / 2|)`` per update for ``g <= 1``, at
-most 0.5 for ``0.5 <= g <= 1``, and ``|1 - g|`` above.
+taken then. For ``g > 1`` every update overshoots, so only the first estimate
+of a stage takes the larger step and leaves ``|1 - 3 g / 2|``, and every later
+update leaves ``|1 - g|`` (0.8 and then 0.2 at 4.8 samples per symbol with
+``pull_shift`` 5, ``g`` = 1.2, which costs one estimate against the plain step,
+while a larger step on every far estimate would leave 0.8 each time and keep
+pull-in swinging for many frames). For ``2/3 < g <= 1`` the plain and the
+larger step alternate, and for ``g <= 2/3`` every far estimate takes the
+larger step. The worst case is therefore ``max(|1 - g|, |1 - 3 g / 2|)`` per
+update for ``g <= 1``, at most 0.5 for ``0.5 <= g <= 1``, and ``|1 - g|``
+above after the first update.
 
 The loop's dropout starts with the first word after ``i_dropout.start`` that
 carries ``i_cut_mark``, which is the first word received after the cut, and
@@ -453,13 +455,12 @@ followed by the estimate over the frequency that it set two references later
 in the gateway and one or two in the telemetry build. The time to the first
 interpolated frame is bounded in Confirmation bound. ``make acquire-sweep``
 measures it from the first input sample on every acquisition channel of the
-lists at 6 dB (unique word 32, ``P`` = 1,024, 93 per build): 11,207 to 19,204
-symbols in the gateway and 10,920 to 16,644 in the telemetry build. In the
-loop bench sweep (``fll_pull_6db_uw32`` runs of the long list) 54 of 60 runs
-reach the tracking stage 8,040 to 11,536 symbols after the first symbol. The
-other six, all at 2.4 samples per symbol, reach it at 12,592 symbols, past
-the bench's bound of 12,000, because at ``g`` = 0.6 the first update leaves 0.4
-of the residual and one estimate more is needed.
+lists at 6 dB (unique word 32, ``P`` = 1,024, 221 per build): 9,048 to 19,124
+symbols in the gateway and 8,728 to 18,824 in the telemetry build. Every run
+of the loop bench sweep (``fll_pull_6db_uw32`` runs of the long list, 2.4 to
+3.2 samples per symbol) reaches the tracking stage within the bench's bound
+of 12,000 symbols, and ``fll_pull_6db_uw32_s48`` (``g`` = 1.2) within one
+frame more.
 
 Settling
 ~~~~~~~~
@@ -512,9 +513,9 @@ the first interpolated frame starts within ``4 L`` = 8,832 symbols of the
 first frame in step. Every frame in step gives a pull-in estimate at most 355
 symbols after its start, because the count after the update of the frame
 before ends earlier. Without noise the first two updates leave at most 1,678
-of a carrier of 1% of the symbol rate (41,943), the first (plain) step at
-most 0.4 of it and the second (larger) at most 0.1 at ``g`` = 0.6 and 0.2 at
-``g`` = 0.8. The third estimate arms the
+of a carrier of 1% of the symbol rate (41,943). The first (larger) step leaves
+at most 0.2 of it (0.1 at ``g`` = 0.6, an overshoot of 0.2 at ``g`` = 0.8),
+and the second at most 0.2 of that. The third estimate arms the
 switch, and the tracking estimate of the pilot reference of the same frame,
 at most 1,371 symbols after its start, has the same base and resolves the
 residual within its step of 3,641. Below the limit it asks for the switch,

@@ -609,7 +609,7 @@ module tb_carrier_fll;
     if (enabled && i_rst_n && cycle > quiet_until) begin
       if (u_fll.est_valid) begin
         pending_est.push_back(longint'(u_fll.est));
-        // an estimate without a previous one of the pull-in stage, or of the other sign
+        // an estimate after a previous one of the pull-in stage with the other sign
         pending_turn.push_back(model_no_boost(longint'(u_fll.est)));
       end
       if (fll_stat.freq != $past(
@@ -644,8 +644,8 @@ module tb_carrier_fll;
             $error("pull-in update without an estimate");
           end else begin
             step = (pending_est[pending_est.size()-1] <<< 13) >>> fll_cfg.pull_shift;
-            // 3/2 of the step for an estimate of at least four times the limit with the sign of
-            // the previous pull-in estimate
+            // 3/2 of the step for an estimate of at least four times the limit, unless the
+            // previous pull-in estimate had the other sign
             if ((pending_est[pending_est.size()-1] >= 4 * longint'(fll_cfg.interp_limit)
                  || pending_est[pending_est.size()-1] <= -4 * longint'(fll_cfg.interp_limit))
                 && !pending_turn[pending_turn.size()-1])
@@ -746,9 +746,9 @@ module tb_carrier_fll;
   bit     model_moved;
   bit     model_moved_now;
 
-  // the 3/2 step needs a previous pull-in estimate of the pull-in stage with the same sign
+  // no 3/2 step after a previous pull-in estimate of the pull-in stage with the other sign
   function automatic bit model_no_boost(longint est);
-    return !model_prev_valid || ((est < 0) != (model_arm_est < 0));
+    return model_prev_valid && ((est < 0) != (model_arm_est < 0));
   endfunction
 
   // largest pull-in move of F after which the switch need not wait, the tracking step of an
@@ -1379,7 +1379,7 @@ module tb_carrier_fll;
           "fll_pull_6db_uw32_s275", "fll_pull_6db_uw32_s275_neg", "fll_pull_6db_uw32_s48": begin
         // the gateway acquisition frame, where the pull-in gain is 0.6 to 0.7 and the spread of
         // one estimate is about the limit, and at 4.8 samples per symbol a gain of 1.2 that
-        // overshoots at every update and so never takes the 3/2 step
+        // overshoots at every update and so takes the 3/2 step on the first estimate only
         frame_cfg[0]         = make_cfg(32, 2048, 1'b1, 31);
         frame_cfg[1]         = frame_cfg[0];
         freq0                = scenario == "fll_pull_6db_uw32_neg"
@@ -1395,7 +1395,9 @@ module tb_carrier_fll;
         fll_cfg.interp_limit = 16'd606;
         track_mean_limit     = 4.0e-5;
         track_rms_limit      = 8.0e-5;
-        lock_limit           = LOCK_LIMIT_6DB;
+        // a gain above 1 overshoots once more with the first 3/2 step, which costs one frame
+        lock_limit           = scenario == "fll_pull_6db_uw32_s48" ? LOCK_LIMIT_6DB + 2240
+                             : LOCK_LIMIT_6DB;
       end
       "fll_short_uw16": begin
         // frames of 2 data symbols without pilots, so the next frame starts in the word that

@@ -302,7 +302,7 @@ sum form and have not been measured again.
 | uncoded QPSK BER against theory at 1 dB in lock, 80,000 symbols, unique word of 16, 32 and 64 symbols, no frame lost | within 0.2 dB | 0.120, 0.045 and 0.096 dB (telemetry); 0.136, 0.079 and 0.118 dB (gateway) | `make test` (`dr9_uw16`), `make test-long` (`dr9_uw32`, `dr9_uw64`) |
 | same with a 64-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.080 dB (telemetry), 0.094 dB (gateway), 489 frames each, none lost or unmatched, on 84872ed | `make test-long` (`dr9_uw64_long`) |
 | same with a 16-symbol unique word over 10^6 symbols, no frame lost or unmatched | within 0.2 dB | 0.137 dB (telemetry), 0.186 dB (gateway), 489 frames each, none lost or unmatched and no header failure, on 84872ed | `make test-long` (`dr9_uw16_long`) |
-| timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024, `FLL_GAIN` pull_shift 5 and track_shift 8, `FLL_LIMIT` 606 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 17,634 symbols (telemetry), 7,211 and 18,014 symbols (gateway) in `acquire`; over 64 channels drawn from the stated ranges (2.4 to 3.2 samples per symbol, roll-off 0.20 to 0.35, both signs of both offsets) and two pinned ones, timing lock at 1,349 to 3,485 symbols (telemetry) and 5,398 to 13,717 symbols (gateway), carrier lock after 20,000 symbols on 3 channels (telemetry, up to 21,969) and 9 (gateway, up to 24,524), a miss, see the known issues | `make test` (`acquire`, `ctrl_acquire_s24_mp`, `ctrl_acquire_drawn_*`), `make test-long` (`ctrl_acquire_s*`, `ctrl_acquire_drawn_s*`) |
+| timing and carrier lock from 200 ppm and 1% carrier offset at 6 dB, pilots every 1,024, `FLL_GAIN` pull_shift 5 and track_shift 8, `FLL_LIMIT` 606 | within 20,000 symbols | timing lock at 1,790 and carrier lock at 12,292 symbols (telemetry), 7,211 and 11,772 symbols (gateway) in `acquire`; over the 221 acquisition channels of each build (160 drawn from the stated ranges of 2.4 to 3.2 samples per symbol, roll-off 0.20 to 0.35 and both signs of both offsets, the 16 corners of the ranges with two noise seeds each, and pinned ones), timing lock at 1,350 to 5,212 symbols (telemetry) and 5,399 to 13,743 symbols (gateway), carrier lock at 8,728 to 18,824 symbols (telemetry) and 9,048 to 19,124 symbols (gateway), met on every channel; three gateway channels then abort a frame after lock (known issues) | `make test` (`acquire`, `ctrl_acquire_s24_mp`, `ctrl_acquire_drawn_*`), `make acquire-sweep` (every channel of the CI and long lists) |
 | FLL pull-in from +2% and -2% of the symbol rate, 20 dB | none stated | carrier lock at 18,650 and 18,650 symbols (telemetry), 20,170 and 20,170 symbols (gateway) | `make test` (`pullin_pos`, `pullin_neg`) |
 | noiseless MER after lock with a DC offset of 5% of full scale, IQ imbalance of 1 dB and 5 degrees, 200 ppm, roll-off 0.10 (gateway 32APSK, telemetry 8PSK) | none stated (no MER is specified at these converter limits) | 40.09 dB (gateway, B_L*T 5e-4), 40.22 dB (telemetry, 1e-3) over the run's window; over 16 frames, as low as 36.64 dB (gateway) and 36.05 dB (telemetry) in 4 of 16 runs with random carrier phase and signs (interface specification, Sample input, run by hand); with a 10 kHz/s ramp and an all-pass channel as well (0.3, the stated limit, in the gateway, and 0.05, beyond the stated limit of 0.02, in the telemetry build) 39.43 dB (gateway) and 38.46 dB (telemetry, `impair_all`); timing and carrier lock at 7,238 and 6,998 symbols (gateway), 1,797 and 6,598 symbols (telemetry) | `make test` (`impair_dc_iq`, `impair_all`) |
 | same with a Doppler ramp of 10 kHz/s, register programmed and FLL alone, and a stress ramp of about 1e-9 of the symbol rate per symbol with the register | none stated | stress ramp 39.70 dB (gateway, B_L*T 5e-4), 40.48 dB (telemetry, 1e-3); the 10 kHz/s runs 40.32 and 40.32 dB (gateway), 41.59 and 41.59 dB (telemetry), measured in the sum form before the average became the reset form | `make test` (`impair_ramp_stress`), `make test-long` (`impair_ramp_reg`, `impair_ramp_fll`) |
@@ -558,44 +558,6 @@ weakness found by a test or by reading, with its reason. Failing runs are listed
 in `dv/known_failures.txt` so that they are reported without failing CI.
 
 Not built or not run:
-- Carrier lock at 6 dB misses the 20,000 symbols of the target on some
-  channels. Over 64 channels drawn from the stated ranges and two pinned
-  ones (`ctrl_acquire_drawn_*`) the gateway locks after 20,000 symbols on 9
-  (20,041 to 24,524 symbols) and the telemetry build on 3 (20,834 to
-  21,969). These runs are known failures: in the gateway
-  `ctrl_acquire_drawn_s3`, `_s40`, `_s43` and `_s2_sps245_r34_pp` of the CI
-  list and `_s4`, `_s7`, `_s10`, `_s61` and `_s63` of the long list, in the
-  telemetry build `_s3`, `_s4` and `_s10`, and also the six gateway
-  channels `ctrl_acquire_s245_mp_32`, `s24_pm_41`, `s26_mp_47`, `s275_mp_23`, `s275_pm_25` and `s275_pp_21`
-  (20,074 to 21,229 symbols with the back-to-back poll), the late seeds of
-  four pinned channels (`ctrl_acquire_drawn_s68_sps275_r29_mp`,
-  `_s67_sps271_r28_mp`, `_s73_sps272_r21_mm` and `_s67_sps245_r34_pp`,
-  20,080 to 24,560 in the gateway and 23,038 in the telemetry build, long
-  lists) and the loop-bench run
-  `carrier/fll_pull_6db_uw32_s275_neg`. At 6 dB the pull-in estimate of one
-  frame is as noisy as `interp_limit` (about 500 to 900 against 606), and
-  every pull-in update moves `F` by about 0.6 of it at `pull_shift` 5, so
-  the residual stays near the limit for several frames and the switch
-  comes a frame or two late. Two changes of the stage switch were tried: a
-  tracking estimate that agrees with the arming estimate within twice the
-  limit switches (kept, carrier chapter, Stage switch), and the same test
-  alone without the old arming test, which made two channels slower. The kept
-  change brought `ctrl_acquire_s24_mp` from 20,219 to 18,060 symbols and the
-  telemetry channels `_s40` and `_s3_sps275_r29_mp` below the target, and left
-  the lock points of the gateway's drawn channels as they were. A
-  first attempt on an earlier release opened pull-in runs at frames out of
-  step before confirmation and lost frames of the 16-symbol unique-word
-  runs, so it was taken out. Holding the pull-in updates once the residual
-  is within the unambiguous range of the tracking estimate, or a smaller
-  pull-in gain near the limit, is not built. A further change was built
-  and not taken into this release: tracking estimates in pull-in set `F`
-  directly once they agree with an arming estimate over the same base, and
-  far pull-in estimates take 3/2 of the step. It brought every drawn and
-  listed channel of both builds to 8,722 to 17,864 symbols, but its landing
-  step changes `F` in the clock in which pilot interpolation starts, which
-  put bit errors into `ctrl_level_m30_noiseless` and `ctrl_level_m30_20db`,
-  and at 4.8 samples per symbol the 3/2 step makes pull-in oscillate
-  (`ctrl_commit_decim_hold`).
 - `make pnr` is not complete, so the target fails. Of the gateway units it
   names, only `rdm_dropout`, `rdm_commit` (earlier RTL) and
   `rdm_demap_sync_search` are routed, all with port delays from the ideal edge.
@@ -667,8 +629,9 @@ Not built or not run:
   a case split and on helper invariants written for today's `rdm_demap_metric`
   and `rdm_carrier_fll_est`, so a change to either module can make them fail,
   which fails the row. Every unit has at least four rows and one per 200 lines
-  of its RTL; `rdm_top`, the two build wrappers and the common package have
-  none. Rows whose line moved (M31, and M143, M145 and M146 after the
+  of its RTL; `rdm_top`, the two build wrappers, the common package and the
+  commit's bank tracker and setting holds (`rdm_cfg_bank`, `rdm_cfg_hold`)
+  have none. Rows whose line moved (M31, and M143, M145 and M146 after the
   coefficient range check) are applied by the runner to the nearest matching
   line.
 - Not made (Area): the carrier's CORDIC iterations paired per register stage,
@@ -735,6 +698,66 @@ Failing runs and missed targets:
   `impair_all_neg_ap02` run at the limit.
 
 Weaknesses found by tests or by reading:
+- Carrier lock at 6 dB meets 20,000 symbols on every acquisition channel of
+  the lists with a margin of about 900 symbols at worst (19,124 symbols,
+  gateway `ctrl_acquire_drawn_s185_sps320_r35_pp`). The carrier chapter's
+  bound puts the first interpolated frame within four frames (8,832 symbols)
+  of the first frame in step, and within five when one pull-in estimate
+  lies more than twice `interp_limit` from the residual (about one estimate
+  in twenty at 6 dB). The first frame in step came as late as 9,900 symbols
+  in the gateway, so such a channel with that estimate can reach about
+  20,900 symbols (reasoned, not seen in the 442 runs).
+- Gateway `ctrl_acquire_drawn_s8`, `_s27` and `_s185_sps320_r35_pp` (long
+  list, known failures): carrier lock is in time, but the first frame that
+  begins after it leaves aborted. Before the FLL change 13 telemetry
+  channels did the same. The tracking estimates after a switch with a
+  residual near the limit reach about 1.6 `interp_limit`; the cause of the
+  abort was not analysed.
+- Telemetry `ctrl_rate_37m5_k4` (long list, known failure): at 37.5 Mbaud
+  behind four halfband stages with frames of 384 symbols, two of the four
+  judged frames now leave aborted (2 delivered, 3 expected). The switch to
+  tracking waits for settled words after a large pull-in update, 160 words
+  or about three such frames; the run passed before the FLL change. Not
+  analysed further.
+- At 6 dB the pull-in estimates after a real carrier step of 1% of the
+  symbol rate in a fade or dropout scatter by 800 to 1,300, more than the
+  `interp_limit` within which two held estimates must agree, so the loop
+  holds three to six estimates or all of them and relocks late or not within
+  20,000 symbols of the end of the gap (gateway `ctrl_fade_jump_neg_6db`,
+  `_cfo1_6db`, `ctrl_reacquire_dropout_jump_6db`, long list, known failures;
+  the interface specification gives no bound). In
+  `gateway/ctrl_fade_jump_neg_6db` the synchronizer's tags also differ from
+  its model in one bit (the bank, as read from outside) on 94 words after the
+  DEROT_FREQ step is committed out of lock; not analysed. In
+  `ctrl_fade_jump_10k_6db` of both builds a frame that begins about 500
+  symbols before the loop reaches tracking leaves unaborted with about twice
+  the bit errors allowed.
+- A Doppler ramp about 10^6 times the stated limit (DEROT_RAMP 2e9, removed
+  by the register to within 132 units of `F`) gives 16 to 20 tracking-section
+  slips and two or three aborted frames of four in the telemetry build
+  (`telemetry/ctrl_acquire_ramp_stress_reg`, `_neg_reg`, `_derot`, long list,
+  known failures), also at 100 dB. Half that ramp is clean.
+- A commit in lock is done about 2,450 symbols after its target start enters
+  the synchronizer (60,000 clocks at 9.375 Mbaud), and a commit starts only
+  once the inactive bank has left the chain, so words that stopped in the
+  chain without a dropout would hold commits back. Each held `other` setting
+  switches at its reader's output, so the unique word and header of the
+  target frame can still see the old value for up to the demapper's 17
+  clocks. The 768-word span of `rdm_cfg_bank` for frames that the
+  synchronizer holds out of lock is reasoned, not measured.
+- `ctrl_commit_fll_clear` and `ctrl_commit_decim_hold` pass at their CI
+  seeds but fail at other seeds (`+seed=2` to `6`), on the released RTL as
+  well: the first frame accepted after an FLL clear leaves with one or two
+  bit errors and no abort flag, its frequency still about 5% of the offset
+  from where it settles, and after a decimation commit with the loop on hold
+  the first frame after the relock has 18 bit errors in its first data
+  symbols. Not analysed further.
+- In the front end a fade ends early only on a vector within 12 dB of the
+  target, so a narrowband signal 20 dB down could still end a hold with a
+  single vector 8 dB above its mean (not seen). `frontend/mfilt_agc` fails
+  its no-fade check at seeds 2, 25 and 26 of 30 (single faint vectors of
+  filtered noise at four lanes), passes at the CI seed, and did so before
+  the change of the fade rule.
 - The timing step that a word carries to the carrier is the one in force when
   it enters the synchronizer, so a few words around a step switch in lock
   carry a step slightly off. An FLL disable committed in lock splits its
@@ -772,10 +795,16 @@ Weaknesses found by tests or by reading:
   frame that ends fewer than 4 symbols before the cut position is passed on
   whole in the gateway build, although the equalizer filters its last
   symbols with the points after the cut. Not run.
-- The dropout's lock-loss mark passes the carrier's feedforward section in a
-  queue of two. Two dropouts closer than that queue allows are excluded by
-  reasoning and an assertion only; no run places them. The tracking section
-  still holds its phase from the clock of the dropout.
+- Every loss of frame lock, and a fall of timing lock in frame lock, is
+  marked on the first word received after it and passes the carrier's
+  feedforward section in a queue of four. A timing lock that flickers faster
+  than the section drains can fill the queue, and a mark that finds it full
+  moves the newest entry to its own word, so the equalizer then restarts late;
+  no run fills it. The timing lock is sampled at the synchronizer input, a
+  few words after the samples it describes. After the restart the equalizer
+  adapts as soon as the locks return, also on words received before them. A
+  loss of frame lock without a dropout still reaches the FLL at once. The
+  tracking section still holds its phase from the clock of the dropout.
 - `rdm_demap_sync.sv` is about 680 lines, above the 600-line split guide.
 - After a dropout the timing controller moves tau on by the time the gap lost,
   with a step averaged over about 16,384 placements. A clock offset reaches that
@@ -833,50 +862,15 @@ Weaknesses found by tests or by reading:
   runs at up to four halfband stages. If the level is unsteady for less time
   than the chain delay, the present flags clear before the first marked
   words arrive and only the 21-word gradient delay drops their updates.
-- A second commit in lock writes the inactive frame bank while frames
-  tagged with that bank are still between the synchronizer output and the
-  demapper (about 1,650 symbols), so the end of a frame before the first
-  commit's target can be demapped with the second commit's modulation
-  (`+test=dr7 +modulation=0 +next_modulation=1 +second_mod=1`, run by hand,
-  one QPSK frame demapped as 8PSK without the abort flag, both builds).
-  Holding a commit in flight until its target start leaves the demapper
-  was built but broke `ctrl_commit_decim_hold` and `ctrl_commit_fll_clear`
-  and is not in this release. Data corruption, not mended.
-- The `other` register group (carrier, equalizer, tracking and demapper
-  settings) applies when the target start leaves the synchronizer, 1,280
-  to 1,650 symbols before those units reach it, so the end of the frames
-  before the target is processed with the new settings. An `EQ_CTRL`
-  restart committed in lock put bit errors into the two frames before the
-  target (run by hand). The commit chapter calls these settings banked,
-  which the RTL does not do. Not mended.
-- A loss of frame lock without a dropout (a silent fade with valid high,
-  or missed unique words or headers) restarts the equalizer at once, while
-  the frames received whole before it are still in the synchronizer's
-  output delay and the feedforward line. In the in-flight test with the
-  stop made as a silent fade (32APSK, echo 0.2, data fields of 150
-  symbols) three whole frames left with 21 to 32 bit errors and without the
-  abort flag at 2.4 and 1.2 Gbaud (run by hand). A dropout carries its loss
-  on the words and is clean. Data corruption, not mended.
 - The tracking section holds on the port's dropout level, as listed below,
   and the loud mark samples the level flags at the compactor output, up to
   250 clocks after the samples were taken at five halfband stages, so the
-  end of an unsteady spell can go unmarked (reasoned, not run).
-- Telemetry build, a level step of -20 or -30 dB in mid-stream at three to
-  five halfband stages (`ctrl_level_hold_9m375_k5_m30`, `_m30_back`,
-  `_m20`, `_18m75_k4_m30`, `_37m5_k3_m30`, long list, known failures):
-  after the step the four-sample vectors of the narrowband signal now and
-  then rise above the faint threshold, each such vector ends the front
-  AGC's fade and restarts its hold, so the hold never runs out, the DC
-  estimate learnt at the old level is never replaced, and the MER falls to
-  about 9 dB with frames in lock carrying bit errors without the abort
-  flag. Ending a fade only on a vector within 12 dB of the target made the
-  five runs pass but failed four front-end unit runs and is not in this
-  release. Data corruption, not mended.
-- Gateway `ctrl_level_hold_37m5_k5_m20_back` (long list, 37.5 Mbaud behind
-  five halfband stages, a -20 dB step and back): 3 frames leave with bit
-  errors and without the abort flag in lock after the step. The -30 dB
-  runs and the step up at the same rate pass. Not analysed; it may share the
-  stale DC estimate of the telemetry item above.
+  end of an unsteady spell can go unmarked. The other way round, a silent
+  fade ends the steady flag at the synchronizer input 39 clocks after words
+  received before the fade have passed it, and the last frame received whole
+  before the fade, which ends 48 symbols before it, leaves aborted
+  (`gateway/ctrl_dropout_inflight_fade`, CI list, known failure; clean with
+  the fade at symbol 120 and at 1.2 Gbaud).
 - A header given up because a later frame took over the header slicer drops
   its frame even when it was a true frame, which after a loss of lock by
   header failures can drop a real frame (not run).
@@ -886,7 +880,7 @@ Weaknesses found by tests or by reading:
   low flag lags the in-band gain after reset at the lowest level. At four
   lanes the in-band level average of 16 vectors is noisy on filtered noise,
   and in `frontend/mfilt_level_mark` the low flag cleared with the level at
-  0.206 of its target instead of 0.25.
+  0.188 of its target instead of 0.25 (0.245 with 16 lanes).
 - When a fade hold runs out, the DC estimate takes the mean residual of the
   first 2^12 vectors of the hold. It needs at least half the clocks of the
   hold valid, and an all-zero input from a transport fault that outlasts the
