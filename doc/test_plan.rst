@@ -138,7 +138,13 @@ run                     checks
                         the long runs the ring ratios at both ends of their range, with the
                         channel's constellation built from the programmed ``DEMAP_RING``
                         values
-``dr7``                 a modulation change between frames of 4 mod 8 data symbols
+``dr7``                 a modulation change between frames of 4 mod 8 data symbols;
+                        ``dr7_second`` (both builds) a second commit to other frame
+                        registers requested as soon as the first has flipped the bank, with
+                        every frame before each target demapped with its own modulation
+                        (R62); ``dr7_eq_restart`` an ``EQ_CTRL`` restart committed in lock,
+                        with the frames before the target clean; ``dr7_second_2000`` the
+                        second commit with data fields of 2,000 symbols (long lists)
 ``dr11``                32APSK without pilots with a residual frequency offset
 ``dr12``                N 2,047, P 1,024, unique word 64: MER of the last segment (gateway)
 ``slip_*``              a phase step in mid-frame: slip counted, damaged frame dropped or
@@ -240,7 +246,10 @@ run                     checks
                         where 3 real symbols follow that frame; ``_sweep_14_20`` (and
                         ``_sweep``, 14 to 26, long lists) the stop at every symbol in turn,
                         with the last frame before each stop clean or aborted and never with
-                        bit errors and no abort flag
+                        bit errors and no abort flag; ``ctrl_dropout_inflight_fade`` the
+                        same stop made as a silent fade with valid high, every frame received
+                        whole before it clean (R63, listed, README), and ``_fade_1200`` at
+                        1,200 Mbaud (long list)
 ``ctrl_dropout_dd*``    ``ctrl_dropout`` with ``EQ_CTRL.dd_shift`` 7 and 8 (gateway, R15)
 ``ctrl_r1_sweep``       R1 once for every ``dd_shift`` of its range (gateway) or once
                         (telemetry), with the equalizer in DD before each dropout and the
