@@ -805,7 +805,9 @@ Weaknesses found by tests or by reading:
   adapts as soon as the locks return, also on words received before them. A
   loss of frame lock without a dropout still reaches the FLL at once. The
   tracking section still holds its phase from the clock of the dropout.
-- `rdm_demap_sync.sv` is about 680 lines, above the 600-line split guide.
+- `rdm_demap_sync.sv` (about 720 lines) and `rdm_carrier_fll.sv` (about 780
+  lines, 690 before its assertions) are above the 600-line split guide; the
+  loop's fine updates and base tracking could go into a module of their own.
 - After a dropout the timing controller moves tau on by the time the gap lost,
   with a step averaged over about 16,384 placements. A clock offset reaches that
   average only about 16,384 vectors after lock or a step change, and over gaps
