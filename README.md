@@ -192,10 +192,11 @@ new check, the level step judged once the gains have settled
 symbols (`ctrl_rate_*_k5_*_d256_noiseless`, `ctrl_dropout_*_d256`) and with
 8PSK are in the long lists, to keep CI within its two-core budget.
 
-On a clean clone of this release (539ce9c), with an empty HOME, `.ci/run`
-passed pinned to two cores (`taskset -c 0,1`) in 2,383 s against the budget
+On a clean clone of this release (f20c480), with an empty HOME, `.ci/run`
+passed pinned to two cores (`taskset -c 0,1`) in 2,812 s against the budget
 of an hour, while a second clean clone ran it pinned to the other six cores
-(`taskset -c 2-7`), where it passed in 806 s. The top-level benches compile
+(`taskset -c 2-7`), where it passed in 1,337 s, both beside other simulations
+on those six cores. The top-level benches compile
 every generated C++ file over 4 MB at `-O0` (the test program's initial
 block, about 8 MB), with the same run logs.
 
