@@ -20,15 +20,6 @@ module rdm_cfg_bank
 
   localparam logic [SPAN_W-1:0] SPAN = SPAN_W'(SPAN_WORDS);
 
-  function automatic logic holds_bank(input sym_tag_t [WORD_SYMS-1:0] tags, input logic bank);
-    logic found;
-    found = 1'b0;
-    for (int s = 0; s < WORD_SYMS; s++) begin
-      found = found | (tags[s].field != FLD_NONE && tags[s].bank == bank);
-    end
-    return found;
-  endfunction
-
   // flip of the active bank
   logic bank_prev_r;
   logic flip;
@@ -61,15 +52,15 @@ module rdm_cfg_bank
     logic enter;
     logic leave;
 
-    assign enter = i_out_valid && holds_bank(i_out_tags, BANK);
-    assign leave = i_last_valid && holds_bank(i_last_tags, BANK);
+    assign enter = i_out_valid && word_holds_bank(i_out_tags, BANK);
+    assign leave = i_last_valid && word_holds_bank(i_last_tags, BANK);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         span_r[b] <= '0;
       end else if (flip && bank_prev_r == BANK) begin
         span_r[b] <= (used_r || i_sync_active) ? SPAN : '0;
-      end else if (i_out_valid && holds_bank(i_out_tags, !BANK) && i_bank != BANK) begin
+      end else if (i_out_valid && word_holds_bank(i_out_tags, !BANK) && i_bank != BANK) begin
         span_r[b] <= '0;
       end else if (span_r[b] != '0 && (i_out_valid || i_dropout_active)) begin
         span_r[b] <= span_r[b] - 1'b1;
@@ -93,14 +84,14 @@ module rdm_cfg_bank
 `ifndef SYNTHESIS
   for (genvar b = 0; b < 2; b++) begin : g_check
     a_words_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_valid && holds_bank(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_valid && word_holds_bank(
         i_out_tags, 1'(unsigned'(b))
     ) |-> words_r[b] != '1);
 
     a_words_no_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_last_valid && holds_bank(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_last_valid && word_holds_bank(
         i_last_tags, 1'(unsigned'(b))
-    ) |-> words_r[b] != '0 || (i_out_valid && holds_bank(
+    ) |-> words_r[b] != '0 || (i_out_valid && word_holds_bank(
         i_out_tags, 1'(unsigned'(b))
     )));
   end

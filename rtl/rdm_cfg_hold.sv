@@ -15,22 +15,17 @@ module rdm_cfg_hold
     output logic     [    WIDTH-1:0] o_cfg
 );
 
-  function automatic logic holds_bank(input sym_tag_t [WORD_SYMS-1:0] tags, input logic bank);
-    logic found;
-    found = 1'b0;
-    for (int s = 0; s < WORD_SYMS; s++) begin
-      found = found | (tags[s].field != FLD_NONE && tags[s].bank == bank);
-    end
-    return found;
-  endfunction
-
   // first word past the reader with symbols of the target's bank and none of earlier frames
   logic wait_r;
   logic want_r;
   logic seen;
   logic switch_now;
 
-  assign seen = wait_r && i_valid && holds_bank(i_tags, want_r) && !holds_bank(i_tags, !want_r);
+  assign seen = wait_r && i_valid && word_holds_bank(
+      i_tags, want_r
+  ) && !word_holds_bank(
+      i_tags, !want_r
+  );
 
   if (DELAY == 0) begin : g_direct
     assign switch_now = seen;

@@ -142,6 +142,16 @@ package rdm_pkg;
     logic                  hdr_bit;
   } sym_tag_t;
 
+  // a word holds a frame symbol of the bank
+  function automatic logic word_holds_bank(input sym_tag_t [WORD_SYMS-1:0] tags, input logic bank);
+    logic found;
+    found = 1'b0;
+    for (int s = 0; s < WORD_SYMS; s++) begin
+      found = found | (tags[s].field != FLD_NONE && tags[s].bank == bank);
+    end
+    return found;
+  endfunction
+
   typedef enum logic [1:0] {
     MOD_QPSK   = 2'd0,
     MOD_8PSK   = 2'd1,
